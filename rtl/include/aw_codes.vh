@@ -1,0 +1,69 @@
+// ============================================================================
+// aw_codes.vh : status, client, rank and state codes
+// ============================================================================
+
+// ---- Completion status ----
+localparam AW_STATUS_W        = 2;
+localparam [1:0] AW_ST_OK     = 2'd0;
+localparam [1:0] AW_ST_FAULT  = 2'd1;
+localparam [1:0] AW_ST_BUSERR = 2'd2;
+localparam [1:0] AW_ST_BADDESC = 2'd3;
+
+// ---- Control read clients ----
+localparam AW_CLIENTS         = 5;
+localparam AW_CLIENT_W        = 3;
+localparam AW_CL_CSR          = 0;
+localparam AW_CL_MASK         = 1;
+localparam AW_CL_PTW          = 2;
+localparam AW_CL_APPEND       = 3;
+localparam AW_CL_SCHED        = 4;
+
+// ---- Write IDs ----
+localparam [5:0] AW_WID_RESULT = 6'd0;
+localparam [5:0] AW_WID_APPEND = 6'd1;
+
+// ---- AXI response ----
+localparam [1:0] AW_RESP_OKAY   = 2'b00;
+localparam [1:0] AW_RESP_EXOKAY = 2'b01;
+localparam [1:0] AW_RESP_SLVERR = 2'b10;
+localparam [1:0] AW_RESP_DECERR = 2'b11;
+
+// ---- Error rank {phase, idx, step}; lower ranks come first ----
+localparam AW_PHASE_W         = 3;
+localparam AW_STEP_W          = 2;
+localparam AW_RANK_W          = 20;
+localparam [2:0] AW_PH_DESC   = 3'd0;
+localparam [2:0] AW_PH_MASK   = 3'd1;
+localparam [2:0] AW_PH_APPSRC = 3'd2;
+localparam [2:0] AW_PH_Q      = 3'd3;
+localparam [2:0] AW_PH_PAGE   = 3'd4;
+localparam [2:0] AW_PH_RESULT = 3'd5;
+localparam [2:0] AW_PH_NONE   = 3'd7;
+localparam [1:0] AW_STEP_XLATE  = 2'd0;
+localparam [1:0] AW_STEP_APPEND = 2'd1;
+localparam [1:0] AW_STEP_KV     = 2'd2;
+
+// ---- Output ticket modes ----
+localparam AW_MODE_W          = 2;
+localparam [1:0] AW_MODE_NONE = 2'd0;
+localparam [1:0] AW_MODE_ZERO = 2'd1;
+localparam [1:0] AW_MODE_PV   = 2'd2;
+localparam [1:0] AW_MODE_DROP = 2'd3;
+
+// ---- Page buffer half owner ----
+localparam AW_HALF_ST_W           = 2;
+localparam [1:0] AW_HALF_FREE      = 2'd0;
+localparam [1:0] AW_HALF_FILLING   = 2'd1;
+localparam [1:0] AW_HALF_COMPUTING = 2'd2;
+localparam AW_HALF_K          = 0;
+localparam AW_HALF_V          = 1;
+
+// ---- Translation fault codes on the page stream ----
+localparam AW_FAULT_W            = 2;
+localparam [1:0] AW_FAULT_NONE   = 2'd0;
+localparam [1:0] AW_FAULT_PAGE   = 2'd1;
+localparam [1:0] AW_FAULT_BUSERR = 2'd2;
+
+// ---- Identification ----
+localparam [31:0] AW_ID_VALUE  = 32'h4157_4154;
+localparam [15:0] AW_VERSION   = 16'h0100;

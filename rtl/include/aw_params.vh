@@ -1,0 +1,90 @@
+// ============================================================================
+// aw_params.vh : block sizes and interface widths
+// ============================================================================
+
+// ---- Variants ----
+localparam AW_VARIANT_B16     = 0;
+localparam AW_VARIANT_I8      = 1;
+
+// ---- Jobs and contexts ----
+localparam AW_CTX_NUM         = 4;
+localparam AW_CTX_W           = 2;
+localparam AW_BULK_CTX_MAX    = 3;
+localparam AW_ROWS            = 16;
+localparam AW_ROW_W           = 4;
+localparam AW_HEAD_DIM        = 128;
+localparam AW_TAG_W           = 32;
+localparam AW_SEQ_W           = 32;
+localparam AW_HEAD_W          = 8;
+localparam AW_KV_HEADS_W      = 9;
+
+// ---- Context, pages and tokens ----
+localparam AW_CTX_LEN_W       = 21;
+localparam AW_CTX_LEN_MAX     = 1048576;
+localparam AW_PAGE_TOKENS     = 64;
+localparam AW_TOKEN_W         = 6;
+localparam AW_COUNT_W         = 7;
+localparam AW_PAGE_W          = 14;
+localparam AW_PAGE_MAX        = 16383;
+localparam AW_IDX_W           = 15;
+localparam AW_PPN_W           = 31;
+
+// ---- Page sizes ----
+localparam AW_PAGE_SHIFT_B16  = 15;
+localparam AW_PAGE_SHIFT_I8   = 14;
+localparam AW_HALF_BEATS_B16  = 256;
+localparam AW_HALF_BEATS_I8   = 128;
+localparam AW_HALF_BURSTS_B16 = 16;
+localparam AW_HALF_BURSTS_I8  = 8;
+localparam AW_KV_BASE_ALIGN   = 15;
+
+// ---- Memory port ----
+localparam AW_ADDR_W          = 48;
+localparam AW_DATA_W          = 512;
+localparam AW_STRB_W          = 64;
+localparam AW_BEAT_BYTES      = 64;
+localparam AW_BEAT_SHIFT      = 6;
+localparam AW_ID_W            = 6;
+localparam AW_LEN_W           = 8;
+localparam AW_BURST_BEATS     = 16;
+localparam AW_BEATS_W         = 5;
+localparam AW_BEAT_IDX_W      = 4;
+localparam AW_RD_TAGS         = 32;
+localparam AW_RD_TAG_W        = 5;
+localparam AW_WR_OUTSTANDING  = 8;
+localparam AW_KV_INFLIGHT_W   = 6;
+localparam AW_USER_W          = 8;
+
+// ---- Control register port ----
+localparam AW_CSR_ADDR_W      = 12;
+localparam AW_CSR_DATA_W      = 32;
+
+// ---- Storage ----
+localparam AW_SLOTS           = 4;
+localparam AW_SLOT_W          = 2;
+localparam AW_BUF_ADDR_W      = 8;
+localparam AW_BUF_DEPTH       = 256;
+localparam AW_KVBUF_RD_LAT    = 2;
+localparam AW_QSTORE_DEPTH    = 256;
+localparam AW_QSTORE_ADDR_W   = 8;
+localparam AW_QSTORE_RD_LAT   = 2;
+localparam AW_ACC_W           = 1024;
+localparam AW_ACC_DEPTH       = 256;
+localparam AW_ACC_ADDR_W      = 8;
+localparam AW_SCORE_ADDR_W    = 6;
+localparam AW_LEAF_DEPTH      = 256;
+localparam AW_LEAF_W          = 64;
+localparam AW_PGQ_DEPTH       = 4;
+localparam AW_PGQ_CREDIT_W    = 3;
+
+// ---- Number formats ----
+localparam AW_FP_W            = 32;
+localparam AW_BF_W            = 16;
+localparam AW_ROW_FP_W        = 512;
+localparam AW_ROW_BF_W        = 256;
+localparam [31:0] AW_FP_NEG_INF = 32'hFF80_0000;
+localparam [31:0] AW_FP_ONE     = 32'h3F80_0000;
+localparam [31:0] AW_FP_LOG2E   = 32'h3FB8_AA3B;
+localparam [31:0] AW_FP_LN2     = 32'h3F31_7218;
+localparam AW_SAT_W           = 9;
+localparam AW_CYCLES_W        = 32;

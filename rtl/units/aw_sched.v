@@ -1,0 +1,246 @@
+// ============================================================================
+// aw_sched.v : job contexts, page slots and context storage
+// ============================================================================
+
+module aw_sched #(
+    parameter VARIANT = 0
+) (
+    clk,
+    rst_n,
+    csr_start_valid,
+    csr_start_ctx,
+    csr_start_urgent,
+    csr_start_desc,
+    sched_end_valid,
+    csr_end_ready,
+    sched_end_ctx,
+    sched_end_status,
+    sched_end_pages,
+    sched_end_mode,
+    sched_rd_valid,
+    fetch_rd_ready,
+    sched_rd_addr,
+    sched_rd_beats,
+    sched_rd_ctx,
+    sched_rd_urgent,
+    sched_rd_user,
+    fetch_rd_valid,
+    fetch_rd_data,
+    fetch_rd_err,
+    fetch_rd_last,
+    fetch_rd_ctx,
+    fetch_rd_user,
+    fetch_rd_beat,
+    ptw_pg_valid,
+    sched_pg_ready,
+    ptw_pg_ctx,
+    ptw_pg_page,
+    ptw_pg_idx,
+    ptw_pg_count,
+    ptw_pg_visit,
+    ptw_pg_last,
+    ptw_pg_tail,
+    ptw_pg_end,
+    ptw_pg_addr,
+    ptw_pg_kscale,
+    ptw_pg_vscale,
+    ptw_pg_fault,
+    sched_pgq_pop,
+    sched_pgq_pop_ctx,
+    mask_err_valid,
+    mask_err_ctx,
+    mask_err_code,
+    mask_err_rank,
+    append_err_valid,
+    append_err_ctx,
+    append_err_code,
+    append_err_rank,
+    mask_setup_done,
+    append_src_done,
+    mask_ctx_busy,
+    ptw_ctx_busy,
+    fetch_ctx_busy,
+    append_ctx_busy,
+    sched_abort,
+    sched_q_done,
+    kvbuf_slot_free,
+    sched_alloc,
+    sched_alloc_slot,
+    sched_kv_valid,
+    fetch_kv_ready,
+    sched_kv_slot,
+    sched_kv_ctx,
+    sched_kv_addr,
+    sched_kv_urgent,
+    sched_kv_hold,
+    fetch_kv_issue,
+    fetch_kv_issue_ctx,
+    fetch_half_done,
+    fetch_half_slot,
+    fetch_half_sel,
+    fetch_half_err,
+    sched_bulk_pause,
+    sched_slot_valid,
+    qk_slot_ready,
+    sched_slot_id,
+    sched_slot_ctx,
+    sched_slot_first,
+    sched_slot_last,
+    sched_slot_count,
+    sched_slot_scale,
+    sched_slot_kscale,
+    sched_slot_vscale,
+    qk_q_rd_en,
+    qk_q_rd_addr,
+    sched_q_rd_gnt,
+    sched_q_rd_valid,
+    sched_q_rd_data,
+    pv_acc_en,
+    pv_acc_we,
+    pv_acc_addr,
+    pv_acc_wdata,
+    sched_acc_rdata
+);
+
+  `include "aw_params.vh"
+  `include "aw_codes.vh"
+  `include "aw_formats.vh"
+
+  // ---- Ports ----
+  input wire clk;
+  input wire rst_n;
+  input wire csr_start_valid;
+  input wire [AW_CTX_W-1:0] csr_start_ctx;
+  input wire csr_start_urgent;
+  input wire [AW_DATA_W-1:0] csr_start_desc;
+  output wire sched_end_valid;
+  input wire csr_end_ready;
+  output wire [AW_CTX_W-1:0] sched_end_ctx;
+  output wire [AW_STATUS_W-1:0] sched_end_status;
+  output wire [AW_IDX_W-1:0] sched_end_pages;
+  output wire [AW_MODE_W-1:0] sched_end_mode;
+  output wire sched_rd_valid;
+  input wire fetch_rd_ready;
+  output wire [AW_ADDR_W-1:0] sched_rd_addr;
+  output wire [AW_BEATS_W-1:0] sched_rd_beats;
+  output wire [AW_CTX_W-1:0] sched_rd_ctx;
+  output wire sched_rd_urgent;
+  output wire [AW_USER_W-1:0] sched_rd_user;
+  input wire fetch_rd_valid;
+  input wire [AW_DATA_W-1:0] fetch_rd_data;
+  input wire fetch_rd_err;
+  input wire fetch_rd_last;
+  input wire [AW_CTX_W-1:0] fetch_rd_ctx;
+  input wire [AW_USER_W-1:0] fetch_rd_user;
+  input wire [AW_BEAT_IDX_W-1:0] fetch_rd_beat;
+  input wire ptw_pg_valid;
+  output wire sched_pg_ready;
+  input wire [AW_CTX_W-1:0] ptw_pg_ctx;
+  input wire [AW_PAGE_W-1:0] ptw_pg_page;
+  input wire [AW_IDX_W-1:0] ptw_pg_idx;
+  input wire [AW_COUNT_W-1:0] ptw_pg_count;
+  input wire ptw_pg_visit;
+  input wire ptw_pg_last;
+  input wire ptw_pg_tail;
+  input wire ptw_pg_end;
+  input wire [AW_ADDR_W-1:0] ptw_pg_addr;
+  input wire [AW_FP_W-1:0] ptw_pg_kscale;
+  input wire [AW_FP_W-1:0] ptw_pg_vscale;
+  input wire [AW_FAULT_W-1:0] ptw_pg_fault;
+  output wire sched_pgq_pop;
+  output wire [AW_CTX_W-1:0] sched_pgq_pop_ctx;
+  input wire mask_err_valid;
+  input wire [AW_CTX_W-1:0] mask_err_ctx;
+  input wire [AW_STATUS_W-1:0] mask_err_code;
+  input wire [AW_RANK_W-1:0] mask_err_rank;
+  input wire append_err_valid;
+  input wire [AW_CTX_W-1:0] append_err_ctx;
+  input wire [AW_STATUS_W-1:0] append_err_code;
+  input wire [AW_RANK_W-1:0] append_err_rank;
+  input wire [AW_CTX_NUM-1:0] mask_setup_done;
+  input wire [AW_CTX_NUM-1:0] append_src_done;
+  input wire [AW_CTX_NUM-1:0] mask_ctx_busy;
+  input wire [AW_CTX_NUM-1:0] ptw_ctx_busy;
+  input wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
+  input wire [AW_CTX_NUM-1:0] append_ctx_busy;
+  output wire [AW_CTX_NUM-1:0] sched_abort;
+  output wire [AW_CTX_NUM-1:0] sched_q_done;
+  input wire [AW_SLOTS-1:0] kvbuf_slot_free;
+  output wire sched_alloc;
+  output wire [AW_SLOT_W-1:0] sched_alloc_slot;
+  output wire sched_kv_valid;
+  input wire fetch_kv_ready;
+  output wire [AW_SLOT_W-1:0] sched_kv_slot;
+  output wire [AW_CTX_W-1:0] sched_kv_ctx;
+  output wire [AW_ADDR_W-1:0] sched_kv_addr;
+  output wire sched_kv_urgent;
+  output wire sched_kv_hold;
+  input wire fetch_kv_issue;
+  input wire [AW_CTX_W-1:0] fetch_kv_issue_ctx;
+  input wire fetch_half_done;
+  input wire [AW_SLOT_W-1:0] fetch_half_slot;
+  input wire fetch_half_sel;
+  input wire fetch_half_err;
+  output wire sched_bulk_pause;
+  output wire sched_slot_valid;
+  input wire qk_slot_ready;
+  output wire [AW_SLOT_W-1:0] sched_slot_id;
+  output wire [AW_CTX_W-1:0] sched_slot_ctx;
+  output wire sched_slot_first;
+  output wire sched_slot_last;
+  output wire [AW_COUNT_W-1:0] sched_slot_count;
+  output wire [AW_FP_W-1:0] sched_slot_scale;
+  output wire [AW_FP_W-1:0] sched_slot_kscale;
+  output wire [AW_FP_W-1:0] sched_slot_vscale;
+  input wire qk_q_rd_en;
+  input wire [AW_QSTORE_ADDR_W-1:0] qk_q_rd_addr;
+  output wire sched_q_rd_gnt;
+  output wire sched_q_rd_valid;
+  output wire [AW_DATA_W-1:0] sched_q_rd_data;
+  input wire pv_acc_en;
+  input wire pv_acc_we;
+  input wire [AW_ACC_ADDR_W-1:0] pv_acc_addr;
+  input wire [AW_ACC_W-1:0] pv_acc_wdata;
+  output wire [AW_ACC_W-1:0] sched_acc_rdata;
+
+  // ---- Placeholder outputs ----
+  assign sched_end_valid = 1'b0;
+  assign sched_end_ctx = {(AW_CTX_W) {1'b0}};
+  assign sched_end_status = {(AW_STATUS_W) {1'b0}};
+  assign sched_end_pages = {(AW_IDX_W) {1'b0}};
+  assign sched_end_mode = {(AW_MODE_W) {1'b0}};
+  assign sched_rd_valid = 1'b0;
+  assign sched_rd_addr = {(AW_ADDR_W) {1'b0}};
+  assign sched_rd_beats = {(AW_BEATS_W) {1'b0}};
+  assign sched_rd_ctx = {(AW_CTX_W) {1'b0}};
+  assign sched_rd_urgent = 1'b0;
+  assign sched_rd_user = {(AW_USER_W) {1'b0}};
+  assign sched_pg_ready = 1'b0;
+  assign sched_pgq_pop = 1'b0;
+  assign sched_pgq_pop_ctx = {(AW_CTX_W) {1'b0}};
+  assign sched_abort = {(AW_CTX_NUM) {1'b0}};
+  assign sched_q_done = {(AW_CTX_NUM) {1'b0}};
+  assign sched_alloc = 1'b0;
+  assign sched_alloc_slot = {(AW_SLOT_W) {1'b0}};
+  assign sched_kv_valid = 1'b0;
+  assign sched_kv_slot = {(AW_SLOT_W) {1'b0}};
+  assign sched_kv_ctx = {(AW_CTX_W) {1'b0}};
+  assign sched_kv_addr = {(AW_ADDR_W) {1'b0}};
+  assign sched_kv_urgent = 1'b0;
+  assign sched_kv_hold = 1'b0;
+  assign sched_bulk_pause = 1'b0;
+  assign sched_slot_valid = 1'b0;
+  assign sched_slot_id = {(AW_SLOT_W) {1'b0}};
+  assign sched_slot_ctx = {(AW_CTX_W) {1'b0}};
+  assign sched_slot_first = 1'b0;
+  assign sched_slot_last = 1'b0;
+  assign sched_slot_count = {(AW_COUNT_W) {1'b0}};
+  assign sched_slot_scale = {(AW_FP_W) {1'b0}};
+  assign sched_slot_kscale = {(AW_FP_W) {1'b0}};
+  assign sched_slot_vscale = {(AW_FP_W) {1'b0}};
+  assign sched_q_rd_gnt = 1'b0;
+  assign sched_q_rd_valid = 1'b0;
+  assign sched_q_rd_data = {(AW_DATA_W) {1'b0}};
+  assign sched_acc_rdata = {(AW_ACC_W) {1'b0}};
+
+endmodule
