@@ -1,0 +1,31 @@
+// ============================================================================
+// aw_arith.vh : floating-point widths, constants and latencies
+// ============================================================================
+
+// Every includer uses only some of these names, so unused ones are waived.
+// verilator lint_off UNUSEDPARAM
+
+// ---- Widths ----------------------------------------------------------------
+localparam AW_FP32_W = 32;
+localparam AW_BF16_W = 16;
+localparam AW_FP32_EXP_W = 8;
+localparam AW_FP32_FRAC_W = 23;
+localparam AW_BF16_FRAC_W = 7;
+
+// ---- Constants -------------------------------------------------------------
+localparam [AW_FP32_W-1:0] AW_FP32_QNAN = 32'h7FC00000;
+localparam [AW_FP32_W-1:0] AW_FP32_POS_INF = 32'h7F800000;
+localparam [AW_FP32_W-1:0] AW_FP32_NEG_INF = 32'hFF800000;
+localparam [AW_FP32_W-1:0] AW_FP32_ONE = 32'h3F800000;
+localparam [AW_BF16_W-1:0] AW_BF16_QNAN = 16'h7FC0;
+localparam [7:0] AW_FP32_BIAS = 8'd127;
+
+// ---- Pipeline latencies in cycles -----------------------------------------
+localparam AW_LAT_BMUL = 1;
+localparam AW_LAT_FADD = 3;
+localparam AW_LAT_FMUL = 3;
+localparam AW_LAT_EXP2 = 8;
+localparam AW_LAT_LOG2 = 8;
+localparam AW_LAT_RECIP = 8;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,0 +1,139 @@
+// ============================================================================
+// aw_fp_add.v : pipelined FP32 adder, round to nearest even
+// ============================================================================
+
+module aw_fp_add (
+    clk,
+    a,
+    b,
+    sum
+);
+
+  `include "aw_arith.vh"
+
+  input wire clk;
+  input wire [AW_FP32_W-1:0] a;
+  input wire [AW_FP32_W-1:0] b;
+  output reg [AW_FP32_W-1:0] sum;
+
+  // Mantissa plus guard, round and sticky bits
+  localparam MANT_W = AW_FP32_FRAC_W + 1;
+  localparam SUM_W = MANT_W + 3;
+
+  // ==========================================================================
+  // Stage 1 : unpack and order by magnitude
+  // ==========================================================================
+  wire [AW_FP32_EXP_W-1:0] exponent_a = a[30:23];
+  wire [AW_FP32_EXP_W-1:0] exponent_b = b[30:23];
+  wire                     zero_a = ~|exponent_a;
+  wire                     zero_b = ~|exponent_b;
+  wire                     nan_a = (&exponent_a) & (|a[22:0]);
+  wire                     nan_b = (&exponent_b) & (|b[22:0]);
+  wire                     inf_a = (&exponent_a) & ~|a[22:0];
+  wire                     inf_b = (&exponent_b) & ~|b[22:0];
+  wire                     subtract = a[31] ^ b[31];
+
+  wire [             30:0] magnitude_a = zero_a ? 31'd0 : a[30:0];
+  wire [             30:0] magnitude_b = zero_b ? 31'd0 : b[30:0];
+  wire                     a_larger = magnitude_a >= magnitude_b;
+  wire [             30:0] larger = a_larger ? magnitude_a : magnitude_b;
+  wire [             30:0] smaller = a_larger ? magnitude_b : magnitude_a;
+
+  wire [AW_FP32_EXP_W-1:0] exponent_gap = larger[30:23] - smaller[30:23];
+  wire [              4:0] shift = (|exponent_gap[7:5]) ? 5'd31 : exponent_gap[4:0];
+
+  reg  [AW_FP32_EXP_W-1:0] exponent_s1;
+  reg  [       MANT_W-1:0] larger_s1;
+  reg  [       MANT_W-1:0] smaller_s1;
+  reg  [              4:0] shift_s1;
+  reg                      sign_s1;
+  reg                      subtract_s1;
+  reg                      nan_s1;
+  reg                      inf_s1;
+  reg                      inf_sign_s1;
+  reg                      zero_sign_s1;
+
+  always @(posedge clk) begin
+    exponent_s1  <= larger[30:23];
+    larger_s1    <= {|larger[30:23], larger[22:0]};
+    smaller_s1   <= {|smaller[30:23], smaller[22:0]};
+    shift_s1     <= shift;
+    sign_s1      <= a_larger ? a[31] : b[31];
+    subtract_s1  <= subtract;
+    nan_s1       <= nan_a | nan_b | (inf_a & inf_b & subtract);
+    inf_s1       <= inf_a | inf_b;
+    inf_sign_s1  <= inf_a ? a[31] : b[31];
+    // An exact zero is +0 unless both operands are -0
+    zero_sign_s1 <= a[31] & b[31];
+  end
+
+  // ==========================================================================
+  // Stage 2 : align and add
+  // ==========================================================================
+  // The shifted operand keeps every bit it loses in a wide field, so the
+  // sticky bit is exact for all shifts up to 31.
+  wire [MANT_W+25:0] smaller_wide = {smaller_s1, 26'd0} >> shift_s1;
+  wire [SUM_W-1:0] aligned = {smaller_wide[MANT_W+25:24], |smaller_wide[23:0]};
+  wire [SUM_W-1:0] larger_ext = {larger_s1, 3'd0};
+  wire [SUM_W:0] raw_sum = subtract_s1 ? {1'b0, larger_ext} - {1'b0, aligned} :
+                                         {1'b0, larger_ext} + {1'b0, aligned};
+
+  reg [SUM_W:0] sum_s2;
+  reg [AW_FP32_EXP_W-1:0] exponent_s2;
+  reg sign_s2;
+  reg nan_s2;
+  reg inf_s2;
+  reg inf_sign_s2;
+  reg zero_sign_s2;
+
+  always @(posedge clk) begin
+    sum_s2       <= raw_sum;
+    exponent_s2  <= exponent_s1;
+    sign_s2      <= sign_s1;
+    nan_s2       <= nan_s1;
+    inf_s2       <= inf_s1;
+    inf_sign_s2  <= inf_sign_s1;
+    zero_sign_s2 <= zero_sign_s1;
+  end
+
+  // ==========================================================================
+  // Stage 3 : normalize, round and pack
+  // ==========================================================================
+  function [4:0] leading_zeros;
+    input [SUM_W-1:0] value;
+    integer k;
+    begin
+      leading_zeros = SUM_W[4:0];
+      for (k = 0; k < SUM_W; k = k + 1) begin
+        if (value[k]) leading_zeros = SUM_W[4:0] - 5'd1 - k[4:0];
+      end
+    end
+  endfunction
+
+  wire carry = sum_s2[SUM_W];
+  wire [4:0] lead = leading_zeros(sum_s2[SUM_W-1:0]);
+  wire [SUM_W-1:0] normalized = sum_s2[SUM_W-1:0] << lead;
+
+  wire [MANT_W-1:0] mantissa = carry ? sum_s2[SUM_W:4] : normalized[SUM_W-1:3];
+  wire guard = carry ? sum_s2[3] : normalized[2];
+  wire sticky = carry ? (|sum_s2[2:0]) : (|normalized[1:0]);
+  wire round_up = guard & (sticky | mantissa[0]);
+  wire [MANT_W:0] rounded = {1'b0, mantissa} + {{MANT_W{1'b0}}, round_up};
+
+  // Biased exponent as a 10-bit two's complement value
+  wire [9:0] exponent = {2'd0, exponent_s2} + {9'd0, carry} - {5'd0, carry ? 5'd0 : lead} +
+                        {9'd0, rounded[MANT_W]};
+  wire overflow = ~exponent[9] & (exponent[8] | (&exponent[7:0]));
+  wire underflow = exponent[9] | ~|exponent;
+  wire exact_zero = ~|sum_s2;
+
+  always @(posedge clk) begin
+    if (nan_s2) sum <= AW_FP32_QNAN;
+    else if (inf_s2) sum <= {inf_sign_s2, AW_FP32_POS_INF[30:0]};
+    else if (exact_zero) sum <= {zero_sign_s2, 31'd0};
+    else if (overflow) sum <= {sign_s2, AW_FP32_POS_INF[30:0]};
+    else if (underflow) sum <= {sign_s2, 31'd0};
+    else sum <= {sign_s2, exponent[7:0], rounded[AW_FP32_FRAC_W-1:0]};
+  end
+
+endmodule

@@ -1,0 +1,210 @@
+// ============================================================================
+// aw_fp_log2.v : pipelined FP32 log2 by table and quadratic
+// ============================================================================
+
+module aw_fp_log2 (
+    clk,
+    x,
+    result
+);
+
+  `include "aw_arith.vh"
+  `include "aw_log2_table.vh"
+
+  input wire clk;
+  input wire [AW_FP32_W-1:0] x;
+  output reg [AW_FP32_W-1:0] result;
+
+  localparam INDEX_W = 6;
+  localparam DELTA_W = AW_FP32_FRAC_W - INDEX_W;
+  localparam DELTA_HI_W = 12;
+  localparam SLOPE_W = AW_LOG2_B_W;
+  localparam CURVE_W = AW_LOG2_C_W;
+  localparam FRAC_W = AW_LOG2_A_W;
+  // Signed fixed-point log2: 8 integer bits and FRAC_W fraction bits
+  localparam FIX_W = 8 + FRAC_W;
+  localparam MAG_W = FIX_W - 1;
+  localparam MANT_W = AW_FP32_FRAC_W + 1;
+  // Result exponent for a leading one in the top bit of the magnitude
+  localparam [7:0] EXP_TOP = 8'd127 + MAG_W[7:0] - 8'd1 - FRAC_W[7:0];
+
+  // ==========================================================================
+  // Stage 1 : unpack and table lookup
+  // ==========================================================================
+  wire [               7:0] exponent = x[30:23];
+  wire                      zero = ~|exponent;
+  wire                      special = &exponent;
+  wire                      nan = (special & (|x[22:0])) | (x[31] & ~zero);
+
+  wire [AW_LOG2_COEF_W-1:0] coef = aw_log2_coef(x[22:DELTA_W]);
+
+  reg  [   AW_LOG2_A_W-1:0] a_s1;
+  reg  [   AW_LOG2_B_W-1:0] b_s1;
+  reg  [   AW_LOG2_C_W-1:0] c_s1;
+  reg  [       DELTA_W-1:0] delta_s1;
+  reg  [               7:0] exponent_s1;
+  reg                       nan_s1;
+  reg                       neg_inf_s1;
+  reg                       pos_inf_s1;
+
+  always @(posedge clk) begin
+    {a_s1, b_s1, c_s1} <= coef;
+    delta_s1           <= x[DELTA_W-1:0];
+    exponent_s1        <= exponent - AW_FP32_BIAS;
+    nan_s1             <= nan;
+    neg_inf_s1         <= zero;
+    pos_inf_s1         <= special & ~x[31];
+  end
+
+  // ==========================================================================
+  // Stages 2 to 5 : a + d * (b - c * d)
+  // ==========================================================================
+  // Low product bits lie below the kept precision
+  // verilator lint_off UNUSEDSIGNAL
+  wire [CURVE_W+DELTA_HI_W-1:0] curve = c_s1 * delta_s1[DELTA_W-1:DELTA_W-DELTA_HI_W];
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg  [       AW_LOG2_A_W-1:0] a_s2;
+  reg  [       AW_LOG2_B_W-1:0] b_s2;
+  reg  [           CURVE_W-1:0] curve_s2;
+  reg  [           DELTA_W-1:0] delta_s2;
+  reg  [                   7:0] exponent_s2;
+  reg                           nan_s2;
+  reg                           neg_inf_s2;
+  reg                           pos_inf_s2;
+
+  always @(posedge clk) begin
+    a_s2        <= a_s1;
+    b_s2        <= b_s1;
+    curve_s2    <= curve[CURVE_W+DELTA_HI_W-1:DELTA_HI_W];
+    delta_s2    <= delta_s1;
+    exponent_s2 <= exponent_s1;
+    nan_s2      <= nan_s1;
+    neg_inf_s2  <= neg_inf_s1;
+    pos_inf_s2  <= pos_inf_s1;
+  end
+
+  reg [AW_LOG2_A_W-1:0] a_s3;
+  reg [    SLOPE_W-1:0] slope_s3;
+  reg [    DELTA_W-1:0] delta_s3;
+  reg [            7:0] exponent_s3;
+  reg                   nan_s3;
+  reg                   neg_inf_s3;
+  reg                   pos_inf_s3;
+
+  always @(posedge clk) begin
+    a_s3        <= a_s2;
+    slope_s3    <= b_s2 - {{(SLOPE_W - CURVE_W) {1'b0}}, curve_s2};
+    delta_s3    <= delta_s2;
+    exponent_s3 <= exponent_s2;
+    nan_s3      <= nan_s2;
+    neg_inf_s3  <= neg_inf_s2;
+    pos_inf_s3  <= pos_inf_s2;
+  end
+
+  // Low product bits lie below the kept precision
+  // verilator lint_off UNUSEDSIGNAL
+  wire [DELTA_W+SLOPE_W-1:0] rise = delta_s3 * slope_s3;
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg  [    AW_LOG2_A_W-1:0] a_s4;
+  reg  [        SLOPE_W-1:0] rise_s4;
+  reg  [                7:0] exponent_s4;
+  reg                        nan_s4;
+  reg                        neg_inf_s4;
+  reg                        pos_inf_s4;
+
+  always @(posedge clk) begin
+    a_s4        <= a_s3;
+    rise_s4     <= rise[DELTA_W+SLOPE_W-1:DELTA_W];
+    exponent_s4 <= exponent_s3;
+    nan_s4      <= nan_s3;
+    neg_inf_s4  <= neg_inf_s3;
+    pos_inf_s4  <= pos_inf_s3;
+  end
+
+  // The sum can reach 1.0 at the top of the last segment
+  reg [FRAC_W:0] log_mantissa_s5;
+  reg [     7:0] exponent_s5;
+  reg            nan_s5;
+  reg            neg_inf_s5;
+  reg            pos_inf_s5;
+
+  always @(posedge clk) begin
+    log_mantissa_s5 <= {1'b0, a_s4} + {{(FRAC_W + 1 - SLOPE_W) {1'b0}}, rise_s4};
+    exponent_s5     <= exponent_s4;
+    nan_s5          <= nan_s4;
+    neg_inf_s5      <= neg_inf_s4;
+    pos_inf_s5      <= pos_inf_s4;
+  end
+
+  // ==========================================================================
+  // Stage 6 : add the exponent
+  // ==========================================================================
+  reg [FIX_W-1:0] fixed_s6;
+  reg             nan_s6;
+  reg             neg_inf_s6;
+  reg             pos_inf_s6;
+
+  always @(posedge clk) begin
+    fixed_s6   <= {exponent_s5, {FRAC_W{1'b0}}} + {{(FIX_W - FRAC_W - 1) {1'b0}}, log_mantissa_s5};
+    nan_s6     <= nan_s5;
+    neg_inf_s6 <= neg_inf_s5;
+    pos_inf_s6 <= pos_inf_s5;
+  end
+
+  // ==========================================================================
+  // Stage 7 : magnitude and leading zeros
+  // ==========================================================================
+  function [5:0] leading_zeros;
+    input [MAG_W-1:0] value;
+    integer k;
+    begin
+      leading_zeros = MAG_W[5:0];
+      for (k = 0; k < MAG_W; k = k + 1) begin
+        if (value[k]) leading_zeros = MAG_W[5:0] - 6'd1 - k[5:0];
+      end
+    end
+  endfunction
+
+  // |fixed| is below 2^MAG_W, so the negation is formed on the low MAG_W bits
+  wire [MAG_W-1:0] negated = -fixed_s6[MAG_W-1:0];
+  wire [MAG_W-1:0] magnitude = fixed_s6[FIX_W-1] ? negated : fixed_s6[MAG_W-1:0];
+
+  reg  [MAG_W-1:0] magnitude_s7;
+  reg  [      5:0] lead_s7;
+  reg              sign_s7;
+  reg              nan_s7;
+  reg              neg_inf_s7;
+  reg              pos_inf_s7;
+
+  always @(posedge clk) begin
+    magnitude_s7 <= magnitude;
+    lead_s7      <= leading_zeros(magnitude);
+    sign_s7      <= fixed_s6[FIX_W-1];
+    nan_s7       <= nan_s6;
+    neg_inf_s7   <= neg_inf_s6;
+    pos_inf_s7   <= pos_inf_s6;
+  end
+
+  // ==========================================================================
+  // Stage 8 : normalize, round and pack
+  // ==========================================================================
+  wire [ MAG_W-1:0] normalized = magnitude_s7 << lead_s7;
+  wire [MANT_W-1:0] mantissa = normalized[MAG_W-1:MAG_W-MANT_W];
+  wire              guard = normalized[MAG_W-MANT_W-1];
+  wire              sticky = |normalized[MAG_W-MANT_W-2:0];
+  wire              round_up = guard & (sticky | mantissa[0]);
+  wire [  MANT_W:0] rounded = {1'b0, mantissa} + {{MANT_W{1'b0}}, round_up};
+  wire [       7:0] biased = EXP_TOP - {2'd0, lead_s7} + {7'd0, rounded[MANT_W]};
+  wire              exact_zero = ~|magnitude_s7;
+
+  always @(posedge clk) begin
+    if (nan_s7) result <= AW_FP32_QNAN;
+    else if (neg_inf_s7) result <= AW_FP32_NEG_INF;
+    else if (pos_inf_s7) result <= AW_FP32_POS_INF;
+    else if (exact_zero) result <= 32'd0;
+    else result <= {sign_s7, biased, rounded[AW_FP32_FRAC_W-1:0]};
+  end
+
+endmodule
