@@ -1,0 +1,86 @@
+# ============================================================================
+# tools.mk : Commands of the simulator, synthesis and open tools
+# ============================================================================
+
+# ---- Simulator ----
+SIM       ?= poppy
+SIM_FLAGS ?= --timescale 1ns/1ps
+
+# list, top, seed, plusargs, modules started from random two-state values
+sim_run = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
+    $(if $(strip $(5)),--two-state=random:$(3) $(foreach module,$(5),--two-state-module $(module))) \
+    $(4)
+
+# ---- Verilator simulation ----
+# Every Verilator run starts from random register and memory values, drawn
+# from the test's seed.
+VERILATOR      ?= verilator
+VL_BUILD_JOBS  ?= 4
+VL_COVERAGE    ?= 0
+VL_BUILD_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+VL_COVER_FLAGS := --coverage-line --coverage-user
+
+# list, top, build folder
+vl_build = $(VERILATOR) $(VL_BUILD_FLAGS) $(if $(filter 1,$(VL_COVERAGE)),$(VL_COVER_FLAGS)) \
+    -f $(1) --top-module $(2) --Mdir $(3) -o sim -j $(VL_BUILD_JOBS)
+
+# build folder, seed, plusargs, run folder
+vl_run = $(1)/sim +verilator+seed+$(2) +verilator+rand+reset+2 \
+    $(if $(filter 1,$(VL_COVERAGE)),+verilator+coverage+file+$(4)/coverage.dat) $(3)
+
+# ---- Log judgement ----
+# A test log passes only with TEST PASSED and none of these.
+SIM_FAIL_PATTERN := TEST FAILED|Error|ERROR|error:|FATAL|Fatal|Assertion failed|assertion failed
+
+# ---- Lint ----
+SLANG ?= slang
+
+# list, top, waiver file
+vl_lint    = $(VERILATOR) --lint-only -Wall --timescale 1ns/1ps $(3) -f $(1) --top-module $(2)
+slang_lint = $(SLANG) --quiet --timescale 1ns/1ps --error-limit 0 -Werror -f $(1) --top $(2)
+
+# ---- Synthesis tool ----
+GATESYN     ?= gatesyn
+MACRO_CELLS := fakeram7_256x256 fakeram7_64x256
+
+# Elaboration refuses latches, loops, undriven and multiply driven nets.
+# The macro models stay black boxes, as they will in synthesis.
+ELAB_FLAGS := --rules chip --no-latches --check-all --portable \
+    $(foreach cell,$(MACRO_CELLS),--blackbox $(cell))
+
+# list, top, run record
+elab_run = $(GATESYN) --run-record $(3) lint --top $(2) $(ELAB_FLAGS) -f $(1)
+
+# ---- Synthesis ----
+# Slow corner, RVT. The macro libraries come last because the first library
+# sets the time unit (ps), and theirs is ns.
+SYN_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS  = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
+    AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+    OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+    SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS = $(foreach cell,$(MACRO_CELLS),$(SYN_LIB_DIR)/$(cell).lib)
+SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_THREADS   ?= 8
+
+# list (without macro models), top, constraints, output folder
+synth_run = $(GATESYN) --run-record $(4)/run.json --top $(2) \
+    $(foreach lib,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(lib)) \
+    $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') \
+    --sdc $(3) --reset rst_n --same-polarity --threads $(SYN_THREADS) \
+    --stat $(4)/cells.txt -o $(4)/$(2).v -f $(1)
+
+# A clock out of reach (FLOW-042) or an SDC line that could not run
+# (SDC-002) fails the run, because either one leaves the timing unchecked.
+SYN_FAIL_PATTERN := FLOW-042|SDC-002
+SYN_SUMMARY      := FLOW-040
+
+# ---- Murphi models ----
+RUMUR    ?= rumur
+MODEL_CC ?= cc
+
+# model, output folder
+model_run = $(RUMUR) --output $(2)/model.c $(1) && \
+    $(MODEL_CC) -O2 -mcx16 -o $(2)/model $(2)/model.c -lpthread && \
+    timeout 300 $(2)/model
