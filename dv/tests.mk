@@ -1,0 +1,9 @@
+# ============================================================================
+# tests.mk : Tests run by make test
+# ============================================================================
+
+#       name          file list                  top        seed  simulator  plusargs                     random start
+$(call test, lib_random,   dv/unit/lib/tb_aw_lib.f, tb_aw_lib, 1,    both,      +cycles=20000 +reset_every=1500)
+$(call test, lib_two_state, dv/unit/lib/tb_aw_lib.f, tb_aw_lib, 7,    sim,       +cycles=5000,                aw_lib_fifo aw_lib_ram_sp aw_lib_rst_sync)
+$(call test, fp_exp2_sweep, dv/unit/arith/tb_aw_fp_exp2.f, tb_aw_fp_exp2, 1, both, )
+$(call test, fp_arith,      dv/unit/arith/tb_aw_fp_arith.f, tb_aw_fp_arith, 1, both, )
