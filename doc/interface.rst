@@ -1,0 +1,778 @@
+==================================
+Awasa-ATTN Interface Specification
+==================================
+
+1. Function
+===========
+
+Awasa-ATTN computes one decode step of paged attention per job. A job takes
+16 query rows of 128 BF16 values for one KV head, visits the KV pages that its
+mask selects, and writes 16 result rows of 128 BF16 values with one FP32
+log-sum-exp per row. Software places job descriptors in one of two rings in
+memory (urgent and bulk) and rings a doorbell. The block reads each
+descriptor, the query, the mask, the block table and the KV pages through one
+512-bit AXI4 master port, writes the results, and posts a 16-byte completion
+record to a completion ring. Up to four jobs are in flight.
+
+Two variants are built from one source. They differ only in the KV page
+format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Variant
+     - Top module
+     - KV pages
+   * - -B16
+     - aw_attn_b16
+     - K and V in BF16, 32 KiB per page and head
+   * - -I8
+     - aw_attn_i8
+     - K and V in INT8 with one FP32 K scale and V scale per page and head,
+       16 KiB per page and head
+
+2. Ports
+========
+
+The block has one clock, one asynchronous active-low reset, an AXI4-Lite
+slave for the registers, an AXI4 master for memory and a level interrupt.
+The ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk
+     - in
+     - 1
+     - Clock, 400 MHz target
+   * - rst_n
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside
+   * - s_axil_aw*, s_axil_w*, s_axil_b*
+     - 
+     - 
+     - AXI4-Lite write channels: awvalid, awready, awaddr[11:0],
+       awprot[2:0], wvalid, wready, wdata[31:0], wstrb[3:0], bvalid,
+       bready, bresp[1:0]
+   * - s_axil_ar*, s_axil_r*
+     - 
+     - 
+     - AXI4-Lite read channels: arvalid, arready, araddr[11:0],
+       arprot[2:0], rvalid, rready, rdata[31:0], rresp[1:0]
+   * - m_axi_ar*
+     - 
+     - 
+     - arvalid, arready, arid[5:0], araddr[47:0], arlen[7:0],
+       arsize[2:0], arburst[1:0], arlock, arcache[3:0], arprot[2:0],
+       arqos[3:0]
+   * - m_axi_r*
+     - 
+     - 
+     - rvalid, rready, rid[5:0], rdata[511:0], rresp[1:0], rlast
+   * - m_axi_aw*
+     - 
+     - 
+     - awvalid, awready, awid[5:0], awaddr[47:0], awlen[7:0],
+       awsize[2:0], awburst[1:0], awlock, awcache[3:0], awprot[2:0],
+       awqos[3:0]
+   * - m_axi_w*
+     - 
+     - 
+     - wvalid, wready, wdata[511:0], wstrb[63:0], wlast
+   * - m_axi_b*
+     - 
+     - 
+     - bvalid, bready, bid[5:0], bresp[1:0]
+   * - irq
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+The generic top aw_attn has one parameter, VARIANT (0 for -B16, 1 for -I8).
+The variant tops have none.
+
+3. Reset
+========
+
+One reset covers the whole block. Reset abandons every job and transaction,
+clears all control state and registers to their reset values, and does not
+clear the RAMs. While reset is asserted and for the two clock cycles of its
+synchronous release, no AXI4-Lite channel accepts a transfer (awready,
+wready and arready low, bvalid and rvalid low) and no AXI master channel
+asserts a valid. The master port holds rready and bready low in reset and
+high at all other times. The memory and the interconnect must be reset
+together with the block, because responses to requests issued before reset
+are not expected afterwards. A register access that starts in the first
+cycle after the release completes normally.
+
+4. Registers
+============
+
+4.1 Access rules
+----------------
+
+Registers are 32 bits wide at word-aligned offsets in a 4 KiB window. A write
+updates only the bytes whose strobe is set. Reads of unused offsets return 0,
+writes to them are ignored, and both respond OKAY. Reserved bits read as 0.
+awprot and arprot are ignored. A read and a write of the same register in the
+same cycle are both accepted and the read returns the value before the write.
+The write and read channels are independent, and the order in which a write
+and a read issued together complete is free.
+
+4.2 Map
+-------
+
+The register map is listed below. The access types are RO (read only), RW
+(read and write), and W1C (write 1 to clear).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - 0x000
+     - ID
+     - RO
+     - 0x41574154
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - see 4.3
+     - Version [15:0] = 0x0100, VARIANT [16] (0 -B16, 1 -I8)
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - ENABLE [0]: descriptors are read only while set
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - BUSY [3:0] context holds a job, URGENT [7:4] context holds an urgent
+       job, PARKED [11:8] context holds a parked job
+   * - 0x010
+     - INT_STATUS
+     - W1C
+     - 0
+     - DONE [0] a record was posted, FAILED [1] a record with a status other
+       than ok was posted, RECERR [2] a record write failed
+   * - 0x014
+     - INT_ENABLE
+     - RW
+     - 0
+     - Enables for the INT_STATUS bits, same positions
+   * - 0x018
+     - ERR_STATUS
+     - W1C
+     - 0
+     - RECERR [0] sticky record write failure, INDEX [31:16] completion
+       ring index of the first failed record since RECERR was last clear
+       (cleared with RECERR)
+   * - 0x020
+     - KV_BASE_LO
+     - RW
+     - 0
+     - KV base address [31:15]; bits [14:0] read as 0
+   * - 0x024
+     - KV_BASE_HI
+     - RW
+     - 0
+     - KV base address [47:32] in bits [15:0]
+   * - 0x028
+     - KV_HEADS
+     - RW
+     - 1
+     - Number of KV heads [8:0], 1 to 256. A write of another value is
+       ignored.
+   * - 0x02C
+     - KV_INFLIGHT
+     - RW
+     - 16
+     - Limit of outstanding KV read bursts [5:0], 1 to 32. A write of
+       another value is ignored.
+   * - 0x040
+     - URING_BASE_LO
+     - RW
+     - 0
+     - Urgent ring base [31:6]; bits [5:0] read as 0
+   * - 0x044
+     - URING_BASE_HI
+     - RW
+     - 0
+     - Urgent ring base [47:32] in bits [15:0]
+   * - 0x048
+     - URING_SIZE
+     - RW
+     - 0
+     - log2 of the number of entries [3:0], 0 to 12. A larger value is
+       stored as 12.
+   * - 0x04C
+     - URING_PROD
+     - RW
+     - 0
+     - Producer index [15:0], the urgent doorbell
+   * - 0x050
+     - URING_CONS
+     - RO
+     - 0
+     - Consumer index [15:0]
+   * - 0x060 to 0x070
+     - BRING_*
+     - 
+     - 
+     - Bulk ring, same layout as 0x040 to 0x050
+   * - 0x080
+     - CRING_BASE_LO
+     - RW
+     - 0
+     - Completion ring base [31:4]; bits [3:0] read as 0
+   * - 0x084
+     - CRING_BASE_HI
+     - RW
+     - 0
+     - Completion ring base [47:32] in bits [15:0]
+   * - 0x088
+     - CRING_SIZE
+     - RW
+     - 0
+     - log2 of the number of entries [3:0], 0 to 12. A larger value is
+       stored as 12.
+   * - 0x08C
+     - CRING_PROD
+     - RO
+     - 0
+     - Producer index [15:0], advanced by the block
+   * - 0x090
+     - CRING_CONS
+     - RW
+     - 0
+     - Consumer index [15:0], advanced by software
+   * - 0x0A0
+     - CNT_ACCEPTED
+     - RO
+     - 0
+     - Jobs accepted (descriptor reads issued)
+   * - 0x0A4
+     - CNT_COMPLETED
+     - RO
+     - 0
+     - Records posted
+   * - 0x0A8
+     - CNT_FAILED
+     - RO
+     - 0
+     - Records posted with a status other than ok
+   * - 0x0AC
+     - CNT_PAGES
+     - RO
+     - 0
+     - Sum of the page counts of posted records
+   * - 0x0B0
+     - CNT_SATURATIONS
+     - RO
+     - 0
+     - Sum of the saturation counts of posted records (-I8)
+
+Counters wrap at 2^32. The C header sw/aw_attn_regs.h is generated from the
+register include file and holds the same offsets, fields and reset values.
+
+4.3 Interrupt
+-------------
+
+irq is high while ``INT_STATUS & INT_ENABLE`` is not zero. When the block sets
+an INT_STATUS bit in the same cycle as software writes 1 to clear it, the bit
+stays set.
+
+5. Job submission
+=================
+
+5.1 Rings
+---------
+
+Each submission ring is an array of 2^SIZE descriptors of 64 bytes at its
+base address. Entry ``i`` is at ``base + 64 x (i mod 2^SIZE)``. Indices are
+16 bits and wrap at 2^16. A ring holds work while its consumer index differs
+from its producer index. Software writes a descriptor, then writes the new
+producer index. The block reads the descriptor at the consumer index and
+increments the consumer index when it issues that read. Software must not
+move the producer index more than 2^SIZE entries ahead of the consumer
+index, and must not change a ring's base or size while the ring holds work or
+CTRL.ENABLE is set.
+
+The completion ring is an array of 2^SIZE records of 16 bytes. The block
+writes record ``i`` at ``base + 16 x (i mod 2^SIZE)``, and it writes a record
+only while ``CRING_PROD_reserved - CRING_CONS < 2^SIZE``, where the reserved
+index counts the entries given to jobs whose records are being written.
+
+5.2 Acceptance
+--------------
+
+While CTRL.ENABLE is set, the block reads a descriptor when a context is free
+and a ring holds work. The urgent ring goes first. Bulk jobs may hold at most
+three of the four contexts, so one context is always left for urgent work. A
+job is accepted when its descriptor read is issued, and every accepted job
+produces exactly one completion record. Clearing CTRL.ENABLE stops new
+descriptor reads only. Jobs in flight continue.
+
+5.3 Dependent jobs
+------------------
+
+Two jobs are dependent when they have the same sequence id and KV head and
+at least one of them has the append flag set. A job that is dependent on an
+earlier accepted job still in flight is parked after its descriptor is read
+and checked. A parked job reads nothing further and takes no part in slot
+reservation or bulk throttling, and it starts when every earlier dependent
+job's record has been posted. Jobs that are not dependent run independently,
+and their records may be posted in any order.
+
+Software must not let an in-flight job append to a page that another
+in-flight, non-dependent job reads. The result of doing so is undefined.
+
+6. Memory formats
+=================
+
+All structures are little-endian. A field at bits ``[h:l]`` of a structure
+occupies those bits of the structure read as one little-endian number (bit 0
+is bit 0 of byte 0).
+
+6.1 Job descriptor
+------------------
+
+The job descriptor is 64 bytes. Its fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31:0]
+     - TAG
+     - Job tag, copied to the record
+   * - [63:32]
+     - SEQ
+     - Sequence id
+   * - [84:64]
+     - LEN
+     - Context length in tokens, 0 to 1,048,576, including the token being
+       appended
+   * - [86:85]
+     - reserved
+     - Must be 0
+   * - [87]
+     - APPEND
+     - Append the new token's K and V rows
+   * - [95:88]
+     - HEAD
+     - KV head, below KV_HEADS
+   * - [127:96]
+     - SCALE
+     - Softmax scale, FP32, finite
+   * - [191:128]
+     - QADDR
+     - Q array address, 64-byte aligned
+   * - [255:192]
+     - BTADDR
+     - Block table address, 64-byte aligned
+   * - [319:256]
+     - SCADDR
+     - Scale array address, 64-byte aligned (-I8 only)
+   * - [383:320]
+     - MASKADDR
+     - Mask descriptor address, 128-byte aligned
+   * - [447:384]
+     - OUTADDR
+     - Result area address, 64-byte aligned
+   * - [511:448]
+     - APADDR
+     - Append source address, 64-byte aligned (APPEND only)
+
+The query page is ``qp = (LEN - 1) / 64`` for LEN above 0.
+
+6.2 Descriptor checks
+---------------------
+
+A descriptor fails its check, and the job completes with status bad
+descriptor without any further read or write, when any of these holds:
+
+1. LEN is above 1,048,576.
+2. LEN is 0 and APPEND is set.
+3. The reserved bits [86:85] are not 0.
+4. HEAD is not below KV_HEADS.
+5. SCALE is an infinity or a NaN.
+6. QADDR, BTADDR, MASKADDR or OUTADDR has a bit set in [63:48], or is not
+   aligned as the table requires.
+7. In -I8, SCADDR has a bit set in [63:48] or is not 64-byte aligned.
+8. APPEND is set and APADDR has a bit set in [63:48] or is not 64-byte
+   aligned.
+
+Fields that a variant or the flags do not use are not checked (SCADDR in
+-B16, APADDR without APPEND). A structure that runs past the top of the
+48-bit address space wraps around and is a software error.
+
+6.3 Mask descriptor
+-------------------
+
+The mask descriptor is 128-byte aligned. Its first 64-byte line is the
+header. Leaf words follow from the second line on. The header's fields are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - WIN_EN
+     - Local window enabled
+   * - [1]
+     - BITMAP
+     - Two-level bitmap present
+   * - [7:2]
+     - reserved
+     - Must be 0
+   * - [15:8]
+     - W
+     - Window pages behind the query page, 0 to 255
+   * - [23:16]
+     - N
+     - Dilated pages, 0 to 64
+   * - [31:24]
+     - D
+     - Dilation stride, 1 to 64 when N is above 0
+   * - [35:32]
+     - G
+     - Global pages, 0 to 8
+   * - [63:36]
+     - reserved
+     - Must be 0
+   * - [64 + 16g + 15 : 64 + 16g]
+     - GLOBAL[g]
+     - Global page number for g below G, in any order, below 16,384
+   * - [255:192]
+     - reserved
+     - Must be 0
+   * - [511:256]
+     - SUMMARY
+     - Bitmap summary. Bit i covers pages 64i to 64i + 63.
+
+Leaf word k (k = 0, 1, ...) belongs to the k-th set summary bit in ascending
+order and sits in line ``1 + k / 8`` at bits ``[64(k mod 8) + 63 :
+64(k mod 8)]``. Bit j of the leaf word of summary bit i selects page
+``64i + j``. Only the header, the summary bits up to the query page's and
+their leaf words are read. The SUMMARY and leaf words are ignored when BITMAP
+is clear, and GLOBAL entries at or above G are ignored.
+
+The mask descriptor fails its check, with status bad descriptor, when a
+reserved bit is set, N is above 64, N is above 0 and D is 0 or above 64, G is
+above 8, or a GLOBAL entry below G is 16,384 or more. The check is made only
+for a job with LEN above 0. A job with LEN 0 reads no mask descriptor.
+
+6.4 Block table and scale array
+-------------------------------
+
+The block table has one 32-bit entry per logical page at ``BTADDR + 4p``.
+Bit 31 is VALID and bits [30:0] hold the physical page number PPN. The page
+of KV head h is at ``KV_BASE + (PPN x KV_HEADS + h) x S`` modulo 2^48, with
+S = 32 KiB in -B16 and 16 KiB in -I8.
+
+In -I8 the scale array holds an FP32 K scale (bits [31:0]) and an FP32 V
+scale (bits [63:32]) per logical page and head at
+``SCADDR + 8 x (p x KV_HEADS + h)``. Software writes a new page's scales
+before it rings for a job that appends into it.
+
+The block reads block-table and scale entries in 64-byte lines and may read
+any entry of a line it needs, including entries of pages the job does not
+visit. It caches lines only for the job that read them, so every write that
+software makes before a doorbell is seen by the job it rings for.
+
+6.5 KV page
+-----------
+
+A KV page holds 64 tokens of one head, the K half first. The layouts are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 25 35
+
+   * - Variant
+     - K of token t, dimension d
+     - V of token t, dimension d
+     - Element
+   * - -B16
+     - byte 256t + 2d
+     - byte 16,384 + 256t + 2d
+     - BF16
+   * - -I8
+     - byte 128t + d
+     - byte 8,192 + 128t + d
+     - INT8, two's complement
+
+6.6 Q array, append source and result area
+------------------------------------------
+
+The Q array holds 16 rows of 128 BF16 values, row r dimension d at byte
+``256r + 2d`` (4,096 bytes). The append source holds the new token's K row
+(128 BF16, bytes 0 to 255) and V row (bytes 256 to 511), both in BF16 in both
+variants. The result area holds row r, dimension d as BF16 at byte
+``256r + 2d`` and row r's log-sum-exp as FP32 at byte ``4,096 + 4r``
+(4,160 bytes).
+
+6.7 Completion record
+---------------------
+
+The completion record is 16 bytes. Its fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31:0]
+     - TAG
+     - The descriptor's TAG, 0 when the descriptor read failed
+   * - [33:32]
+     - STATUS
+     - 0 ok, 1 page fault, 2 bus error, 3 bad descriptor
+   * - [35:34]
+     - reserved
+     - 0
+   * - [36]
+     - RING
+     - 1 urgent ring, 0 bulk ring
+   * - [47:37]
+     - reserved
+     - 0
+   * - [63:48]
+     - INDEX
+     - Submission ring index of the descriptor
+   * - [79:64]
+     - PAGES
+     - Page count (section 10.2)
+   * - [95:80]
+     - SATURATIONS
+     - Elements clamped by the -I8 append, 0 in -B16
+   * - [127:96]
+     - CYCLES
+     - Clock cycles from the descriptor read to the record write
+
+7. Visited pages
+================
+
+For a job with LEN above 0, page p is visited when ``0 <= p <= qp`` and at
+least one of these holds:
+
+1. WIN_EN is set and ``qp - W <= p``.
+2. ``p = qp - k x D`` for some k from 1 to N.
+3. ``p = GLOBAL[g]`` for some g below G.
+4. BITMAP is set, SUMMARY bit ``p / 64`` is set and bit ``p mod 64`` of its
+   leaf word is set.
+
+Every visited page is visited exactly once, in ascending order. Pages above
+the query page are never visited. A job with LEN 0 visits no page. Page p has
+``v = 64`` valid tokens below the query page and ``v = LEN - 64 qp`` on the
+query page. Tokens at or past v are masked: they add nothing to any result,
+whatever the page holds there, including infinities and NaN.
+
+8. Computation
+==============
+
+8.1 Definition
+--------------
+
+For each row r, with q the row's query, k_t and v_t the key and value of
+visited token t and s the softmax scale, the block computes
+
+.. math::
+
+   o_r = \frac{\sum_t e^{s\, q\cdot k_t}\, v_t}{\sum_t e^{s\, q\cdot k_t}},
+   \qquad
+   \mathrm{lse}_r = \ln \sum_t e^{s\, q\cdot k_t}
+
+over all valid tokens of all visited pages. In -I8, k_t and v_t are the
+dequantized values (INT8 value times the page's K or V scale). The results
+are rounded to BF16 with round-to-nearest-even.
+
+8.2 Arithmetic
+--------------
+
+BF16 inputs that are subnormal are read as zero. Products of two BF16 values
+are exact in FP32. Sums use FP32 with round-to-nearest-even and flush
+subnormal results to zero. The order in which a page's terms are summed is
+not specified. Scores are formed in the log2 domain with
+``c = s x log2(e)`` (times the K scale in -I8). The running row maximum is the
+exact FP32 maximum of the scores. Weights ``P = 2^(score - max)`` are rounded
+to BF16 before they multiply V, and the row sum adds exactly the weights that
+multiply V. In -I8 the weight that multiplies V is ``P x V scale`` rounded
+once to BF16, and the row sum adds that weight times the reciprocal of the V
+scale, or the rounded P where the V scale is zero. Each page is summed from
+zero and merged into the job's running sums.
+
+8.3 Accuracy
+------------
+
+Each row's relative L2 error against an FP64 evaluation of section 8.1 is at
+most 2^-8 (in -I8 against the dequantized cache). The error is taken over the
+result row after BF16 rounding, and rows whose FP64 result is all zero are
+compared by absolute error. The log-sum-exp is within 2^-12 relative or
+2^-12 absolute (whichever is larger) of the FP64 value. exp2 alone has a
+relative error of at most 2^-14 over [-126, 0].
+
+8.4 Jobs without visited tokens
+-------------------------------
+
+A job with status ok that visits no page (including LEN 0) writes zero to
+every result and negative infinity (0xFF800000) to every log-sum-exp. No
+result is NaN.
+
+9. Append
+=========
+
+When APPEND is set, the block writes the append source's K and V rows into
+token slot ``t = (LEN - 1) mod 64`` of the query page, that is of the KV page
+that the block-table entry of page qp points to. A token in slot 0 opens a
+new page. The translation of the query page is required for an append job
+whether or not the mask visits the page, and an invalid entry is a page fault.
+
+In -B16 the rows are copied. In -I8 each BF16 element x of the K row (V row)
+is written as ``clamp(rne(x x r), -127, 127)``, where r is the correctly
+rounded FP32 reciprocal of the page's K scale (V scale), the product is taken
+exactly and rne rounds to the nearest integer with ties to even. A zero x
+gives 0. A NaN x gives 0 and counts as a saturation, as does every element
+whose rounded product lies outside -127 to 127 or is infinite. A zero scale
+gives an infinite r, so every nonzero element saturates.
+
+The append is written only after the mask descriptor, its leaf lines, the
+append source and Q have been read without error and every visited page up to
+the query page and the query page itself have been translated without fault.
+The query page's KV read is issued only after both append write responses
+have returned. The write responses of the append are awaited before the
+job's record is written.
+
+10. Completion status
+=====================
+
+10.1 Statuses
+-------------
+
+Every accepted job ends with one of four statuses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Status
+     - Cause
+   * - 0
+     - ok
+     - The job completed and its results are written
+   * - 1
+     - page fault
+     - A block-table entry needed by the job (a visited page or an append
+       job's query page) has VALID clear
+   * - 2
+     - bus error
+     - A read or write of the job received SLVERR or DECERR
+   * - 3
+     - bad descriptor
+     - A check of section 6.2 or 6.3 failed
+
+10.2 Program order
+------------------
+
+The status and the page count never depend on timing. The operations of a
+job are ordered as follows: the descriptor read, the descriptor check, the
+mask header read and check, the leaf line reads, the append source read, the
+Q read, then for each visited page in ascending order its block-table (and
+scale) line read and translation, for the query page of an append job the
+append write, and the page's KV read, then the result writes. An append
+job's query page that is not visited is translated and appended after the
+last visited page. The status is that of the earliest failing operation, and
+the record's PAGES field is the number of visited pages before it (0 for a
+failure before the first page, the number of visited pages for ok and for a
+result write failure).
+
+A job in error writes nothing but its record, with one exception: if a KV
+read of a page before the query page fails after the append was written, the
+appended token stays in memory. A job in error disturbs no other job.
+
+10.3 Record posting
+-------------------
+
+After a job's last result write the block writes the record on the same AXI
+ID, so its write response returns after those of the results. If a result
+write response carried an error, the record is written again with status bus
+error before the producer index moves. After the record's write response the
+block increments CRING_PROD, updates the counters and sets INT_STATUS.DONE
+(and FAILED for a status other than ok). A record write that fails sets
+INT_STATUS.RECERR and ERR_STATUS.RECERR, and CRING_PROD still moves.
+
+A descriptor read that fails completes the job with status bus error, TAG 0
+and PAGES 0. The record's RING and INDEX fields identify the entry.
+
+11. Memory port
+===============
+
+11.1 Reads
+----------
+
+Read bursts are INCR with 64-byte beats (arsize 6), 1 to 16 beats, arcache
+0b0011, arprot 0, arlock 0 and arqos 0, and never cross a 4 KiB boundary. A KV
+page is read as 16-beat bursts of 1 KiB, its K half before its V half. At
+most 32 read bursts are outstanding, at most KV_INFLIGHT of them KV bursts.
+Each outstanding burst has its own ID, so data may return in any order,
+interleaved between bursts. rready is high outside reset.
+
+Control reads (descriptors, mask lines, block-table and scale lines, append
+source, Q) are issued ahead of KV bursts, and an urgent job's ahead of a bulk
+job's. From an urgent job's acceptance until its first KV burst is issued, or
+until it is known to have none, no new bulk KV burst is issued while a page
+slot is free. Among KV bursts an urgent job's go first. Apart from these
+rules the order of reads is free.
+
+11.2 Writes
+-----------
+
+Write bursts are INCR with 64-byte beats, 1 to 16 beats, awcache 0b0011,
+and never cross a 4 KiB boundary. Result bursts and completion records use
+ID 0, append writes ID 1. At most 8 write bursts are outstanding. Write data
+follows the order of the write addresses. A record is one beat with the 16
+strobes of its bytes set. The order between result writes of different jobs
+and append writes is free.
+
+12. Performance
+===============
+
+Both targets are measured with a memory that accepts every request at once,
+returns each read burst's data starting 200 cycles after its address
+handshake, one beat per cycle in the order the bursts become ready, and
+returns each write response 200 cycles after the last write beat, with no
+backpressure on any channel.
+
+The latency of a job that visits P pages is at most ``520 P + 1,500`` cycles
+in both variants, measured from the cycle in which the producer index write
+is accepted (the AXI4-Lite W handshake) to the cycle in which the record's
+write response is accepted.
+
+An urgent job's first KV read is issued within 1,000 cycles of its doorbell
+(the same start point) while three bulk jobs stream and KV_INFLIGHT is at its
+reset value.

@@ -1,0 +1,387 @@
+=====================================
+Awasa-ATTN Microarchitecture
+=====================================
+
+1. Block structure
+==================
+
+Awasa-ATTN is built from eleven units around one clock and one synchronized
+reset. aw_csr owns the control registers and the job lifecycle from the
+descriptor read to the completion record. aw_mask, aw_ptw and aw_sched turn a
+job into a stream of translated pages and give each page one of four page
+slots. aw_fetch owns the AXI read channels and fills the slot buffers in
+aw_kvbuf. aw_qk, aw_smax and aw_pv compute one page at a time in slot order,
+and aw_out normalizes the finished rows and owns the AXI write channels.
+aw_append writes the new token's K and V rows into the tail page.
+
+The units and the storage they hold are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Unit
+     - Function
+     - Storage
+   * - aw_csr
+     - AXI4-Lite registers, two submission rings, descriptor fetch and check,
+       parking of dependent jobs, completion ring, interrupt
+     - Four context records (descriptor fields, ring, index, start cycle)
+   * - aw_sched
+     - Job contexts, error ranking, page queues, slot allocation, KV command
+       issue, job end and ticket order
+     - Q store, accumulator store, four page queues, slot queue
+   * - aw_mask
+     - Mask header read and check, leaf reads, page generator
+     - Leaf store (256 x 256 bits), four generator states
+   * - aw_ptw
+     - Block-table and scale line reads, entry cache, translation, faults
+     - 16-line entry cache tagged by context
+   * - aw_fetch
+     - Control-read arbitration, KV burst issue, tag table, read routing
+     - 32-entry tag table, per-slot burst counters
+   * - aw_kvbuf
+     - Four page buffers with a K half and a V half, owner state per half
+     - 16 x fakeram7_256x256
+   * - aw_qk
+     - Q registers, 16 x 32 BF16 products, 16 adder trees, score constant,
+       tail masking, page row maxima
+     - 32 Kbit Q register array
+   * - aw_smax
+     - Running row maxima and sums for four contexts, alpha, four exp2
+       lanes, P rounding
+     - Score buffer (two banks of 64 x 512 bits)
+   * - aw_pv
+     - 16 x 32 BF16 products into 2,048 page accumulators, 32-lane merge
+     - 64 Kbit page accumulator array
+   * - aw_out
+     - 1/l, log2(l), normalization, BF16 rounding, write arbiter
+     - Write tracking for 8 outstanding bursts
+   * - aw_append
+     - Append source read, tail-page write, -I8 quantization
+     - Four append source buffers
+
+2. Conventions
+==============
+
+Every inter-unit signal is named after the unit that drives it
+(``mask_pg_valid`` is driven by aw_mask, ``ptw_pg_ready`` by aw_ptw).
+A transfer on a valid/ready pair happens in a cycle in which both are high.
+A valid, once raised, is held with its payload stable until the transfer.
+Pulses (names without a ready partner, such as ``fetch_half_done``) are
+one cycle long and cannot be refused. Per-context levels are four-bit vectors
+indexed by context number. All widths and codes come from the include files
+aw_params.vh, aw_codes.vh and aw_formats.vh.
+
+Assertions for every handshake, FIFO and ownership rule below are written as
+bound SystemVerilog checkers in dv/checkers.
+
+3. Job start and end
+====================
+
+3.1 Start broadcast
+-------------------
+
+aw_csr starts a job by pulsing ``csr_start_valid`` with the context number,
+the urgent flag and the whole 512-bit descriptor (``csr_start_desc``), after
+every descriptor check has passed and the job is no longer parked. A start is
+only issued for a context that is idle in every unit, so every unit accepts
+it in any cycle. aw_sched, aw_mask, aw_ptw and aw_append take their own
+fields from the descriptor and reset their per-context state. aw_ptw drops the
+context's entry-cache lines at this pulse.
+
+3.2 Job end and output ticket
+-----------------------------
+
+aw_sched ends a job when it has seen the job's last page token (or recorded
+an error) and the job is quiet: no slot held, no Q read outstanding, and
+``mask_ctx_busy``, ``ptw_ctx_busy``, ``fetch_ctx_busy`` and
+``append_ctx_busy`` all low for the context. It then offers
+``sched_end_*`` to aw_csr with the status, the page count of the record and
+an output mode.
+
+The output modes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Mode
+     - Meaning for aw_out
+   * - NONE
+     - No result writes and no stream from aw_pv. Used for a job in error
+       whose last visited page never received a slot, and for aw_csr's own
+       records (bad descriptor, descriptor read error).
+   * - ZERO
+     - Write zero results and a log-sum-exp of negative infinity. Used for
+       an ok job with no visited page.
+   * - PV
+     - Take the job's final stream from aw_pv and write the results.
+   * - DROP
+     - Take the job's final stream from aw_pv and discard it. Used for a job
+       in error whose last visited page received a slot.
+
+aw_pv emits final streams in slot order, and aw_out takes tickets in order,
+so aw_sched offers PV and DROP ends in the order in which the jobs' last pages
+were allocated. NONE and ZERO ends may pass them.
+
+aw_csr turns each end into a ticket (``csr_tkt_*``) holding the mode, the
+result address, the completion entry address and the 128-bit record. It
+reserves the completion entry before it offers the ticket, so a full
+completion ring stalls new tickets and never a job's writes. aw_out writes the
+results, then the record on the result ID, and pulses ``out_rec_done`` after
+the record's write response. If a result write response carried an error,
+aw_out first writes the record again with status bus error and reports
+``out_rec_done_rewritten``. aw_csr then advances the completion producer
+index, updates the interrupt status and frees the context.
+
+3.3 Error ranking
+-----------------
+
+A job's status is that of its earliest failing operation in program order.
+Each error is reported with a rank ``{phase, idx, step}`` (20 bits) and
+aw_sched keeps the lowest rank seen per context. The phases are DESC, MASK,
+APPSRC, Q, PAGE and RESULT, in that order. Within PAGE, ``idx`` is the
+visited-page ordinal and the steps are XLATE (block-table and scale lines),
+APPEND (the append write of the tail page) and KV (the page's KV read). For
+an error of phase PAGE the record's page count is ``idx``, for earlier phases
+it is 0, and for an ok job it is the number of visited pages.
+
+Once an error is recorded, ``sched_abort`` is raised for the context until
+its next start. aw_mask stops generating, aw_ptw drops the context's tokens,
+aw_append gives up an append that has not been issued, and aw_sched allocates
+no slot to a queued page whose rank is above the recorded one. Queued pages
+below it are still read, so that an earlier error can take its place.
+
+Error sources are: aw_mask (``mask_err_*``, phase MASK), aw_append
+(``append_err_*``, phases APPSRC and PAGE/APPEND), aw_ptw (a token with
+``ptw_pg_fault`` set, phase PAGE/XLATE), aw_sched's own Q reads (phase Q) and
+``fetch_half_err`` (phase PAGE/KV, with aw_sched mapping the slot to its
+page ordinal).
+
+4. Control reads
+================
+
+All reads go through aw_fetch. Five control clients (aw_csr, aw_mask,
+aw_ptw, aw_append and aw_sched, numbered by ``AW_CL_*``) request bursts with
+``<client>_rd_valid`` and ``fetch_rd_ready[client]``. A request carries a
+48-bit address, 1 to 16 beats, the context, the urgent flag and an 8-bit user
+field that is returned with the data. A request never crosses a 4 KiB
+boundary, and a client only requests a burst whose every beat it can accept,
+because aw_fetch holds RREADY high.
+
+Returned beats are presented on one shared bus for one cycle each:
+``fetch_rd_valid[client]``, ``fetch_rd_data``, ``fetch_rd_err`` (RRESP
+SLVERR or DECERR on this beat), ``fetch_rd_last``, ``fetch_rd_ctx``,
+``fetch_rd_user`` and ``fetch_rd_beat`` (beat number within the burst). Beats
+of one burst arrive in order; bursts return in any order.
+
+aw_fetch grants control requests ahead of KV bursts, urgent requests ahead of
+bulk ones, and otherwise in the fixed order aw_csr, aw_mask, aw_ptw,
+aw_append, aw_sched.
+
+5. Page stream
+==============
+
+5.1 Tokens
+----------
+
+aw_mask emits one ordered token stream per job, interleaved across contexts,
+to aw_ptw, which passes it to aw_sched with the translation added. The token
+fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ctx
+     - Context number
+   * - page
+     - Logical page number (0 to 16,383)
+   * - idx
+     - Ordinal of the page among the job's visited pages, starting at 0. On
+       a token without visit it is the number of visited pages.
+   * - count
+     - Valid tokens in the page, 64 or fewer on the query page
+   * - visit
+     - The page is visited (computed)
+   * - last
+     - The last visited page of the job
+   * - tail
+     - The page is the query page of a job with the append flag, so its
+       translation is required and the append waits for it
+   * - end
+     - The last token of the job
+   * - addr (aw_ptw)
+     - Physical page address
+   * - kscale, vscale (aw_ptw)
+     - The page's scales in -I8, 1.0 in -B16
+   * - fault (aw_ptw)
+     - NONE, PAGE (invalid entry) or BUSERR (block-table or scale line read
+       error). A faulted token ends the job's stream.
+
+Every job ends with exactly one token that has ``end`` set. A job with no
+visited page and no append sends one token with ``visit`` and ``tail`` low.
+A job with the append flag whose query page is not visited sends an
+append-only token (``visit`` low, ``tail`` high) last.
+
+5.2 Credits
+-----------
+
+aw_sched holds a page queue of ``AW_PGQ_DEPTH`` tokens per context. aw_mask
+keeps a credit count per context, set to ``AW_PGQ_DEPTH`` at the start, taken
+for every token and returned by each ``sched_pgq_pop`` of that context, so
+aw_ptw never waits on aw_sched and one context cannot block another.
+
+5.3 Translation
+---------------
+
+aw_ptw translates tokens in order. A translated page is at
+``KV_BASE + (PPN x KV_HEADS + head) x page size``. The block-table line
+(64 bytes) and, in -I8, the scale line are read through the entry cache. A
+token whose entry is invalid or whose line read failed leaves with its fault
+code, and every later token of that context is dropped until the next start.
+For a tail token that translates cleanly, aw_ptw pulses ``ptw_tail_valid``
+to aw_append in the cycle the token leaves.
+
+6. Slots and buffers
+====================
+
+6.1 Allocation
+--------------
+
+aw_sched gives a free slot (``kvbuf_slot_free``) to the head token of one
+context's page queue when that context's setup is complete (``sched_q_done``,
+``mask_setup_done`` and ``append_src_done``). The urgent job with a waiting
+page goes first, otherwise the oldest bulk job. Bulk pages hold at most three
+slots. In the allocating cycle aw_sched pulses ``sched_alloc``, transfers a
+KV command to aw_fetch and pushes the slot queue entry for aw_qk. The KV
+command's ``hold`` flag marks the tail page of a job with append.
+
+``sched_bulk_pause`` is high while an urgent job has been started and has
+issued no KV burst yet (``fetch_kv_issue``), has not ended its stream without
+one, and a slot is free. The last condition keeps partly read bulk pages
+moving when every slot is taken.
+
+6.2 Half ownership
+------------------
+
+Each slot has a K half and a V half, each a single-port RAM of 256 x 512 bits
+(two fakeram7_256x256 macros). The owner states of each half are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - State
+     - Owner
+     - Leaves on
+   * - FREE
+     - nobody
+     - ``sched_alloc`` of the slot (both halves)
+   * - FILLING
+     - aw_fetch
+     - ``fetch_half_done`` for the half
+   * - COMPUTING
+     - aw_qk (K) or aw_pv (V)
+     - ``qk_k_release`` or ``pv_v_release``
+
+A slot is free when both halves are FREE. Writes are legal only to a FILLING
+half and reads only from a COMPUTING half. Reads return data
+``AW_KVBUF_RD_LAT`` (2) cycles after the enable.
+
+6.3 KV reads
+------------
+
+aw_fetch reads a page as 16-beat bursts, the K half's bursts first. In -B16 a
+half is 16 bursts (256 beats, 16 KiB), in -I8 8 bursts (128 beats, 8 KiB),
+and the V half starts one half size above the page address. Burst ``b``,
+beat ``e`` of a half is written to buffer address ``16b + e``. At most
+``KV_INFLIGHT`` KV bursts are outstanding. Among KV bursts the urgent slot
+goes first, otherwise the oldest slot, and non-urgent bursts wait while
+``sched_bulk_pause`` is high. A page with ``hold`` waits for
+``append_ok[ctx]``. If ``append_fail[ctx]`` rises instead, aw_fetch reports
+both halves done with error and reads nothing.
+
+7. Compute pipeline
+===================
+
+7.1 Scores
+----------
+
+aw_qk takes slot queue entries in order. It reloads its Q registers from the
+Q store (64 words, word ``{ctx, w}`` holding row ``w/4``, dimensions
+``32(w mod 4)`` to ``32(w mod 4) + 31``) when the context differs from the
+loaded one or the page is the job's first. For every token it reads four K
+beats (-B16) or two (-I8, one beat every two cycles), forms 16 x 32 BF16
+products per cycle, sums each row's 32 products in a pipelined FP32 tree and
+combines the four chunks. The score is the sum times
+``c = softmax scale x log2(e)`` (times the K scale in -I8), formed once per
+page. Tokens at or past ``count`` get negative infinity after the tree. A
+page takes 256 cycles in both variants.
+
+Scores go to the score buffer in aw_smax (``qk_sc_wr_*``, word = token,
+row ``r`` at bits ``32r``). At the page end aw_qk hands the bank over with
+``qk_page_*``, including the page's row maxima. aw_smax returns each bank
+with ``smax_bank_free`` once it has read it.
+
+7.2 Softmax
+-----------
+
+aw_smax keeps the running maximum ``m`` and sum ``l`` of each row for four
+contexts. For a page it sets ``m_new = max(m_old, page max)`` and
+``alpha = exp2(m_old - m_new)`` (1 where the maximum did not rise), sends the
+page header ``smax_pg_*`` to aw_pv, then streams the 64 tokens' weights
+``P = exp2(s - m_new)`` rounded to BF16 (16 per token, ``smax_p_*``). The
+page's weights are summed in FP32 and merged as ``l = alpha x l + page sum``.
+The row sums after the page ride on ``smax_p_l`` with token 63. In -I8 the
+weight sent is ``P x V scale`` rounded once, and the row sum adds the rounded
+weights times the reciprocal of the V scale (the rounded ``P`` where the
+V scale is zero).
+
+7.3 Values
+----------
+
+aw_pv takes a page header, waits for the V half, and for each token
+multiplies its 16 weights by the token's 128 V values into 2,048 FP32 page
+accumulators that start at zero. Products of tokens at or past ``count`` are
+forced to zero. Each accumulator is updated once every four cycles. After the
+page it releases the V half and merges 32 lanes at a time into the
+accumulator store as ``O = alpha x O + page sum`` (the first page writes
+without reading). On the job's last page the merged words go to aw_out
+instead (``pv_out_*``, word order row-major, four 32-value chunks per row,
+with the row maxima and sums alongside).
+
+7.4 Output
+----------
+
+aw_out computes ``1/l`` and ``log2(l)`` per row, scales each value by
+``1/l``, rounds it to BF16 and writes 64 result beats followed by the
+log-sum-exp beat ``(m + log2 l) x ln 2``. Rows with ``l = 0`` give zeros
+and negative infinity. Result bursts are at most 16 beats and never cross a
+4 KiB boundary.
+
+8. Write channel
+================
+
+aw_out arbitrates between result bursts, append bursts and completion
+records at burst granularity, keeps write data in address order and allows at
+most 8 bursts outstanding. Results and records use ID 0, append writes ID 1.
+Append write responses are passed back to aw_append in order on
+``out_append_bresp_*``.
+
+9. Append
+=========
+
+aw_append reads the append source (8 beats, K row then V row) at the start
+of a job with the append flag and raises ``append_src_done`` when it has
+arrived. Jobs without append raise it at once. It issues the K and V row
+writes only when all of these hold: ``ptw_tail_valid`` has been seen for the
+job, ``mask_setup_done`` and ``sched_q_done`` are high, and
+``sched_abort`` is low. Slot ``(context length - 1) mod 64`` of the tail page
+is written (256 bytes per row in -B16, 128 in -I8). ``append_ok`` rises when
+both responses are OK. A source read error, a write error or an abort before
+the writes raises ``append_fail``.
