@@ -385,3 +385,41 @@ job, ``mask_setup_done`` and ``sched_q_done`` are high, and
 is written (256 bytes per row in -B16, 128 in -I8). ``append_ok`` rises when
 both responses are OK. A source read error, a write error or an abort before
 the writes raises ``append_fail``.
+
+10. Protocol models
+===================
+
+Two Murphi models check the slot, ownership and ordering rules of this
+document at the smallest size where requests collide. ``make model`` runs
+both (outside CI). Each finishes in about a second.
+
+The first model (dv/murphi/aw_slots.m) follows the messages between the slot
+allocator, aw_fetch, the buffer halves, the arrays and aw_append. Two jobs of
+two pages share two slots and three read tags, job 0 appends into its last
+page, read and write responses return in any order, and one of seven error
+scenarios (page faults, KV read errors, an append write error and their
+combinations) is chosen at the start. It checks that a half is written only
+while FILLING, that the arrays read the data of their own page and see the
+appended token in the tail page, that each job's pages are computed in
+ascending order, that each job posts exactly one record whose rank follows
+program order, and that no state is stuck. It leaves out the control reads,
+the mask and translation pipelines (a translation is taken at allocation) and
+the urgent rules. With the hold on the tail page removed it finds a read of
+the tail page before the append lands (DR-02).
+
+The second model (dv/murphi/aw_sched_tables.m) steps the slot table, the
+slot queue, the half states and the KV issue rule one clock cycle per rule.
+Two slots serve a bulk job of three pages and an urgent job of one page that
+arrives in any cycle, the bulk limit is one slot (the four-slot design's
+three), the KV limit is two bursts and the memory returns any outstanding
+burst in any cycle. It checks the owner rules, the slot order and that both
+jobs can always finish. With bulk pages allowed in every slot and the bulk
+pause applied regardless of free slots, it finds the hang of R2-01 in the
+design review. Either fix alone removes it in this model. Both are kept.
+It leaves out errors, appends and the control reads.
+
+Decisions taken while writing the models are part of this document: a slot
+whose hold page meets an append failure reports both halves done with error
+without reading (section 6.3), reads already allocated before an error is
+recorded are still issued, and the arrays process every slot in order even
+when it carries an error, so later slots never wait on it.
