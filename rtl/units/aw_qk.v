@@ -50,6 +50,7 @@ module aw_qk #(
   `include "aw_params.vh"
   `include "aw_codes.vh"
   `include "aw_formats.vh"
+  `include "aw_arith.vh"
 
   // ---- Ports ----
   input wire clk;
@@ -93,27 +94,429 @@ module aw_qk #(
   input wire smax_bank_free;
   input wire smax_bank_free_id;
 
-  // ---- Placeholder outputs ----
-  assign qk_slot_ready = 1'b0;
-  assign qk_buf_rd_en = 1'b0;
-  assign qk_buf_rd_slot = {(AW_SLOT_W) {1'b0}};
-  assign qk_buf_rd_addr = {(AW_BUF_ADDR_W) {1'b0}};
-  assign qk_k_release = 1'b0;
-  assign qk_k_release_slot = {(AW_SLOT_W) {1'b0}};
-  assign qk_q_rd_en = 1'b0;
-  assign qk_q_rd_addr = {(AW_QSTORE_ADDR_W) {1'b0}};
-  assign qk_sc_wr_en = 1'b0;
-  assign qk_sc_wr_bank = 1'b0;
-  assign qk_sc_wr_addr = {(AW_SCORE_ADDR_W) {1'b0}};
-  assign qk_sc_wr_data = {(AW_ROW_FP_W) {1'b0}};
-  assign qk_page_valid = 1'b0;
-  assign qk_page_bank = 1'b0;
-  assign qk_page_slot = {(AW_SLOT_W) {1'b0}};
-  assign qk_page_ctx = {(AW_CTX_W) {1'b0}};
-  assign qk_page_first = 1'b0;
-  assign qk_page_last = 1'b0;
-  assign qk_page_count = {(AW_COUNT_W) {1'b0}};
-  assign qk_page_vscale = {(AW_FP_W) {1'b0}};
-  assign qk_page_max = {(AW_ROW_FP_W) {1'b0}};
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam I8 = (VARIANT == AW_VARIANT_I8);
+  localparam CHUNKS = 4;
+  localparam Q_WORDS = AW_ROWS * CHUNKS;
+  localparam LAST_CYCLE = AW_PAGE_TOKENS * CHUNKS - 1;
+  localparam [7:0] LAST_READ = I8 ? LAST_CYCLE - 1 : LAST_CYCLE;
+  localparam SCALE_LAT = I8 ? 2 * AW_LAT_FMUL : AW_LAT_FMUL;
+
+  // Stage of each step, counted from the K read
+  localparam ST_DATA = AW_KVBUF_RD_LAT;
+  localparam ST_CONV = ST_DATA + 1;
+  localparam ST_MUL = ST_CONV + 1;
+  localparam ST_TREE = ST_MUL + AW_LAT_BMUL;
+  localparam ST_PAIR = ST_TREE + 5 * AW_LAT_FADD;
+  localparam ST_HOLD = ST_PAIR + AW_LAT_FADD;
+  localparam ST_SCALE = ST_HOLD + AW_LAT_FADD;
+  localparam ST_MASK = ST_SCALE + AW_LAT_FMUL;
+
+  // Front end
+  localparam FE_W = 2;
+  localparam [FE_W-1:0] FE_IDLE = 2'd0;
+  localparam [FE_W-1:0] FE_LOAD = 2'd1;
+  localparam [FE_W-1:0] FE_WAIT = 2'd2;
+  localparam [FE_W-1:0] FE_RUN = 2'd3;
+
+  // Score bank owner
+  localparam BANK_W = 2;
+  localparam [BANK_W-1:0] BANK_FREE = 2'd0;
+  localparam [BANK_W-1:0] BANK_FILL = 2'd1;
+  localparam [BANK_W-1:0] BANK_HELD = 2'd2;
+
+  // Tag fields
+  localparam TAG_VALID = 0;
+  localparam TAG_READ = 1;
+  localparam TAG_LAST_READ = 2;
+  localparam TAG_BANK = 3;
+  localparam TAG_CHUNK = 4;
+  localparam TAG_TOKEN = 6;
+  localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
+
+  // ---- INT8 to BF16, exact ----
+  function [AW_BF_W-1:0] int8_to_bf16;
+    input [7:0] value;
+    reg [7:0] magnitude;
+    reg [2:0] top;
+    reg [6:0] shifted;
+    integer bit_index;
+    begin
+      magnitude = value[7] ? (~value + 8'd1) : value;
+      top = 3'd0;
+      for (bit_index = 1; bit_index < 8; bit_index = bit_index + 1) begin
+        if (magnitude[bit_index]) top = bit_index[2:0];
+      end
+      shifted = magnitude[6:0] << (3'd7 - top);
+      if (magnitude == 8'd0) int8_to_bf16 = {AW_BF_W{1'b0}};
+      else int8_to_bf16 = {value[7], 8'd127 + {5'd0, top}, shifted};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Front end
+  // ==========================================================================
+  reg alive_q;
+  reg [FE_W-1:0] fe_state_q;
+  reg [7:0] cycle_q;
+  reg [AW_SLOT_W-1:0] cur_slot_q;
+  reg [AW_CTX_W-1:0] cur_ctx_q;
+  reg cur_bank_q;
+  reg next_bank_q;
+  reg [BANK_W-1:0] bank_state_q[0:1];
+  reg page_done_q[0:1];
+  reg hand_bank_q;
+  reg q_loaded_q;
+  reg [AW_CTX_W-1:0] q_ctx_q;
+  reg [6:0] q_req_q;
+  reg [5:0] q_ret_q;
+  reg [SCALE_LAT:0] scale_wait_q;
+
+  // Page fields, one set per score bank
+  reg [AW_SLOT_W-1:0] info_slot_q[0:1];
+  reg [AW_CTX_W-1:0] info_ctx_q[0:1];
+  reg info_first_q[0:1];
+  reg info_last_q[0:1];
+  reg [AW_COUNT_W-1:0] info_count_q[0:1];
+  reg [AW_FP_W-1:0] info_vscale_q[0:1];
+  reg [AW_FP_W-1:0] info_c_q[0:1];
+  reg [AW_FP_W-1:0] page_scale_q;
+  reg [AW_FP_W-1:0] page_kscale_q;
+  wire [AW_FP_W-1:0] scale_log2e;
+  wire [AW_FP_W-1:0] page_c;
+
+  wire [TAG_W-1:0] tag_s0;
+  reg [TAG_W-1:0] tag_q[1:ST_MASK];
+
+  wire pipe_busy = tag_q[1][TAG_VALID] | tag_q[2][TAG_VALID] | tag_q[3][TAG_VALID] |
+      tag_q[ST_MUL][TAG_VALID];
+  wire slot_pop = qk_slot_ready & sched_slot_valid;
+  wire reload = ~q_loaded_q | (sched_slot_ctx != q_ctx_q) | sched_slot_first;
+  wire q_take = qk_q_rd_en & sched_q_rd_gnt;
+  wire q_loaded_now = sched_q_rd_valid & (q_ret_q == Q_WORDS - 1);
+  wire page_hand = qk_page_valid & smax_page_ready;
+  wire run = (fe_state_q == FE_RUN);
+  wire last_cycle = run & (cycle_q == LAST_CYCLE);
+
+  assign qk_slot_ready = alive_q & (fe_state_q == FE_IDLE) &
+      (bank_state_q[next_bank_q] == BANK_FREE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q      <= 1'b0;
+      fe_state_q   <= FE_IDLE;
+      cycle_q      <= 8'd0;
+      cur_slot_q   <= {AW_SLOT_W{1'b0}};
+      cur_ctx_q    <= {AW_CTX_W{1'b0}};
+      cur_bank_q   <= 1'b0;
+      next_bank_q  <= 1'b0;
+      q_loaded_q   <= 1'b0;
+      q_ctx_q      <= {AW_CTX_W{1'b0}};
+      q_req_q      <= 7'd0;
+      q_ret_q      <= 6'd0;
+      scale_wait_q <= {(SCALE_LAT + 1) {1'b0}};
+    end else begin
+      alive_q      <= 1'b1;
+      scale_wait_q <= {scale_wait_q[SCALE_LAT-1:0], slot_pop};
+
+      case (fe_state_q)
+        FE_IDLE: begin
+          if (slot_pop) begin
+            cur_slot_q  <= sched_slot_id;
+            cur_ctx_q   <= sched_slot_ctx;
+            cur_bank_q  <= next_bank_q;
+            next_bank_q <= ~next_bank_q;
+            q_req_q     <= 7'd0;
+            q_ret_q     <= 6'd0;
+            if (reload) begin
+              q_loaded_q <= 1'b0;
+              fe_state_q <= FE_LOAD;
+            end else begin
+              fe_state_q <= FE_WAIT;
+            end
+          end
+        end
+
+        FE_LOAD: begin
+          if (q_take) begin
+            q_req_q <= q_req_q + 7'd1;
+          end
+          if (sched_q_rd_valid) begin
+            q_ret_q <= q_ret_q + 6'd1;
+          end
+          if (q_loaded_now) begin
+            q_loaded_q <= 1'b1;
+            q_ctx_q    <= cur_ctx_q;
+            fe_state_q <= FE_WAIT;
+          end
+        end
+
+        FE_WAIT: begin
+          if (kvbuf_k_ready[cur_slot_q]) begin
+            cycle_q    <= 8'd0;
+            fe_state_q <= FE_RUN;
+          end
+        end
+
+        default: begin
+          cycle_q <= cycle_q + 8'd1;
+          if (last_cycle) begin
+            fe_state_q <= FE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---- Page fields ----
+  always @(posedge clk) begin
+    if (slot_pop) begin
+      info_slot_q[next_bank_q]   <= sched_slot_id;
+      info_ctx_q[next_bank_q]    <= sched_slot_ctx;
+      info_first_q[next_bank_q]  <= sched_slot_first;
+      info_last_q[next_bank_q]   <= sched_slot_last;
+      info_count_q[next_bank_q]  <= sched_slot_count;
+      info_vscale_q[next_bank_q] <= sched_slot_vscale;
+      page_scale_q               <= sched_slot_scale;
+      page_kscale_q              <= sched_slot_kscale;
+    end
+    if (scale_wait_q[SCALE_LAT]) begin
+      info_c_q[cur_bank_q] <= page_c;
+    end
+  end
+
+  // ---- Page constant ----
+  // The multipliers run on the held page scales, so their outputs are stable
+  // when sampled SCALE_LAT cycles after the pop.
+  aw_fp_mul u_scale_log2e (
+      .clk    (clk),
+      .a      (page_scale_q),
+      .b      (AW_FP_LOG2E),
+      .product(scale_log2e)
+  );
+
+  generate
+    if (I8) begin : g_kscale
+      aw_fp_mul u_kscale (
+          .clk    (clk),
+          .a      (scale_log2e),
+          .b      (page_kscale_q),
+          .product(page_c)
+      );
+    end else begin : g_no_kscale
+      assign page_c = scale_log2e;
+      wire unused_kscale = ^page_kscale_q;
+    end
+  endgenerate
+
+  // ---- Q reload ----
+  // Requests wait until the last products of the previous page have left
+  // the multipliers, because each returned word overwrites its row at once.
+  assign qk_q_rd_en   = (fe_state_q == FE_LOAD) & ~q_req_q[6] & ~pipe_busy;
+  assign qk_q_rd_addr = {cur_ctx_q, q_req_q[5:0]};
+
+  // ---- K reads ----
+  wire read_now = run & (~I8 | ~cycle_q[0]);
+
+  assign qk_buf_rd_en = read_now;
+  assign qk_buf_rd_slot = cur_slot_q;
+  assign qk_buf_rd_addr = I8 ? {1'b0, cycle_q[7:1]} : cycle_q;
+
+  // ==========================================================================
+  // Tag pipeline
+  // ==========================================================================
+  assign tag_s0[TAG_VALID] = run;
+  assign tag_s0[TAG_READ] = read_now;
+  assign tag_s0[TAG_LAST_READ] = run & (cycle_q == LAST_READ);
+  assign tag_s0[TAG_BANK] = cur_bank_q;
+  assign tag_s0[TAG_CHUNK+:2] = cycle_q[1:0];
+  assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = cycle_q[7:2];
+
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= ST_MASK; stage = stage + 1) begin
+        tag_q[stage] <= {TAG_W{1'b0}};
+      end
+    end else begin
+      tag_q[1] <= tag_s0;
+      for (stage = 2; stage <= ST_MASK; stage = stage + 1) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // ---- K release ----
+  wire release_bank = tag_q[ST_DATA][TAG_BANK];
+
+  assign qk_k_release      = tag_q[ST_DATA][TAG_LAST_READ];
+  assign qk_k_release_slot = info_slot_q[release_bank];
+
+  // ==========================================================================
+  // K beat to BF16 chunk
+  // ==========================================================================
+  reg [AW_DATA_W-1:0] beat_q;
+  reg [AW_DATA_W-1:0] k_chunk_q;
+
+  always @(posedge clk) begin
+    if (tag_q[ST_DATA][TAG_READ]) begin
+      beat_q <= kvbuf_k_rdata;
+    end
+  end
+
+  generate
+    if (I8) begin : g_int8
+      // Chunks 2h and 2h+1 are the low and high 32 bytes of beat h
+      wire [AW_DATA_W/2-1:0] half_beat = tag_q[ST_CONV][TAG_CHUNK] ?
+          beat_q[AW_DATA_W-1:AW_DATA_W/2] : beat_q[AW_DATA_W/2-1:0];
+      reg [AW_DATA_W-1:0] converted;
+      integer dim;
+      always @(*) begin
+        for (dim = 0; dim < AW_DATA_W / AW_BF_W; dim = dim + 1) begin
+          converted[dim*AW_BF_W+:AW_BF_W] = int8_to_bf16(half_beat[dim*8+:8]);
+        end
+      end
+      always @(posedge clk) begin
+        k_chunk_q <= converted;
+      end
+    end else begin : g_bf16
+      always @(posedge clk) begin
+        k_chunk_q <= beat_q;
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Q registers and row arrays
+  // ==========================================================================
+  wire [AW_ROWS*AW_DATA_W-1:0] q_chunks;
+
+  aw_qk_qregs u_qregs (
+      .clk     (clk),
+      .wr_en   (sched_q_rd_valid),
+      .wr_word (q_ret_q),
+      .wr_data (sched_q_rd_data),
+      .rd_chunk(tag_q[ST_MUL][TAG_CHUNK+:2]),
+      .rd_data (q_chunks)
+  );
+
+  wire                   hold_pair = tag_q[ST_HOLD][TAG_CHUNK+:2] == 2'd1;
+  wire [    AW_FP_W-1:0] row_c = info_c_q[tag_q[ST_SCALE][TAG_BANK]];
+  wire [AW_ROW_FP_W-1:0] row_score;
+
+  genvar row;
+  generate
+    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
+      aw_qk_row u_row (
+          .clk      (clk),
+          .q_chunk  (q_chunks[row*AW_DATA_W+:AW_DATA_W]),
+          .k_chunk  (k_chunk_q),
+          .hold_pair(hold_pair),
+          .scale    (row_c),
+          .score    (row_score[row*AW_FP_W+:AW_FP_W])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Masking and score write
+  // ==========================================================================
+  // The mask replaces the score, because stale K past the count can hold
+  // Inf or NaN that no added offset would hide.
+  wire [      TAG_W-1:0] mask_tag = tag_q[ST_MASK];
+  wire                   mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:2] == 2'd3);
+  wire [ AW_TOKEN_W-1:0] mask_token = mask_tag[TAG_TOKEN+:AW_TOKEN_W];
+  wire                   mask_bank = mask_tag[TAG_BANK];
+  wire                   masked = {1'b0, mask_token} >= info_count_q[mask_bank];
+
+  reg                    score_valid_q;
+  reg                    score_bank_q;
+  reg  [ AW_TOKEN_W-1:0] score_token_q;
+  reg  [AW_ROW_FP_W-1:0] score_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      score_valid_q <= 1'b0;
+      score_bank_q  <= 1'b0;
+      score_token_q <= {AW_TOKEN_W{1'b0}};
+    end else begin
+      score_valid_q <= mask_token_end;
+      score_bank_q  <= mask_bank;
+      score_token_q <= mask_token;
+    end
+  end
+
+  always @(posedge clk) begin
+    score_q <= masked ? {AW_ROWS{AW_FP_NEG_INF}} : row_score;
+  end
+
+  assign qk_sc_wr_en   = score_valid_q;
+  assign qk_sc_wr_bank = score_bank_q;
+  assign qk_sc_wr_addr = score_token_q;
+  assign qk_sc_wr_data = score_q;
+
+  // ---- Page row maxima ----
+  reg [AW_ROW_FP_W-1:0] max_q[0:1];
+  wire [AW_ROW_FP_W-1:0] max_old = max_q[score_bank_q];
+  wire [AW_ROW_FP_W-1:0] max_new;
+
+  generate
+    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_max
+      aw_fp_max u_max (
+          .a     (max_old[row*AW_FP_W+:AW_FP_W]),
+          .b     (score_q[row*AW_FP_W+:AW_FP_W]),
+          .result(max_new[row*AW_FP_W+:AW_FP_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (score_valid_q) begin
+      max_q[score_bank_q] <= (score_token_q == {AW_TOKEN_W{1'b0}}) ? score_q : max_new;
+    end
+  end
+
+  // ==========================================================================
+  // Bank ownership and page hand-over
+  // ==========================================================================
+  wire page_end = score_valid_q & (&score_token_q);
+
+  integer bank;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        bank_state_q[bank] <= BANK_FREE;
+        page_done_q[bank]  <= 1'b0;
+      end
+      hand_bank_q <= 1'b0;
+    end else begin
+      if (slot_pop) begin
+        bank_state_q[next_bank_q] <= BANK_FILL;
+      end
+      if (page_end) begin
+        page_done_q[score_bank_q] <= 1'b1;
+      end
+      if (page_hand) begin
+        page_done_q[hand_bank_q]  <= 1'b0;
+        bank_state_q[hand_bank_q] <= BANK_HELD;
+        hand_bank_q               <= ~hand_bank_q;
+      end
+      if (smax_bank_free) begin
+        bank_state_q[smax_bank_free_id] <= BANK_FREE;
+      end
+    end
+  end
+
+  assign qk_page_valid  = page_done_q[hand_bank_q];
+  assign qk_page_bank   = hand_bank_q;
+  assign qk_page_slot   = info_slot_q[hand_bank_q];
+  assign qk_page_ctx    = info_ctx_q[hand_bank_q];
+  assign qk_page_first  = info_first_q[hand_bank_q];
+  assign qk_page_last   = info_last_q[hand_bank_q];
+  assign qk_page_count  = info_count_q[hand_bank_q];
+  assign qk_page_vscale = info_vscale_q[hand_bank_q];
+  assign qk_page_max    = max_q[hand_bank_q];
 
 endmodule

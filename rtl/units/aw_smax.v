@@ -42,6 +42,7 @@ module aw_smax #(
   `include "aw_params.vh"
   `include "aw_codes.vh"
   `include "aw_formats.vh"
+  `include "aw_arith.vh"
 
   // ---- Ports ----
   input wire clk;
@@ -77,21 +78,445 @@ module aw_smax #(
   output wire [AW_TOKEN_W-1:0] smax_p_token;
   output wire [AW_ROW_FP_W-1:0] smax_p_l;
 
-  // ---- Placeholder outputs ----
-  assign smax_page_ready = 1'b0;
-  assign smax_bank_free = 1'b0;
-  assign smax_bank_free_id = 1'b0;
-  assign smax_pg_valid = 1'b0;
-  assign smax_pg_slot = {(AW_SLOT_W) {1'b0}};
-  assign smax_pg_ctx = {(AW_CTX_W) {1'b0}};
-  assign smax_pg_first = 1'b0;
-  assign smax_pg_last = 1'b0;
-  assign smax_pg_count = {(AW_COUNT_W) {1'b0}};
-  assign smax_pg_alpha = {(AW_ROW_FP_W) {1'b0}};
-  assign smax_pg_m = {(AW_ROW_FP_W) {1'b0}};
-  assign smax_p_valid = 1'b0;
-  assign smax_p_data = {(AW_ROW_BF_W) {1'b0}};
-  assign smax_p_token = {(AW_TOKEN_W) {1'b0}};
-  assign smax_p_l = {(AW_ROW_FP_W) {1'b0}};
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam I8 = (VARIANT == AW_VARIANT_I8);
+  localparam LANES = 4;
+  localparam PHASES = AW_ROWS / LANES;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_COUNT_W = 4;
+  localparam OUT_W = AW_ROW_BF_W + AW_TOKEN_W;
+  localparam [AW_TOKEN_W-1:0] LAST_TOKEN = {AW_TOKEN_W{1'b1}};
+  localparam [1:0] LAST_PHASE = 2'd3;
+
+  // Stage of each step, counted from the issue of a phase
+  localparam ST_WORD = 1;
+  localparam ST_DIFF = ST_WORD + 1;
+  localparam ST_POWER = ST_DIFF + AW_LAT_FADD + AW_LAT_EXP2;
+  localparam ST_RECIP = ST_POWER + AW_LAT_FMUL + 1;
+  localparam ST_WEIGHT = I8 ? ST_RECIP : ST_POWER + 1;
+  localparam ST_TERM = I8 ? ST_RECIP + AW_LAT_FMUL : ST_WEIGHT;
+  localparam ST_MERGE = ST_TERM + AW_LAT_FMUL;
+  localparam ST_LNEW = ST_MERGE + AW_LAT_FADD;
+  localparam RECIP_WAIT = AW_LAT_RECIP + 1;
+
+  // Issue states
+  localparam IS_W = 2;
+  localparam [IS_W-1:0] IS_IDLE = 2'd0;
+  localparam [IS_W-1:0] IS_HEADER = 2'd1;
+  localparam [IS_W-1:0] IS_TOKEN = 2'd2;
+
+  // Tag fields
+  localparam TAG_VALID = 0;
+  localparam TAG_HEADER = 1;
+  localparam TAG_BANK = 2;
+  localparam TAG_PHASE = 3;
+  localparam TAG_TOKEN = 5;
+  localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
+
+  // ==========================================================================
+  // Score banks
+  // ==========================================================================
+  reg  [      IS_W-1:0] is_state_q;
+  reg  [           1:0] phase_q;
+  reg  [AW_TOKEN_W-1:0] token_q;
+  reg                   cur_bank_q;
+  wire                  read_now;
+  wire [     TAG_W-1:0] tag_s0;
+  reg  [     TAG_W-1:0] tag_q      [1:ST_LNEW];
+  wire [ AW_DATA_W-1:0] bank_rdata [      0:1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire write = qk_sc_wr_en & (qk_sc_wr_bank == bank);
+      wire read = read_now & (cur_bank_q == bank);
+
+      aw_lib_ram_sp #(
+          .WIDTH(AW_ROW_FP_W),
+          .DEPTH(AW_PAGE_TOKENS)
+      ) u_ram (
+          .clk  (clk),
+          .en   (write | read),
+          .we   (write),
+          .addr (write ? qk_sc_wr_addr : token_q),
+          .wdata(qk_sc_wr_data),
+          .rdata(bank_rdata[bank])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Page fields and running state
+  // ==========================================================================
+  reg alive_q;
+  reg hdr_busy_q;
+  reg hdr_done_q;
+  reg hdr_bank_q;
+  reg stream_q;
+  reg l_ready_q;
+  reg [OUT_COUNT_W-1:0] inflight_q;
+  reg [RECIP_WAIT:0] recip_wait_q;
+
+  // One set per score bank
+  reg [AW_SLOT_W-1:0] info_slot_q[0:1];
+  reg [AW_CTX_W-1:0] info_ctx_q[0:1];
+  reg info_first_q[0:1];
+  reg info_last_q[0:1];
+  reg [AW_COUNT_W-1:0] info_count_q[0:1];
+  reg [AW_FP_W-1:0] info_vscale_q[0:1];
+  reg [AW_ROW_FP_W-1:0] info_m_q[0:1];
+  reg [AW_ROW_FP_W-1:0] info_alpha_q[0:1];
+  reg [AW_ROWS-1:0] info_same_q[0:1];
+
+  // Per context
+  reg [AW_ROW_FP_W-1:0] m_state_q[0:AW_CTX_NUM-1];
+  reg [AW_ROW_FP_W-1:0] l_state_q[0:AW_CTX_NUM-1];
+
+  reg [AW_ROW_FP_W-1:0] m_old_q;
+  reg [AW_FP_W-1:0] vscale_q;
+  reg [AW_ROW_FP_W-1:0] l_out_q;
+
+  wire page_take = smax_page_ready & qk_page_valid;
+  wire [AW_ROW_FP_W-1:0] m_old = qk_page_first ? {AW_ROWS{AW_FP_NEG_INF}} : m_state_q[qk_page_ctx];
+  wire [AW_ROW_FP_W-1:0] m_new;
+  wire [AW_ROWS-1:0] m_same;
+
+  assign smax_page_ready = alive_q & (is_state_q == IS_IDLE) & ~hdr_busy_q;
+
+  genvar row;
+  generate
+    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row_max
+      wire [AW_FP_W-1:0] old_value = m_old[row*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] new_value;
+
+      aw_fp_max u_max (
+          .a     (old_value),
+          .b     (qk_page_max[row*AW_FP_W+:AW_FP_W]),
+          .result(new_value)
+      );
+
+      assign m_new[row*AW_FP_W+:AW_FP_W] = new_value;
+
+      // A zero of either sign against a zero counts as unchanged
+      assign m_same[row] = (new_value == old_value) |
+          (~|new_value[AW_FP_W-2:AW_FP32_FRAC_W] & ~|old_value[AW_FP_W-2:AW_FP32_FRAC_W]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (page_take) begin
+      info_slot_q[qk_page_bank]   <= qk_page_slot;
+      info_ctx_q[qk_page_bank]    <= qk_page_ctx;
+      info_first_q[qk_page_bank]  <= qk_page_first;
+      info_last_q[qk_page_bank]   <= qk_page_last;
+      info_count_q[qk_page_bank]  <= qk_page_count;
+      info_vscale_q[qk_page_bank] <= qk_page_vscale;
+      info_m_q[qk_page_bank]      <= m_new;
+      info_same_q[qk_page_bank]   <= m_same;
+      m_state_q[qk_page_ctx]      <= m_new;
+      m_old_q                     <= m_old;
+      vscale_q                    <= qk_page_vscale;
+    end
+  end
+
+  // ---- V scale reciprocal ----
+  wire [AW_FP_W-1:0] lane_recip;
+
+  generate
+    if (I8) begin : g_recip
+      wire [AW_FP_W-1:0] recip;
+      reg  [AW_FP_W-1:0] info_recip_q[0:1];
+
+      aw_fp_recip u_recip (
+          .clk   (clk),
+          .x     (vscale_q),
+          .result(recip)
+      );
+
+      always @(posedge clk) begin
+        if (recip_wait_q[RECIP_WAIT]) begin
+          info_recip_q[cur_bank_q] <= recip;
+        end
+      end
+
+      assign lane_recip = info_recip_q[tag_q[ST_RECIP][TAG_BANK]];
+    end else begin : g_no_recip
+      assign lane_recip = AW_FP_ONE;
+      wire unused_vscale = ^{vscale_q, recip_wait_q[RECIP_WAIT]};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  wire [OUT_COUNT_W-1:0] out_count;
+  wire credit = (inflight_q + out_count) < OUT_DEPTH;
+  wire token_start = (is_state_q == IS_TOKEN) & (phase_q == 2'd0);
+  wire advance = (is_state_q == IS_HEADER) | ((is_state_q == IS_TOKEN) & (~token_start | credit));
+  wire phase_end = advance & (phase_q == LAST_PHASE);
+
+  assign read_now = token_start & credit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q      <= 1'b0;
+      is_state_q   <= IS_IDLE;
+      phase_q      <= 2'd0;
+      token_q      <= {AW_TOKEN_W{1'b0}};
+      cur_bank_q   <= 1'b0;
+      recip_wait_q <= {(RECIP_WAIT + 1) {1'b0}};
+    end else begin
+      alive_q      <= 1'b1;
+      recip_wait_q <= {recip_wait_q[RECIP_WAIT-1:0], page_take};
+      if (advance) begin
+        phase_q <= phase_q + 2'd1;
+      end
+      case (is_state_q)
+        IS_IDLE: begin
+          if (page_take) begin
+            cur_bank_q <= qk_page_bank;
+            is_state_q <= IS_HEADER;
+          end
+        end
+        IS_HEADER: begin
+          if (phase_end) begin
+            token_q    <= {AW_TOKEN_W{1'b0}};
+            is_state_q <= IS_TOKEN;
+          end
+        end
+        default: begin
+          if (phase_end) begin
+            token_q <= token_q + 1'b1;
+            if (token_q == LAST_TOKEN) begin
+              is_state_q <= IS_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---- Tag pipeline ----
+  integer stage;
+
+  assign tag_s0[TAG_VALID] = advance;
+  assign tag_s0[TAG_HEADER] = (is_state_q == IS_HEADER);
+  assign tag_s0[TAG_BANK] = cur_bank_q;
+  assign tag_s0[TAG_PHASE+:2] = phase_q;
+  assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = token_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= ST_LNEW; stage = stage + 1) begin
+        tag_q[stage] <= {TAG_W{1'b0}};
+      end
+    end else begin
+      tag_q[1] <= tag_s0;
+      for (stage = 2; stage <= ST_LNEW; stage = stage + 1) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // ---- Bank return ----
+  wire [TAG_W-1:0] word_tag = tag_q[ST_WORD];
+  wire word_read = word_tag[TAG_VALID] & ~word_tag[TAG_HEADER] & (word_tag[TAG_PHASE+:2] == 2'd0);
+
+  assign smax_bank_free    = word_read & (word_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
+  assign smax_bank_free_id = word_tag[TAG_BANK];
+
+  reg [AW_ROW_FP_W-1:0] word_q;
+
+  always @(posedge clk) begin
+    if (word_read) begin
+      word_q <= bank_rdata[word_tag[TAG_BANK]];
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  // Lane k serves row 4 x phase + k.
+  wire [TAG_W-1:0] diff_tag = tag_q[ST_DIFF];
+  wire [TAG_W-1:0] power_tag = tag_q[ST_POWER];
+  wire [TAG_W-1:0] weight_tag = tag_q[ST_WEIGHT];
+  wire [TAG_W-1:0] term_tag = tag_q[ST_TERM];
+  wire [TAG_W-1:0] merge_tag = tag_q[ST_MERGE];
+  wire [TAG_W-1:0] lnew_tag = tag_q[ST_LNEW];
+
+  wire [AW_ROW_FP_W-1:0] diff_source = diff_tag[TAG_HEADER] ? m_old_q : word_q;
+  wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[diff_tag[TAG_BANK]];
+  wire [1:0] diff_phase = diff_tag[TAG_PHASE+:2];
+
+  wire power_bank = power_tag[TAG_BANK];
+  wire power_mask = {1'b0, power_tag[TAG_TOKEN+:AW_TOKEN_W]} >= info_count_q[power_bank];
+  wire [1:0] power_phase = power_tag[TAG_PHASE+:2];
+  wire term_bank = term_tag[TAG_BANK];
+  wire [1:0] term_phase = term_tag[TAG_PHASE+:2];
+  wire [AW_ROW_FP_W-1:0] term_alpha = info_alpha_q[term_bank];
+  wire [AW_ROW_FP_W-1:0] term_l_old = l_state_q[info_ctx_q[term_bank]];
+  wire term_direct = ~|info_vscale_q[term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
+
+  wire [LANES*AW_FP_W-1:0] lane_power;
+  wire [LANES*AW_BF_W-1:0] lane_weight;
+  wire [LANES*AW_FP_W-1:0] lane_l_new;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [AW_FP_W-1:0] diff_a = diff_source[{diff_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] diff_b = diff_m[{diff_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] merge_alpha = term_alpha[{term_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] merge_l_old = term_l_old[{term_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
+
+      aw_smax_lane #(
+          .VARIANT(VARIANT)
+      ) u_lane (
+          .clk        (clk),
+          .diff_a     (diff_a),
+          .diff_b     (diff_b),
+          .mask       (power_mask),
+          .vscale     (info_vscale_q[power_bank]),
+          .recip      (lane_recip),
+          .direct     (term_direct),
+          .acc_valid  (term_tag[TAG_VALID] & ~term_tag[TAG_HEADER]),
+          .acc_phase  (term_phase),
+          .acc_restart(term_tag[TAG_TOKEN+:AW_TOKEN_W] == {AW_TOKEN_W{1'b0}}),
+          .merge_alpha(merge_alpha),
+          .merge_l_old(merge_l_old),
+          .merge_first(info_first_q[merge_tag[TAG_BANK]]),
+          .power      (lane_power[lane*AW_FP_W+:AW_FP_W]),
+          .weight     (lane_weight[lane*AW_BF_W+:AW_BF_W]),
+          .l_new      (lane_l_new[lane*AW_FP_W+:AW_FP_W])
+      );
+    end
+  endgenerate
+
+  // ---- Rescale factors ----
+  // alpha is exactly 1 where the maximum did not rise, including a first
+  // page whose maximum stays at negative infinity.
+  integer index;
+  always @(posedge clk) begin
+    if (power_tag[TAG_VALID] & power_tag[TAG_HEADER]) begin
+      for (index = 0; index < LANES; index = index + 1) begin
+        info_alpha_q[power_bank][(power_phase*LANES+index)*AW_FP_W+:AW_FP_W] <=
+            info_same_q[power_bank][power_phase*LANES+index] ? AW_FP_ONE :
+            lane_power[index*AW_FP_W+:AW_FP_W];
+      end
+    end
+  end
+
+  // ---- Row sums ----
+  wire lnew_write = lnew_tag[TAG_VALID] & ~lnew_tag[TAG_HEADER] &
+      (lnew_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
+  wire [AW_CTX_W-1:0] lnew_ctx = info_ctx_q[lnew_tag[TAG_BANK]];
+  wire [1:0] lnew_phase = lnew_tag[TAG_PHASE+:2];
+
+  always @(posedge clk) begin
+    if (lnew_write) begin
+      for (index = 0; index < LANES; index = index + 1) begin
+        l_state_q[lnew_ctx][(lnew_phase*LANES+index)*AW_FP_W+:AW_FP_W] <=
+            lane_l_new[index*AW_FP_W+:AW_FP_W];
+        l_out_q[(lnew_phase*LANES+index)*AW_FP_W+:AW_FP_W] <= lane_l_new[index*AW_FP_W+:AW_FP_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Weight stream
+  // ==========================================================================
+  reg [(PHASES-1)*LANES*AW_BF_W-1:0] gather_q;
+  wire weight_valid = weight_tag[TAG_VALID] & ~weight_tag[TAG_HEADER];
+  wire weight_push = weight_valid & (weight_tag[TAG_PHASE+:2] == LAST_PHASE);
+  wire [1:0] weight_phase = weight_tag[TAG_PHASE+:2];
+
+  always @(posedge clk) begin
+    if (weight_valid & ~weight_push) begin
+      gather_q[weight_phase*LANES*AW_BF_W+:LANES*AW_BF_W] <= lane_weight;
+    end
+  end
+
+  wire                  out_push_ready;
+  wire                  out_valid;
+  wire [     OUT_W-1:0] out_data;
+  wire [AW_TOKEN_W-1:0] out_token = out_data[AW_ROW_BF_W+:AW_TOKEN_W];
+  wire                  out_last = out_token == LAST_TOKEN;
+  wire                  p_take = smax_p_valid & pv_p_ready;
+  wire                  pg_take = smax_pg_valid & pv_pg_ready;
+
+  // Credits taken at issue keep the FIFO from filling, so the push never
+  // waits and the lanes need no stall.
+  aw_lib_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(weight_push),
+      .push_ready(out_push_ready),
+      .push_data ({weight_tag[TAG_TOKEN+:AW_TOKEN_W], lane_weight, gather_q}),
+      .pop_valid (out_valid),
+      .pop_ready (p_take),
+      .pop_data  (out_data),
+      .count     (out_count)
+  );
+
+  wire unused_push_ready = out_push_ready;
+
+  // ==========================================================================
+  // Header and stream order
+  // ==========================================================================
+  wire alpha_done = power_tag[TAG_VALID] & power_tag[TAG_HEADER] & (power_phase == LAST_PHASE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_busy_q <= 1'b0;
+      hdr_done_q <= 1'b0;
+      hdr_bank_q <= 1'b0;
+      stream_q   <= 1'b0;
+      l_ready_q  <= 1'b0;
+      inflight_q <= {OUT_COUNT_W{1'b0}};
+    end else begin
+      inflight_q <= inflight_q + {{(OUT_COUNT_W - 1) {1'b0}}, read_now} -
+          {{(OUT_COUNT_W - 1) {1'b0}}, weight_push};
+      if (page_take) begin
+        hdr_busy_q <= 1'b1;
+        hdr_bank_q <= qk_page_bank;
+      end
+      if (alpha_done) begin
+        hdr_done_q <= 1'b1;
+      end
+      if (pg_take) begin
+        hdr_busy_q <= 1'b0;
+        hdr_done_q <= 1'b0;
+        stream_q   <= 1'b1;
+      end
+      if (lnew_write & (lnew_phase == LAST_PHASE)) begin
+        l_ready_q <= 1'b1;
+      end
+      if (p_take & out_last) begin
+        stream_q  <= 1'b0;
+        l_ready_q <= 1'b0;
+      end
+    end
+  end
+
+  assign smax_pg_valid = hdr_done_q & ~stream_q;
+  assign smax_pg_slot  = info_slot_q[hdr_bank_q];
+  assign smax_pg_ctx   = info_ctx_q[hdr_bank_q];
+  assign smax_pg_first = info_first_q[hdr_bank_q];
+  assign smax_pg_last  = info_last_q[hdr_bank_q];
+  assign smax_pg_count = info_count_q[hdr_bank_q];
+  assign smax_pg_alpha = info_alpha_q[hdr_bank_q];
+  assign smax_pg_m     = info_m_q[hdr_bank_q];
+
+  // The sums change while earlier tokens wait, so they are shown only with
+  // token 63 to keep the payload stable.
+  assign smax_p_valid  = out_valid & stream_q & (~out_last | l_ready_q);
+  assign smax_p_data   = out_data[AW_ROW_BF_W-1:0];
+  assign smax_p_token  = out_token;
+  assign smax_p_l      = out_last ? l_out_q : {AW_ROW_FP_W{1'b0}};
 
 endmodule

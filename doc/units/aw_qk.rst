@@ -1,0 +1,138 @@
+aw_qk
+=====
+
+aw_qk computes the scores of one page at a time in slot order. It holds the
+current job's Q in registers, multiplies each row by one 32-dimension chunk
+of a K token per cycle, sums each row's 32 products in a pipelined FP32 adder
+tree and combines the four chunks of a token into one score. A token leaves
+every four cycles, so a page takes 256 array cycles in both variants.
+
+Operation
+---------
+
+aw_qk pops a slot queue entry when its front end is idle and the score bank
+for the page is free. It reloads the 64 Q words of the entry's context when
+the context differs from the loaded one or the entry has ``first`` set. The
+reload waits until the previous page's last products have left the
+multipliers, because each returned word overwrites its row at once. A request
+stays on ``qk_q_rd_en`` until a cycle with ``sched_q_rd_gnt``, and the data
+returns in request order on ``sched_q_rd_valid``.
+
+The page then waits for ``kvbuf_k_ready`` of its slot and reads the K half
+without a break. -B16 reads one beat per cycle (beats 4t to 4t + 3 for token
+t). -I8 reads one beat every two cycles (beats 2t and 2t + 1) and converts
+each half beat of 32 INT8 values exactly to BF16. ``qk_k_release`` is pulsed
+when the last beat's data arrives.
+
+The page constant ``c = scale x log2(e)`` (times the K scale in -I8) is
+formed once per page after the pop, long before the first token needs it.
+Each token's four chunk sums are added as ``(c0 + c1) + (c2 + c3)`` and the
+result is multiplied by c. Tokens at or past ``count`` are replaced by
+negative infinity after the multiplier, so stale Inf or NaN in the K half
+never reaches a score or the row maximum.
+
+Scores are written to the page's score bank in token order (word = token,
+row r at bits 32r). The row maxima are kept per bank with aw_fp_max. The page
+is offered on ``qk_page_*`` in the cycle after its last score write.
+
+Pipeline
+--------
+
+The stages of a K read are listed below, counted from the read enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Step
+   * - 0
+     - K read (``qk_buf_rd_en``), tag enters the pipeline
+   * - 2
+     - Beat captured, ``qk_k_release`` on the last beat
+   * - 3
+     - Chunk select (-I8 INT8 to BF16 conversion)
+   * - 4
+     - Q chunk select, 16 x 32 BF16 products
+   * - 5 to 20
+     - Five adder levels of the 32-input tree
+   * - 20 to 26
+     - Chunk pair sums, then the token sum
+   * - 26 to 29
+     - Multiply by the page constant
+   * - 29
+     - Tail mask
+   * - 30
+     - Score write and row maximum update
+   * - 31
+     - Page offered after token 63
+
+Score banks
+-----------
+
+The two score banks are used in turn. Each bank is owned by aw_qk until the
+page is handed over and by aw_smax until ``smax_bank_free`` returns it, as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - State
+     - Owner
+     - Leaves on
+   * - FREE
+     - aw_qk
+     - pop of a slot entry for this bank
+   * - FILL
+     - aw_qk
+     - ``qk_page_valid`` and ``smax_page_ready``
+   * - HELD
+     - aw_smax
+     - ``smax_bank_free`` for this bank
+
+Because aw_smax holds a bank for about 260 cycles after the hand-over, which
+itself comes 31 cycles after the last K read, a page starts every 290 cycles
+in steady state when aw_smax is never stalled. A change of context adds the
+64-cycle Q reload.
+
+Storage
+-------
+
+aw_qk uses no RAM. Its flops are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Register
+     - Bits
+     - Contents
+   * - Q registers
+     - 32,768
+     - 64 words of 512 bits, word 4r + j
+   * - Page fields
+     - 2 x 77
+     - slot, context, flags, count, V scale, c
+   * - Row maxima
+     - 2 x 512
+     - one set per score bank
+   * - Pipeline
+     - about 1,900
+     - K beat, BF16 chunk, scores, tags
+
+Assertions
+----------
+
+The bound checker aw_qk_sva asserts the following:
+
+* No port is active in reset, and control outputs are never unknown.
+* ``qk_page_*``, the Q request and the slot queue entry are held stable until
+  their transfer.
+* K reads and ``qk_k_release`` address only a slot whose K half is computing.
+* No score is written to a bank held by aw_smax, a bank is handed over only
+  once and returned only while held.
+* Scores are written in token order 0 to 63, bank after bank, and a page is
+  offered only after its 64 writes.
+* Every token at or past ``count`` holds negative infinity in all rows, and
+  ``qk_page_max`` equals the row maxima of the written scores.

@@ -1,0 +1,128 @@
+aw_smax
+=======
+
+aw_smax owns the score buffer and turns each page of scores into BF16
+weights for aw_pv. It keeps the running row maximum m and row sum l of four
+contexts in flops, computes the rescale factor alpha at the start of each
+page, and evaluates ``P = 2^(s - m)`` in four exp2 lanes, one row per lane and
+cycle, so a token takes four cycles.
+
+Operation
+---------
+
+aw_smax takes a page from aw_qk when its issue stage is idle and the previous
+page header has been sent. In the accepting cycle it forms
+``m_new = max(m_old, page max)`` for every row, with ``m_old`` read as
+negative infinity on a page with ``first`` set, and stores ``m_new`` as the
+context's maximum. A header slot of four cycles then passes ``m_old - m_new``
+through the lanes to give alpha. Where ``m_new`` equals ``m_old`` alpha is
+exactly 1.0, whatever exp2 returns.
+
+The page header (``smax_pg_*``) is offered when alpha is complete and the
+previous page's token 63 has left. The 64 token slots follow. Each reads one
+score word in its first cycle, and lane k serves row 4p + k in phase p of the
+slot. P is rounded to BF16 and gathered into one 256-bit word per token
+(row r at bits 16r). Tokens at or past ``count`` get P = 0.
+
+In -I8 the weight sent is ``P x V scale`` rounded once to BF16. The row sum
+adds that weight times ``1/V scale``, computed once per page with aw_fp_recip,
+or the BF16-rounded P where the V scale is zero or subnormal. In -B16 the row
+sum adds the BF16 weight itself. Every page is summed from zero in FP32 and
+merged as ``l_new = alpha x l_old + page sum``. On a page with ``first`` set,
+``l_new`` is the page sum. ``smax_p_l`` carries ``l_new`` with token 63, which
+is held back until the merge is done, and reads zero with every other token.
+
+The score bank is returned with ``smax_bank_free`` in the cycle after the
+read of token 63.
+
+Pipeline
+--------
+
+The stages of one phase are listed below, counted from its issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - -B16
+     - -I8
+     - Step
+   * - 0
+     - 0
+     - Issue, score read in phase 0
+   * - 1
+     - 1
+     - Score word captured, bank returned after token 63
+   * - 2
+     - 2
+     - Lane input ``s - m_new`` (``m_old - m_new`` in the header slot)
+   * - 5
+     - 5
+     - exp2
+   * - 13
+     - 13
+     - P or alpha, tail mask
+   * - 14
+     - 17
+     - BF16 weight gathered, token pushed after phase 3
+   * - 14
+     - 20
+     - Row-sum term added to the page sum
+   * - 17
+     - 23
+     - Page sum complete, ``alpha x l_old`` formed
+   * - 20
+     - 26
+     - ``l_new`` written
+
+A page occupies the issue stage for 260 cycles (one header slot and 64 token
+slots). Tokens go through an 8-entry FIFO to ``smax_p_*``. A token slot
+starts only when the tokens in flight and in the FIFO number fewer than 8,
+so the lanes never stall and ``pv_p_ready`` can be held low for any time.
+
+Storage
+-------
+
+The storage of aw_smax is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Storage
+     - Shape
+     - Implementation
+   * - Score buffer
+     - 2 banks x 64 x 512 bits
+     - aw_lib_ram_sp, 4 x fakeram7_64x256
+   * - Running m and l
+     - 4 contexts x 2 x 512 bits
+     - flops
+   * - Page fields
+     - 2 banks x about 1,120 bits
+     - flops (fields, m_new, alpha, equal flags)
+   * - Weight FIFO
+     - 8 x 262 bits
+     - aw_lib_fifo
+
+Each bank is written only by aw_qk while aw_qk owns it and read only by
+aw_smax while aw_smax holds it, so the single port never sees both in one
+cycle.
+
+Assertions
+----------
+
+The bound checker aw_smax_sva asserts the following:
+
+* No port is active in reset, and control outputs are never unknown.
+* ``smax_pg_*`` and ``smax_p_*`` are held stable until their transfer.
+* Pages are taken on alternating banks, no score is written to a bank that
+  aw_smax holds, scores are read only from a held bank, and a bank is
+  returned after exactly 64 reads.
+* Every page header comes between pages, and its tokens follow it in order
+  0 to 63.
+* ``smax_pg_m`` is the exact FP32 maximum of the context's previous maximum
+  and the page maximum, and alpha is 1.0 in every row whose maximum did not
+  rise.
+* While all valid scores of the job and the page maxima are finite, no
+  alpha, m, weight or row sum is NaN.

@@ -1,0 +1,207 @@
+// ============================================================================
+// aw_qk_sva.sv : score array handshake and bank ownership checker
+// ============================================================================
+
+module aw_qk_sva #(
+    parameter VARIANT = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sched_slot_valid,
+    input logic         qk_slot_ready,
+    input logic [  1:0] sched_slot_id,
+    input logic [  1:0] sched_slot_ctx,
+    input logic         sched_slot_first,
+    input logic         sched_slot_last,
+    input logic [  6:0] sched_slot_count,
+    input logic [ 31:0] sched_slot_scale,
+    input logic [ 31:0] sched_slot_kscale,
+    input logic [ 31:0] sched_slot_vscale,
+    input logic [  3:0] kvbuf_k_ready,
+    input logic         qk_buf_rd_en,
+    input logic [  1:0] qk_buf_rd_slot,
+    input logic [  7:0] qk_buf_rd_addr,
+    input logic [511:0] kvbuf_k_rdata,
+    input logic         qk_k_release,
+    input logic [  1:0] qk_k_release_slot,
+    input logic         qk_q_rd_en,
+    input logic [  7:0] qk_q_rd_addr,
+    input logic         sched_q_rd_gnt,
+    input logic         sched_q_rd_valid,
+    input logic [511:0] sched_q_rd_data,
+    input logic         qk_sc_wr_en,
+    input logic         qk_sc_wr_bank,
+    input logic [  5:0] qk_sc_wr_addr,
+    input logic [511:0] qk_sc_wr_data,
+    input logic         qk_page_valid,
+    input logic         smax_page_ready,
+    input logic         qk_page_bank,
+    input logic [  1:0] qk_page_slot,
+    input logic [  1:0] qk_page_ctx,
+    input logic         qk_page_first,
+    input logic         qk_page_last,
+    input logic [  6:0] qk_page_count,
+    input logic [ 31:0] qk_page_vscale,
+    input logic [511:0] qk_page_max,
+    input logic         smax_bank_free,
+    input logic         smax_bank_free_id
+);
+
+  localparam logic [31:0] NEG_INF = 32'hFF80_0000;
+  localparam int ROWS = 16;
+
+  wire slot_take = sched_slot_valid && qk_slot_ready;
+  wire page_take = qk_page_valid && smax_page_ready;
+
+  // ---- Ordered FP32 maximum, subnormals read as zero ----
+  function automatic logic [31:0] fp_max(logic [31:0] a, logic [31:0] b);
+    logic [31:0] fa, fb, ka, kb;
+    fa = (a[30:23] == 8'd0) ? {a[31], 31'd0} : a;
+    fb = (b[30:23] == 8'd0) ? {b[31], 31'd0} : b;
+    ka = fa[31] ? ~fa : {1'b1, fa[30:0]};
+    kb = fb[31] ? ~fb : {1'b1, fb[30:0]};
+    return (ka >= kb) ? fa : fb;
+  endfunction
+
+  // ---- Reset ----
+  // The first edge is skipped, because a two-state random start can hold
+  // rst_n low without a falling edge.
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  a_reset_closed :
+  assert property (@(posedge clk) started && !rst_n |->
+      !qk_slot_ready && !qk_page_valid && !qk_buf_rd_en && !qk_q_rd_en && !qk_sc_wr_en &&
+      !qk_k_release)
+  else $error("aw_qk: port active in reset");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {qk_slot_ready, qk_buf_rd_en, qk_k_release, qk_q_rd_en, qk_sc_wr_en, qk_page_valid}
+  ))
+  else $error("aw_qk: unknown control");
+
+  // ---- Handshakes ----
+  a_page_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid && !smax_page_ready |=> qk_page_valid && $stable(
+      {qk_page_bank,
+      qk_page_slot, qk_page_ctx, qk_page_first, qk_page_last, qk_page_count, qk_page_vscale,
+      qk_page_max}
+  ))
+  else $error("aw_qk: page hand-over withdrawn or changed before ready");
+
+  a_q_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_q_rd_en && !sched_q_rd_gnt |=> qk_q_rd_en && $stable(
+      qk_q_rd_addr
+  ))
+  else $error("aw_qk: Q request withdrawn or changed before grant");
+
+  a_slot_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid && !qk_slot_ready |=> sched_slot_valid && $stable(
+      {sched_slot_id,
+      sched_slot_ctx, sched_slot_first, sched_slot_last, sched_slot_count, sched_slot_scale,
+      sched_slot_kscale, sched_slot_vscale}
+  ))
+  else $error("aw_qk: slot entry withdrawn or changed before ready");
+
+  // ---- K half ownership ----
+  a_read_computing_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_buf_rd_en |-> kvbuf_k_ready[qk_buf_rd_slot])
+  else $error("aw_qk: K read of slot %0d that is not computing", qk_buf_rd_slot);
+
+  a_release_computing_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_k_release |-> kvbuf_k_ready[qk_k_release_slot])
+  else $error("aw_qk: release of slot %0d that is not computing", qk_k_release_slot);
+
+  // ---- Score bank ownership ----
+  logic [1:0] held;
+  logic [6:0] writes[2];
+  logic [63:0] masked[2];
+  logic [511:0] row_max[2];
+  logic [5:0] next_addr;
+  logic next_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held      <= 2'b00;
+      writes[0] <= '0;
+      writes[1] <= '0;
+      next_addr <= '0;
+      next_bank <= 1'b0;
+    end else begin
+      if (qk_sc_wr_en) begin
+        writes[qk_sc_wr_bank] <= writes[qk_sc_wr_bank] + 7'd1;
+        next_addr <= qk_sc_wr_addr + 6'd1;
+        if (&qk_sc_wr_addr) next_bank <= ~qk_sc_wr_bank;
+        masked[qk_sc_wr_bank][qk_sc_wr_addr] <= (qk_sc_wr_data == {ROWS{NEG_INF}});
+        for (int row = 0; row < ROWS; row++) begin
+          row_max[qk_sc_wr_bank][32*row+:32] <= (qk_sc_wr_addr == 6'd0) ?
+              qk_sc_wr_data[32*row+:32] :
+              fp_max(row_max[qk_sc_wr_bank][32*row+:32], qk_sc_wr_data[32*row+:32]);
+        end
+      end
+      if (page_take) begin
+        held[qk_page_bank]   <= 1'b1;
+        writes[qk_page_bank] <= '0;
+      end
+      if (smax_bank_free) held[smax_bank_free_id] <= 1'b0;
+    end
+  end
+
+  a_no_write_to_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_sc_wr_en |-> !held[qk_sc_wr_bank])
+  else $error("aw_qk: score write to bank %0d held by aw_smax", qk_sc_wr_bank);
+
+  a_free_of_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) smax_bank_free |-> held[smax_bank_free_id])
+  else $error("aw_qk: bank %0d returned while not held", smax_bank_free_id);
+
+  a_hand_over_owned_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) page_take |-> !held[qk_page_bank])
+  else $error("aw_qk: bank %0d handed over twice", qk_page_bank);
+
+  // ---- Page contents ----
+  a_score_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_sc_wr_en |-> (qk_sc_wr_addr == next_addr) && (qk_sc_wr_bank == next_bank))
+  else $error("aw_qk: score write out of order (bank %0d token %0d)", qk_sc_wr_bank, qk_sc_wr_addr);
+
+  a_page_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid |-> writes[qk_page_bank] == 7'd64)
+  else $error("aw_qk: page offered after %0d score writes", writes[qk_page_bank]);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid |-> (qk_page_count >= 7'd1) && (qk_page_count <= 7'd64))
+  else $error("aw_qk: page count %0d out of range", qk_page_count);
+
+  // Tokens at or past the count hold negative infinity in every row
+  a_tail_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid |-> ((masked[qk_page_bank] >> qk_page_count) ==
+      ({64{1'b1}} >> qk_page_count)))
+  else $error("aw_qk: tokens past count %0d not masked", qk_page_count);
+
+  a_page_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid |-> qk_page_max == row_max[qk_page_bank])
+  else $error("aw_qk: page maximum differs from the written scores");
+
+  // ---- Progress ----
+  c_page_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) page_take);
+
+  c_bank_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_slot_valid && !qk_slot_ready &&
+      (held == 2'b11));
+
+  wire unused = ^{slot_take, kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data, qk_buf_rd_addr};
+
+endmodule

@@ -1,0 +1,276 @@
+// ============================================================================
+// aw_smax_sva.sv : softmax stream order and bank ownership checker
+// ============================================================================
+
+module aw_smax_sva #(
+    parameter VARIANT = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         qk_sc_wr_en,
+    input logic         qk_sc_wr_bank,
+    input logic [  5:0] qk_sc_wr_addr,
+    input logic [511:0] qk_sc_wr_data,
+    input logic         qk_page_valid,
+    input logic         smax_page_ready,
+    input logic         qk_page_bank,
+    input logic [  1:0] qk_page_slot,
+    input logic [  1:0] qk_page_ctx,
+    input logic         qk_page_first,
+    input logic         qk_page_last,
+    input logic [  6:0] qk_page_count,
+    input logic [ 31:0] qk_page_vscale,
+    input logic [511:0] qk_page_max,
+    input logic         smax_bank_free,
+    input logic         smax_bank_free_id,
+    input logic         smax_pg_valid,
+    input logic         pv_pg_ready,
+    input logic [  1:0] smax_pg_slot,
+    input logic [  1:0] smax_pg_ctx,
+    input logic         smax_pg_first,
+    input logic         smax_pg_last,
+    input logic [  6:0] smax_pg_count,
+    input logic [511:0] smax_pg_alpha,
+    input logic [511:0] smax_pg_m,
+    input logic         smax_p_valid,
+    input logic         pv_p_ready,
+    input logic [255:0] smax_p_data,
+    input logic [  5:0] smax_p_token,
+    input logic [511:0] smax_p_l,
+    input logic         read_now,
+    input logic         cur_bank_q
+);
+
+  localparam logic [31:0] NEG_INF = 32'hFF80_0000;
+  localparam logic [31:0] ONE = 32'h3F80_0000;
+  localparam int ROWS = 16;
+
+  wire page_take = qk_page_valid && smax_page_ready;
+  wire pg_take = smax_pg_valid && pv_pg_ready;
+  wire p_take = smax_p_valid && pv_p_ready;
+
+  function automatic logic [31:0] fp_max(logic [31:0] a, logic [31:0] b);
+    logic [31:0] fa, fb, ka, kb;
+    fa = (a[30:23] == 8'd0) ? {a[31], 31'd0} : a;
+    fb = (b[30:23] == 8'd0) ? {b[31], 31'd0} : b;
+    ka = fa[31] ? ~fa : {1'b1, fa[30:0]};
+    kb = fb[31] ? ~fb : {1'b1, fb[30:0]};
+    return (ka >= kb) ? fa : fb;
+  endfunction
+
+  function automatic logic fp32_finite(logic [31:0] value);
+    return value[30:23] != 8'hFF;
+  endfunction
+
+  function automatic logic any_fp32_nan(logic [511:0] values);
+    for (int row = 0; row < ROWS; row++) begin
+      if ((values[32*row+23+:8] == 8'hFF) && (values[32*row+:23] != 23'd0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_fp32_wild(logic [511:0] values);
+    for (int row = 0; row < ROWS; row++) begin
+      if (!fp32_finite(values[32*row+:32])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_bf16_nan(logic [255:0] values);
+    for (int row = 0; row < ROWS; row++) begin
+      if ((values[16*row+7+:8] == 8'hFF) && (values[16*row+:7] != 7'd0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---- Reset ----
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  a_reset_closed :
+  assert property (@(posedge clk) started && !rst_n |->
+      !smax_page_ready && !smax_pg_valid && !smax_p_valid && !smax_bank_free)
+  else $error("aw_smax: port active in reset");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {smax_page_ready, smax_bank_free, smax_pg_valid, smax_p_valid}
+  ))
+  else $error("aw_smax: unknown control");
+
+  // ---- Handshakes ----
+  a_pg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_pg_valid && !pv_pg_ready |=> smax_pg_valid && $stable(
+      {smax_pg_slot, smax_pg_ctx,
+      smax_pg_first, smax_pg_last, smax_pg_count, smax_pg_alpha, smax_pg_m}
+  ))
+  else $error("aw_smax: page header withdrawn or changed before ready");
+
+  a_p_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_p_valid && !pv_p_ready |=> smax_p_valid && $stable(
+      {smax_p_data, smax_p_token, smax_p_l}
+  ))
+  else $error("aw_smax: weights withdrawn or changed before ready");
+
+  // ---- Bank ownership ----
+  logic [1:0] held;
+  logic expect_bank;
+  logic [63:0] wild[2];
+  logic [511:0] page_max[2];
+  logic good[2];
+  logic [3:0] ctx_good;
+  logic [511:0] m_seen[4];
+  logic [6:0] reads[2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held        <= 2'b00;
+      expect_bank <= 1'b0;
+      ctx_good    <= 4'b0000;
+      reads[0]    <= '0;
+      reads[1]    <= '0;
+    end else begin
+      if (read_now) reads[cur_bank_q] <= reads[cur_bank_q] + 7'd1;
+      if (qk_sc_wr_en) begin
+        wild[qk_sc_wr_bank][qk_sc_wr_addr] <= 1'b0;
+        for (int row = 0; row < ROWS; row++) begin
+          if (!fp32_finite(qk_sc_wr_data[32*row+:32])) wild[qk_sc_wr_bank][qk_sc_wr_addr] <= 1'b1;
+        end
+      end
+      if (page_take) begin
+        logic page_good;
+        page_good = ((wild[qk_page_bank] << (7'd64 - qk_page_count)) == 64'd0) &&
+            !any_fp32_wild(qk_page_max) && (qk_page_first || ctx_good[qk_page_ctx]);
+        held[qk_page_bank]     <= 1'b1;
+        reads[qk_page_bank]    <= '0;
+        expect_bank            <= ~qk_page_bank;
+        page_max[qk_page_bank] <= qk_page_max;
+        good[qk_page_bank]     <= page_good;
+        ctx_good[qk_page_ctx]  <= page_good;
+      end
+      if (smax_bank_free) held[smax_bank_free_id] <= 1'b0;
+    end
+  end
+
+  a_no_write_to_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_sc_wr_en |-> !held[qk_sc_wr_bank])
+  else $error("aw_smax: score write to bank %0d while it is read", qk_sc_wr_bank);
+
+  a_free_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) smax_bank_free |-> held[smax_bank_free_id])
+  else $error("aw_smax: bank %0d returned while not held", smax_bank_free_id);
+
+  a_read_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) read_now |-> held[cur_bank_q])
+  else $error("aw_smax: score read of bank %0d that it does not hold", cur_bank_q);
+
+  a_free_after_last_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_bank_free |-> reads[smax_bank_free_id] == 7'd64)
+  else
+    $error(
+        "aw_smax: bank %0d returned after %0d of 64 reads",
+        smax_bank_free_id,
+        reads[smax_bank_free_id]
+    );
+
+  a_banks_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_take |-> (qk_page_bank == expect_bank) && !held[qk_page_bank])
+  else $error("aw_smax: page taken on bank %0d out of turn", qk_page_bank);
+
+  // ---- Header then 64 tokens ----
+  logic       streaming;
+  logic [5:0] next_token;
+  logic       header_bank;
+  logic       stream_good;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming   <= 1'b0;
+      next_token  <= '0;
+      header_bank <= 1'b0;
+      stream_good <= 1'b0;
+    end else begin
+      if (pg_take) begin
+        streaming <= 1'b1;
+        next_token <= '0;
+        header_bank <= ~header_bank;
+        stream_good <= good[header_bank];
+        m_seen[smax_pg_ctx] <= smax_pg_m;
+      end
+      if (p_take) begin
+        next_token <= smax_p_token + 6'd1;
+        if (&smax_p_token) streaming <= 1'b0;
+      end
+    end
+  end
+
+  a_header_between_pages :
+  assert property (@(posedge clk) disable iff (!rst_n) smax_pg_valid |-> !streaming)
+  else $error("aw_smax: page header offered inside a page");
+
+  a_tokens_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n) smax_p_valid |-> streaming)
+  else $error("aw_smax: weights offered before their page header");
+
+  a_tokens_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) smax_p_valid |-> smax_p_token == next_token)
+  else $error("aw_smax: token %0d offered, %0d expected", smax_p_token, next_token);
+
+  // ---- Running maximum and alpha ----
+  logic [511:0] m_expect;
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      m_expect[32*row+:32] = fp_max(smax_pg_first ? NEG_INF : m_seen[smax_pg_ctx][32*row+:32],
+                                    page_max[header_bank][32*row+:32]);
+    end
+  end
+
+  a_max_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) smax_pg_valid |-> smax_pg_m == m_expect)
+  else $error("aw_smax: running maximum is not max(old, page maximum)");
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_alpha
+    a_alpha_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smax_pg_valid && !smax_pg_first &&
+        (smax_pg_m[32*row+:32] == m_seen[smax_pg_ctx][32*row+:32]) |->
+        smax_pg_alpha[32*row+:32] == ONE)
+    else $error("aw_smax: alpha of row %0d is not 1 with an unchanged maximum", row);
+  end
+
+  // ---- No NaN from finite scores ----
+  a_header_no_nan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_pg_valid && good[header_bank] |-> !any_fp32_nan(
+      smax_pg_alpha
+  ) && !any_fp32_nan(
+      smax_pg_m
+  ))
+  else $error("aw_smax: NaN in page header from finite scores");
+
+  a_weights_no_nan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_p_valid && stream_good |-> !any_bf16_nan(
+      smax_p_data
+  ))
+  else $error("aw_smax: NaN weight from finite scores (token %0d)", smax_p_token);
+
+  a_sums_no_nan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_p_valid && stream_good && (&smax_p_token) |-> !any_fp32_nan(
+      smax_p_l
+  ))
+  else $error("aw_smax: NaN row sum from finite scores");
+
+  c_stream_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) smax_p_valid && !pv_p_ready);
+
+  wire unused = ^{qk_page_slot, qk_page_last, qk_page_vscale, smax_pg_slot, smax_pg_last,
+                  smax_pg_count};
+
+endmodule

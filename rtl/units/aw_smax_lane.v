@@ -1,0 +1,184 @@
+// ============================================================================
+// aw_smax_lane.v : one exp2 lane with row-sum accumulators
+// ============================================================================
+
+module aw_smax_lane #(
+    parameter VARIANT = 0
+) (
+    clk,
+    diff_a,
+    diff_b,
+    mask,
+    vscale,
+    recip,
+    direct,
+    acc_valid,
+    acc_phase,
+    acc_restart,
+    merge_alpha,
+    merge_l_old,
+    merge_first,
+    power,
+    weight,
+    l_new
+);
+
+  `include "aw_params.vh"
+  `include "aw_arith.vh"
+
+  localparam I8 = (VARIANT == AW_VARIANT_I8);
+  localparam PHASES = 4;
+
+  input wire clk;
+  input wire [AW_FP_W-1:0] diff_a;
+  input wire [AW_FP_W-1:0] diff_b;
+  input wire mask;
+  input wire [AW_FP_W-1:0] vscale;
+  input wire [AW_FP_W-1:0] recip;
+  input wire direct;
+  input wire acc_valid;
+  input wire [1:0] acc_phase;
+  input wire acc_restart;
+  input wire [AW_FP_W-1:0] merge_alpha;
+  input wire [AW_FP_W-1:0] merge_l_old;
+  input wire merge_first;
+  output wire [AW_FP_W-1:0] power;
+  output wire [AW_BF_W-1:0] weight;
+  output wire [AW_FP_W-1:0] l_new;
+
+  // ==========================================================================
+  // Exponent
+  // ==========================================================================
+  wire [AW_FP_W-1:0] diff;
+
+  aw_fp_add u_diff (
+      .clk(clk),
+      .a  (diff_a),
+      .b  ({~diff_b[AW_FP_W-1], diff_b[AW_FP_W-2:0]}),
+      .sum(diff)
+  );
+
+  aw_fp_exp2 u_exp2 (
+      .clk   (clk),
+      .x     (diff),
+      .result(power)
+  );
+
+  wire [AW_FP_W-1:0] power_kept = mask ? {AW_FP_W{1'b0}} : power;
+  wire [AW_BF_W-1:0] power_bf16;
+
+  aw_fp_to_bf16 u_power_bf16 (
+      .value (power_kept),
+      .result(power_bf16)
+  );
+
+  // ==========================================================================
+  // Weight and row-sum term
+  // ==========================================================================
+  wire [AW_FP_W-1:0] term;
+
+  generate
+    if (I8) begin : g_int8
+      // Weight is P x V scale rounded once. The sum adds the weight times
+      // 1/V scale, or the rounded P where the V scale is zero or subnormal.
+      wire    [AW_FP_W-1:0] scaled;
+      wire    [AW_BF_W-1:0] scaled_bf16;
+      reg     [AW_BF_W-1:0] weight_q;
+      wire    [AW_FP_W-1:0] unscaled;
+      reg     [AW_BF_W-1:0] direct_q    [1:AW_LAT_FMUL+AW_LAT_FMUL+1];
+      integer               stage;
+
+      aw_fp_mul u_weight (
+          .clk    (clk),
+          .a      (power_kept),
+          .b      (vscale),
+          .product(scaled)
+      );
+
+      aw_fp_to_bf16 u_weight_bf16 (
+          .value (scaled),
+          .result(scaled_bf16)
+      );
+
+      always @(posedge clk) begin
+        weight_q <= scaled_bf16;
+      end
+
+      aw_fp_mul u_unscale (
+          .clk    (clk),
+          .a      ({weight_q, {AW_BF_W{1'b0}}}),
+          .b      (recip),
+          .product(unscaled)
+      );
+
+      always @(posedge clk) begin
+        direct_q[1] <= power_bf16;
+        for (stage = 2; stage <= AW_LAT_FMUL + AW_LAT_FMUL + 1; stage = stage + 1) begin
+          direct_q[stage] <= direct_q[stage-1];
+        end
+      end
+
+      assign weight = weight_q;
+      assign term   = direct ? {direct_q[AW_LAT_FMUL+AW_LAT_FMUL+1], {AW_BF_W{1'b0}}} : unscaled;
+
+    end else begin : g_bf16
+      reg [AW_BF_W-1:0] weight_q;
+
+      always @(posedge clk) begin
+        weight_q <= power_bf16;
+      end
+
+      assign weight = weight_q;
+      assign term   = {weight_q, {AW_BF_W{1'b0}}};
+
+      wire unused_int8 = ^{vscale, recip, direct};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Page row sums
+  // ==========================================================================
+  // Each lane serves four rows, one per phase. A row's next add starts four
+  // cycles after its last, one more than the adder latency.
+  reg     [    AW_FP_W-1:0] acc_q       [   0:PHASES-1];
+  reg     [AW_LAT_FADD-1:0] acc_valid_q;
+  reg     [            1:0] acc_phase_q [1:AW_LAT_FADD];
+  wire    [    AW_FP_W-1:0] acc_sum;
+  integer                   delay;
+
+  aw_fp_add u_acc (
+      .clk(clk),
+      .a  (acc_restart ? {AW_FP_W{1'b0}} : acc_q[acc_phase]),
+      .b  (term),
+      .sum(acc_sum)
+  );
+
+  always @(posedge clk) begin
+    acc_valid_q    <= {acc_valid_q[AW_LAT_FADD-2:0], acc_valid};
+    acc_phase_q[1] <= acc_phase;
+    for (delay = 2; delay <= AW_LAT_FADD; delay = delay + 1) begin
+      acc_phase_q[delay] <= acc_phase_q[delay-1];
+    end
+    if (acc_valid_q[AW_LAT_FADD-1]) begin
+      acc_q[acc_phase_q[AW_LAT_FADD]] <= acc_sum;
+    end
+  end
+
+  // ---- Merge into the running sum ----
+  wire [AW_FP_W-1:0] rescaled;
+
+  aw_fp_mul u_rescale (
+      .clk    (clk),
+      .a      (merge_alpha),
+      .b      (merge_l_old),
+      .product(rescaled)
+  );
+
+  aw_fp_add u_merge (
+      .clk(clk),
+      .a  (merge_first ? {AW_FP_W{1'b0}} : rescaled),
+      .b  (acc_sum),
+      .sum(l_new)
+  );
+
+endmodule
