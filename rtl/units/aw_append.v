@@ -113,29 +113,534 @@ module aw_append #(
   output wire [AW_CTX_NUM-1:0] append_ctx_busy;
   output wire [AW_CTX_NUM*AW_SAT_W-1:0] append_sat_count;
 
-  // ---- Placeholder outputs ----
-  assign append_rd_valid = 1'b0;
-  assign append_rd_addr = {(AW_ADDR_W) {1'b0}};
-  assign append_rd_beats = {(AW_BEATS_W) {1'b0}};
-  assign append_rd_ctx = {(AW_CTX_W) {1'b0}};
-  assign append_rd_urgent = 1'b0;
-  assign append_rd_user = {(AW_USER_W) {1'b0}};
-  assign append_wr_valid = 1'b0;
-  assign append_wr_ctx = {(AW_CTX_W) {1'b0}};
-  assign append_wr_addr = {(AW_ADDR_W) {1'b0}};
-  assign append_wr_beats = {(AW_BEATS_W) {1'b0}};
-  assign append_wd_valid = 1'b0;
-  assign append_wd_data = {(AW_DATA_W) {1'b0}};
-  assign append_wd_strb = {(AW_STRB_W) {1'b0}};
-  assign append_wd_last = 1'b0;
-  assign append_ok = {(AW_CTX_NUM) {1'b0}};
-  assign append_fail = {(AW_CTX_NUM) {1'b0}};
-  assign append_src_done = {(AW_CTX_NUM) {1'b0}};
-  assign append_err_valid = 1'b0;
-  assign append_err_ctx = {(AW_CTX_W) {1'b0}};
-  assign append_err_code = {(AW_STATUS_W) {1'b0}};
-  assign append_err_rank = {(AW_RANK_W) {1'b0}};
-  assign append_ctx_busy = {(AW_CTX_NUM) {1'b0}};
+  // ---- Variant shape ----
+  localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
+  localparam [AW_BEATS_W-1:0] ROW_BEATS = IS_I8 ? 2 : 4;
+  localparam [3:0] SRC_BEATS = AW_APSRC_BEATS;
+  localparam [3:0] WR_BEATS = IS_I8 ? 4'd4 : 4'd8;
+  localparam [AW_ADDR_W-1:0] V_OFFSET = IS_I8 ? 48'd8192 : 48'd16384;
+  localparam ROW_SHIFT = IS_I8 ? 7 : 8;
+  localparam BUF_ADDR_W = 6;
+  localparam BUF_DEPTH = 64;
+
+  // ---- Context states ----
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_READ = 3'd1;
+  localparam [ST_W-1:0] ST_WAIT = 3'd2;
+  localparam [ST_W-1:0] ST_QUEUED = 3'd3;
+  localparam [ST_W-1:0] ST_WRITE = 3'd4;
+  localparam [ST_W-1:0] ST_OK = 3'd5;
+  localparam [ST_W-1:0] ST_FAIL = 3'd6;
+
+  localparam [AW_RANK_W-1:0] RANK_APPSRC = {AW_PH_APPSRC, {(AW_IDX_W + AW_STEP_W) {1'b0}}};
+
+  integer pi;
+  integer qi;
+  integer ri;
+  integer ei;
+  integer si;
+  integer fi;
+  integer li;
+
+  // ---- Run enable ----
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // ---- Context table ----
+  // ==========================================================================
+  reg [ST_W-1:0] state_q[0:AW_CTX_NUM-1];
+  reg [AW_CTX_NUM-1:0] urgent_q;
+  reg [AW_CTX_NUM-1:0] src_done_q;
+  reg [AW_CTX_NUM-1:0] src_err_q;
+  reg [AW_CTX_NUM-1:0] tail_seen_q;
+  reg [AW_CTX_NUM-1:0] err_src_pend_q;
+  reg [AW_CTX_NUM-1:0] err_wr_pend_q;
+  reg [1:0] parts_left_q[0:AW_CTX_NUM-1];
+  reg [1:0] parts_out_q[0:AW_CTX_NUM-1];
+  reg [3:0] beats_got_q[0:AW_CTX_NUM-1];
+  reg [AW_ADDR_W-1:0] part_addr_q[0:AW_CTX_NUM-1];
+  reg [3:0] part_beats_q[0:AW_CTX_NUM-1];
+  reg [2:0] part_start_q[0:AW_CTX_NUM-1];
+  reg [AW_TOKEN_W-1:0] token_q[0:AW_CTX_NUM-1];
+  reg [AW_ADDR_W-1:0] tail_addr_q[0:AW_CTX_NUM-1];
+  reg [AW_IDX_W-1:0] tail_idx_q[0:AW_CTX_NUM-1];
+
+  // ---- Start fields ----
+  wire start_append = csr_start_desc[AW_DESC_APPEND_BIT];
+  wire [AW_ADDR_W-1:0] start_src = csr_start_desc[AW_DESC_APADDR_LSB+:AW_ADDR_W];
+  wire [AW_TOKEN_W-1:0] start_len_low = csr_start_desc[AW_DESC_LEN_LSB+:AW_TOKEN_W];
+  wire [AW_TOKEN_W-1:0] start_token = start_len_low - 1'b1;
+
+  // The source is split where it meets a 4 KiB boundary.
+  wire [5:0] start_line = start_src[11:6];
+  wire start_split = (start_line > 6'd56);
+  wire [3:0] start_first = start_split ? (4'd0 - start_line[3:0]) : SRC_BEATS;
+
+  // ==========================================================================
+  // ---- Source read ----
+  // ==========================================================================
+  reg rd_valid_q;
+  reg [AW_ADDR_W-1:0] rd_addr_q;
+  reg [AW_BEATS_W-1:0] rd_beats_q;
+  reg [AW_CTX_W-1:0] rd_ctx_q;
+  reg rd_urgent_q;
+  reg [2:0] rd_start_q;
+
+  reg [AW_CTX_NUM-1:0] part_want;
+  reg [AW_CTX_W-1:0] part_ctx;
+
+  always @(*) begin
+    part_ctx = {AW_CTX_W{1'b0}};
+    for (pi = AW_CTX_NUM - 1; pi >= 0; pi = pi - 1) begin
+      part_want[pi] = (parts_left_q[pi] != 2'd0);
+      if (part_want[pi]) begin
+        part_ctx = pi[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  wire part_load = run_q && !rd_valid_q && (|part_want);
+  wire rd_fire = rd_valid_q && fetch_rd_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else if (part_load) begin
+      rd_valid_q <= 1'b1;
+    end else if (fetch_rd_ready) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (part_load) begin
+      rd_addr_q   <= part_addr_q[part_ctx];
+      rd_beats_q  <= {1'b0, part_beats_q[part_ctx]};
+      rd_ctx_q    <= part_ctx;
+      rd_urgent_q <= urgent_q[part_ctx];
+      rd_start_q  <= part_start_q[part_ctx];
+    end
+  end
+
+  assign append_rd_valid  = rd_valid_q;
+  assign append_rd_addr   = rd_addr_q;
+  assign append_rd_beats  = rd_beats_q;
+  assign append_rd_ctx    = rd_ctx_q;
+  assign append_rd_urgent = rd_urgent_q;
+  assign append_rd_user   = {{(AW_USER_W - 3) {1'b0}}, rd_start_q};
+
+  // ---- Returned beats ----
+  wire beat_in = fetch_rd_valid;
+  wire [2:0] beat_line = fetch_rd_user[2:0] + fetch_rd_beat[2:0];
+  wire [BUF_ADDR_W-1:0] beat_addr = {1'b0, fetch_rd_ctx, beat_line};
+
+  // ==========================================================================
+  // ---- Source buffer ----
+  // ==========================================================================
+  // One 64-word RAM holds the four sources (word {ctx, beat}); the upper
+  // half is unused because no smaller macro exists. Returned beats win the
+  // port over the write-data reads.
+  reg eng_active_q;
+  reg [AW_CTX_W-1:0] eng_ctx_q;
+  reg [3:0] eng_rd_q;
+  reg [1:0] eng_wr_q;
+  reg [3:0] eng_wd_q;
+  reg buf_rd_pend_q;
+  reg buf_rd_last_q;
+
+  wire [1:0] wd_count;
+  wire wd_push_ready;
+  wire wd_pop_valid;
+  wire [AW_DATA_W:0] wd_pop_data;
+  wire [AW_DATA_W-1:0] buf_rdata;
+
+  wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != WR_BEATS) &&
+      (({1'b0, wd_count} + {2'b00, buf_rd_pend_q}) < 3'd2);
+  wire buf_rd_last = (eng_rd_q == ROW_BEATS[3:0] - 1'b1) || (eng_rd_q == WR_BEATS - 1'b1);
+  wire [BUF_ADDR_W-1:0] buf_rd_addr = {1'b0, eng_ctx_q, eng_rd_q[2:0]};
+
+  aw_lib_ram_sp #(
+      .WIDTH(AW_DATA_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_source (
+      .clk  (clk),
+      .en   (beat_in || buf_rd),
+      .we   (beat_in),
+      .addr (beat_in ? beat_addr : buf_rd_addr),
+      .wdata(fetch_rd_data),
+      .rdata(buf_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_rd_pend_q <= 1'b0;
+      buf_rd_last_q <= 1'b0;
+    end else begin
+      buf_rd_pend_q <= buf_rd;
+      if (buf_rd) begin
+        buf_rd_last_q <= buf_rd_last;
+      end
+    end
+  end
+
+  // ---- Write data queue ----
+  // A row's data is offered only after its address has been taken, so the
+  // write arbiter never sees data ahead of its burst.
+  wire [3:0] wd_allowed = (eng_wr_q == 2'd0) ? 4'd0 : (eng_wr_q == 2'd1) ? {1'b0, ROW_BEATS[2:0]} : WR_BEATS;
+  wire wd_open = eng_active_q && (eng_wd_q < wd_allowed);
+
+  aw_lib_fifo #(
+      .WIDTH(AW_DATA_W + 1),
+      .DEPTH(2)
+  ) u_write_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(buf_rd_pend_q),
+      .push_ready(wd_push_ready),
+      .push_data ({buf_rd_last_q, buf_rdata}),
+      .pop_valid (wd_pop_valid),
+      .pop_ready (out_append_wd_ready && wd_open),
+      .pop_data  (wd_pop_data),
+      .count     (wd_count)
+  );
+
+  wire wd_fire = wd_pop_valid && wd_open && out_append_wd_ready;
+
+  assign append_wd_valid = wd_pop_valid && wd_open;
+  assign append_wd_data  = wd_pop_data[AW_DATA_W-1:0];
+  assign append_wd_strb  = {AW_STRB_W{1'b1}};
+  assign append_wd_last  = wd_pop_data[AW_DATA_W];
+
+  // ==========================================================================
+  // ---- Write engine ----
+  // ==========================================================================
+  reg [AW_CTX_NUM-1:0] queued;
+  reg [  AW_CTX_W-1:0] queued_ctx;
+
+  always @(*) begin
+    queued_ctx = {AW_CTX_W{1'b0}};
+    for (qi = AW_CTX_NUM - 1; qi >= 0; qi = qi - 1) begin
+      queued[qi] = (state_q[qi] == ST_QUEUED) && !sched_abort[qi];
+      if (queued[qi]) begin
+        queued_ctx = qi[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  wire resp_push_ready;
+  wire eng_start = !eng_active_q && (|queued) && resp_push_ready;
+  wire eng_end = eng_active_q && (eng_wr_q == 2'd2) && (eng_wd_q == WR_BEATS);
+
+  // ---- Row addresses ----
+  wire [AW_ADDR_W-1:0] row_offset = {
+    {(AW_ADDR_W - AW_TOKEN_W - ROW_SHIFT) {1'b0}}, token_q[queued_ctx], {ROW_SHIFT{1'b0}}
+  };
+  wire [AW_ADDR_W-1:0] k_row_addr = tail_addr_q[queued_ctx] + row_offset;
+
+  reg wr_valid_q;
+  reg [AW_ADDR_W-1:0] wr_addr_q;
+  reg [AW_ADDR_W-1:0] wr_next_addr_q;
+  wire wr_fire = wr_valid_q && out_append_wr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_active_q <= 1'b0;
+      eng_ctx_q    <= {AW_CTX_W{1'b0}};
+      eng_rd_q     <= 4'd0;
+      eng_wr_q     <= 2'd0;
+      eng_wd_q     <= 4'd0;
+      wr_valid_q   <= 1'b0;
+    end else begin
+      if (eng_start) begin
+        eng_active_q <= 1'b1;
+        eng_ctx_q    <= queued_ctx;
+        eng_rd_q     <= 4'd0;
+        eng_wr_q     <= 2'd0;
+        eng_wd_q     <= 4'd0;
+        wr_valid_q   <= 1'b1;
+      end else begin
+        if (buf_rd) begin
+          eng_rd_q <= eng_rd_q + 1'b1;
+        end
+        if (wr_fire) begin
+          eng_wr_q   <= eng_wr_q + 1'b1;
+          wr_valid_q <= (eng_wr_q == 2'd0);
+        end
+        if (wd_fire) begin
+          eng_wd_q <= eng_wd_q + 1'b1;
+        end
+        if (eng_end) begin
+          eng_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_start) begin
+      wr_addr_q      <= k_row_addr;
+      wr_next_addr_q <= k_row_addr + V_OFFSET;
+    end else if (wr_fire) begin
+      wr_addr_q <= wr_next_addr_q;
+    end
+  end
+
+  assign append_wr_valid = wr_valid_q;
+  assign append_wr_ctx   = eng_ctx_q;
+  assign append_wr_addr  = wr_addr_q;
+  assign append_wr_beats = ROW_BEATS;
+
+  // ---- Response order ----
+  wire resp_pop_valid;
+  wire [AW_CTX_W-1:0] resp_ctx;
+  wire [2:0] resp_count;
+  reg resp_second_q;
+  reg resp_err_q;
+  wire resp_done = out_append_bresp_valid && resp_second_q;
+
+  aw_lib_fifo #(
+      .WIDTH(AW_CTX_W),
+      .DEPTH(AW_CTX_NUM)
+  ) u_response_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(eng_start),
+      .push_ready(resp_push_ready),
+      .push_data (queued_ctx),
+      .pop_valid (resp_pop_valid),
+      .pop_ready (resp_done),
+      .pop_data  (resp_ctx),
+      .count     (resp_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_second_q <= 1'b0;
+      resp_err_q    <= 1'b0;
+    end else if (out_append_bresp_valid) begin
+      resp_second_q <= !resp_second_q;
+      resp_err_q    <= !resp_second_q && out_append_bresp_err;
+    end
+  end
+
+  wire resp_fail = resp_done && (resp_err_q || out_append_bresp_err);
+
+  // ==========================================================================
+  // ---- Context state ----
+  // ==========================================================================
+  reg [AW_CTX_NUM-1:0] ready_to_write;
+
+  always @(*) begin
+    for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
+      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri];
+    end
+  end
+
+  // ---- Error report ----
+  reg [AW_CTX_W-1:0] err_ctx;
+  reg err_is_src;
+
+  always @(*) begin
+    err_ctx    = {AW_CTX_W{1'b0}};
+    err_is_src = 1'b0;
+    for (ei = AW_CTX_NUM - 1; ei >= 0; ei = ei - 1) begin
+      if (err_src_pend_q[ei] || err_wr_pend_q[ei]) begin
+        err_ctx    = ei[AW_CTX_W-1:0];
+        err_is_src = err_src_pend_q[ei];
+      end
+    end
+  end
+
+  wire err_any = |(err_src_pend_q | err_wr_pend_q);
+
+  reg err_valid_q;
+  reg [AW_CTX_W-1:0] err_ctx_q;
+  reg [AW_RANK_W-1:0] err_rank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_ctx_q   <= {AW_CTX_W{1'b0}};
+      err_rank_q  <= {AW_RANK_W{1'b0}};
+    end else begin
+      err_valid_q <= err_any;
+      if (err_any) begin
+        err_ctx_q  <= err_ctx;
+        err_rank_q <= err_is_src ? RANK_APPSRC : {AW_PH_PAGE, tail_idx_q[err_ctx], AW_STEP_APPEND};
+      end
+    end
+  end
+
+  assign append_err_valid = err_valid_q;
+  assign append_err_ctx   = err_ctx_q;
+  assign append_err_code  = AW_ST_BUSERR;
+  assign append_err_rank  = err_rank_q;
+
+  // ---- State update ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q       <= {AW_CTX_NUM{1'b0}};
+      src_done_q     <= {AW_CTX_NUM{1'b0}};
+      src_err_q      <= {AW_CTX_NUM{1'b0}};
+      tail_seen_q    <= {AW_CTX_NUM{1'b0}};
+      err_src_pend_q <= {AW_CTX_NUM{1'b0}};
+      err_wr_pend_q  <= {AW_CTX_NUM{1'b0}};
+      for (si = 0; si < AW_CTX_NUM; si = si + 1) begin
+        state_q[si]      <= ST_IDLE;
+        parts_left_q[si] <= 2'd0;
+        parts_out_q[si]  <= 2'd0;
+        beats_got_q[si]  <= 4'd0;
+      end
+    end else begin
+      for (si = 0; si < AW_CTX_NUM; si = si + 1) begin
+
+        // source parts
+        if (part_load && (part_ctx == si[AW_CTX_W-1:0])) begin
+          parts_left_q[si] <= parts_left_q[si] - 1'b1;
+        end
+        if (beat_in && (fetch_rd_ctx == si[AW_CTX_W-1:0])) begin
+          beats_got_q[si] <= beats_got_q[si] + 1'b1;
+          if (fetch_rd_err) begin
+            src_err_q[si] <= 1'b1;
+          end
+        end
+        parts_out_q[si] <= parts_out_q[si] + {1'b0, rd_fire && (rd_ctx_q == si[AW_CTX_W-1:0])} -
+            {1'b0, beat_in && fetch_rd_last && (fetch_rd_ctx == si[AW_CTX_W-1:0])};
+
+        // tail translated
+        if (ptw_tail_valid && (ptw_tail_ctx == si[AW_CTX_W-1:0])) begin
+          tail_seen_q[si] <= 1'b1;
+        end
+
+        // error reported
+        if (err_any && (err_ctx == si[AW_CTX_W-1:0])) begin
+          err_src_pend_q[si] <= 1'b0;
+          err_wr_pend_q[si]  <= 1'b0;
+        end
+
+        case (state_q[si])
+          ST_READ: begin
+            if (beats_got_q[si] == SRC_BEATS) begin
+              if (src_err_q[si]) begin
+                state_q[si]        <= ST_FAIL;
+                err_src_pend_q[si] <= 1'b1;
+              end else if (sched_abort[si]) begin
+                state_q[si]    <= ST_FAIL;
+                src_done_q[si] <= 1'b1;
+              end else begin
+                state_q[si]    <= ST_WAIT;
+                src_done_q[si] <= 1'b1;
+              end
+            end
+          end
+          ST_WAIT: begin
+            // -I8 quantization is not built, so an -I8 append fails and
+            // reports a bus error rather than leave the page unwritten.
+            if (sched_abort[si]) begin
+              state_q[si] <= ST_FAIL;
+            end else if (ready_to_write[si] && IS_I8) begin
+              state_q[si]       <= ST_FAIL;
+              err_wr_pend_q[si] <= 1'b1;
+            end else if (ready_to_write[si]) begin
+              state_q[si] <= ST_QUEUED;
+            end
+          end
+          ST_QUEUED: begin
+            if (eng_start && (queued_ctx == si[AW_CTX_W-1:0])) begin
+              state_q[si] <= ST_WRITE;
+            end else if (sched_abort[si]) begin
+              state_q[si] <= ST_FAIL;
+            end
+          end
+          ST_WRITE: begin
+            if (resp_done && (resp_ctx == si[AW_CTX_W-1:0])) begin
+              state_q[si] <= resp_fail ? ST_FAIL : ST_OK;
+              if (resp_fail) begin
+                err_wr_pend_q[si] <= 1'b1;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+
+        // new job
+        if (csr_start_valid && (csr_start_ctx == si[AW_CTX_W-1:0])) begin
+          urgent_q[si]       <= csr_start_urgent;
+          src_err_q[si]      <= 1'b0;
+          tail_seen_q[si]    <= 1'b0;
+          err_src_pend_q[si] <= 1'b0;
+          err_wr_pend_q[si]  <= 1'b0;
+          beats_got_q[si]    <= 4'd0;
+          if (start_append) begin
+            state_q[si]      <= ST_READ;
+            src_done_q[si]   <= 1'b0;
+            parts_left_q[si] <= start_split ? 2'd2 : 2'd1;
+          end else begin
+            state_q[si]      <= ST_IDLE;
+            src_done_q[si]   <= 1'b1;
+            parts_left_q[si] <= 2'd0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---- Context fields ----
+  always @(posedge clk) begin
+    for (fi = 0; fi < AW_CTX_NUM; fi = fi + 1) begin
+      if (csr_start_valid && (csr_start_ctx == fi[AW_CTX_W-1:0])) begin
+        part_addr_q[fi]  <= start_src;
+        part_beats_q[fi] <= start_first;
+        part_start_q[fi] <= 3'd0;
+        token_q[fi]      <= start_token;
+      end else if (part_load && (part_ctx == fi[AW_CTX_W-1:0])) begin
+        part_addr_q[fi]  <= {part_addr_q[fi][AW_ADDR_W-1:12] + 1'b1, 12'h000};
+        part_beats_q[fi] <= SRC_BEATS - part_beats_q[fi];
+        part_start_q[fi] <= part_beats_q[fi][2:0];
+      end
+      if (ptw_tail_valid && (ptw_tail_ctx == fi[AW_CTX_W-1:0])) begin
+        tail_addr_q[fi] <= ptw_tail_addr;
+        tail_idx_q[fi]  <= ptw_tail_idx;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ---- Context outputs ----
+  // ==========================================================================
+  reg [AW_CTX_NUM-1:0] ok_level;
+  reg [AW_CTX_NUM-1:0] fail_level;
+  reg [AW_CTX_NUM-1:0] busy_level;
+
+  always @(*) begin
+    for (li = 0; li < AW_CTX_NUM; li = li + 1) begin
+      ok_level[li] = (state_q[li] == ST_OK);
+      fail_level[li] = (state_q[li] == ST_FAIL);
+      busy_level[li] = !((state_q[li] == ST_IDLE) || (state_q[li] == ST_OK) || (state_q[li] == ST_FAIL)) ||
+          (parts_out_q[li] != 2'd0) || (parts_left_q[li] != 2'd0) || err_src_pend_q[li] ||
+          err_wr_pend_q[li] || (rd_valid_q && (rd_ctx_q == li[AW_CTX_W-1:0]));
+    end
+  end
+
+  assign append_ok        = ok_level;
+  assign append_fail      = fail_level;
+  assign append_src_done  = src_done_q;
+  assign append_ctx_busy  = busy_level;
   assign append_sat_count = {(AW_CTX_NUM * AW_SAT_W) {1'b0}};
+
+  // ---- Unused inputs ----
+  // The scales feed the -I8 quantizer, which this build does not contain.
+  wire unused_inputs = &{1'b0, ptw_tail_kscale, ptw_tail_vscale, fetch_rd_user[AW_USER_W-1:3],
+                         fetch_rd_beat[AW_BEAT_IDX_W-1:3], resp_pop_valid, resp_count, wd_push_ready};
 
 endmodule

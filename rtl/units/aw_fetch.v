@@ -173,38 +173,540 @@ module aw_fetch #(
   output wire fetch_half_err;
   output wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
 
-  // ---- Placeholder outputs ----
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid = {(AW_ID_W) {1'b0}};
-  assign m_axi_araddr = {(AW_ADDR_W) {1'b0}};
-  assign m_axi_arlen = {(AW_LEN_W) {1'b0}};
-  assign m_axi_arsize = {3{1'b0}};
-  assign m_axi_arburst = {2{1'b0}};
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = {4{1'b0}};
-  assign m_axi_arprot = {3{1'b0}};
-  assign m_axi_arqos = {4{1'b0}};
-  assign m_axi_rready = 1'b0;
-  assign fetch_rd_ready = {(AW_CLIENTS) {1'b0}};
-  assign fetch_rd_valid = {(AW_CLIENTS) {1'b0}};
-  assign fetch_rd_data = {(AW_DATA_W) {1'b0}};
-  assign fetch_rd_err = 1'b0;
-  assign fetch_rd_last = 1'b0;
-  assign fetch_rd_ctx = {(AW_CTX_W) {1'b0}};
-  assign fetch_rd_user = {(AW_USER_W) {1'b0}};
-  assign fetch_rd_beat = {(AW_BEAT_IDX_W) {1'b0}};
-  assign fetch_kv_ready = 1'b0;
-  assign fetch_kv_issue = 1'b0;
-  assign fetch_kv_issue_ctx = {(AW_CTX_W) {1'b0}};
-  assign fetch_buf_wr_en = 1'b0;
-  assign fetch_buf_wr_slot = {(AW_SLOT_W) {1'b0}};
-  assign fetch_buf_wr_half = 1'b0;
-  assign fetch_buf_wr_addr = {(AW_BUF_ADDR_W) {1'b0}};
-  assign fetch_buf_wr_data = {(AW_DATA_W) {1'b0}};
-  assign fetch_half_done = 1'b0;
-  assign fetch_half_slot = {(AW_SLOT_W) {1'b0}};
-  assign fetch_half_sel = 1'b0;
-  assign fetch_half_err = 1'b0;
-  assign fetch_ctx_busy = {(AW_CTX_NUM) {1'b0}};
+  // ---- Variant shape ----
+  localparam HALF_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_HALF_BURSTS_I8 : AW_HALF_BURSTS_B16;
+  localparam HALF_SHIFT = (VARIANT == AW_VARIANT_I8) ? 3 : 4;
+  localparam PAGE_BURSTS = 2 * HALF_BURSTS;
+  localparam IDX_W = 6;
+  localparam HCNT_W = 5;
+  localparam HALVES = 2 * AW_SLOTS;
+  localparam [IDX_W-1:0] IDX_END = PAGE_BURSTS;
+  localparam [HCNT_W-1:0] HCNT_FULL = HALF_BURSTS;
+  localparam [AW_KV_INFLIGHT_W-1:0] KV_ONE = 1;
+
+  // ---- Fixed read attributes ----
+  localparam [2:0] AR_SIZE = AW_BEAT_SHIFT;
+  localparam [1:0] AR_BURST_INCR = 2'b01;
+  localparam [3:0] AR_CACHE = 4'b0011;
+  localparam [AW_LEN_W-1:0] AR_LEN_KV = AW_BURST_BEATS - 1;
+  localparam BURST_BYTES_SHIFT = AW_BEAT_SHIFT + AW_BEAT_IDX_W;
+
+  integer i;
+  integer j;
+
+  // ---- Run enable ----
+  // Held low through reset so that no request or command is taken until
+  // the first edge after release.
+  reg run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // ---- Tag table ----
+  // ==========================================================================
+  // A KV tag keeps {slot, half, burst} in its user field.
+  reg  [   AW_RD_TAGS-1:0] tag_busy_q;
+  reg  [   AW_RD_TAGS-1:0] tag_kv_q;
+  reg  [  AW_CLIENT_W-1:0] tag_client_q             [0:AW_RD_TAGS-1];
+  reg  [     AW_CTX_W-1:0] tag_ctx_q                [0:AW_RD_TAGS-1];
+  reg  [    AW_USER_W-1:0] tag_user_q               [0:AW_RD_TAGS-1];
+  reg  [AW_BEAT_IDX_W-1:0] tag_beat_q               [0:AW_RD_TAGS-1];
+
+  // ---- Free tag ----
+  reg  [  AW_RD_TAG_W-1:0] free_tag;
+  wire                     tag_avail = ~&tag_busy_q;
+
+  always @(*) begin
+    free_tag = {AW_RD_TAG_W{1'b0}};
+    for (i = AW_RD_TAGS - 1; i >= 0; i = i - 1) begin
+      if (!tag_busy_q[i]) begin
+        free_tag = i[AW_RD_TAG_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ---- KV slots ----
+  // ==========================================================================
+  reg [AW_SLOTS-1:0] slot_active_q;
+  reg [AW_SLOTS-1:0] slot_urgent_q;
+  reg [AW_SLOTS-1:0] slot_hold_q;
+  reg [AW_CTX_W-1:0] slot_ctx_q[0:AW_SLOTS-1];
+  reg [AW_ADDR_W-1:0] slot_addr_q[0:AW_SLOTS-1];
+  reg [IDX_W-1:0] slot_idx_q[0:AW_SLOTS-1];
+  reg [AW_SLOTS-1:0] slot_older_q[0:AW_SLOTS-1];
+
+  // ---- Half state, index {slot, half} ----
+  reg [HCNT_W-1:0] half_count_q[0:HALVES-1];
+  reg [HALVES-1:0] half_err_q;
+  reg [HALVES-1:0] half_pend_q;
+  reg [HALVES-1:0] half_sent_q;
+
+  // ---- Command accept ----
+  wire kv_take = sched_kv_valid && fetch_kv_ready;
+
+  // Ready is a level that depends on no input, because the scheduler's
+  // valid waits on it. A slot is always released here before its buffer
+  // halves are free again, so a command always names a free slot.
+  assign fetch_kv_ready = run_q && !(&slot_active_q);
+
+  // ---- Slot eligibility ----
+  reg [AW_SLOTS-1:0] slot_elig;
+  reg [AW_SLOTS-1:0] slot_fail;
+
+  always @(*) begin
+    for (i = 0; i < AW_SLOTS; i = i + 1) begin
+      slot_elig[i] = slot_active_q[i] && (slot_idx_q[i] != IDX_END) &&
+          (!slot_hold_q[i] || append_ok[slot_ctx_q[i]]) && (slot_urgent_q[i] || !sched_bulk_pause);
+      slot_fail[i] = slot_active_q[i] && slot_hold_q[i] && (slot_idx_q[i] == {IDX_W{1'b0}}) &&
+          !append_ok[slot_ctx_q[i]] && append_fail[slot_ctx_q[i]];
+    end
+  end
+
+  // ---- Slot pick: urgent first, then oldest ----
+  reg [AW_SLOTS-1:0] slot_pick;
+
+  always @(*) begin
+    for (i = 0; i < AW_SLOTS; i = i + 1) begin
+      slot_pick[i] = slot_elig[i];
+      for (j = 0; j < AW_SLOTS; j = j + 1) begin
+        if ((j != i) && slot_elig[j] && ((slot_urgent_q[j] && !slot_urgent_q[i]) ||
+            ((slot_urgent_q[j] == slot_urgent_q[i]) && slot_older_q[j][i]))) begin
+          slot_pick[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  reg [AW_SLOT_W-1:0] pick_slot;
+
+  always @(*) begin
+    pick_slot = {AW_SLOT_W{1'b0}};
+    for (i = AW_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (slot_pick[i]) begin
+        pick_slot = i[AW_SLOT_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ---- Arbitration ----
+  // ==========================================================================
+  // One address register, loaded only when empty. A burst therefore leaves
+  // at most every second cycle, which is far above the data rate, and no
+  // ready output depends on arready.
+  reg ar_valid_q;
+  reg [AW_RD_TAG_W-1:0] ar_tag_q;
+  reg [AW_ADDR_W-1:0] ar_addr_q;
+  reg [AW_LEN_W-1:0] ar_len_q;
+  reg ar_kv_q;
+  reg [AW_CTX_W-1:0] ar_ctx_q;
+
+  reg [AW_KV_INFLIGHT_W-1:0] kv_count_q;
+
+  wire issue_ok = run_q && !ar_valid_q && tag_avail;
+  wire kv_room = kv_count_q < csr_kv_inflight;
+
+  // ---- Control clients ----
+  wire [AW_CLIENTS-1:0] client_valid = {
+    sched_rd_valid, append_rd_valid, ptw_rd_valid, mask_rd_valid, csr_rd_valid
+  };
+  wire [AW_CLIENTS-1:0] client_urgent = {
+    sched_rd_urgent, append_rd_urgent, ptw_rd_urgent, mask_rd_urgent, csr_rd_urgent
+  };
+  wire [AW_CLIENTS-1:0] client_want = (|(client_valid & client_urgent)) ?
+      (client_valid & client_urgent) : client_valid;
+
+  reg [AW_CLIENTS-1:0] client_grant;
+  reg [AW_CLIENT_W-1:0] grant_client;
+
+  always @(*) begin
+    client_grant = {AW_CLIENTS{1'b0}};
+    grant_client = {AW_CLIENT_W{1'b0}};
+    for (i = AW_CLIENTS - 1; i >= 0; i = i - 1) begin
+      if (client_want[i]) begin
+        client_grant = {AW_CLIENTS{1'b0}};
+        client_grant[i] = 1'b1;
+        grant_client = i[AW_CLIENT_W-1:0];
+      end
+    end
+  end
+
+  wire ctrl_issue = issue_ok && (|client_valid);
+  wire kv_issue = issue_ok && !(|client_valid) && kv_room && (|slot_pick);
+
+  assign fetch_rd_ready = ctrl_issue ? client_grant : {AW_CLIENTS{1'b0}};
+
+  // ---- Granted request ----
+  reg [ AW_ADDR_W-1:0] grant_addr;
+  reg [AW_BEATS_W-1:0] grant_beats;
+  reg [  AW_CTX_W-1:0] grant_ctx;
+  reg [ AW_USER_W-1:0] grant_user;
+
+  always @(*) begin
+    case (grant_client)
+      AW_CL_MASK: begin
+        grant_addr  = mask_rd_addr;
+        grant_beats = mask_rd_beats;
+        grant_ctx   = mask_rd_ctx;
+        grant_user  = mask_rd_user;
+      end
+      AW_CL_PTW: begin
+        grant_addr  = ptw_rd_addr;
+        grant_beats = ptw_rd_beats;
+        grant_ctx   = ptw_rd_ctx;
+        grant_user  = ptw_rd_user;
+      end
+      AW_CL_APPEND: begin
+        grant_addr  = append_rd_addr;
+        grant_beats = append_rd_beats;
+        grant_ctx   = append_rd_ctx;
+        grant_user  = append_rd_user;
+      end
+      AW_CL_SCHED: begin
+        grant_addr  = sched_rd_addr;
+        grant_beats = sched_rd_beats;
+        grant_ctx   = sched_rd_ctx;
+        grant_user  = sched_rd_user;
+      end
+      default: begin
+        grant_addr  = csr_rd_addr;
+        grant_beats = csr_rd_beats;
+        grant_ctx   = csr_rd_ctx;
+        grant_user  = csr_rd_user;
+      end
+    endcase
+  end
+
+  // ---- Picked KV burst ----
+  wire [IDX_W-1:0] pick_idx = slot_idx_q[pick_slot];
+  wire pick_half = pick_idx[HALF_SHIFT];
+  wire [AW_BEAT_IDX_W-1:0] pick_burst = {
+    {(AW_BEAT_IDX_W - HALF_SHIFT) {1'b0}}, pick_idx[HALF_SHIFT-1:0]
+  };
+  wire [AW_USER_W-1:0] pick_user = {1'b0, pick_slot, pick_half, pick_burst};
+
+  // ---- Address register ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_kv_q    <= 1'b0;
+    end else if (ctrl_issue || kv_issue) begin
+      ar_valid_q <= 1'b1;
+      ar_kv_q    <= kv_issue;
+    end else if (m_axi_arready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctrl_issue) begin
+      ar_tag_q  <= free_tag;
+      ar_addr_q <= grant_addr;
+      ar_len_q  <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, grant_beats - 1'b1};
+      ar_ctx_q  <= grant_ctx;
+    end else if (kv_issue) begin
+      ar_tag_q  <= free_tag;
+      ar_addr_q <= slot_addr_q[pick_slot];
+      ar_len_q  <= AR_LEN_KV;
+      ar_ctx_q  <= slot_ctx_q[pick_slot];
+    end
+  end
+
+  assign m_axi_arvalid      = ar_valid_q;
+  assign m_axi_arid         = {1'b0, ar_tag_q};
+  assign m_axi_araddr       = ar_addr_q;
+  assign m_axi_arlen        = ar_len_q;
+  assign m_axi_arsize       = AR_SIZE;
+  assign m_axi_arburst      = AR_BURST_INCR;
+  assign m_axi_arlock       = 1'b0;
+  assign m_axi_arcache      = AR_CACHE;
+  assign m_axi_arprot       = 3'b000;
+  assign m_axi_arqos        = 4'b0000;
+
+  assign fetch_kv_issue     = ar_valid_q && m_axi_arready && ar_kv_q;
+  assign fetch_kv_issue_ctx = ar_ctx_q;
+
+  // ==========================================================================
+  // ---- Read data ----
+  // ==========================================================================
+  // rready follows the synchronized reset itself, so it is high in the
+  // first cycle after release. No burst can be outstanding then.
+  assign m_axi_rready       = rst_n;
+
+  wire                   beat_fire = m_axi_rvalid && rst_n;
+  wire [AW_RD_TAG_W-1:0] beat_tag = m_axi_rid[AW_RD_TAG_W-1:0];
+  wire                   beat_kv = tag_kv_q[beat_tag];
+  wire                   beat_err = m_axi_rresp[1];
+  wire                   kv_done = beat_fire && m_axi_rlast && beat_kv;
+
+  // ID bit 5 is always 0, and SLVERR and DECERR are treated alike
+  wire                   unused_resp = &{1'b0, m_axi_rid[AW_ID_W-1], m_axi_rresp[0]};
+
+  // ---- Tag table update ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q <= {AW_RD_TAGS{1'b0}};
+      tag_kv_q   <= {AW_RD_TAGS{1'b0}};
+      for (i = 0; i < AW_RD_TAGS; i = i + 1) begin
+        tag_beat_q[i] <= {AW_BEAT_IDX_W{1'b0}};
+      end
+    end else begin
+      if (beat_fire) begin
+        tag_beat_q[beat_tag] <= tag_beat_q[beat_tag] + 1'b1;
+        if (m_axi_rlast) begin
+          tag_busy_q[beat_tag] <= 1'b0;
+        end
+      end
+      if (ctrl_issue || kv_issue) begin
+        tag_busy_q[free_tag] <= 1'b1;
+        tag_kv_q[free_tag]   <= kv_issue;
+        tag_beat_q[free_tag] <= {AW_BEAT_IDX_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctrl_issue) begin
+      tag_client_q[free_tag] <= grant_client;
+      tag_ctx_q[free_tag]    <= grant_ctx;
+      tag_user_q[free_tag]   <= grant_user;
+    end else if (kv_issue) begin
+      tag_client_q[free_tag] <= {AW_CLIENT_W{1'b0}};
+      tag_ctx_q[free_tag]    <= slot_ctx_q[pick_slot];
+      tag_user_q[free_tag]   <= pick_user;
+    end
+  end
+
+  // ---- KV bursts outstanding ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_count_q <= {AW_KV_INFLIGHT_W{1'b0}};
+    end else if (kv_issue && !kv_done) begin
+      kv_count_q <= kv_count_q + KV_ONE;
+    end else if (kv_done && !kv_issue) begin
+      kv_count_q <= kv_count_q - KV_ONE;
+    end
+  end
+
+  // ---- Return register ----
+  reg [   AW_CLIENTS-1:0] rd_valid_s1;
+  reg                     kv_valid_s1;
+  reg [    AW_DATA_W-1:0] data_s1;
+  reg                     err_s1;
+  reg                     last_s1;
+  reg [     AW_CTX_W-1:0] ctx_s1;
+  reg [    AW_USER_W-1:0] user_s1;
+  reg [AW_BEAT_IDX_W-1:0] beat_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s1 <= {AW_CLIENTS{1'b0}};
+      kv_valid_s1 <= 1'b0;
+    end else begin
+      for (i = 0; i < AW_CLIENTS; i = i + 1) begin
+        rd_valid_s1[i] <= beat_fire && !beat_kv && (tag_client_q[beat_tag] == i[AW_CLIENT_W-1:0]);
+      end
+      kv_valid_s1 <= beat_fire && beat_kv;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_fire) begin
+      data_s1 <= m_axi_rdata;
+      err_s1  <= beat_err;
+      last_s1 <= m_axi_rlast;
+      ctx_s1  <= tag_ctx_q[beat_tag];
+      user_s1 <= tag_user_q[beat_tag];
+      beat_s1 <= tag_beat_q[beat_tag];
+    end
+  end
+
+  assign fetch_rd_valid = rd_valid_s1;
+  assign fetch_rd_data  = data_s1;
+  assign fetch_rd_err   = err_s1;
+  assign fetch_rd_last  = last_s1;
+  assign fetch_rd_ctx   = ctx_s1;
+  assign fetch_rd_user  = user_s1;
+  assign fetch_rd_beat  = beat_s1;
+
+  // ---- Buffer write ----
+  wire [AW_SLOT_W-1:0] s1_slot = user_s1[6:5];
+  wire                 s1_half = user_s1[4];
+  wire [  AW_SLOT_W:0] s1_half_index = {s1_slot, s1_half};
+
+  assign fetch_buf_wr_en   = kv_valid_s1;
+  assign fetch_buf_wr_slot = s1_slot;
+  assign fetch_buf_wr_half = s1_half;
+  assign fetch_buf_wr_addr = {user_s1[3:0], beat_s1};
+  assign fetch_buf_wr_data = data_s1;
+
+  // ==========================================================================
+  // ---- Half completion ----
+  // ==========================================================================
+  reg [AW_SLOT_W:0] emit_index;
+
+  always @(*) begin
+    emit_index = {(AW_SLOT_W + 1) {1'b0}};
+    for (i = HALVES - 1; i >= 0; i = i - 1) begin
+      if (half_pend_q[i]) begin
+        emit_index = i[AW_SLOT_W:0];
+      end
+    end
+  end
+
+  wire emit = |half_pend_q;
+
+  reg half_done_q;
+  reg [AW_SLOT_W-1:0] half_slot_q;
+  reg half_sel_q;
+  reg half_err_out_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_done_q    <= 1'b0;
+      half_slot_q    <= {AW_SLOT_W{1'b0}};
+      half_sel_q     <= 1'b0;
+      half_err_out_q <= 1'b0;
+    end else begin
+      half_done_q <= emit;
+      if (emit) begin
+        half_slot_q    <= emit_index[AW_SLOT_W:1];
+        half_sel_q     <= emit_index[0];
+        half_err_out_q <= half_err_q[emit_index];
+      end
+    end
+  end
+
+  assign fetch_half_done = half_done_q;
+  assign fetch_half_slot = half_slot_q;
+  assign fetch_half_sel  = half_sel_q;
+  assign fetch_half_err  = half_err_out_q;
+
+  // ---- Slot and half state ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_active_q <= {AW_SLOTS{1'b0}};
+      slot_urgent_q <= {AW_SLOTS{1'b0}};
+      slot_hold_q   <= {AW_SLOTS{1'b0}};
+      half_err_q    <= {HALVES{1'b0}};
+      half_pend_q   <= {HALVES{1'b0}};
+      half_sent_q   <= {HALVES{1'b0}};
+      for (i = 0; i < AW_SLOTS; i = i + 1) begin
+        slot_ctx_q[i]   <= {AW_CTX_W{1'b0}};
+        slot_idx_q[i]   <= {IDX_W{1'b0}};
+        slot_older_q[i] <= {AW_SLOTS{1'b0}};
+      end
+      for (i = 0; i < HALVES; i = i + 1) begin
+        half_count_q[i] <= {HCNT_W{1'b0}};
+      end
+    end else begin
+
+      // burst issue
+      if (kv_issue) begin
+        slot_idx_q[pick_slot] <= pick_idx + 1'b1;
+      end
+
+      // append failed, nothing is read
+      for (i = 0; i < AW_SLOTS; i = i + 1) begin
+        if (slot_fail[i]) begin
+          slot_idx_q[i]      <= IDX_END;
+          half_err_q[2*i]    <= 1'b1;
+          half_err_q[2*i+1]  <= 1'b1;
+          half_pend_q[2*i]   <= 1'b1;
+          half_pend_q[2*i+1] <= 1'b1;
+        end
+      end
+
+      // beats back
+      if (kv_valid_s1) begin
+        if (err_s1) begin
+          half_err_q[s1_half_index] <= 1'b1;
+        end
+        if (last_s1) begin
+          half_count_q[s1_half_index] <= half_count_q[s1_half_index] + 1'b1;
+          if (half_count_q[s1_half_index] == HCNT_FULL - 1'b1) begin
+            half_pend_q[s1_half_index] <= 1'b1;
+          end
+        end
+      end
+
+      // half reported
+      if (emit) begin
+        half_pend_q[emit_index] <= 1'b0;
+        half_sent_q[emit_index] <= 1'b1;
+        if (half_sent_q[{emit_index[AW_SLOT_W:1], ~emit_index[0]}]) begin
+          slot_active_q[emit_index[AW_SLOT_W:1]] <= 1'b0;
+        end
+      end
+
+      // new command
+      if (kv_take) begin
+        slot_active_q[sched_kv_slot]        <= 1'b1;
+        slot_urgent_q[sched_kv_slot]        <= sched_kv_urgent;
+        slot_hold_q[sched_kv_slot]          <= sched_kv_hold;
+        slot_ctx_q[sched_kv_slot]           <= sched_kv_ctx;
+        slot_idx_q[sched_kv_slot]           <= {IDX_W{1'b0}};
+        half_count_q[{sched_kv_slot, 1'b0}] <= {HCNT_W{1'b0}};
+        half_count_q[{sched_kv_slot, 1'b1}] <= {HCNT_W{1'b0}};
+        half_err_q[{sched_kv_slot, 1'b0}]   <= 1'b0;
+        half_err_q[{sched_kv_slot, 1'b1}]   <= 1'b0;
+        half_pend_q[{sched_kv_slot, 1'b0}]  <= 1'b0;
+        half_pend_q[{sched_kv_slot, 1'b1}]  <= 1'b0;
+        half_sent_q[{sched_kv_slot, 1'b0}]  <= 1'b0;
+        half_sent_q[{sched_kv_slot, 1'b1}]  <= 1'b0;
+        for (i = 0; i < AW_SLOTS; i = i + 1) begin
+          slot_older_q[sched_kv_slot][i] <= 1'b0;
+          slot_older_q[i][sched_kv_slot] <= (i[AW_SLOT_W-1:0] != sched_kv_slot) && slot_active_q[i];
+        end
+      end
+    end
+  end
+
+  // ---- Next burst address ----
+  always @(posedge clk) begin
+    if (kv_take) begin
+      slot_addr_q[sched_kv_slot] <= sched_kv_addr;
+    end
+    if (kv_issue) begin
+      slot_addr_q[pick_slot] <= {
+        slot_addr_q[pick_slot][AW_ADDR_W-1:BURST_BYTES_SHIFT] + 1'b1,
+        slot_addr_q[pick_slot][BURST_BYTES_SHIFT-1:0]
+      };
+    end
+  end
+
+  // ==========================================================================
+  // ---- Context busy ----
+  // ==========================================================================
+  reg [AW_CTX_NUM-1:0] ctx_busy;
+
+  always @(*) begin
+    ctx_busy = {AW_CTX_NUM{1'b0}};
+    for (i = 0; i < AW_RD_TAGS; i = i + 1) begin
+      if (tag_busy_q[i]) begin
+        ctx_busy[tag_ctx_q[i]] = 1'b1;
+      end
+    end
+    for (i = 0; i < AW_SLOTS; i = i + 1) begin
+      if (slot_active_q[i]) begin
+        ctx_busy[slot_ctx_q[i]] = 1'b1;
+      end
+    end
+    if (|rd_valid_s1) begin
+      ctx_busy[ctx_s1] = 1'b1;
+    end
+    if (half_done_q) begin
+      ctx_busy[slot_ctx_q[half_slot_q]] = 1'b1;
+    end
+  end
+
+  assign fetch_ctx_busy = ctx_busy;
 
 endmodule

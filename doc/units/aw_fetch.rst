@@ -1,0 +1,112 @@
+aw_fetch
+========
+
+aw_fetch owns the AXI read address and read data channels. Every burst takes
+one of 32 read tags, and its ARID is ``{0, tag}``, so data may return in any
+order and interleaved between bursts. A burst is only granted while a tag is
+free, and every destination can take every beat, so ``m_axi_rready`` is
+driven by the synchronized reset itself and the read data channel never
+stalls.
+
+Issue
+-----
+
+One address register drives the AR channel. It is loaded only when empty,
+so a burst leaves at most every second cycle, which is well above the data
+rate (a KV burst is 16 beats), and no ready output depends on ``arready``.
+A burst is presented in the cycle after its grant.
+
+The grant order in a cycle with a free tag is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Order
+     - Request
+   * - 1
+     - Urgent control request, lowest client number first (aw_csr, aw_mask,
+       aw_ptw, aw_append, aw_sched)
+   * - 2
+     - Other control request, in the same client order
+   * - 3
+     - KV burst of an eligible slot, urgent slot first, otherwise the slot
+       whose command was taken first
+
+A slot is eligible while it has bursts left, the number of outstanding KV
+bursts is below ``csr_kv_inflight``, its command is urgent or
+``sched_bulk_pause`` is low, and, for a ``hold`` page, ``append_ok`` of its
+context is high. A ``hold`` page whose context shows ``append_fail`` before
+its first burst reads nothing and reports both halves done with error.
+``fetch_kv_issue`` is the AR handshake of a KV burst, in the same cycle.
+
+``fetch_kv_ready`` is high outside reset while any slot is idle, and
+depends on no input, because aw_sched's valid waits on it. A command must
+name an idle slot. This always holds, because aw_fetch releases a slot with
+its second done pulse, before the slot's buffer halves can be free again.
+
+Every burst is INCR with 64-byte beats, arcache 0b0011 and arprot, arlock
+and arqos 0. A KV burst is 16 beats at ``page + 1 KiB x n`` for
+n = 0 to 31 (-B16) or 0 to 15 (-I8), so the K half is read before the V half
+and no burst crosses 4 KiB.
+
+Return
+------
+
+The R beat indexes the tag table by its ID. The beat leaves one cycle later
+on the client bus (``fetch_rd_*``, one client valid at a time) or as a
+buffer write (``fetch_buf_wr_*`` at address ``16 x burst + beat``).
+``fetch_rd_err`` and the half error are set by SLVERR and DECERR. A half
+counts its returned bursts, and when the last one is back a done pulse is
+queued. Done pulses leave one per cycle, at most eight cycles after their
+half completed, and a slot takes a new command after both of its pulses.
+
+``fetch_ctx_busy`` is high for a context with an outstanding tag, an active
+slot, a beat in the return register or a done pulse on the port.
+
+Storage
+-------
+
+The unit holds only flops, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Store
+     - Contents
+   * - Tag table (32 entries)
+     - Busy, KV flag, client, context, user (slot, half and burst for KV),
+       beat counter
+   * - Slot table (4 entries)
+     - Context, urgent, hold, next burst address and number, age order
+   * - Half table (8 entries)
+     - Returned bursts, error, done pending, done sent
+
+Checker
+-------
+
+aw_fetch_sva asserts the following: AR payload held until ``arready``, fixed
+read attributes, at most 16 beats without crossing 4 KiB, rready high outside
+reset and every port quiet in reset, no ARID reused while outstanding, no R
+beat without an outstanding ID, KV issue below the limit and only with no
+control request waiting, no ``hold`` page burst without ``append_ok``, one
+client granted at a time and only a requesting one, one return valid at a
+time, commands only for a free slot, and each half reported once.
+
+Unit testbench
+--------------
+
+tb_aw_fetch (tb_aw_fetch_i8 for the -I8 halves) drives the five client
+ports and the KV command port with random traffic against an AXI slave
+model that returns bursts out of order and interleaved, with 10 to 400
+cycles of latency and SLVERR or DECERR on random beats. Every beat carries a
+pattern derived from its address. The phases are mixed traffic, a reset in
+mid-traffic with a request in the first cycle after it, long latency until
+all 32 tags are busy, pages only, a limit of 1 with bulk pause toggling, and
+random limit changes. The testbench checks the routing, data, user, context,
+beat number, last and error flag of every beat, every buffer write address,
+the half-done pulses and their errors, the grant order, the KV limit, bulk
+pause, the ``hold`` rule with ``append_ok`` and ``append_fail``, and
+``fetch_ctx_busy``. It fails unless all 32 tags were busy at once and every
+error, append outcome, pause and limit case occurred.

@@ -1,0 +1,197 @@
+// ============================================================================
+// aw_fetch_sva.sv : Read port, routing and KV fill checker
+// ============================================================================
+
+module aw_fetch_sva #(
+    parameter VARIANT = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        m_axi_arvalid,
+    input logic        m_axi_arready,
+    input logic [ 5:0] m_axi_arid,
+    input logic [47:0] m_axi_araddr,
+    input logic [ 7:0] m_axi_arlen,
+    input logic [ 2:0] m_axi_arsize,
+    input logic [ 1:0] m_axi_arburst,
+    input logic        m_axi_arlock,
+    input logic [ 3:0] m_axi_arcache,
+    input logic [ 2:0] m_axi_arprot,
+    input logic [ 3:0] m_axi_arqos,
+    input logic        m_axi_rvalid,
+    input logic        m_axi_rready,
+    input logic [ 5:0] m_axi_rid,
+    input logic        m_axi_rlast,
+    input logic [ 5:0] csr_kv_inflight,
+    input logic [ 4:0] client_valid,
+    input logic [ 4:0] fetch_rd_ready,
+    input logic [ 4:0] fetch_rd_valid,
+    input logic        sched_kv_valid,
+    input logic        fetch_kv_ready,
+    input logic [ 1:0] sched_kv_slot,
+    input logic [ 1:0] sched_kv_ctx,
+    input logic [47:0] sched_kv_addr,
+    input logic        sched_kv_hold,
+    input logic [ 3:0] append_ok,
+    input logic        fetch_kv_issue,
+    input logic        fetch_buf_wr_en,
+    input logic        fetch_half_done,
+    input logic [ 1:0] fetch_half_slot,
+    input logic        fetch_half_sel,
+    input logic        kv_issue,
+    input logic [ 1:0] pick_slot,
+    input logic [ 5:0] kv_count_q
+);
+
+  // ---- Reset ----
+  // The first edge is skipped, since a random start can hold rst_n low
+  // without a falling edge.
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) started && !rst_n |->
+      !m_axi_arvalid && !m_axi_rready && fetch_rd_ready == '0 && !fetch_kv_ready &&
+      fetch_rd_valid == '0 && !fetch_buf_wr_en && !fetch_half_done)
+  else $error("aw_fetch: port active in reset");
+
+  a_rready_high :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> m_axi_rready)
+  else $error("aw_fetch: rready low outside reset");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_axi_arvalid,
+        fetch_rd_ready,
+        fetch_rd_valid,
+        fetch_kv_ready,
+        fetch_buf_wr_en,
+        fetch_half_done,
+        fetch_kv_issue
+      }
+  ))
+  else $error("aw_fetch: unknown control");
+
+  // ---- Read address ----
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache}
+  ))
+  else $error("aw_fetch: read address withdrawn or changed before arready");
+
+  a_ar_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 && m_axi_arcache == 4'b0011 &&
+      m_axi_arprot == 3'd0 && !m_axi_arlock && m_axi_arqos == 4'd0 && !m_axi_arid[5])
+  else $error("aw_fetch: read attributes wrong");
+
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen <= 8'd15 &&
+      ({1'b0, m_axi_araddr[11:6]} + {1'b0, m_axi_arlen[5:0]} < 7'd64) && m_axi_araddr[5:0] == 6'd0)
+  else $error("aw_fetch: burst over 16 beats or across 4 KiB");
+
+  a_kv_issue_at_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_kv_issue |-> m_axi_arvalid && m_axi_arready && m_axi_arlen == 8'd15)
+  else $error("aw_fetch: fetch_kv_issue without a 16-beat handshake");
+
+  // ---- Outstanding IDs ----
+  logic [31:0] id_out_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_out_q <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) id_out_q[m_axi_rid[4:0]] <= 1'b0;
+      if (m_axi_arvalid && m_axi_arready) id_out_q[m_axi_arid[4:0]] <= 1'b1;
+    end
+  end
+
+  a_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arready |-> !id_out_q[m_axi_arid[4:0]])
+  else $error("aw_fetch: ARID %0d issued while outstanding", m_axi_arid);
+
+  a_rid_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid |-> !m_axi_rid[5] && id_out_q[m_axi_rid[4:0]])
+  else $error("aw_fetch: read data for ID %0d with no burst outstanding", m_axi_rid);
+
+  // ---- KV limit ----
+  a_kv_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) kv_issue |-> kv_count_q < csr_kv_inflight)
+  else $error("aw_fetch: KV burst issued at the limit");
+
+  a_kv_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) kv_count_q <= 6'd32)
+  else $error("aw_fetch: KV count out of range");
+
+  // ---- Control grants ----
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_rd_ready))
+  else $error("aw_fetch: more than one client granted");
+
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (fetch_rd_ready & ~client_valid) == '0)
+  else $error("aw_fetch: grant to a client without a request");
+
+  a_control_first :
+  assert property (@(posedge clk) disable iff (!rst_n) kv_issue |-> client_valid == '0)
+  else $error("aw_fetch: KV burst chosen while a control read waits");
+
+  // ---- Return bus ----
+  a_return_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fetch_rd_valid, fetch_buf_wr_en}))
+  else $error("aw_fetch: return bus valid not one-hot");
+
+  // ---- Slot shadow ----
+  logic [3:0] slot_busy_q;
+  logic [3:0] slot_hold_q;
+  logic [1:0] slot_ctx_q  [4];
+  logic [7:0] half_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+      slot_hold_q <= '0;
+      half_done_q <= '0;
+    end else begin
+      if (fetch_half_done) begin
+        half_done_q[{fetch_half_slot, fetch_half_sel}] <= 1'b1;
+        if (half_done_q[{fetch_half_slot, !fetch_half_sel}]) slot_busy_q[fetch_half_slot] <= 1'b0;
+      end
+      if (sched_kv_valid && fetch_kv_ready) begin
+        slot_busy_q[sched_kv_slot] <= 1'b1;
+        slot_hold_q[sched_kv_slot] <= sched_kv_hold;
+        slot_ctx_q[sched_kv_slot] <= sched_kv_ctx;
+        half_done_q[{sched_kv_slot, 1'b0}] <= 1'b0;
+        half_done_q[{sched_kv_slot, 1'b1}] <= 1'b0;
+      end
+    end
+  end
+
+  a_cmd_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_kv_valid && fetch_kv_ready |-> !slot_busy_q[sched_kv_slot] && sched_kv_addr[9:0] == '0)
+  else $error("aw_fetch: command taken for a busy slot or an unaligned page");
+
+  a_half_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_half_done |-> slot_busy_q[fetch_half_slot] && !half_done_q[{fetch_half_slot, fetch_half_sel}])
+  else $error("aw_fetch: half done twice or for an idle slot");
+
+  a_hold_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kv_issue && slot_hold_q[pick_slot] |-> append_ok[slot_ctx_q[pick_slot]])
+  else $error("aw_fetch: hold page read before append_ok");
+
+  a_issue_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) kv_issue |-> slot_busy_q[pick_slot])
+  else $error("aw_fetch: KV burst for an idle slot");
+
+endmodule
