@@ -31,7 +31,3 @@ bind aw_lib_ram_sp aw_lib_ram_sp_sva #(
     .wdata(wdata),
     .rdata(rdata)
 );
-
-// ---- Compute pipeline ----
-bind aw_qk aw_qk_sva #(.VARIANT(VARIANT)) u_aw_qk_sva (.*);
-bind aw_smax aw_smax_sva #(.VARIANT(VARIANT)) u_aw_smax_sva (.*);
