@@ -203,44 +203,209 @@ module aw_sched #(
   input wire [AW_ACC_W-1:0] pv_acc_wdata;
   output wire [AW_ACC_W-1:0] sched_acc_rdata;
 
-  // ---- Placeholder outputs ----
-  assign sched_end_valid = 1'b0;
-  assign sched_end_ctx = {(AW_CTX_W) {1'b0}};
-  assign sched_end_status = {(AW_STATUS_W) {1'b0}};
-  assign sched_end_pages = {(AW_IDX_W) {1'b0}};
-  assign sched_end_mode = {(AW_MODE_W) {1'b0}};
-  assign sched_rd_valid = 1'b0;
-  assign sched_rd_addr = {(AW_ADDR_W) {1'b0}};
-  assign sched_rd_beats = {(AW_BEATS_W) {1'b0}};
-  assign sched_rd_ctx = {(AW_CTX_W) {1'b0}};
-  assign sched_rd_urgent = 1'b0;
-  assign sched_rd_user = {(AW_USER_W) {1'b0}};
-  assign sched_pg_ready = 1'b0;
-  assign sched_pgq_pop = 1'b0;
-  assign sched_pgq_pop_ctx = {(AW_CTX_W) {1'b0}};
-  assign sched_abort = {(AW_CTX_NUM) {1'b0}};
-  assign sched_q_done = {(AW_CTX_NUM) {1'b0}};
-  assign sched_alloc = 1'b0;
-  assign sched_alloc_slot = {(AW_SLOT_W) {1'b0}};
-  assign sched_kv_valid = 1'b0;
-  assign sched_kv_slot = {(AW_SLOT_W) {1'b0}};
-  assign sched_kv_ctx = {(AW_CTX_W) {1'b0}};
-  assign sched_kv_addr = {(AW_ADDR_W) {1'b0}};
-  assign sched_kv_urgent = 1'b0;
-  assign sched_kv_hold = 1'b0;
-  assign sched_bulk_pause = 1'b0;
-  assign sched_slot_valid = 1'b0;
-  assign sched_slot_id = {(AW_SLOT_W) {1'b0}};
-  assign sched_slot_ctx = {(AW_CTX_W) {1'b0}};
-  assign sched_slot_first = 1'b0;
-  assign sched_slot_last = 1'b0;
-  assign sched_slot_count = {(AW_COUNT_W) {1'b0}};
-  assign sched_slot_scale = {(AW_FP_W) {1'b0}};
-  assign sched_slot_kscale = {(AW_FP_W) {1'b0}};
-  assign sched_slot_vscale = {(AW_FP_W) {1'b0}};
-  assign sched_q_rd_gnt = 1'b0;
-  assign sched_q_rd_valid = 1'b0;
-  assign sched_q_rd_data = {(AW_DATA_W) {1'b0}};
-  assign sched_acc_rdata = {(AW_ACC_W) {1'b0}};
+  localparam Q_BEAT_W = 6;
+
+  // ---- Descriptor fields ----
+  wire [AW_ADDR_W-1:0] start_qaddr = csr_start_desc[AW_DESC_QADDR_LSB+:AW_ADDR_W];
+  wire [AW_FP_W-1:0] start_scale = csr_start_desc[AW_DESC_SCALE_LSB+:AW_FP_W];
+
+  // ---- Internal connections ----
+  wire [AW_CTX_NUM-1:0] ctx_active;
+  wire [AW_CTX_NUM-1:0] ctx_urgent;
+  wire [AW_CTX_NUM*AW_CTX_NUM-1:0] ctx_older;
+  wire [AW_CTX_NUM-1:0] ctx_setup_ok;
+  wire [AW_CTX_NUM-1:0] ctx_err_valid;
+  wire [AW_CTX_NUM*AW_RANK_W-1:0] ctx_err_rank;
+  wire [AW_CTX_NUM*AW_FP_W-1:0] ctx_scale;
+  wire [AW_CTX_NUM-1:0] ctx_slot_held;
+  wire [AW_CTX_NUM-1:0] q_stop;
+  wire [AW_CTX_NUM-1:0] q_busy;
+  wire q_err_valid;
+  wire [AW_CTX_W-1:0] q_err_ctx;
+  wire pop_end;
+  wire [AW_CTX_NUM-1:0] pgq_empty;
+  wire alloc_last;
+  wire [AW_SLOTS*AW_CTX_W-1:0] slot_ctx;
+  wire [AW_SLOTS*AW_IDX_W-1:0] slot_idx;
+  wire slot_avail_any;
+
+  assign ctx_setup_ok = sched_q_done & mask_setup_done & append_src_done;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Fields used by other units. The burst's context comes back on
+  // fetch_rd_ctx as well as in the user field, and both halves of a page
+  // share one error rank.
+  wire [AW_DATA_W-1:0] unused_desc = csr_start_desc;
+  wire [AW_PAGE_W-1:0] unused_page = ptw_pg_page;
+  wire unused_rd_last = fetch_rd_last;
+  wire [AW_USER_W-1:0] unused_rd_user = fetch_rd_user;
+  wire unused_half_sel = fetch_half_sel;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---- Q read and Q store ----
+  aw_sched_q u_q (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr_start_valid (csr_start_valid),
+      .csr_start_ctx   (csr_start_ctx),
+      .csr_start_urgent(csr_start_urgent),
+      .start_qaddr     (start_qaddr),
+      .q_stop          (q_stop),
+      .sched_rd_valid  (sched_rd_valid),
+      .fetch_rd_ready  (fetch_rd_ready),
+      .sched_rd_addr   (sched_rd_addr),
+      .sched_rd_beats  (sched_rd_beats),
+      .sched_rd_ctx    (sched_rd_ctx),
+      .sched_rd_urgent (sched_rd_urgent),
+      .sched_rd_user   (sched_rd_user),
+      .fetch_rd_valid  (fetch_rd_valid),
+      .fetch_rd_data   (fetch_rd_data),
+      .fetch_rd_err    (fetch_rd_err),
+      .fetch_rd_ctx    (fetch_rd_ctx),
+      .rd_first_beat   (fetch_rd_user[Q_BEAT_W-1:0]),
+      .fetch_rd_beat   (fetch_rd_beat),
+      .q_done          (sched_q_done),
+      .q_busy          (q_busy),
+      .q_err_valid     (q_err_valid),
+      .q_err_ctx       (q_err_ctx),
+      .qk_q_rd_en      (qk_q_rd_en),
+      .qk_q_rd_addr    (qk_q_rd_addr),
+      .sched_q_rd_gnt  (sched_q_rd_gnt),
+      .sched_q_rd_valid(sched_q_rd_valid),
+      .sched_q_rd_data (sched_q_rd_data)
+  );
+
+  // ---- Page queues and slot allocation ----
+  aw_sched_alloc u_alloc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_start_valid  (csr_start_valid),
+      .csr_start_ctx    (csr_start_ctx),
+      .ctx_active       (ctx_active),
+      .ctx_urgent       (ctx_urgent),
+      .ctx_older        (ctx_older),
+      .ctx_setup_ok     (ctx_setup_ok),
+      .ctx_err_valid    (ctx_err_valid),
+      .ctx_err_rank     (ctx_err_rank),
+      .ctx_scale        (ctx_scale),
+      .ptw_pg_valid     (ptw_pg_valid),
+      .sched_pg_ready   (sched_pg_ready),
+      .ptw_pg_ctx       (ptw_pg_ctx),
+      .ptw_pg_idx       (ptw_pg_idx),
+      .ptw_pg_count     (ptw_pg_count),
+      .ptw_pg_visit     (ptw_pg_visit),
+      .ptw_pg_last      (ptw_pg_last),
+      .ptw_pg_tail      (ptw_pg_tail),
+      .ptw_pg_end       (ptw_pg_end),
+      .ptw_pg_addr      (ptw_pg_addr),
+      .ptw_pg_kscale    (ptw_pg_kscale),
+      .ptw_pg_vscale    (ptw_pg_vscale),
+      .ptw_pg_fault     (ptw_pg_fault),
+      .sched_pgq_pop    (sched_pgq_pop),
+      .sched_pgq_pop_ctx(sched_pgq_pop_ctx),
+      .pop_end          (pop_end),
+      .pgq_empty        (pgq_empty),
+      .kvbuf_slot_free  (kvbuf_slot_free),
+      .sched_alloc      (sched_alloc),
+      .sched_alloc_slot (sched_alloc_slot),
+      .alloc_last       (alloc_last),
+      .sched_kv_valid   (sched_kv_valid),
+      .fetch_kv_ready   (fetch_kv_ready),
+      .sched_kv_slot    (sched_kv_slot),
+      .sched_kv_ctx     (sched_kv_ctx),
+      .sched_kv_addr    (sched_kv_addr),
+      .sched_kv_urgent  (sched_kv_urgent),
+      .sched_kv_hold    (sched_kv_hold),
+      .slot_ctx         (slot_ctx),
+      .slot_idx         (slot_idx),
+      .ctx_slot_held    (ctx_slot_held),
+      .slot_avail_any   (slot_avail_any),
+      .sched_slot_valid (sched_slot_valid),
+      .qk_slot_ready    (qk_slot_ready),
+      .sched_slot_id    (sched_slot_id),
+      .sched_slot_ctx   (sched_slot_ctx),
+      .sched_slot_first (sched_slot_first),
+      .sched_slot_last  (sched_slot_last),
+      .sched_slot_count (sched_slot_count),
+      .sched_slot_scale (sched_slot_scale),
+      .sched_slot_kscale(sched_slot_kscale),
+      .sched_slot_vscale(sched_slot_vscale)
+  );
+
+  // ---- Contexts, errors and job end ----
+  aw_sched_ctx u_ctx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_start_valid   (csr_start_valid),
+      .csr_start_ctx     (csr_start_ctx),
+      .csr_start_urgent  (csr_start_urgent),
+      .start_scale       (start_scale),
+      .ctx_active        (ctx_active),
+      .ctx_urgent        (ctx_urgent),
+      .ctx_older         (ctx_older),
+      .ctx_err_valid     (ctx_err_valid),
+      .ctx_err_rank      (ctx_err_rank),
+      .ctx_scale         (ctx_scale),
+      .q_stop            (q_stop),
+      .sched_abort       (sched_abort),
+      .ptw_pg_valid      (ptw_pg_valid),
+      .sched_pg_ready    (sched_pg_ready),
+      .ptw_pg_ctx        (ptw_pg_ctx),
+      .ptw_pg_idx        (ptw_pg_idx),
+      .ptw_pg_visit      (ptw_pg_visit),
+      .ptw_pg_fault      (ptw_pg_fault),
+      .sched_pgq_pop     (sched_pgq_pop),
+      .sched_pgq_pop_ctx (sched_pgq_pop_ctx),
+      .pop_end           (pop_end),
+      .pgq_empty         (pgq_empty),
+      .sched_alloc       (sched_alloc),
+      .alloc_ctx         (sched_kv_ctx),
+      .alloc_last        (alloc_last),
+      .slot_ctx          (slot_ctx),
+      .slot_idx          (slot_idx),
+      .ctx_slot_held     (ctx_slot_held),
+      .slot_avail_any    (slot_avail_any),
+      .mask_err_valid    (mask_err_valid),
+      .mask_err_ctx      (mask_err_ctx),
+      .mask_err_code     (mask_err_code),
+      .mask_err_rank     (mask_err_rank),
+      .append_err_valid  (append_err_valid),
+      .append_err_ctx    (append_err_ctx),
+      .append_err_code   (append_err_code),
+      .append_err_rank   (append_err_rank),
+      .q_err_valid       (q_err_valid),
+      .q_err_ctx         (q_err_ctx),
+      .fetch_half_done   (fetch_half_done),
+      .fetch_half_slot   (fetch_half_slot),
+      .fetch_half_err    (fetch_half_err),
+      .q_busy            (q_busy),
+      .mask_ctx_busy     (mask_ctx_busy),
+      .ptw_ctx_busy      (ptw_ctx_busy),
+      .fetch_ctx_busy    (fetch_ctx_busy),
+      .append_ctx_busy   (append_ctx_busy),
+      .fetch_kv_issue    (fetch_kv_issue),
+      .fetch_kv_issue_ctx(fetch_kv_issue_ctx),
+      .sched_bulk_pause  (sched_bulk_pause),
+      .sched_end_valid   (sched_end_valid),
+      .csr_end_ready     (csr_end_ready),
+      .sched_end_ctx     (sched_end_ctx),
+      .sched_end_status  (sched_end_status),
+      .sched_end_pages   (sched_end_pages),
+      .sched_end_mode    (sched_end_mode)
+  );
+
+  // ---- Accumulator store ----
+  // Only aw_pv's merge uses it, so its port is passed straight through.
+  aw_lib_ram_sp #(
+      .WIDTH(AW_ACC_W),
+      .DEPTH(AW_ACC_DEPTH)
+  ) u_acc_store (
+      .clk  (clk),
+      .en   (pv_acc_en),
+      .we   (pv_acc_we),
+      .addr (pv_acc_addr),
+      .wdata(pv_acc_wdata),
+      .rdata(sched_acc_rdata)
+  );
 
 endmodule

@@ -1,0 +1,503 @@
+// ============================================================================
+// aw_sched_sva.sv : scheduler handshakes, slots and job end checker
+// ============================================================================
+
+module aw_sched_sva #(
+    parameter int CTX_W      = 2,
+    parameter int CTXS       = 4,
+    parameter int SLOT_W     = 2,
+    parameter int SLOTS      = 4,
+    parameter int ADDR_W     = 48,
+    parameter int DATA_W     = 512,
+    parameter int BEATS_W    = 5,
+    parameter int BEAT_W     = 4,
+    parameter int USER_W     = 8,
+    parameter int PAGE_W     = 14,
+    parameter int IDX_W      = 15,
+    parameter int COUNT_W    = 7,
+    parameter int FP_W       = 32,
+    parameter int FAULT_W    = 2,
+    parameter int STATUS_W   = 2,
+    parameter int RANK_W     = 20,
+    parameter int MODE_W     = 2,
+    parameter int QADDR_W    = 8,
+    parameter int ACC_W      = 1024,
+    parameter int ACC_ADDR_W = 8,
+    parameter int PGQ_DEPTH  = 4,
+    parameter int BULK_MAX   = 3
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  csr_start_valid,
+    input logic [     CTX_W-1:0] csr_start_ctx,
+    input logic                  csr_start_urgent,
+    input logic [    DATA_W-1:0] csr_start_desc,
+    input logic                  sched_end_valid,
+    input logic                  csr_end_ready,
+    input logic [     CTX_W-1:0] sched_end_ctx,
+    input logic [  STATUS_W-1:0] sched_end_status,
+    input logic [     IDX_W-1:0] sched_end_pages,
+    input logic [    MODE_W-1:0] sched_end_mode,
+    input logic                  sched_rd_valid,
+    input logic                  fetch_rd_ready,
+    input logic [    ADDR_W-1:0] sched_rd_addr,
+    input logic [   BEATS_W-1:0] sched_rd_beats,
+    input logic [     CTX_W-1:0] sched_rd_ctx,
+    input logic                  sched_rd_urgent,
+    input logic [    USER_W-1:0] sched_rd_user,
+    input logic                  fetch_rd_valid,
+    input logic [    DATA_W-1:0] fetch_rd_data,
+    input logic                  fetch_rd_err,
+    input logic                  fetch_rd_last,
+    input logic [     CTX_W-1:0] fetch_rd_ctx,
+    input logic [    USER_W-1:0] fetch_rd_user,
+    input logic [    BEAT_W-1:0] fetch_rd_beat,
+    input logic                  ptw_pg_valid,
+    input logic                  sched_pg_ready,
+    input logic [     CTX_W-1:0] ptw_pg_ctx,
+    input logic [    PAGE_W-1:0] ptw_pg_page,
+    input logic [     IDX_W-1:0] ptw_pg_idx,
+    input logic [   COUNT_W-1:0] ptw_pg_count,
+    input logic                  ptw_pg_visit,
+    input logic                  ptw_pg_last,
+    input logic                  ptw_pg_tail,
+    input logic                  ptw_pg_end,
+    input logic [    ADDR_W-1:0] ptw_pg_addr,
+    input logic [      FP_W-1:0] ptw_pg_kscale,
+    input logic [      FP_W-1:0] ptw_pg_vscale,
+    input logic [   FAULT_W-1:0] ptw_pg_fault,
+    input logic                  sched_pgq_pop,
+    input logic [     CTX_W-1:0] sched_pgq_pop_ctx,
+    input logic                  mask_err_valid,
+    input logic [     CTX_W-1:0] mask_err_ctx,
+    input logic [  STATUS_W-1:0] mask_err_code,
+    input logic [    RANK_W-1:0] mask_err_rank,
+    input logic                  append_err_valid,
+    input logic [     CTX_W-1:0] append_err_ctx,
+    input logic [  STATUS_W-1:0] append_err_code,
+    input logic [    RANK_W-1:0] append_err_rank,
+    input logic [      CTXS-1:0] mask_setup_done,
+    input logic [      CTXS-1:0] append_src_done,
+    input logic [      CTXS-1:0] mask_ctx_busy,
+    input logic [      CTXS-1:0] ptw_ctx_busy,
+    input logic [      CTXS-1:0] fetch_ctx_busy,
+    input logic [      CTXS-1:0] append_ctx_busy,
+    input logic [      CTXS-1:0] sched_abort,
+    input logic [      CTXS-1:0] sched_q_done,
+    input logic [     SLOTS-1:0] kvbuf_slot_free,
+    input logic                  sched_alloc,
+    input logic [    SLOT_W-1:0] sched_alloc_slot,
+    input logic                  sched_kv_valid,
+    input logic                  fetch_kv_ready,
+    input logic [    SLOT_W-1:0] sched_kv_slot,
+    input logic [     CTX_W-1:0] sched_kv_ctx,
+    input logic [    ADDR_W-1:0] sched_kv_addr,
+    input logic                  sched_kv_urgent,
+    input logic                  sched_kv_hold,
+    input logic                  fetch_kv_issue,
+    input logic [     CTX_W-1:0] fetch_kv_issue_ctx,
+    input logic                  fetch_half_done,
+    input logic [    SLOT_W-1:0] fetch_half_slot,
+    input logic                  fetch_half_sel,
+    input logic                  fetch_half_err,
+    input logic                  sched_bulk_pause,
+    input logic                  sched_slot_valid,
+    input logic                  qk_slot_ready,
+    input logic [    SLOT_W-1:0] sched_slot_id,
+    input logic [     CTX_W-1:0] sched_slot_ctx,
+    input logic                  sched_slot_first,
+    input logic                  sched_slot_last,
+    input logic [   COUNT_W-1:0] sched_slot_count,
+    input logic [      FP_W-1:0] sched_slot_scale,
+    input logic [      FP_W-1:0] sched_slot_kscale,
+    input logic [      FP_W-1:0] sched_slot_vscale,
+    input logic                  qk_q_rd_en,
+    input logic [   QADDR_W-1:0] qk_q_rd_addr,
+    input logic                  sched_q_rd_gnt,
+    input logic                  sched_q_rd_valid,
+    input logic [    DATA_W-1:0] sched_q_rd_data,
+    input logic                  pv_acc_en,
+    input logic                  pv_acc_we,
+    input logic [ACC_ADDR_W-1:0] pv_acc_addr,
+    input logic [     ACC_W-1:0] pv_acc_wdata,
+    input logic [     ACC_W-1:0] sched_acc_rdata
+);
+
+  localparam int Q_BEATS = 64;
+  localparam int BURST_MAX = 16;
+  localparam logic [1:0] MODE_NONE = 2'd0;
+  localparam logic [1:0] MODE_ZERO = 2'd1;
+  localparam logic [1:0] MODE_PV = 2'd2;
+  localparam logic [1:0] MODE_DROP = 2'd3;
+  localparam logic [1:0] ST_OK = 2'd0;
+
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  wire push = ptw_pg_valid && sched_pg_ready;
+  wire end_fire = sched_end_valid && csr_end_ready;
+  wire slot_pop = sched_slot_valid && qk_slot_ready;
+  wire ordered_mode = (sched_end_mode == MODE_PV) || (sched_end_mode == MODE_DROP);
+
+  // ---- Shadow state ----
+  logic [CTXS-1:0] active;
+  int pgq_count[CTXS];
+  int q_beats[CTXS];
+  logic [CTXS-1:0] q_err;
+  logic [CTXS-1:0] job_had_slot;
+  logic [SLOTS-1:0] held;
+  logic [SLOTS-1:0] fresh;
+  logic [SLOTS-1:0] bulk;
+  logic [CTX_W-1:0] slot_owner[SLOTS];
+  int slotq_count;
+  logic [SLOTS-1:0] in_arrays;
+  logic [CTX_W-1:0] order[CTXS];
+  int order_head;
+  int order_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active       <= '0;
+      q_err        <= '0;
+      job_had_slot <= '0;
+      held         <= '0;
+      fresh        <= '0;
+      bulk         <= '0;
+      slotq_count  <= 0;
+      in_arrays    <= '0;
+      order_head   <= 0;
+      order_count  <= 0;
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        pgq_count[ctx] <= 0;
+        q_beats[ctx]   <= 0;
+      end
+    end else begin
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        pgq_count[ctx] <= pgq_count[ctx] + int'(push && int'(ptw_pg_ctx) == ctx) -
+            int'(sched_pgq_pop && int'(sched_pgq_pop_ctx) == ctx);
+      end
+      if (fetch_rd_valid) begin
+        q_beats[fetch_rd_ctx] <= q_beats[fetch_rd_ctx] + 1;
+        if (fetch_rd_err) begin
+          q_err[fetch_rd_ctx] <= 1'b1;
+        end
+      end
+      if (csr_start_valid) begin
+        active[csr_start_ctx]       <= 1'b1;
+        q_beats[csr_start_ctx]      <= 0;
+        q_err[csr_start_ctx]        <= 1'b0;
+        job_had_slot[csr_start_ctx] <= 1'b0;
+      end
+      if (end_fire) begin
+        active[sched_end_ctx] <= 1'b0;
+      end
+      order_head <= (order_head + int'(end_fire && ordered_mode)) % CTXS;
+      order_count <= order_count + int'(slot_pop && sched_slot_last) -
+          int'(end_fire && ordered_mode);
+      if (slot_pop && sched_slot_last) begin
+        order[(order_head+order_count)%CTXS] <= sched_slot_ctx;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        fresh[slot] <= sched_alloc && int'(sched_alloc_slot) == slot;
+        if (sched_alloc && int'(sched_alloc_slot) == slot) begin
+          held[slot]       <= 1'b1;
+          bulk[slot]       <= !sched_kv_urgent;
+          slot_owner[slot] <= sched_kv_ctx;
+        end else if (held[slot] && !fresh[slot] && kvbuf_slot_free[slot]) begin
+          held[slot] <= 1'b0;
+        end
+      end
+      slotq_count <= slotq_count + int'(sched_alloc) - int'(slot_pop);
+      if (slot_pop) begin
+        job_had_slot[sched_slot_ctx] <= 1'b1;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_pop && int'(sched_slot_id) == slot) begin
+          in_arrays[slot] <= 1'b1;
+        end else if (kvbuf_slot_free[slot]) begin
+          in_arrays[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic ctx_holds_slot(input logic [CTX_W-1:0] ctx);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (held[slot] && slot_owner[slot] == ctx) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic ctx_in_order(input logic [CTX_W-1:0] ctx);
+    for (int entry = 0; entry < CTXS; entry++) begin
+      if (entry < order_count && order[(order_head+entry)%CTXS] == ctx) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int bulk_slots();
+    int count = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (held[slot] && bulk[slot]) count++;
+    end
+    return count;
+  endfunction
+
+  // ---- Control known ----
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        sched_end_valid,
+        sched_rd_valid,
+        sched_pg_ready,
+        sched_pgq_pop,
+        sched_abort,
+        sched_q_done,
+        sched_alloc,
+        sched_kv_valid,
+        sched_bulk_pause,
+        sched_slot_valid,
+        sched_q_rd_gnt,
+        sched_q_rd_valid
+      }
+  ))
+  else $error("aw_sched: unknown control output");
+
+  a_reset_closed :
+  assert property (@(posedge clk) started && !rst_n |->
+      !sched_end_valid && !sched_rd_valid && !sched_pg_ready && !sched_alloc && !sched_slot_valid)
+  else $error("aw_sched: port open in reset");
+
+  // ---- Job start and end ----
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_start_valid |-> !active[csr_start_ctx])
+  else $error("aw_sched: start of busy context %0d", csr_start_ctx);
+
+  a_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && !csr_end_ready |=> sched_end_valid &&
+      $stable(
+      {sched_end_ctx, sched_end_status, sched_end_pages, sched_end_mode}
+  ))
+  else $error("aw_sched: end offer withdrawn or changed");
+
+  a_end_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_end_valid |-> active[sched_end_ctx])
+  else $error("aw_sched: end of idle context %0d", sched_end_ctx);
+
+  a_end_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid |-> pgq_count[sched_end_ctx] == 0 && !ctx_holds_slot(
+      sched_end_ctx
+  ) && !mask_ctx_busy[sched_end_ctx] && !ptw_ctx_busy[sched_end_ctx] &&
+      !fetch_ctx_busy[sched_end_ctx] && !append_ctx_busy[sched_end_ctx])
+  else $error("aw_sched: end of context %0d while not quiet", sched_end_ctx);
+
+  a_end_q_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && sched_end_status == ST_OK |->
+      q_beats[sched_end_ctx] == Q_BEATS && !q_err[sched_end_ctx])
+  else $error("aw_sched: ok end of context %0d without its whole Q array", sched_end_ctx);
+
+  a_end_status_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid |-> ((sched_end_status == ST_OK) ==
+                           (sched_end_mode == MODE_PV || sched_end_mode == MODE_ZERO)))
+  else $error("aw_sched: end mode %0d with status %0d", sched_end_mode, sched_end_status);
+
+  a_end_zero_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && sched_end_mode == MODE_ZERO |-> sched_end_pages == 0)
+  else $error("aw_sched: ZERO end with pages");
+
+  // PV and DROP ends follow the order of last-page entries in the slot
+  // queue, and NONE and ZERO ends belong to jobs without one.
+  a_end_ticket_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && ordered_mode |-> order_count > 0 && order[order_head] == sched_end_ctx)
+  else
+    $error(
+        "aw_sched: %0d end of context %0d out of last-page order", sched_end_mode, sched_end_ctx
+    );
+
+  a_end_unordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && !ordered_mode |-> !ctx_in_order(
+      sched_end_ctx
+  ))
+  else
+    $error("aw_sched: NONE or ZERO end of context %0d with its last page allocated", sched_end_ctx);
+
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_abort
+    a_abort_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_abort[ctx] && !(csr_start_valid && csr_start_ctx == ctx) |=> sched_abort[ctx])
+    else $error("aw_sched: abort of context %0d dropped before the next start", ctx);
+  end
+
+  a_abort_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_start_valid |=> !sched_abort[$past(
+      csr_start_ctx
+  )])
+  else $error("aw_sched: abort still set after a start");
+
+  // ---- Q reads ----
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rd_valid && !fetch_rd_ready |=> sched_rd_valid &&
+      $stable(
+      {sched_rd_addr, sched_rd_beats, sched_rd_ctx, sched_rd_urgent, sched_rd_user}
+  ))
+  else $error("aw_sched: Q request withdrawn or changed");
+
+  a_rd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rd_valid |-> int'(sched_rd_beats) >= 1 && int'(sched_rd_beats) <= BURST_MAX &&
+      sched_rd_addr[5:0] == 6'd0 &&
+      (int'(sched_rd_addr[11:6]) + int'(sched_rd_beats)) <= Q_BEATS)
+  else $error("aw_sched: Q burst of %0d beats at %h is misshaped", sched_rd_beats, sched_rd_addr);
+
+  a_rd_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_rd_valid |-> active[sched_rd_ctx])
+  else $error("aw_sched: Q request for idle context %0d", sched_rd_ctx);
+
+  a_beat_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_rd_valid |-> active[fetch_rd_ctx] && q_beats[fetch_rd_ctx] < Q_BEATS)
+  else $error("aw_sched: Q beat for context %0d past the array", fetch_rd_ctx);
+
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_q
+    a_q_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_q_done[ctx] |-> q_beats[ctx] == Q_BEATS && !q_err[ctx])
+    else $error("aw_sched: Q done for context %0d before every beat", ctx);
+
+    a_q_done_rises :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[ctx] && q_beats[ctx] == Q_BEATS && !q_err[ctx] |-> ##[0:2] sched_q_done[ctx])
+    else $error("aw_sched: Q done for context %0d missing", ctx);
+  end
+
+  // ---- Q store port ----
+  a_gnt_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_q_rd_gnt |-> qk_q_rd_en)
+  else $error("aw_sched: Q store grant without a request");
+
+  a_gnt_given :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_q_rd_en && !$past(
+      fetch_rd_valid
+  ) |-> sched_q_rd_gnt)
+  else $error("aw_sched: Q store read refused without a write");
+
+  a_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(fetch_rd_valid) |-> !sched_q_rd_gnt)
+  else $error("aw_sched: Q store read granted over a write");
+
+  a_q_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_q_rd_gnt |-> ##2 sched_q_rd_valid)
+  else $error("aw_sched: Q store data not two cycles after the grant");
+
+  a_q_rd_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_q_rd_valid |-> $past(
+      sched_q_rd_gnt, 2
+  ))
+  else $error("aw_sched: Q store data without a grant");
+
+  // ---- Page queues ----
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> pgq_count[ptw_pg_ctx] < PGQ_DEPTH)
+  else $error("aw_sched: page queue %0d overflow", ptw_pg_ctx);
+
+  a_push_active :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> active[ptw_pg_ctx])
+  else $error("aw_sched: token for idle context %0d", ptw_pg_ctx);
+
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_pgq_pop |-> pgq_count[sched_pgq_pop_ctx] > 0)
+  else $error("aw_sched: pop of empty page queue %0d", sched_pgq_pop_ctx);
+
+  // ---- Slot allocation ----
+  a_kv_with_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sched_kv_valid == sched_alloc) && (!sched_alloc || sched_kv_slot == sched_alloc_slot))
+  else $error("aw_sched: KV command apart from its allocation");
+
+  a_kv_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_kv_valid |-> fetch_kv_ready)
+  else $error("aw_sched: KV command without fetch_kv_ready");
+
+  a_alloc_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc |-> sched_pgq_pop && sched_pgq_pop_ctx == sched_kv_ctx)
+  else $error("aw_sched: allocation without its token");
+
+  a_alloc_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc |-> sched_q_done[sched_kv_ctx] && mask_setup_done[sched_kv_ctx] &&
+      append_src_done[sched_kv_ctx])
+  else $error("aw_sched: slot for context %0d before its setup", sched_kv_ctx);
+
+  a_bulk_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) bulk_slots() <= BULK_MAX)
+  else $error("aw_sched: bulk pages hold %0d slots", bulk_slots());
+
+  a_slotq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slotq_count <= SLOTS && (sched_slot_valid == (slotq_count > 0)))
+  else $error("aw_sched: slot queue holds %0d entries", slotq_count);
+
+  a_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid && !qk_slot_ready |=> sched_slot_valid &&
+      $stable(
+      {sched_slot_id, sched_slot_ctx, sched_slot_first, sched_slot_last,
+               sched_slot_count, sched_slot_scale, sched_slot_kscale, sched_slot_vscale}
+  ))
+  else $error("aw_sched: slot entry withdrawn or changed");
+
+  a_slot_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_pop |-> sched_slot_first == !job_had_slot[sched_slot_ctx])
+  else $error("aw_sched: first flag wrong for context %0d", sched_slot_ctx);
+
+  a_fresh_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_alloc |=> !kvbuf_slot_free[$past(
+      sched_alloc_slot
+  )])
+  else $error("aw_sched: slot still free after its allocation");
+
+  a_pause_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_bulk_pause |-> (kvbuf_slot_free & ~held) != 0)
+  else $error("aw_sched: bulk pause with every slot taken");
+
+  // ---- One owner per buffer half ----
+  // A slot goes to one page at a time: it is allocated only while both
+  // halves are free and no earlier page of it is still held.
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc |-> kvbuf_slot_free[sched_alloc_slot] && !held[sched_alloc_slot])
+  else $error("aw_sched: slot %0d given to a second page", sched_alloc_slot);
+
+  // ---- No refill while an array reads ----
+  // A slot taken by aw_qk from the slot queue is not allocated again until
+  // kvbuf shows it free after both releases.
+  a_no_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_alloc |-> !in_arrays[sched_alloc_slot])
+  else $error("aw_sched: slot %0d refilled while the arrays hold it", sched_alloc_slot);
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused = ^{csr_start_urgent, csr_start_desc, fetch_rd_data, fetch_rd_last, fetch_rd_user,
+                  fetch_rd_beat, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last,
+                  ptw_pg_tail, ptw_pg_end, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale, ptw_pg_fault,
+                  mask_err_valid, mask_err_ctx, mask_err_code, mask_err_rank, append_err_valid,
+                  append_err_ctx, append_err_code, append_err_rank, sched_kv_addr, sched_kv_hold,
+                  fetch_kv_issue, fetch_kv_issue_ctx, fetch_half_done, fetch_half_slot,
+                  fetch_half_sel, fetch_half_err, qk_q_rd_addr, sched_q_rd_data, pv_acc_en,
+                  pv_acc_we, pv_acc_addr, pv_acc_wdata, sched_acc_rdata, sched_slot_count,
+                  sched_slot_scale, sched_slot_kscale, sched_slot_vscale, sched_rd_urgent,
+                  sched_rd_user};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
