@@ -23,7 +23,7 @@ PYTHON       ?= python3
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model synth clean regs FORCE
+.PHONY: all lint test elab model formal synth synth-unit clean regs FORCE
 all: lint test elab
 
 # ---- Test list ----
@@ -61,6 +61,17 @@ TEST_NAMES :=
 TEST_RUNS  :=
 VL_KEYS    :=
 include dv/tests.mk
+
+# ---- NumPy cross-check of the model ----
+# The cases in dv/tests/cases are written by the model's dump program.
+TEST_RUNS += model_crosscheck.py
+
+$(BUILD)/test/model_crosscheck.py/result: FORCE
+	@mkdir -p $(@D)
+	@echo "run    model_crosscheck.py"
+	@rc=0; $(PYTHON) dv/scripts/crosscheck.py > $(@D)/log 2>&1 || rc=$$?; \
+	if [ $$rc = 0 ] && tail -n 1 $(@D)/log | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
+	  echo PASS > $(@D)/result; else echo FAIL > $(@D)/result; fi
 
 # ---- Lint ----
 lint: $(VARIANTS:%=lint-verilator-%) $(VARIANTS:%=lint-slang-%) lint-regs
@@ -159,6 +170,44 @@ model:
 	  $(call model_run,$$model,$$out); \
 	done
 
+# ---- Formal proofs ----
+# Every task of every .sby file in dv/formal is one run. A run passes only
+# when SymbiYosys ends with PASS; FAIL, UNKNOWN, ERROR and TIMEOUT fail.
+SBY            ?= sby
+FORMAL_DIR     ?= dv/formal
+FORMAL_TIMEOUT ?= 540
+FORMAL_PROOFS  ?= $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
+FORMAL_OUT      = $(abspath $(BUILD))/formal
+
+formal:
+	@test -n "$(strip $(FORMAL_PROOFS))" || { echo "no proof in $(FORMAL_DIR)"; exit 1; }
+	@runs=$$(for proof in $(FORMAL_PROOFS); do \
+	  for task in $$(cd $(FORMAL_DIR) && $(SBY) --dumptasks $$proof.sby); do echo $$proof.$$task; done; done); \
+	test -n "$$runs" || { echo "no task in $(FORMAL_DIR)"; exit 1; }; \
+	mkdir -p $(FORMAL_OUT); \
+	$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
+	    $$(for run in $$runs; do echo $(FORMAL_OUT)/$$run/result; done) || true; \
+	failed=0; \
+	for run in $$runs; do \
+	  result=$$(cat $(FORMAL_OUT)/$$run/result 2>/dev/null || echo "ERROR no result"); \
+	  printf '%-28s %s\n' "$$run" "$$result"; \
+	  case "$$result" in PASS*) ;; *) failed=1;; esac; \
+	done; \
+	exit $$failed
+
+# One task: status word and the wall time in seconds
+$(FORMAL_OUT)/%/result: FORCE
+	@rm -f $@; proof=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	echo "prove  $$proof $$task"; \
+	start=$$(date +%s); rc=0; \
+	( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f $$proof.sby -d $(FORMAL_OUT)/$*.run $$task ) \
+	    > $(FORMAL_OUT)/$*.log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	status=$$(cut -d' ' -f1 $(FORMAL_OUT)/$*.run/status 2>/dev/null || echo ERROR); \
+	if [ $$rc -ne 0 ] && [ "$$status" = PASS ]; then status=ERROR; fi; \
+	if [ $$rc -eq 124 ]; then status=TIMEOUT; fi; \
+	mkdir -p $(@D); echo "$$status $${seconds}s" > $@
+
 # ---- Synthesis ----
 synth: $(VARIANTS:%=synth-%)
 
@@ -171,6 +220,24 @@ synth-%: FORCE
 	    2>&1 | tee $(BUILD)/synth/$*/log
 	@grep '$(SYN_SUMMARY)' $(BUILD)/synth/$*/log
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(BUILD)/synth/$*/log
+
+# ---- Unit synthesis ----
+# One unit with its submodules and the library, the macros as black boxes
+UNIT       ?=
+VARIANT    ?= 0
+UNIT_SDC   := syn/aw_unit.sdc
+UNIT_OUT    = $(BUILD)/synth-unit/$(UNIT)_v$(VARIANT)
+UNIT_FILES  = $(wildcard rtl/lib/*.v rtl/units/$(UNIT).v rtl/units/$(UNIT)_*.v)
+
+synth-unit: FORCE
+	@test -f rtl/units/$(UNIT).v || { echo "UNIT=$(UNIT) is no module in rtl/units"; exit 1; }
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(UNIT_OUT)
+	@$(call synth_unit_run,$(UNIT_FILES),rtl/include,$(UNIT),$(VARIANT),$(UNIT_SDC),$(UNIT_OUT)) \
+	    > $(UNIT_OUT)/log 2>&1 || { tail -n 20 $(UNIT_OUT)/log; exit 1; }
+	@grep -E '$(SYN_SUMMARY)\]' $(UNIT_OUT)/log
+	@grep -E '$(SYN_PATH_LINE)' $(UNIT_OUT)/log
+	@! grep -E '$(SYN_FAIL_PATTERN)' $(UNIT_OUT)/log
 
 clean:
 	rm -rf $(BUILD)

@@ -427,7 +427,8 @@ Fields that a variant or the flags do not use are not checked (SCADDR in
 -------------------
 
 The mask descriptor is 128-byte aligned. Its first 64-byte line is the
-header. Leaf words follow from the second line on. The header's fields are
+header. Leaf words follow from the second line on. The first two lines are
+always read together as one burst, even when BITMAP is clear. The header's fields are
 listed below.
 
 .. list-table::
@@ -495,6 +496,10 @@ In -I8 the scale array holds an FP32 K scale (bits [31:0]) and an FP32 V
 scale (bits [63:32]) per logical page and head at
 ``SCADDR + 8 x (p x KV_HEADS + h)``. Software writes a new page's scales
 before it rings for a job that appends into it.
+
+In -I8 both the block-table line and the scale line of a page are read
+before its entry is checked, so a read error on either line takes precedence
+over an invalid entry of that page.
 
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
@@ -569,7 +574,8 @@ The completion record is 16 bytes. Its fields are listed below.
      - Page count (section 10.2)
    * - [95:80]
      - SATURATIONS
-     - Elements clamped by the -I8 append, 0 in -B16
+     - Elements clamped by the -I8 append if its writes were issued,
+       otherwise 0. Always 0 in -B16.
    * - [127:96]
      - CYCLES
      - Clock cycles from the descriptor read to the record write
@@ -639,9 +645,9 @@ relative error of at most 2^-14 over [-126, 0].
 8.4 Jobs without visited tokens
 -------------------------------
 
-A job with status ok that visits no page (including LEN 0) writes zero to
-every result and negative infinity (0xFF800000) to every log-sum-exp. No
-result is NaN.
+A job with status ok that visits no page (including LEN 0) writes +0
+(0x0000) to every result and negative infinity (0xFF800000) to every
+log-sum-exp. No result is NaN.
 
 9. Append
 =========
@@ -653,7 +659,8 @@ new page. The translation of the query page is required for an append job
 whether or not the mask visits the page, and an invalid entry is a page fault.
 
 In -B16 the rows are copied. In -I8 each BF16 element x of the K row (V row)
-is written as ``clamp(rne(x x r), -127, 127)``, where r is the correctly
+is written as ``clamp(rne(x x r), -127, 127)`` (a subnormal x is read as
+zero), where r is the correctly
 rounded FP32 reciprocal of the page's K scale (V scale), the product is taken
 exactly and rne rounds to the nearest integer with ties to even. A zero x
 gives 0. A NaN x gives 0 and counts as a saturation, as does every element
@@ -706,10 +713,11 @@ Q read, then for each visited page in ascending order its block-table (and
 scale) line read and translation, for the query page of an append job the
 append write, and the page's KV read, then the result writes. An append
 job's query page that is not visited is translated and appended after the
-last visited page. The status is that of the earliest failing operation, and
-the record's PAGES field is the number of visited pages before it (0 for a
-failure before the first page, the number of visited pages for ok and for a
-result write failure).
+last visited page. Every job that passes its descriptor check reads Q,
+including a job with LEN 0, which reads no mask descriptor. The status is
+that of the earliest failing operation, and the record's PAGES field is the
+number of visited pages before it (0 for a failure before the first page,
+the number of visited pages for ok and for a result write failure).
 
 A job in error writes nothing but its record, with one exception: if a KV
 read of a page before the query page fails after the append was written, the

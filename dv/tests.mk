@@ -9,3 +9,5 @@ $(call test, fp_exp2_sweep, dv/unit/arith/tb_aw_fp_exp2.f, tb_aw_fp_exp2, 1, bot
 $(call test, fp_arith,      dv/unit/arith/tb_aw_fp_arith.f, tb_aw_fp_arith, 1, both, )
 $(call test, fetch_random,    dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch,    1, both, +cycles=40000)
 $(call test, fetch_random_i8, dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch_i8, 2, both, +cycles=40000)
+$(call test, model_selftest, dv/model/tb_model_selftest.f, tb_model_selftest, 1, both,    )
+$(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1, both,    +cases=dv/tests/cases)

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+dv/model
+dv/model/aw_model_pkg.sv

@@ -1,0 +1,184 @@
+// ============================================================================
+// aw_model_check.svh : Comparison of memory with a job prediction
+// ============================================================================
+
+function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string msg,
+                             output real worst_err);
+  localparam real ROW_LIMIT = 1.0 / 256.0;
+  localparam real LSE_LIMIT = 1.0 / 4096.0;
+  bit            pass;
+  int            notes;
+  bit    [127:0] record;
+  bit    [127:0] ignore;
+  string         name;
+
+  pass = 1'b1;
+  msg = "";
+  worst_err = 0.0;
+  notes = 0;
+  name = $sformatf("tag %08h", e.desc_read_err ? 32'd0 : e.job.tag);
+
+  // ---- Record ----
+  record = {mem.read64(e.record_addr + 48'd8), mem.read64(e.record_addr)};
+  ignore = '0;
+  ignore[AW_REC_CYCLES_LSB+:AW_CYCLES_W] = '1;
+  if (e.saturations_optional && record[AW_REC_SAT_LSB+:AW_REC_SAT_W] == 0) begin
+    ignore[AW_REC_SAT_LSB+:AW_REC_SAT_W] = '1;
+  end
+  if ((record & ~ignore) != (e.record & ~ignore)) begin
+    pass = 1'b0;
+    msg = {
+      msg,
+      $sformatf(
+          "%s: record %032h, expected %032h (status %0d, pages %0d)\n",
+          name,
+          record,
+          e.record,
+          e.status,
+          e.pages
+      )
+    };
+  end
+  if (record[AW_REC_CYCLES_LSB+:AW_CYCLES_W] == 0) begin
+    pass = 1'b0;
+    msg  = {msg, $sformatf("%s: record CYCLES is 0\n", name)};
+  end
+
+  // ---- Results ----
+  if (e.writes_results) begin
+    for (int r = 0; r < AW_ROWS; r++) begin
+      real        diff;
+      real        norm;
+      real        err;
+      real        lse;
+      real        tolerance;
+      bit         nan;
+      bit  [31:0] lse_bits;
+      diff = 0.0;
+      norm = 0.0;
+      nan  = 1'b0;
+      for (int l = 0; l < 4; l++) begin
+        bit [511:0] line;
+        line = mem.read_line(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 64 * l));
+        for (int j = 0; j < 32; j++) begin
+          bit  [15:0] element;
+          real        got;
+          real        want;
+          element = line[16*j+:16];
+          if (element[14:7] == 8'hFF) nan = 1'b1;
+          got  = bf16_to_real_exact(element);
+          want = e.result[r][32*l+j];
+          if (!nan) diff += (got - want) * (got - want);
+          norm += want * want;
+        end
+      end
+      err = norm == 0.0 ? $sqrt(diff) : $sqrt(diff / norm);
+      if (nan) err = 1.0e30;
+      if (err / ROW_LIMIT > worst_err) worst_err = err / ROW_LIMIT;
+      if (err > ROW_LIMIT) begin
+        pass = 1'b0;
+        if (notes++ < 8) begin
+          msg = {
+            msg,
+            nan ? $sformatf(
+                "%s: row %0d holds Inf or NaN\n", name, r
+            ) : $sformatf(
+                "%s: row %0d relative L2 err %.3f x 2^-8\n", name, r, err / ROW_LIMIT
+            )
+          };
+        end
+      end
+
+      lse_bits  = mem.read32(e.out_addr + 48'(AW_OUT_LSE_OFFSET + 4 * r));
+      lse       = fp32_to_real(lse_bits);
+      tolerance = e.lse[r] < 0.0 ? -e.lse[r] * LSE_LIMIT : e.lse[r] * LSE_LIMIT;
+      if (tolerance < LSE_LIMIT) tolerance = LSE_LIMIT;
+      if (fp_is_nan(lse) || lse - e.lse[r] > tolerance || e.lse[r] - lse > tolerance) begin
+        pass = 1'b0;
+        if (notes++ < 8) begin
+          msg = {
+            msg,
+            $sformatf(
+                "%s: row %0d log-sum-exp %08h (%g), expected %g\n", name, r, lse_bits, lse, e.lse[r]
+            )
+          };
+        end
+      end
+    end
+  end
+
+  // ---- Jobs without visited tokens ----
+  if (e.zero_results) begin
+    for (int i = 0; i < AW_OUT_BEATS; i++) begin
+      bit [511:0] line;
+      bit [511:0] want;
+      line = mem.read_line(e.out_addr + 48'(64 * i));
+      want = '0;
+      if (i == AW_OUT_BEATS - 1) for (int r = 0; r < AW_ROWS; r++) want[32*r+:32] = AW_FP_NEG_INF;
+      if (line != want) begin
+        pass = 1'b0;
+        if (notes++ < 8) begin
+          msg = {msg, $sformatf("%s: result line %0d is %0h, expected %0h\n", name, i, line, want)};
+        end
+      end
+    end
+  end
+
+  // ---- Append ----
+  if (e.append_written || e.append_optional || e.append_unchanged) begin
+    bit new_match;
+    bit old_match;
+    new_match = 1'b1;
+    old_match = 1'b1;
+    foreach (e.append_k[b]) begin
+      bit [7:0] got;
+      got = mem.read8(e.append_k_addr + 48'(b));
+      if (got != e.append_k[b]) new_match = 1'b0;
+      if (got != e.append_k_old[b]) old_match = 1'b0;
+    end
+    foreach (e.append_v[b]) begin
+      bit [7:0] got;
+      got = mem.read8(e.append_v_addr + 48'(b));
+      if (got != e.append_v[b]) new_match = 1'b0;
+      if (got != e.append_v_old[b]) old_match = 1'b0;
+    end
+    if (e.append_written && !new_match) begin
+      pass = 1'b0;
+      msg = {
+        msg,
+        $sformatf(
+            "%s: appended token at %h and %h differs\n", name, e.append_k_addr, e.append_v_addr
+        )
+      };
+    end
+    if (e.append_optional && !new_match && !old_match) begin
+      pass = 1'b0;
+      msg = {
+        msg,
+        $sformatf(
+            "%s: append slot at %h holds neither the old nor the new token\n", name, e.append_k_addr
+        )
+      };
+    end
+    if (e.append_unchanged && !old_match) begin
+      pass = 1'b0;
+      msg = {
+        msg, $sformatf("%s: job in error changed its append slot at %h\n", name, e.append_k_addr)
+      };
+    end
+  end
+
+  // ---- Result area of a job in error ----
+  if (e.out_unchanged) begin
+    for (int i = 0; i < AW_OUT_BEATS; i++) begin
+      if (mem.read_line(e.out_addr + 48'(64 * i)) != e.out_old[i]) begin
+        pass = 1'b0;
+        msg = {
+          msg, $sformatf("%s: job in error wrote result line %0d at %h\n", name, i, e.out_addr)
+        };
+        break;
+      end
+    end
+  end
+  return pass;
+endfunction

@@ -1,0 +1,324 @@
+// ============================================================================
+// aw_model_core.svh : Job prediction in program order
+// ============================================================================
+
+class aw_model;
+  // A job with LEN 0 still reads its Q array, as every job that passes the
+  // descriptor check does in program order.
+  bit                 len_zero_reads_q             = 1'b1;
+
+  // Lines that the last prediction read and wrote, kept for dumps
+  bit                 collect;
+  bit                 touched         [aw_line_t];
+  bit                 written         [aw_line_t];
+
+  local real          bf16_value      [    65536];
+
+  // Walk state of one prediction
+  local aw_mem        walk_mem;
+  local aw_cfg        walk_cfg;
+  local aw_job        walk_job;
+
+  // Translated visited pages
+  local bit    [47:0] page_addr       [        $];
+  local real          page_kscale     [        $];
+  local real          page_vscale     [        $];
+
+  function new();
+    for (int i = 0; i < 65536; i++) bf16_value[i] = bf16_to_real(16'(i));
+  endfunction
+
+  extern function aw_expect predict(aw_mem mem, aw_cfg cfg, aw_job job, bit desc_read_err,
+                                    bit ring_urgent, bit [15:0] ring_index);
+  extern function void visited_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$]);
+  extern function bit check(aw_mem mem, aw_cfg cfg, aw_expect e, output string msg,
+                            output real worst_err);
+  extern function void dump_case(string path, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
+  extern function string case_json(string name, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
+
+  // ---- Descriptor check ----
+  static function bit addr_bad(bit [63:0] addr, int align_bits);
+    return addr[63:48] != 0 || (addr & ((64'd1 << align_bits) - 1)) != 0;
+  endfunction
+
+  static function bit desc_bad(aw_cfg cfg, aw_job job);
+    if (job.len > AW_CTX_LEN_MAX) return 1'b1;
+    if (job.len == 0 && job.append) return 1'b1;
+    if (job.rsvd != 0) return 1'b1;
+    if (32'(job.head) >= cfg.kv_heads) return 1'b1;
+    if (job.scale[30:23] == 8'hFF) return 1'b1;
+    if (addr_bad(job.qaddr, 6) || addr_bad(job.btaddr, 6)) return 1'b1;
+    if (addr_bad(job.maskaddr, 7) || addr_bad(job.outaddr, 6)) return 1'b1;
+    if (cfg.variant == AW_VARIANT_I8 && addr_bad(job.scaddr, 6)) return 1'b1;
+    if (job.append && addr_bad(job.apaddr, 6)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---- Line reads and writes ----
+  // Returns 1 when any of the lines fails
+  local function bit read_lines(bit [47:0] addr, int count);
+    bit failed;
+    failed = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      bit [47:0] line_addr;
+      line_addr = addr + 48'(AW_BEAT_BYTES * i);
+      if (collect) touched[line_addr[47:6]] = 1'b1;
+      if (walk_mem.line_rd_err(line_addr)) failed = 1'b1;
+    end
+    return failed;
+  endfunction
+
+  local function bit write_lines(bit [47:0] addr, int bytes);
+    bit failed;
+    failed = 1'b0;
+    for (int i = 0; i < (bytes + AW_BEAT_BYTES - 1) / AW_BEAT_BYTES; i++) begin
+      bit [47:0] line_addr;
+      line_addr = addr + 48'(AW_BEAT_BYTES * i);
+      if (collect) written[line_addr[47:6]] = 1'b1;
+      if (walk_mem.line_wr_err(line_addr)) failed = 1'b1;
+    end
+    return failed;
+  endfunction
+
+  // ---- Translation ----
+  local function bit range_wr_err(bit [47:0] addr, int bytes);
+    for (int i = 0; i < (bytes + AW_BEAT_BYTES - 1) / AW_BEAT_BYTES; i++) begin
+      if (walk_mem.line_wr_err(addr + 48'(AW_BEAT_BYTES * i))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  local function bit [47:0] bt_entry_addr(int unsigned page);
+    return walk_job.btaddr[47:0] + 48'(AW_BT_ENTRY_BYTES * page);
+  endfunction
+
+  local function bit [47:0] scale_entry_addr(int unsigned page);
+    return walk_job.scaddr[47:0] +
+        48'(AW_SC_ENTRY_BYTES) * (48'(page) * 48'(walk_cfg.kv_heads) + 48'(walk_job.head));
+  endfunction
+
+  // Returns the status of the step and the page's address and scales
+  local function bit [1:0] translate(int unsigned page, output bit [47:0] addr, output real kscale,
+                                     output real vscale);
+    bit        line_err;
+    bit [31:0] entry;
+    bit [63:0] scales;
+    addr     = '0;
+    kscale   = 1.0;
+    vscale   = 1.0;
+    line_err = read_lines(bt_entry_addr(page) & ~48'h3F, 1);
+    if (walk_cfg.variant == AW_VARIANT_I8) begin
+      line_err |= read_lines(scale_entry_addr(page) & ~48'h3F, 1);
+    end
+    if (line_err) return AW_ST_BUSERR;
+    entry = walk_mem.read32(bt_entry_addr(page));
+    if (!entry[AW_BT_VALID_BIT]) return AW_ST_FAULT;
+    addr = walk_cfg.kv_base +
+        ((48'(entry[AW_PPN_W-1:0]) * 48'(walk_cfg.kv_heads) + 48'(walk_job.head)) <<
+         walk_cfg.page_shift());
+    if (walk_cfg.variant == AW_VARIANT_I8) begin
+      scales = walk_mem.read64(scale_entry_addr(page));
+      kscale = fp32_to_real(scales[AW_SC_K_LSB+:32]);
+      vscale = fp32_to_real(scales[AW_SC_V_LSB+:32]);
+    end
+    return AW_ST_OK;
+  endfunction
+
+  // ---- Append data ----
+  // -I8 element: clamp(rne(x r), -127, 127), NaN gives 0, both counted
+  static function bit [7:0] quantize(bit [15:0] x, bit [31:0] recip, ref int unsigned saturations);
+    real value;
+    real product;
+    real rounded;
+    if (x[14:7] == 8'hFF && x[6:0] != 0) begin
+      saturations++;
+      return 8'd0;
+    end
+    value = bf16_to_real(x);
+    if (value == 0.0) return 8'd0;
+    product = value * fp32_to_real(recip);
+    if (fp_is_inf(product)) begin
+      saturations++;
+      return product > 0.0 ? 8'sd127 : -8'sd127;
+    end
+    rounded = fp_rne_int(product);
+    if (rounded > 127.0) begin
+      saturations++;
+      return 8'sd127;
+    end
+    if (rounded < -127.0) begin
+      saturations++;
+      return -8'sd127;
+    end
+    return 8'($rtoi(rounded));
+  endfunction
+
+  static function bit [31:0] reciprocal(real scale);
+    bit [63:0] bits;
+    bits = $realtobits(scale);
+    if (scale == 0.0) return real_to_fp32(fp_inf(bits[63]));
+    return real_to_fp32(1.0 / scale);
+  endfunction
+
+  // Fills the append bytes and addresses of e for the page at addr
+  local function void append_data(aw_expect e, bit [47:0] addr, real kscale, real vscale);
+    int unsigned slot;
+    bit [31:0] krecip;
+    bit [31:0] vrecip;
+    bit [15:0] element;
+    slot = (walk_job.len - 1) % AW_PAGE_TOKENS;
+    e.append_k.delete();
+    e.append_v.delete();
+    e.saturations = 0;
+    if (walk_cfg.variant == AW_VARIANT_I8) begin
+      e.append_k_addr = addr + 48'(AW_HEAD_DIM * slot);
+      e.append_v_addr = addr + 48'(AW_HALF_BEATS_I8 * AW_BEAT_BYTES + AW_HEAD_DIM * slot);
+      krecip = reciprocal(kscale);
+      vrecip = reciprocal(vscale);
+      for (int d = 0; d < AW_HEAD_DIM; d++) begin
+        element = walk_mem.read16(walk_job.apaddr[47:0] + 48'(2 * d));
+        e.append_k.push_back(quantize(element, krecip, e.saturations));
+      end
+      for (int d = 0; d < AW_HEAD_DIM; d++) begin
+        element = walk_mem.read16(walk_job.apaddr[47:0] + 48'(256 + 2 * d));
+        e.append_v.push_back(quantize(element, vrecip, e.saturations));
+      end
+    end else begin
+      e.append_k_addr = addr + 48'(2 * AW_HEAD_DIM * slot);
+      e.append_v_addr = addr + 48'(AW_HALF_BEATS_B16 * AW_BEAT_BYTES + 2 * AW_HEAD_DIM * slot);
+      for (int b = 0; b < 256; b++) begin
+        e.append_k.push_back(walk_mem.read8(walk_job.apaddr[47:0] + 48'(b)));
+      end
+      for (int b = 0; b < 256; b++) begin
+        e.append_v.push_back(walk_mem.read8(walk_job.apaddr[47:0] + 48'(256 + b)));
+      end
+    end
+    e.append_k_old.delete();
+    e.append_v_old.delete();
+    foreach (e.append_k[b]) e.append_k_old.push_back(walk_mem.read8(e.append_k_addr + 48'(b)));
+    foreach (e.append_v[b]) e.append_v_old.push_back(walk_mem.read8(e.append_v_addr + 48'(b)));
+  endfunction
+
+  local function bit append_write(aw_expect e);
+    return write_lines(e.append_k_addr, e.append_k.size()) |
+        write_lines(e.append_v_addr, e.append_v.size());
+  endfunction
+
+  local function int unsigned kv_lines();
+    return walk_cfg.variant == AW_VARIANT_I8 ? 2 * AW_HALF_BEATS_I8 : 2 * AW_HALF_BEATS_B16;
+  endfunction
+
+  // ---- Results in FP64 ----
+  local function void compute(aw_expect e);
+    real         q             [ 16] [128];
+    real         key           [128];
+    real         value         [128];
+    real         running_max   [ 16];
+    real         row_sum       [ 16];
+    real         acc           [ 16] [128];
+    real         softmax_scale;
+    int unsigned qp;
+    int unsigned slot;
+    bit          i8;
+    i8            = walk_cfg.variant == AW_VARIANT_I8;
+    qp            = walk_job.query_page();
+    slot          = (walk_job.len - 1) % AW_PAGE_TOKENS;
+    softmax_scale = fp32_to_real(walk_job.scale);
+    e.tokens      = 0;
+
+    for (int r = 0; r < 16; r++) begin
+      for (int l = 0; l < 4; l++) begin
+        bit [511:0] line;
+        line = walk_mem.read_line(walk_job.qaddr[47:0] + 48'(256 * r + 64 * l));
+        for (int j = 0; j < 32; j++) q[r][32*l+j] = bf16_value[line[16*j+:16]];
+      end
+      running_max[r] = fp_inf(1'b1);
+      row_sum[r]     = 0.0;
+      for (int d = 0; d < 128; d++) acc[r][d] = 0.0;
+    end
+
+    foreach (e.visited[i]) begin
+      int unsigned valid;
+      valid = e.visited[i] == qp ? walk_job.len - AW_PAGE_TOKENS * qp : AW_PAGE_TOKENS;
+      for (int t = 0; t < valid; t++) begin
+        bit overlay;
+        overlay = walk_job.append && e.visited[i] == qp && t == slot;
+
+        // Key and value rows
+        if (i8) begin
+          for (int d = 0; d < 128; d++) begin
+            bit [7:0] k8;
+            bit [7:0] v8;
+            if (overlay) begin
+              k8 = e.append_k[d];
+              v8 = e.append_v[d];
+            end else begin
+              k8 = walk_mem.read8(page_addr[i] + 48'(128 * t + d));
+              v8 = walk_mem.read8(page_addr[i] + 48'(8192 + 128 * t + d));
+            end
+            key[d]   = real'($signed(k8)) * page_kscale[i];
+            value[d] = real'($signed(v8)) * page_vscale[i];
+          end
+        end else begin
+          for (int l = 0; l < 4; l++) begin
+            bit [511:0] kline;
+            bit [511:0] vline;
+            if (overlay) begin
+              for (int b = 0; b < 64; b++) begin
+                kline[8*b+:8] = e.append_k[64*l+b];
+                vline[8*b+:8] = e.append_v[64*l+b];
+              end
+            end else begin
+              kline = walk_mem.read_line(page_addr[i] + 48'(256 * t + 64 * l));
+              vline = walk_mem.read_line(page_addr[i] + 48'(16384 + 256 * t + 64 * l));
+            end
+            for (int j = 0; j < 32; j++) begin
+              key[32*l+j]   = bf16_value[kline[16*j+:16]];
+              value[32*l+j] = bf16_value[vline[16*j+:16]];
+            end
+          end
+        end
+
+        // Online softmax, exact enough in FP64
+        for (int r = 0; r < 16; r++) begin
+          real score;
+          real weight;
+          score = 0.0;
+          for (int d = 0; d < 128; d++) score += q[r][d] * key[d];
+          score = score * softmax_scale;
+          if (score > running_max[r]) begin
+            real alpha;
+            alpha = row_sum[r] == 0.0 ? 0.0 : $exp(running_max[r] - score);
+            row_sum[r] *= alpha;
+            for (int d = 0; d < 128; d++) acc[r][d] *= alpha;
+            running_max[r] = score;
+          end
+          weight = $exp(score - running_max[r]);
+          row_sum[r] += weight;
+          for (int d = 0; d < 128; d++) acc[r][d] += weight * value[d];
+        end
+        e.tokens++;
+      end
+    end
+
+    for (int r = 0; r < 16; r++) begin
+      for (int d = 0; d < 128; d++) e.result[r][d] = acc[r][d] / row_sum[r];
+      e.lse[r] = running_max[r] + $ln(row_sum[r]);
+    end
+  endfunction
+
+  // ---- Record ----
+  static function bit [127:0] make_record(bit [31:0] tag, bit [1:0] status, bit ring_urgent,
+                                          bit [15:0] ring_index, int unsigned pages,
+                                          int unsigned saturations);
+    bit [127:0] record;
+    record                                   = '0;
+    record[AW_REC_TAG_LSB+:32]               = tag;
+    record[AW_REC_STATUS_LSB+:AW_STATUS_W]   = status;
+    record[AW_REC_RING_BIT]                  = ring_urgent;
+    record[AW_REC_INDEX_LSB+:AW_REC_INDEX_W] = ring_index;
+    record[AW_REC_PAGES_LSB+:AW_REC_PAGES_W] = 16'(pages);
+    record[AW_REC_SAT_LSB+:AW_REC_SAT_W]     = 16'(saturations);
+    return record;
+  endfunction
+endclass

@@ -1,0 +1,252 @@
+// ============================================================================
+// aw_model_predict.svh : Visited pages, statuses, appends and records
+// ============================================================================
+
+// ---- Visited pages ----
+function void aw_model::visited_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$]);
+  bit          hit[];
+  int unsigned qp;
+  pages.delete();
+  if (job.len == 0) return;
+  qp  = job.query_page();
+  hit = new[qp + 1];
+
+  // Window
+  if (mask.win_en) begin
+    for (int unsigned p = qp >= 32'(mask.w) ? qp - 32'(mask.w) : 0; p <= qp; p++) hit[p] = 1'b1;
+  end
+
+  // Dilated pages
+  for (int unsigned k = 1; k <= mask.n; k++) if (k * mask.d <= qp) hit[qp-k*mask.d] = 1'b1;
+
+  // Global pages
+  for (int g = 0; g < mask.g && g < AW_MH_GLOBALS; g++) begin
+    if (32'(mask.globals[g]) <= qp) hit[mask.globals[g]] = 1'b1;
+  end
+
+  // Bitmap
+  if (mask.bitmap) begin
+    int unsigned k;
+    k = 0;
+    for (int unsigned i = 0; i <= qp / AW_PAGE_TOKENS; i++) begin
+      if (mask.summary[i]) begin
+        bit [63:0] leaf;
+        leaf = k < mask.leaves.size() ? mask.leaves[k] : '0;
+        for (int unsigned j = 0; j < 64; j++) begin
+          if (leaf[j] && AW_PAGE_TOKENS * i + j <= qp) hit[AW_PAGE_TOKENS*i+j] = 1'b1;
+        end
+        k++;
+      end
+    end
+  end
+
+  for (int unsigned p = 0; p <= qp; p++) if (hit[p]) pages.push_back(p);
+endfunction
+
+// ---- Prediction ----
+function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit desc_read_err,
+                                     bit ring_urgent, bit [15:0] ring_index);
+  aw_expect           e;
+  aw_maskd            mask;
+  bit          [ 1:0] status;
+  int unsigned        pages;
+  int unsigned        qp;
+  int unsigned        tail_saturations;
+  bit                 done;
+  bit                 kv_fail_below_tail;
+  bit                 tail_known;
+  bit          [47:0] addr;
+  real                kscale;
+  real                vscale;
+
+  e               = new();
+  e.job           = job.copy();
+  e.desc_read_err = desc_read_err;
+  e.ring_urgent   = ring_urgent;
+  e.ring_index    = ring_index;
+  touched.delete();
+  written.delete();
+  walk_mem = mem;
+  walk_cfg = cfg;
+  walk_job = job;
+  page_addr.delete();
+  page_kscale.delete();
+  page_vscale.delete();
+  status             = AW_ST_OK;
+  pages              = 0;
+  done               = 1'b0;
+  kv_fail_below_tail = 1'b0;
+  tail_saturations   = 0;
+  qp                 = job.query_page();
+
+  // Descriptor read and check
+  if (desc_read_err) begin
+    e.status = AW_ST_BUSERR;
+    e.record = make_record(32'd0, AW_ST_BUSERR, ring_urgent, ring_index, 0, 0);
+    return e;
+  end
+  if (desc_bad(cfg, job)) begin
+    status = AW_ST_BADDESC;
+    done   = 1'b1;
+  end
+  e.out_addr = job.outaddr[47:0];
+  for (int i = 0; i < AW_OUT_BEATS; i++) e.out_old[i] = mem.read_line(e.out_addr + 48'(64 * i));
+
+  // Mask header, check and leaf lines
+  if (!done && job.len > 0) begin
+    if (read_lines(job.maskaddr[47:0], 2)) begin
+      status = AW_ST_BUSERR;
+      done   = 1'b1;
+    end else begin
+      mask = new();
+      mask.load(mem, job.maskaddr[47:0]);
+      if (mask.bad()) begin
+        status = AW_ST_BADDESC;
+        done   = 1'b1;
+      end else begin
+        visited_pages(job, mask, e.visited);
+        if (mask.bitmap) begin
+          int unsigned leaves;
+          leaves = mask.leaf_index(qp / AW_PAGE_TOKENS + 1);
+          if (leaves > AW_MH_LEAVES_PER_BEAT && read_lines(
+                  job.maskaddr[47:0] + 48'(2 * AW_BEAT_BYTES), (leaves - 1) / AW_MH_LEAVES_PER_BEAT
+              )) begin
+            status = AW_ST_BUSERR;
+            done   = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Append source and Q
+  if (!done && job.append && read_lines(job.apaddr[47:0], AW_APSRC_BEATS)) begin
+    status = AW_ST_BUSERR;
+    done   = 1'b1;
+  end
+  if (!done && (job.len > 0 || len_zero_reads_q) && read_lines(job.qaddr[47:0], 64)) begin
+    status = AW_ST_BUSERR;
+    done   = 1'b1;
+  end
+
+  // Visited pages in ascending order
+  if (!done) begin
+    foreach (e.visited[i]) begin
+      bit [1:0] step;
+      step = translate(e.visited[i], addr, kscale, vscale);
+      page_addr.push_back(addr);
+      page_kscale.push_back(kscale);
+      page_vscale.push_back(vscale);
+      if (step != AW_ST_OK) begin
+        status = step;
+        pages  = i;
+        done   = 1'b1;
+        break;
+      end
+      if (job.append && e.visited[i] == qp) begin
+        append_data(e, addr, kscale, vscale);
+        tail_saturations = e.saturations;
+        if (append_write(e)) begin
+          status                 = AW_ST_BUSERR;
+          pages                  = i;
+          done                   = 1'b1;
+          e.saturations_optional = cfg.variant == AW_VARIANT_I8;
+          break;
+        end
+        e.append_written = 1'b1;
+      end
+      if (read_lines(addr, kv_lines())) begin
+        status             = AW_ST_BUSERR;
+        pages              = i;
+        done               = 1'b1;
+        kv_fail_below_tail = job.append && e.visited[i] < qp;
+        break;
+      end
+    end
+  end
+
+  // Append into a query page that the mask skips
+  if (!done && job.append && (e.visited.size() == 0 || e.visited[$] != qp)) begin
+    bit [1:0] step;
+    step = translate(qp, addr, kscale, vscale);
+    if (step != AW_ST_OK) begin
+      status = step;
+      pages  = e.visited.size();
+      done   = 1'b1;
+    end else begin
+      append_data(e, addr, kscale, vscale);
+      tail_saturations = e.saturations;
+      if (append_write(e)) begin
+        status                 = AW_ST_BUSERR;
+        pages                  = e.visited.size();
+        done                   = 1'b1;
+        e.saturations_optional = cfg.variant == AW_VARIANT_I8;
+      end else begin
+        e.append_written = 1'b1;
+      end
+    end
+  end
+
+  // Results
+  if (!done) begin
+    pages = e.visited.size();
+    if (write_lines(e.out_addr, AW_OUT_BEATS * AW_BEAT_BYTES)) begin
+      status = AW_ST_BUSERR;
+    end else if (e.visited.size() == 0) begin
+      e.zero_results = 1'b1;
+    end else begin
+      e.writes_results = 1'b1;
+      compute(e);
+    end
+  end
+
+  // An append that the failed KV read of a lower page may not have stopped.
+  // It needs every later translation up to the query page and its writes.
+  if (kv_fail_below_tail) begin
+    bit reachable;
+    reachable = 1'b1;
+    for (int i = pages + 1; i < e.visited.size(); i++) begin
+      if (translate(e.visited[i], addr, kscale, vscale) != AW_ST_OK) begin
+        reachable = 1'b0;
+        break;
+      end
+    end
+    if (reachable && e.visited[$] != qp && translate(qp, addr, kscale, vscale) != AW_ST_OK) begin
+      reachable = 1'b0;
+    end
+    if (reachable) begin
+      append_data(e, addr, kscale, vscale);
+      if (!append_write(e)) begin
+        e.append_optional      = 1'b1;
+        e.saturations_optional = cfg.variant == AW_VARIANT_I8;
+        tail_saturations       = e.saturations;
+      end
+    end
+  end
+
+  // Untouched append slot of a job that stopped before its append. A
+  // descriptor with a bad length or table address names no slot to watch.
+  if (job.append && job.len > 0 && job.len <= AW_CTX_LEN_MAX && !addr_bad(
+          job.btaddr, 6
+      ) && !(cfg.variant == AW_VARIANT_I8 && addr_bad(
+          job.scaddr, 6
+      )) && !e.append_written && !e.append_optional) begin
+    bit save_collect;
+    save_collect = collect;
+    collect      = 1'b0;
+    if (translate(qp, addr, kscale, vscale) == AW_ST_OK) begin
+      append_data(e, addr, kscale, vscale);
+      e.append_unchanged = !range_wr_err(e.append_k_addr, e.append_k.size()) &&
+          !range_wr_err(e.append_v_addr, e.append_v.size());
+    end
+    collect = save_collect;
+  end
+
+  // Record
+  e.status = status;
+  e.pages = pages;
+  e.saturations = e.append_written || e.append_optional || e.saturations_optional ? tail_saturations : 0;
+  e.out_unchanged = done && !addr_bad(job.outaddr, 6);
+  e.record = make_record(job.tag, status, ring_urgent, ring_index, pages, e.saturations);
+  return e;
+endfunction

@@ -1,0 +1,536 @@
+// ============================================================================
+// tb_model_dump.sv : Random model cases for the NumPy cross-check
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+// ---- Random source ----
+// A fixed xorshift generator, so both simulators build the same cases.
+class dump_rng;
+  bit [63:0] state;
+
+  function new(bit [63:0] seed);
+    state = seed == 0 ? 64'h9E37_79B9_7F4A_7C15 : seed;
+  endfunction
+
+  function bit [31:0] next();
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state[63:32];
+  endfunction
+
+  function int range(int low, int high);
+    return low + int'(next() % 32'(high - low + 1));
+  endfunction
+
+  function real uniform();
+    return real'(next()) / 4294967296.0;
+  endfunction
+
+  // Sum of four uniforms, near N(0, 1)
+  function real normal();
+    return (uniform() + uniform() + uniform() + uniform() - 2.0) * 1.7320508;
+  endfunction
+endclass
+
+module tb_model_dump;
+  import aw_model_pkg::*;
+
+  // ---- Layout ----
+  localparam bit [47:0] Q_ADDR = 48'h0000_0001_0000;
+  localparam bit [47:0] BT_ADDR = 48'h0000_0002_0000;
+  localparam bit [47:0] SC_ADDR = 48'h0000_0004_0000;
+  localparam bit [47:0] MASK_ADDR = 48'h0000_0006_0080;
+  localparam bit [47:0] OUT_ADDR = 48'h0000_0007_0000;
+  localparam bit [47:0] AP_ADDR = 48'h0000_0008_0040;
+  localparam int CASES = 29;
+
+  // ---- Case kinds ----
+  typedef enum int {
+    WINDOW_ONE,
+    WINDOW,
+    DILATED,
+    GLOBALS,
+    COMBINED,
+    BITMAP_WIDE,
+    BITMAP_LAST,
+    APPEND_NEW_PAGE,
+    APPEND_UNVISITED,
+    APPEND_NO_VISIT,
+    LEN_ZERO,
+    NO_VISIT,
+    I8_WINDOW,
+    I8_BITMAP,
+    I8_APPEND_SAT,
+    I8_ZERO_VSCALE,
+    FAULT,
+    KV_ERR_APPEND,
+    BAD_MASK,
+    BAD_DESC,
+    RESULT_ERR,
+    ACCURACY_DR07,
+    MAX_RISE,
+    I8_HEADS,
+    LEAF_ERR,
+    SUBNORMAL,
+    DESC_READ_ERR,
+    APPEND_WRITE_ERR,
+    I8_SCALE_ERR
+  } kind_e;
+
+  aw_model model;
+  dump_rng rng;
+  int      errors;
+
+  // Case under construction
+  aw_mem   mem;
+  aw_cfg   cfg;
+  aw_job   job;
+  aw_maskd mask;
+  int      q_first;
+  int      q_width;
+  int      v_first;
+  int      v_width;
+  int      ppn_pool [$];
+  int      tail_ppn;
+  real     key_gain;
+
+  // ---- Values ----
+  function automatic bit [15:0] random_bf16(real gain);
+    return real_to_bf16(rng.normal() * gain);
+  endfunction
+
+  function automatic bit [7:0] random_int8();
+    return 8'(rng.range(-127, 127));
+  endfunction
+
+  function automatic bit [47:0] page_base(int ppn);
+    return cfg.kv_base + ((48'(ppn) * 48'(cfg.kv_heads) + 48'(job.head)) << cfg.page_shift());
+  endfunction
+
+  // ---- Q and KV data ----
+  function automatic void fill_q();
+    for (int r = 0; r < 16; r++) begin
+      for (int d = q_first; d < q_first + q_width; d++) begin
+        mem.write16(Q_ADDR + 48'(256 * r + 2 * d), random_bf16(1.0));
+      end
+    end
+  endfunction
+
+  function automatic void fill_token(int ppn, int t, real gain);
+    bit [47:0] base;
+    base = page_base(ppn);
+    if (cfg.variant == 1) begin
+      for (int d = q_first; d < q_first + q_width; d++) begin
+        mem.write8(base + 48'(128 * t + d), random_int8());
+      end
+      for (int d = v_first; d < v_first + v_width; d++) begin
+        mem.write8(base + 48'(8192 + 128 * t + d), random_int8());
+      end
+    end else begin
+      for (int d = q_first; d < q_first + q_width; d++) begin
+        mem.write16(base + 48'(256 * t + 2 * d), random_bf16(gain));
+      end
+      for (int d = v_first; d < v_first + v_width; d++) begin
+        mem.write16(base + 48'(16384 + 256 * t + 2 * d), random_bf16(1.0));
+      end
+    end
+  endfunction
+
+  // Masked slots past the tail hold Inf and NaN, which must not reach a result
+  function automatic void fill_stale(int ppn, int t);
+    bit [47:0] base;
+    base = page_base(ppn);
+    if (cfg.variant == 1) begin
+      mem.write8(base + 48'(128 * t + q_first), 8'h80);
+      mem.write8(base + 48'(8192 + 128 * t + v_first), 8'h7F);
+    end else begin
+      mem.write16(base + 48'(256 * t + 2 * q_first), 16'h7FC0);
+      mem.write16(base + 48'(16384 + 256 * t + 2 * v_first), 16'hFF80);
+    end
+  endfunction
+
+  // A few dense tokens per physical page keep the case files small
+  function automatic void fill_page(int ppn, int valid, bit tail, real gain);
+    int dense;
+    dense = valid < 6 ? valid : rng.range(3, 6);
+    for (int i = 0; i < dense; i++) begin
+      fill_token(ppn, tail ? valid - 1 - i : rng.range(0, valid - 1), gain);
+    end
+    if (tail && valid < 64) fill_stale(ppn, valid);
+    if (tail && valid < 63) fill_stale(ppn, 63);
+  endfunction
+
+  function automatic void write_scales(int page, bit [31:0] kscale, bit [31:0] vscale);
+    mem.write64(SC_ADDR + 48'(8 * (page * int'(cfg.kv_heads) + int'(job.head))), {vscale, kscale});
+  endfunction
+
+  function automatic bit [31:0] random_scale();
+    return real_to_fp32((1.0 + rng.uniform()) * fp_pow2(rng.range(-9, -5)));
+  endfunction
+
+  // Maps every page up to the query page and fills the pages the job reads.
+  // Pages below the tail share a small pool of physical pages.
+  function automatic void fill_pages();
+    int unsigned pages [$];
+    int unsigned qp;
+    bit          filled[int];
+    qp = job.query_page();
+    model.visited_pages(job, mask, pages);
+    if (job.append) pages.push_back(qp);
+    foreach (pages[i]) begin
+      int unsigned p;
+      int          ppn;
+      p   = pages[i];
+      ppn = p == qp ? tail_ppn : ppn_pool[rng.range(0, ppn_pool.size()-1)];
+      mem.write32(BT_ADDR + 48'(4 * p), 32'h8000_0000 | 32'(ppn));
+      if (cfg.variant == 1) write_scales(p, random_scale(), random_scale());
+      if (!filled.exists(ppn)) begin
+        filled[ppn] = 1'b1;
+        if (p == qp) fill_page(ppn, job.len - 64 * qp, 1'b1, key_gain);
+        else fill_page(ppn, 64, 1'b0, key_gain);
+      end
+    end
+  endfunction
+
+  function automatic void fill_append_source();
+    for (int d = q_first; d < q_first + q_width; d++) begin
+      mem.write16(AP_ADDR + 48'(2 * d), random_bf16(1.0));
+    end
+    for (int d = v_first; d < v_first + v_width; d++) begin
+      mem.write16(AP_ADDR + 48'(256 + 2 * d), random_bf16(1.0));
+    end
+  endfunction
+
+  // ---- One case ----
+  function automatic string build(int index, output bit desc_err, output bit urgent,
+                                  output bit [15:0] ring_index);
+    kind_e    kind;
+    string    name;
+    aw_expect e_tail;
+    kind = kind_e'(index);
+    name = kind.name();
+    desc_err = 1'b0;
+    urgent = rng.range(0, 1) == 1;
+    ring_index = 16'(rng.range(0, 65535));
+
+    mem = new();
+    cfg = new();
+    cfg.variant  = kind inside {I8_WINDOW, I8_BITMAP, I8_APPEND_SAT, I8_ZERO_VSCALE, I8_HEADS,
+                                I8_SCALE_ERR};
+    cfg.kv_heads = rng.range(1, 8);
+    cfg.kv_base = 48'(rng.range(1, 4096)) << 28;
+    job = new();
+    job.tag = rng.next();
+    job.seq = rng.next();
+    job.head = 8'(rng.range(0, cfg.kv_heads - 1));
+    job.scale = real_to_fp32(fp_pow2(rng.range(-3, 0)) * (1.0 + rng.uniform()));
+    job.qaddr = 64'(Q_ADDR);
+    job.btaddr = 64'(BT_ADDR);
+    job.scaddr = 64'(SC_ADDR);
+    job.maskaddr = 64'(MASK_ADDR);
+    job.outaddr = 64'(OUT_ADDR);
+    job.apaddr = 64'(AP_ADDR);
+    mask = new();
+    q_width = rng.range(6, 16);
+    q_first = 32 * rng.range(0, 3) + rng.range(0, 32 - q_width);
+    v_width = rng.range(3, 6);
+    v_first = 32 * rng.range(0, 3) + rng.range(0, 32 - v_width);
+    key_gain = 1.0;
+    ppn_pool.delete();
+    repeat (3) ppn_pool.push_back(rng.range(0, 100000));
+    tail_ppn = 100001 + rng.range(0, 1000);
+
+    // Length and mask
+    case (kind)
+      WINDOW_ONE: begin
+        job.len     = rng.range(1, 64);
+        mask.win_en = 1'b1;
+      end
+      WINDOW, I8_WINDOW, RESULT_ERR, SUBNORMAL, DESC_READ_ERR, I8_SCALE_ERR: begin
+        job.len     = rng.range(65, 640);
+        mask.win_en = 1'b1;
+        mask.w      = 8'(rng.range(1, 4));
+      end
+      DILATED: begin
+        job.len     = rng.range(2000, 9000);
+        mask.win_en = 1'b1;
+        mask.n      = 8'(rng.range(2, 5));
+        mask.d      = 8'(rng.range(1, 24));
+      end
+      GLOBALS: begin
+        job.len = rng.range(3000, 60000);
+        mask.g  = 4'(rng.range(2, 8));
+        for (int g = 0; g < 8; g++) mask.globals[g] = 16'(rng.range(0, job.len / 64 + 20));
+      end
+      COMBINED, I8_BITMAP, LEAF_ERR: begin
+        job.len     = rng.range(40000, 90000);
+        mask.win_en = 1'b1;
+        mask.w      = 8'(rng.range(0, 2));
+        mask.n      = 8'(rng.range(1, 3));
+        mask.d      = 8'(rng.range(10, 64));
+        mask.g      = 4'(rng.range(0, 2));
+        for (int g = 0; g < 8; g++) mask.globals[g] = 16'(rng.range(0, 16383));
+        mask.bitmap = 1'b1;
+        for (int i = 0; i < (job.len - 1) / 4096 + 1; i++) begin
+          if (kind == LEAF_ERR || rng.range(0, 2) == 0) begin
+            mask.summary[i] = 1'b1;
+            mask.leaves.push_back(64'h1 << rng.range(0, 63));
+          end
+        end
+      end
+      BITMAP_WIDE: begin
+        job.len     = rng.range(70000, 100000);
+        mask.bitmap = 1'b1;
+        for (int i = 0; i < 24; i++) begin
+          if (i == 0 || i == 9 || i == 17 || rng.range(0, 1) == 0) begin
+            mask.summary[i] = 1'b1;
+            mask.leaves.push_back((64'h1 << rng.range(0, 63)) | (64'h1 << rng.range(0, 63)));
+          end
+        end
+      end
+      BITMAP_LAST: begin
+        job.len           = 1048576;
+        mask.bitmap       = 1'b1;
+        mask.summary[255] = 1'b1;
+        mask.leaves.push_back(64'h8000_0000_0000_0000);
+      end
+      APPEND_NEW_PAGE, I8_APPEND_SAT, I8_ZERO_VSCALE, KV_ERR_APPEND, APPEND_WRITE_ERR: begin
+        job.len     = 64 * rng.range(1, 6) + 1;
+        job.append  = 1'b1;
+        mask.win_en = 1'b1;
+        mask.w      = 8'(rng.range(1, 2));
+        if (kind != APPEND_NEW_PAGE) job.len += rng.range(0, 62);
+      end
+      APPEND_UNVISITED: begin
+        job.len         = rng.range(300, 3000);
+        job.append      = 1'b1;
+        mask.g          = 4'd2;
+        mask.globals[0] = 16'd0;
+        mask.globals[1] = 16'(rng.range(1, 4));
+      end
+      APPEND_NO_VISIT: begin
+        job.len    = rng.range(1, 3000);
+        job.append = 1'b1;
+      end
+      LEN_ZERO: job.len = 0;
+      NO_VISIT: begin
+        job.len         = rng.range(64, 3000);
+        mask.g          = 4'd1;
+        mask.globals[0] = 16'd16000;
+        mask.globals[3] = 16'hFFFF;
+      end
+      FAULT: begin
+        job.len     = rng.range(640, 1280);
+        mask.win_en = 1'b1;
+        mask.w      = 8'd6;
+      end
+      BAD_MASK, BAD_DESC: begin
+        job.len     = rng.range(100, 1000);
+        job.append  = 1'b1;
+        mask.win_en = 1'b1;
+        mask.n      = kind == BAD_MASK ? 8'd65 : 8'd0;
+        mask.d      = 8'd1;
+      end
+      ACCURACY_DR07, MAX_RISE: begin
+        job.len     = kind == ACCURACY_DR07 ? 1 : rng.range(129, 192);
+        mask.win_en = 1'b1;
+        mask.w      = 8'd2;
+      end
+      I8_HEADS: begin
+        cfg.kv_heads = 256;
+        job.head     = 8'd255;
+        job.len      = rng.range(300, 1200);
+        mask.win_en  = 1'b1;
+        mask.w       = 8'd4;
+      end
+      default:  ;
+    endcase
+    mask.store(mem, MASK_ADDR);
+
+    // Data
+    fill_q();
+    if (job.append) fill_append_source();
+    if (kind == MAX_RISE) begin
+      job.scale = real_to_fp32(1.0);
+      fill_pages();
+      for (int t = 0; t < 4; t++) begin
+        bit [47:0] base;
+        base = page_base(tail_ppn);
+        for (int d = q_first; d < q_first + q_width; d++) begin
+          mem.write16(base + 48'(256 * t + 2 * d), 16'h0);
+        end
+        mem.write16(base + 48'(256 * t + 2 * q_first), real_to_bf16(60.0));
+      end
+      for (int r = 0; r < 16; r++) begin
+        mem.write16(Q_ADDR + 48'(256 * r + 2 * q_first), real_to_bf16(1.0 + r / 16.0));
+      end
+    end else if (kind == ACCURACY_DR07) begin
+      // Score 0.99609375 x 2 just below an integer, V = 1.0078125
+      bit [47:0] base;
+      job.scale = real_to_fp32(1.0);
+      fill_pages();
+      base = page_base(tail_ppn);
+      for (int d = 0; d < 128; d++) mem.write16(base + 48'(2 * d), 16'h0);
+      mem.write16(base + 48'(2 * q_first), real_to_bf16(0.99609375));
+      for (int r = 0; r < 16; r++) begin
+        mem.write16(Q_ADDR + 48'(256 * r + 2 * q_first), real_to_bf16(2.0));
+      end
+      for (int d = v_first; d < v_first + v_width; d++) begin
+        mem.write16(base + 48'(16384 + 2 * d), real_to_bf16(1.0078125));
+      end
+    end else begin
+      fill_pages();
+    end
+
+    // Kind-specific memory
+    case (kind)
+      I8_APPEND_SAT: begin
+        write_scales(job.query_page(), real_to_fp32(0.01), real_to_fp32(0.002));
+        mem.write16(AP_ADDR + 48'(2 * q_first), real_to_bf16(3.0));
+        mem.write16(AP_ADDR + 48'(2 * q_first + 2), 16'h7FC0);
+        mem.write16(AP_ADDR + 48'(256 + 2 * v_first), real_to_bf16(-1.0));
+      end
+      I8_ZERO_VSCALE: begin
+        int ppn;
+        ppn = int'(mem.read32(BT_ADDR + 48'(4 * job.query_page())) & 32'h7FFF_FFFF);
+        write_scales(job.query_page(), random_scale(), 32'd0);
+        for (int t = 0; t < 64; t++) begin
+          for (int d = 0; d < 128; d++) mem.write8(page_base(ppn) + 48'(8192 + 128 * t + d), 8'd0);
+        end
+      end
+      FAULT: begin
+        int unsigned pages[$];
+        model.visited_pages(job, mask, pages);
+        mem.write32(BT_ADDR + 48'(4 * pages[3]), 32'h0000_0042);
+      end
+      KV_ERR_APPEND: begin
+        int unsigned pages[$];
+        int ppn;
+        model.visited_pages(job, mask, pages);
+        ppn = int'(mem.read32(BT_ADDR + 48'(4 * pages[0])) & 32'h7FFF_FFFF);
+        mem.rd_err[(page_base(ppn)+48'h7C00)>>6] = 1'b1;
+      end
+      BAD_DESC: job.qaddr = 64'(Q_ADDR) + 64'h20;
+      DESC_READ_ERR: desc_err = 1'b1;
+      APPEND_WRITE_ERR: begin
+        e_tail = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+        mem.wr_err[(e_tail.append_v_addr+48'd64)>>6] = 1'b1;
+      end
+      I8_SCALE_ERR: begin
+        int unsigned pages[$];
+        model.visited_pages(job, mask, pages);
+        mem.rd_err[(SC_ADDR+48'(8*(pages[1]*cfg.kv_heads+job.head)))>>6] = 1'b1;
+      end
+      RESULT_ERR: mem.wr_err[(OUT_ADDR+48'h800)>>6] = 1'b1;
+      LEAF_ERR: mem.rd_err[(MASK_ADDR+48'h80)>>6] = 1'b1;
+      SUBNORMAL: begin
+        mem.write16(Q_ADDR + 48'(2 * q_first), 16'h0045);
+        mem.write16(Q_ADDR + 48'(256 + 2 * q_first), 16'h8001);
+        for (int p = 0; p <= int'(job.query_page()); p++) begin
+          bit [31:0] entry;
+          entry = mem.read32(BT_ADDR + 48'(4 * p));
+          if (entry[31]) begin
+            mem.write16(page_base(int'(entry[30:0])) + 48'(2 * q_first), 16'h0010);
+            mem.write16(page_base(int'(entry[30:0])) + 48'(16384 + 2 * v_first), 16'h807F);
+          end
+        end
+      end
+      default: ;
+    endcase
+    return $sformatf("%02d_%s", index, name.tolower());
+  endfunction
+
+  // ---- File compare ----
+  function automatic string read_text(string path);
+    int    fd;
+    string line;
+    string text;
+    text = "";
+    fd   = $fopen(path, "r");
+    if (fd == 0) return "";
+    while ($fgets(line, fd)) text = {text, line};
+    $fclose(fd);
+    return text;
+  endfunction
+
+  function automatic int first_difference(string a, string b);
+    int line;
+    line = 1;
+    for (int i = 0; i < a.len() && i < b.len(); i++) begin
+      if (a[i] != b[i]) return line;
+      if (a[i] == "\n") line++;
+    end
+    return a.len() == b.len() ? 0 : line;
+  endfunction
+
+  // ---- Sequence ----
+  initial begin
+    string dir;
+    bit    write_mode;
+    int    statuses   [4];
+    int    appends;
+    int    results;
+    errors     = 0;
+    statuses   = '{0, 0, 0, 0};
+    appends    = 0;
+    results    = 0;
+    write_mode = $test$plusargs("write");
+    if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
+    model = new();
+    rng   = new(64'h5EED_0000_A3A7_0001);
+
+    for (int index = 0; index < CASES; index++) begin
+      aw_expect        e;
+      string           name;
+      string           path;
+      string           text;
+      bit              desc_err;
+      bit              urgent;
+      bit       [15:0] ring_index;
+      name = build(index, desc_err, urgent, ring_index);
+      e    = model.predict(mem, cfg, job, desc_err, urgent, ring_index);
+      path = {dir, "/", name, ".json"};
+      text = model.case_json(name, mem, cfg, job, e);
+      statuses[e.status]++;
+      appends += e.append_written;
+      results += e.writes_results;
+      if (write_mode) begin
+        model.dump_case(path, mem, cfg, job, e);
+        $display("wrote %s: status %0d, pages %0d, %0d tokens, %0d bytes", path, e.status, e.pages,
+                 e.tokens, text.len());
+      end else begin
+        string committed;
+        int    line;
+        committed = read_text(path);
+        line      = first_difference(text, committed);
+        if (committed == "") begin
+          errors++;
+          $display("MISSING %s", path);
+        end else if (line != 0) begin
+          errors++;
+          $display("MISMATCH %s differs from the prediction at line %0d", path, line);
+        end else begin
+          $display("same    %s: status %0d, pages %0d", path, e.status, e.pages);
+        end
+      end
+    end
+
+    // Every status and both outcomes of an ok job appear
+    foreach (statuses[s]) begin
+      if (statuses[s] == 0) begin
+        errors++;
+      end
+      $display("MISMATCH no case ends with status %0d", s);
+    end
+    if (appends < 4 || results < 12) begin
+      errors++;
+      $display("MISMATCH only %0d appends and %0d result sets", appends, results);
+    end
+    $display("%0d cases, %0d mismatches", CASES, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+endmodule

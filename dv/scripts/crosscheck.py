@@ -1,0 +1,412 @@
+#!/usr/bin/env python3
+# ============================================================================
+# crosscheck.py : NumPy recomputation of dumped reference-model cases
+# ============================================================================
+"""Recompute dumped cases of the reference model and compare.
+
+Each case holds a job, the memory lines the job reads, the lines that fail,
+and the model's prediction. The visited pages, status, page count, record
+and append bytes must match exactly, the results and log-sum-exp within
+1e-9 relative of the model's FP64 values.
+"""
+
+import argparse
+import json
+import pathlib
+import struct
+import sys
+
+import ml_dtypes
+import numpy as np
+
+# ---- Format constants ----
+LEN_MAX = 1048576
+PAGE_TOKENS = 64
+PAGE_MAX = 16383
+OUT_BEATS = 65
+ST_OK, ST_FAULT, ST_BUSERR, ST_BADDESC = 0, 1, 2, 3
+RESULT_TOLERANCE = 1e-9
+
+
+def bits(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def hex_double(text):
+    return struct.unpack(">d", bytes.fromhex(text))[0]
+
+
+# ---- Memory of one case ----
+class Memory:
+    def __init__(self, case):
+        self.lines = {}
+        for line, first, data in case["lines"]:
+            raw = bytearray(64)
+            chunk = bytes.fromhex(data)
+            raw[first:first + len(chunk)] = chunk
+            self.lines[int(line, 16)] = bytes(raw)
+        self.rd_err = {int(line, 16) for line in case["rd_err"]}
+        self.wr_err = {int(line, 16) for line in case["wr_err"]}
+
+    def read(self, addr, count):
+        out = bytearray()
+        while count > 0:
+            line, offset = (addr >> 6) & ((1 << 42) - 1), addr & 63
+            take = min(count, 64 - offset)
+            out += self.lines.get(line, bytes(64))[offset:offset + take]
+            addr, count = addr + take, count - take
+        return bytes(out)
+
+    def word(self, addr, size):
+        return int.from_bytes(self.read(addr, size), "little")
+
+    def read_fails(self, addr, lines):
+        return any(((addr >> 6) + i) & ((1 << 42) - 1) in self.rd_err for i in range(lines))
+
+    def write_fails(self, addr, count):
+        first, last = addr >> 6, (addr + count - 1) >> 6
+        return any(line in self.wr_err for line in range(first, last + 1))
+
+
+# ---- Number formats ----
+def bf16_values(raw):
+    """BF16 bytes to float64, subnormal inputs read as zero."""
+    half = np.frombuffer(raw, dtype="<u2")
+    values = half.view(ml_dtypes.bfloat16).astype(np.float64)
+    values[(half & 0x7F80) == 0] = 0.0
+    return values
+
+
+def fp32_value(word):
+    return float(np.array([word], dtype=np.uint32).view(np.float32)[0])
+
+
+def quantize(raw, scale):
+    """-I8 append of one BF16 row with the page scale."""
+    with np.errstate(divide="ignore", over="ignore", invalid="ignore"):
+        recip = np.float64(np.float32(1.0) / np.float32(scale))
+        values = bf16_values(raw)
+        nan = np.isnan(values)
+        product = values * recip
+        rounded = np.rint(product)
+        clamped = np.clip(np.nan_to_num(rounded, nan=0.0, posinf=127.0, neginf=-127.0), -127, 127)
+        zero = (values == 0.0) & ~nan
+        saturated = ~zero & (nan | np.isinf(product) | (np.abs(rounded) > 127))
+        clamped[zero | nan] = 0.0
+    return clamped.astype(np.int8).tobytes(), int(saturated.sum())
+
+
+# ---- Job ----
+class Job:
+    def __init__(self, case):
+        d = int(case["descriptor"], 16)
+        self.tag = bits(d, 0, 32)
+        self.len = bits(d, 64, 21)
+        self.rsvd = bits(d, 85, 2)
+        self.append = bits(d, 87, 1)
+        self.head = bits(d, 88, 8)
+        self.scale = bits(d, 96, 32)
+        self.qaddr, self.btaddr, self.scaddr, self.maskaddr, self.outaddr, self.apaddr = (
+            bits(d, 128 + 64 * i, 64) for i in range(6))
+        self.qp = (self.len - 1) // PAGE_TOKENS if self.len > 0 else 0
+
+
+def address_bad(addr, align):
+    return (addr >> 48) != 0 or addr % align != 0
+
+
+def descriptor_bad(job, variant, heads):
+    return (job.len > LEN_MAX or (job.len == 0 and job.append) or job.rsvd != 0
+            or job.head >= heads or bits(job.scale, 23, 8) == 0xFF
+            or address_bad(job.qaddr, 64) or address_bad(job.btaddr, 64)
+            or address_bad(job.maskaddr, 128) or address_bad(job.outaddr, 64)
+            or (variant == 1 and address_bad(job.scaddr, 64))
+            or (job.append and address_bad(job.apaddr, 64)))
+
+
+# ---- Mask ----
+class Mask:
+    def __init__(self, memory, addr):
+        header = memory.word(addr, 64)
+        self.win_en, self.bitmap = bits(header, 0, 1), bits(header, 1, 1)
+        self.w, self.n, self.d, self.g = (bits(header, 8, 8), bits(header, 16, 8),
+                                          bits(header, 24, 8), bits(header, 32, 4))
+        self.globals = [bits(header, 64 + 16 * g, 16) for g in range(8)]
+        self.summary = bits(header, 256, 256)
+        self.bad = (bits(header, 2, 6) != 0 or bits(header, 36, 28) != 0
+                    or bits(header, 192, 64) != 0 or self.n > 64
+                    or (self.n > 0 and not 1 <= self.d <= 64) or self.g > 8
+                    or any(self.globals[g] > PAGE_MAX for g in range(min(self.g, 8))))
+        self.memory, self.addr = memory, addr
+
+    def leaf_words(self, qp):
+        """Set summary bits up to the query page's, with their leaf words."""
+        words, k = {}, 0
+        for i in range(256):
+            if self.summary >> i & 1:
+                if i <= qp // PAGE_TOKENS:
+                    words[i] = self.memory.word(self.addr + 64 + 8 * k, 8)
+                k += 1
+        return words
+
+    def visited(self, qp):
+        pages = np.zeros(qp + 1, dtype=bool)
+        if self.win_en:
+            pages[max(0, qp - self.w):] = True
+        strides = qp - self.d * np.arange(1, self.n + 1)
+        pages[strides[strides >= 0]] = True
+        for g in range(min(self.g, 8)):
+            if self.globals[g] <= qp:
+                pages[self.globals[g]] = True
+        if self.bitmap:
+            for i, word in self.leaf_words(qp).items():
+                for j in range(64):
+                    if word >> j & 1 and 64 * i + j <= qp:
+                        pages[64 * i + j] = True
+        return [int(p) for p in np.flatnonzero(pages)]
+
+
+# ---- Recomputation ----
+class Prediction:
+    def __init__(self):
+        self.status, self.pages, self.visited = ST_OK, 0, []
+        self.saturations, self.append, self.append_optional = 0, None, False
+        self.result = self.lse = None
+
+
+def recompute(case):
+    memory, job = Memory(case), Job(case)
+    variant, heads, kv_base = case["variant"], case["kv_heads"], int(case["kv_base"], 16)
+    page_shift = 14 if variant == 1 else 15
+    out = Prediction()
+
+    def fail(status, pages=0):
+        out.status, out.pages = status, pages
+        return out
+
+    if case["desc_read_err"]:
+        return fail(ST_BUSERR)
+    if descriptor_bad(job, variant, heads):
+        return fail(ST_BADDESC)
+
+    # Mask, append source and Q
+    mask = None
+    if job.len > 0:
+        if memory.read_fails(job.maskaddr, 2):
+            return fail(ST_BUSERR)
+        mask = Mask(memory, job.maskaddr)
+        if mask.bad:
+            return fail(ST_BADDESC)
+        out.visited = mask.visited(job.qp)
+        if mask.bitmap:
+            leaves = len(mask.leaf_words(job.qp))
+            if leaves > 8 and memory.read_fails(job.maskaddr + 128, (leaves - 1) // 8):
+                return fail(ST_BUSERR)
+    if job.append and memory.read_fails(job.apaddr, 8):
+        return fail(ST_BUSERR)
+    if memory.read_fails(job.qaddr, 64):
+        return fail(ST_BUSERR)
+
+    def translate(page):
+        """Status, page address and scales of one logical page."""
+        entry_addr = job.btaddr + 4 * page
+        scale_addr = job.scaddr + 8 * (page * heads + job.head)
+        if memory.read_fails(entry_addr & ~63, 1):
+            return ST_BUSERR, None
+        if variant == 1 and memory.read_fails(scale_addr & ~63, 1):
+            return ST_BUSERR, None
+        entry = memory.word(entry_addr, 4)
+        if not entry >> 31:
+            return ST_FAULT, None
+        addr = (kv_base + (((entry & 0x7FFFFFFF) * heads + job.head) << page_shift)) % (1 << 48)
+        scales = (1.0, 1.0)
+        if variant == 1:
+            scales = (fp32_value(memory.word(scale_addr, 4)),
+                      fp32_value(memory.word(scale_addr + 4, 4)))
+        return ST_OK, (addr, scales)
+
+    def append_bytes(page):
+        addr, (kscale, vscale) = page
+        slot = (job.len - 1) % PAGE_TOKENS
+        source = memory.read(job.apaddr, 512)
+        if variant == 1:
+            kbytes, ksat = quantize(source[:256], kscale)
+            vbytes, vsat = quantize(source[256:], vscale)
+            return (addr + 128 * slot, kbytes, addr + 8192 + 128 * slot, vbytes, ksat + vsat)
+        return (addr + 256 * slot, source[:256], addr + 16384 + 256 * slot, source[256:], 0)
+
+    def append_fails(data):
+        return memory.write_fails(data[0], len(data[1])) or memory.write_fails(data[2], len(data[3]))
+
+    def optional_append(failed_index):
+        """Append that a failed KV read below the tail may not stop."""
+        later = [page for page in out.visited[failed_index + 1:]]
+        if job.qp not in later:
+            later.append(job.qp)
+        for page in later:
+            status, info = translate(page)
+            if status != ST_OK:
+                return
+        data = append_bytes(info)
+        if not append_fails(data):
+            out.append, out.append_optional, out.saturations = data, True, data[4]
+
+    # Pages in ascending order, then the append of an unvisited tail
+    kv_lines = 256 if variant == 1 else 512
+    translated = []
+    for index, page in enumerate(out.visited):
+        status, info = translate(page)
+        if status != ST_OK:
+            return fail(status, index)
+        translated.append(info)
+        if job.append and page == job.qp:
+            out.append = append_bytes(info)
+            if append_fails(out.append):
+                out.saturations = out.append[4]
+                return fail(ST_BUSERR, index)
+        if memory.read_fails(info[0], kv_lines):
+            if job.append and page < job.qp:
+                optional_append(index)
+            return fail(ST_BUSERR, index)
+    if job.append and job.qp not in out.visited:
+        status, info = translate(job.qp)
+        if status != ST_OK:
+            return fail(status, len(out.visited))
+        out.append = append_bytes(info)
+        if append_fails(out.append):
+            out.saturations = out.append[4]
+            return fail(ST_BUSERR, len(out.visited))
+    out.pages = len(out.visited)
+    if out.append:
+        out.saturations = out.append[4]
+    if memory.write_fails(job.outaddr, OUT_BEATS * 64):
+        return fail(ST_BUSERR, len(out.visited))
+    if not out.visited:
+        return out
+
+    # FP64 attention over the valid tokens of the visited pages
+    q = bf16_values(memory.read(job.qaddr, 4096)).reshape(16, 128)
+    keys, values = [], []
+    for page, (addr, (kscale, vscale)) in zip(out.visited, translated):
+        valid = job.len - PAGE_TOKENS * job.qp if page == job.qp else PAGE_TOKENS
+        if variant == 1:
+            k = np.frombuffer(memory.read(addr, 128 * valid), dtype=np.int8).astype(np.float64)
+            v = np.frombuffer(memory.read(addr + 8192, 128 * valid), dtype=np.int8).astype(np.float64)
+            k, v = k.reshape(valid, 128), v.reshape(valid, 128)
+            if job.append and page == job.qp:
+                k[-1] = np.frombuffer(out.append[1], dtype=np.int8)
+                v[-1] = np.frombuffer(out.append[3], dtype=np.int8)
+            k, v = k * kscale, v * vscale
+        else:
+            k = bf16_values(memory.read(addr, 256 * valid)).reshape(valid, 128)
+            v = bf16_values(memory.read(addr + 16384, 256 * valid)).reshape(valid, 128)
+            if job.append and page == job.qp:
+                k[-1] = bf16_values(out.append[1])
+                v[-1] = bf16_values(out.append[3])
+        keys.append(k)
+        values.append(v)
+    keys, values = np.concatenate(keys), np.concatenate(values)
+    scores = fp32_value(job.scale) * (q @ keys.T)
+    peak = scores.max(axis=1, keepdims=True)
+    weights = np.exp(scores - peak)
+    sums = weights.sum(axis=1)
+    out.result = (weights @ values) / sums[:, None]
+    out.lse = peak[:, 0] + np.log(sums)
+    return out
+
+
+# ---- Comparison ----
+def record_of(case, job, out):
+    tag = 0 if case["desc_read_err"] else job.tag
+    return (tag | out.status << 32 | case["ring_urgent"] << 36 | case["ring_index"] << 48
+            | out.pages << 64 | out.saturations << 80)
+
+
+def compare(case):
+    notes = []
+    expect = case["expect"]
+    job = Job(case)
+    out = recompute(case)
+
+    if out.visited != expect["visited"]:
+        notes.append(f"visited pages {out.visited} against {expect['visited']}")
+    if (out.status, out.pages) != (expect["status"], expect["pages"]):
+        notes.append(f"status {out.status} pages {out.pages} against "
+                     f"{expect['status']} {expect['pages']}")
+    model_record = int(expect["record"], 16)
+    record = record_of(case, job, out)
+    if record != model_record:
+        notes.append(f"record {record:032x} against {model_record:032x}")
+
+    # Append bytes
+    if expect["append_written"] or expect["append_optional"]:
+        if out.append is None:
+            notes.append("model appends, recomputation does not")
+        else:
+            for name, addr, data in (("K", 0, 1), ("V", 2, 3)):
+                if (int(expect[f"append_{name.lower()}_addr"], 16) != out.append[addr]
+                        or bytes.fromhex(expect[f"append_{name.lower()}"]) != out.append[data]):
+                    notes.append(f"append {name} row differs")
+    elif out.append is not None and (out.status == ST_OK or out.append_optional):
+        notes.append("recomputation appends, model does not")
+    if out.append_optional != bool(expect["append_optional"]):
+        notes.append(f"optional append {out.append_optional} against "
+                     f"{bool(expect['append_optional'])}")
+
+    # Results
+    writes = out.status == ST_OK and out.result is not None
+    if writes != bool(expect["writes_results"]):
+        notes.append(f"results written {writes} against {bool(expect['writes_results'])}")
+    zero = out.status == ST_OK and not out.visited
+    if zero != bool(expect["zero_results"]):
+        notes.append(f"zero results {zero} against {bool(expect['zero_results'])}")
+    if writes and expect["writes_results"]:
+        model = np.zeros((16, 128))
+        for row, dim, value in expect["result"]:
+            model[row, dim] = hex_double(value)
+        row_scale = np.maximum(np.abs(model).max(axis=1, keepdims=True), np.finfo(float).tiny)
+        error = np.abs(out.result - model) / np.maximum(np.abs(model), row_scale)
+        if not np.all(error <= RESULT_TOLERANCE):
+            row, dim = np.unravel_index(np.nanargmax(error), error.shape)
+            notes.append(f"result [{row}][{dim}] {out.result[row, dim]!r} against "
+                         f"{model[row, dim]!r}")
+        model_lse = np.array([hex_double(value) for value in expect["lse"]])
+        lse_error = np.abs(out.lse - model_lse) / np.maximum(np.abs(model_lse), 1.0)
+        if not np.all(lse_error <= RESULT_TOLERANCE):
+            row = int(np.nanargmax(lse_error))
+            notes.append(f"log-sum-exp row {row} {out.lse[row]!r} against {model_lse[row]!r}")
+    return notes
+
+
+def main():
+    here = pathlib.Path(__file__).resolve().parent
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("paths", nargs="*", type=pathlib.Path,
+                        default=[here.parent / "tests" / "cases"],
+                        help="case files or folders of them")
+    args = parser.parse_args()
+    files = []
+    for path in args.paths:
+        files += sorted(path.glob("*.json")) if path.is_dir() else [path]
+    if not files:
+        print("no case found")
+        return 1
+
+    passed = failed = 0
+    for path in files:
+        case = json.loads(path.read_text())
+        notes = compare(case)
+        if notes:
+            failed += 1
+            print(f"FAIL   {case['case']}")
+            for note in notes:
+                print(f"       {note}")
+        else:
+            passed += 1
+            print(f"PASS   {case['case']}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
