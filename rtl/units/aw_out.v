@@ -101,51 +101,533 @@ module aw_out #(
   output wire out_rec_done_rewritten;
   input wire pv_out_valid;
   output wire out_pv_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Stream order and append framing are checked by the bound checker only
   input wire [AW_CTX_W-1:0] pv_out_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ROW_W-1:0] pv_out_row;
+  // verilator lint_off UNUSEDSIGNAL
   input wire [1:0] pv_out_chunk;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ACC_W-1:0] pv_out_data;
+  // verilator lint_off UNUSEDSIGNAL
   input wire pv_out_last;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ROW_FP_W-1:0] pv_out_m;
   input wire [AW_ROW_FP_W-1:0] pv_out_l;
   input wire append_wr_valid;
   output wire out_append_wr_ready;
+  // verilator lint_off UNUSEDSIGNAL
   input wire [AW_CTX_W-1:0] append_wr_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ADDR_W-1:0] append_wr_addr;
   input wire [AW_BEATS_W-1:0] append_wr_beats;
   input wire append_wd_valid;
   output wire out_append_wd_ready;
   input wire [AW_DATA_W-1:0] append_wd_data;
   input wire [AW_STRB_W-1:0] append_wd_strb;
+  // verilator lint_off UNUSEDSIGNAL
   input wire append_wd_last;
+  // verilator lint_on UNUSEDSIGNAL
   output wire out_append_bresp_valid;
   output wire out_append_bresp_err;
 
-  // ---- Placeholder outputs ----
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid = {(AW_ID_W) {1'b0}};
-  assign m_axi_awaddr = {(AW_ADDR_W) {1'b0}};
-  assign m_axi_awlen = {(AW_LEN_W) {1'b0}};
-  assign m_axi_awsize = {3{1'b0}};
-  assign m_axi_awburst = {2{1'b0}};
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = {4{1'b0}};
-  assign m_axi_awprot = {3{1'b0}};
-  assign m_axi_awqos = {4{1'b0}};
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_wdata = {(AW_DATA_W) {1'b0}};
-  assign m_axi_wstrb = {(AW_STRB_W) {1'b0}};
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign out_tkt_ready = 1'b0;
-  assign out_rec_done = 1'b0;
-  assign out_rec_done_ctx = {(AW_CTX_W) {1'b0}};
-  assign out_rec_done_err = 1'b0;
-  assign out_rec_done_rewritten = 1'b0;
-  assign out_pv_ready = 1'b0;
-  assign out_append_wr_ready = 1'b0;
-  assign out_append_wd_ready = 1'b0;
-  assign out_append_bresp_valid = 1'b0;
-  assign out_append_bresp_err = 1'b0;
+  `include "aw_arith.vh"
+
+  localparam LANES = 32;
+  localparam [1:0] KIND_RESULT = 2'd0;
+  localparam [1:0] KIND_RECORD = 2'd1;
+  localparam [1:0] KIND_REWRITE = 2'd2;
+  localparam RES_FIFO_DEPTH = 16;
+  localparam RES_FIFO_ADDR_W = 4;
+  localparam [6:0] RESULT_WORDS = 7'd64;
+  localparam [6:0] RESULT_BEATS = AW_OUT_BEATS;
+  localparam [6:0] BURST_MAX = AW_BURST_BEATS;
+  localparam [6:0] LINES_4K = 7'd64;
+  localparam NORM_DEPTH = 1 + AW_LAT_FMUL;
+  localparam LSE_DEPTH = AW_LAT_LOG2 + AW_LAT_FADD + AW_LAT_FMUL;
+
+  // ==========================================================================
+  // Ticket
+  // ==========================================================================
+  reg                  ticket_q;
+  reg  [ AW_CTX_W-1:0] ticket_ctx_q;
+  reg  [AW_MODE_W-1:0] ticket_mode_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Records are 16-byte aligned, so bits 3:0 of their address are zero
+  reg  [AW_ADDR_W-1:0] ticket_rec_addr_q;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [ AW_REC_W-1:0] ticket_record_q;
+
+  reg                  open_q;
+  wire                 ticket_take = csr_tkt_valid && open_q && !ticket_q;
+  wire                 mode_pv = ticket_q && (ticket_mode_q == AW_MODE_PV);
+  wire                 mode_drop = ticket_q && (ticket_mode_q == AW_MODE_DROP);
+  wire                 mode_zero = ticket_q && (ticket_mode_q == AW_MODE_ZERO);
+
+  wire                 record_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q   <= 1'b0;
+      ticket_q <= 1'b0;
+    end else if (!open_q) begin
+      open_q <= 1'b1;
+    end else if (ticket_take) begin
+      ticket_q <= 1'b1;
+    end else if (record_fire) begin
+      ticket_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ticket_take) begin
+      ticket_ctx_q      <= csr_tkt_ctx;
+      ticket_mode_q     <= csr_tkt_mode;
+      ticket_rec_addr_q <= csr_tkt_rec_addr;
+      ticket_record_q   <= csr_tkt_record;
+    end
+  end
+
+  // The ticket port opens on the first edge after reset
+  assign out_tkt_ready = open_q && !ticket_q;
+
+  // ==========================================================================
+  // Row constants: 1/l and log-sum-exp
+  // ==========================================================================
+  reg                       rows_started_q;
+  reg     [            4:0] row_feed_q;
+  reg     [            4:0] recip_rows_q;
+  reg                       lse_done_q;
+  reg     [AW_ROW_FP_W-1:0] row_m_q;
+  reg     [AW_ROW_FP_W-1:0] row_l_q;
+  reg     [AW_ROW_FP_W-1:0] recip_q;
+  reg     [AW_ROW_FP_W-1:0] lse_q;
+  reg     [    AW_ROWS-1:0] row_zero;
+
+  wire                      rows_start = mode_pv && pv_out_valid && !rows_started_q;
+  wire                      row_feed = !row_feed_q[4] && rows_started_q;
+  wire    [   AW_ROW_W-1:0] feed_row = row_feed_q[AW_ROW_W-1:0];
+  wire    [    AW_FP_W-1:0] feed_l = row_l_q[feed_row*AW_FP_W+:AW_FP_W];
+
+  integer                   row;
+
+  always @(*) begin
+    for (row = 0; row < AW_ROWS; row = row + 1) begin
+      row_zero[row] = ~|row_l_q[row*AW_FP_W+AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rows_start) begin
+      row_m_q <= pv_out_m;
+      row_l_q <= pv_out_l;
+    end
+  end
+
+  // ---- Row tags through log2, add and multiply ----
+  reg [LSE_DEPTH:1] row_valid_q;
+  reg [AW_ROW_W-1:0] row_tag_q[1:LSE_DEPTH];
+
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= {LSE_DEPTH{1'b0}};
+    end else begin
+      row_valid_q <= {row_valid_q[LSE_DEPTH-1:1], row_feed};
+    end
+  end
+
+  always @(posedge clk) begin
+    row_tag_q[1] <= feed_row;
+    for (stage = 2; stage <= LSE_DEPTH; stage = stage + 1) begin
+      row_tag_q[stage] <= row_tag_q[stage-1];
+    end
+  end
+
+  wire [ AW_FP_W-1:0] recip_result;
+  wire [ AW_FP_W-1:0] log2_result;
+  wire [ AW_FP_W-1:0] lse_sum;
+  wire [ AW_FP_W-1:0] lse_result;
+  wire [AW_ROW_W-1:0] log2_row = row_tag_q[AW_LAT_LOG2];
+  wire [AW_ROW_W-1:0] lse_row = row_tag_q[LSE_DEPTH];
+
+  aw_fp_recip u_recip (
+      .clk   (clk),
+      .x     (feed_l),
+      .result(recip_result)
+  );
+
+  aw_fp_log2 u_log2 (
+      .clk   (clk),
+      .x     (feed_l),
+      .result(log2_result)
+  );
+
+  aw_fp_add u_lse_add (
+      .clk(clk),
+      .a  (row_m_q[log2_row*AW_FP_W+:AW_FP_W]),
+      .b  (log2_result),
+      .sum(lse_sum)
+  );
+
+  aw_fp_mul u_lse_mul (
+      .clk    (clk),
+      .a      (lse_sum),
+      .b      (AW_FP_LN2),
+      .product(lse_result)
+  );
+
+  always @(posedge clk) begin
+    if (row_valid_q[AW_LAT_RECIP]) begin
+      recip_q[row_tag_q[AW_LAT_RECIP]*AW_FP_W+:AW_FP_W] <= recip_result;
+    end
+    if (row_valid_q[LSE_DEPTH]) begin
+      lse_q[lse_row*AW_FP_W+:AW_FP_W] <= row_zero[lse_row] ? AW_FP_NEG_INF : lse_result;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_started_q <= 1'b0;
+      row_feed_q     <= 5'd0;
+      recip_rows_q   <= 5'd0;
+      lse_done_q     <= 1'b0;
+    end else begin
+      if (ticket_take) begin
+        rows_started_q <= 1'b0;
+        row_feed_q     <= 5'd0;
+        recip_rows_q   <= 5'd0;
+        lse_done_q     <= 1'b0;
+      end else begin
+        if (rows_start) begin
+          rows_started_q <= 1'b1;
+        end
+        if (row_feed) begin
+          row_feed_q <= row_feed_q + 1'b1;
+        end
+        if (row_valid_q[AW_LAT_RECIP]) begin
+          recip_rows_q <= recip_rows_q + 1'b1;
+        end
+        if (row_valid_q[LSE_DEPTH] && (lse_row == {AW_ROW_W{1'b1}})) begin
+          lse_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result stream
+  // ==========================================================================
+  reg [6:0] taken_q;
+  reg [6:0] pushed_q;
+  reg [2:0] inflight_q;
+  wire [RES_FIFO_ADDR_W:0] fifo_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The room check keeps the FIFO from filling; the bound checker reads this
+  wire fifo_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire fifo_push;
+  reg [AW_DATA_W-1:0] fifo_push_data;
+
+  // A word is taken only with room reserved in the result FIFO for it and
+  // for every word still in the multipliers, because they cannot stall.
+  wire fifo_room = ({1'b0, fifo_count} + {2'd0, inflight_q}) < RES_FIFO_DEPTH[RES_FIFO_ADDR_W+1:0];
+  wire stream_open = (taken_q < RESULT_WORDS);
+  wire norm_ready = mode_pv && stream_open && fifo_room && ({1'b0, pv_out_row} < recip_rows_q);
+  wire drop_ready = mode_drop && stream_open;
+  wire word_take = pv_out_valid && out_pv_ready;
+
+  assign out_pv_ready = norm_ready || drop_ready;
+
+  // ---- Normalization ----
+  reg  [ NORM_DEPTH:1] norm_valid_q;
+  reg  [ AW_ACC_W-1:0] norm_word_s1;
+  reg  [  AW_FP_W-1:0] norm_scale_s1;
+  reg  [ NORM_DEPTH:1] norm_zero_q;
+  wire [ AW_ACC_W-1:0] norm_scaled;
+  reg  [AW_DATA_W-1:0] norm_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid_q <= {NORM_DEPTH{1'b0}};
+    end else begin
+      norm_valid_q <= {norm_valid_q[NORM_DEPTH-1:1], word_take && mode_pv};
+    end
+  end
+
+  always @(posedge clk) begin
+    norm_word_s1  <= pv_out_data;
+    norm_scale_s1 <= recip_q[pv_out_row*AW_FP_W+:AW_FP_W];
+    norm_zero_q   <= {norm_zero_q[NORM_DEPTH-1:1], row_zero[pv_out_row]};
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [AW_BF_W-1:0] rounded;
+
+      aw_fp_mul u_mul (
+          .clk    (clk),
+          .a      (norm_word_s1[lane*AW_FP_W+:AW_FP_W]),
+          .b      (norm_scale_s1),
+          .product(norm_scaled[lane*AW_FP_W+:AW_FP_W])
+      );
+
+      aw_fp_to_bf16 u_round (
+          .value (norm_scaled[lane*AW_FP_W+:AW_FP_W]),
+          .result(rounded)
+      );
+
+      always @(*) begin
+        norm_beat[lane*AW_BF_W+:AW_BF_W] = norm_zero_q[NORM_DEPTH] ? {AW_BF_W{1'b0}} : rounded;
+      end
+    end
+  endgenerate
+
+  // ---- Zero results, log-sum-exp beat ----
+  wire norm_push = norm_valid_q[NORM_DEPTH];
+  wire lse_push = mode_pv && (pushed_q == RESULT_WORDS) && (inflight_q == 3'd0) && lse_done_q &&
+                  fifo_room;
+  wire zero_push = mode_zero && (pushed_q < RESULT_BEATS) && fifo_room;
+
+  assign fifo_push = norm_push || lse_push || zero_push;
+
+  always @(*) begin
+    if (norm_push) begin
+      fifo_push_data = norm_beat;
+    end else if (lse_push) begin
+      fifo_push_data = lse_q;
+    end else if (pushed_q == RESULT_WORDS) begin
+      fifo_push_data = {AW_ROWS{AW_FP_NEG_INF}};
+    end else begin
+      fifo_push_data = {AW_DATA_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q    <= 7'd0;
+      pushed_q   <= 7'd0;
+      inflight_q <= 3'd0;
+    end else begin
+      if (ticket_take) begin
+        taken_q  <= 7'd0;
+        pushed_q <= 7'd0;
+      end else begin
+        if (word_take) begin
+          taken_q <= taken_q + 1'b1;
+        end
+        if (fifo_push) begin
+          pushed_q <= pushed_q + 1'b1;
+        end
+      end
+      inflight_q <= inflight_q + {2'd0, word_take && mode_pv} - {2'd0, norm_push};
+    end
+  end
+
+  wire                 res_wd_valid;
+  wire                 res_wd_ready;
+  wire [AW_DATA_W-1:0] res_wd_data;
+
+  aw_lib_fifo #(
+      .WIDTH(AW_DATA_W),
+      .DEPTH(RES_FIFO_DEPTH)
+  ) u_result_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push),
+      .push_ready(fifo_push_ready),
+      .push_data (fifo_push_data),
+      .pop_valid (res_wd_valid),
+      .pop_ready (res_wd_ready),
+      .pop_data  (res_wd_data),
+      .count     (fifo_count)
+  );
+
+  // ==========================================================================
+  // Result bursts
+  // ==========================================================================
+  // A burst is requested only once all of its beats wait in the FIFO, so
+  // result data never holds the write channel.
+  reg [AW_ADDR_W-1:0] burst_addr_q;
+  reg [6:0] assigned_q;
+
+  wire [6:0] beats_left = RESULT_BEATS - assigned_q;
+  wire [6:0] lines_to_4k = LINES_4K - {1'b0, burst_addr_q[11:AW_BEAT_SHIFT]};
+  wire [6:0] burst_cap = (beats_left < BURST_MAX) ? beats_left : BURST_MAX;
+  wire [6:0] burst_beats = (lines_to_4k < burst_cap) ? lines_to_4k : burst_cap;
+  wire [6:0] beats_ready = pushed_q - assigned_q;
+  wire writes_results = mode_pv || mode_zero;
+  wire burst_request = writes_results && (beats_left != 7'd0) && (beats_ready >= burst_beats);
+
+  // ==========================================================================
+  // Completion
+  // ==========================================================================
+  // One ticket waits for its record response at a time. A later record is
+  // held until then, so records complete in ticket order even when one of
+  // them has to be written again.
+  reg done_wait_q;
+  reg rewrite_q;
+  reg result_err_q;
+  reg [AW_CTX_W-1:0] done_ctx_q;
+  reg [AW_ADDR_W-1:0] done_line_q;
+  reg [1:0] done_lane_q;
+  reg [AW_REC_W-1:0] done_record_q;
+
+  reg rec_done_q;
+  reg [AW_CTX_W-1:0] rec_done_ctx_q;
+  reg rec_done_err_q;
+  reg rec_done_rewritten_q;
+
+  wire                 stream_done = writes_results ? (assigned_q == RESULT_BEATS) :
+                                     mode_drop ? (taken_q == RESULT_WORDS) : 1'b1;
+  wire record_request = ticket_q && !burst_request && stream_done && !done_wait_q;
+
+  wire res_aw_valid = rewrite_q || burst_request || record_request;
+  wire res_aw_ready;
+  wire [1:0] res_aw_kind = rewrite_q ? KIND_REWRITE : burst_request ? KIND_RESULT : KIND_RECORD;
+  wire [AW_ADDR_W-1:0] record_line = {
+    ticket_rec_addr_q[AW_ADDR_W-1:AW_BEAT_SHIFT], {AW_BEAT_SHIFT{1'b0}}
+  };
+  wire [AW_ADDR_W-1:0] res_aw_addr = rewrite_q     ? done_line_q :
+                                     burst_request ? burst_addr_q : record_line;
+  wire [AW_BEATS_W-1:0] res_aw_beats = (rewrite_q || !burst_request) ? {{(AW_BEATS_W - 1) {1'b0}}, 1'b1} :
+                                                                       burst_beats[AW_BEATS_W-1:0];
+  wire res_aw_fire = res_aw_valid && res_aw_ready;
+  wire burst_fire = res_aw_fire && !rewrite_q && burst_request;
+  wire rewrite_fire = res_aw_fire && rewrite_q;
+
+  assign record_fire = res_aw_fire && !rewrite_q && !burst_request;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assigned_q <= 7'd0;
+    end else if (ticket_take) begin
+      assigned_q <= 7'd0;
+    end else if (burst_fire) begin
+      assigned_q <= assigned_q + burst_beats;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ticket_take) begin
+      burst_addr_q <= csr_tkt_out_addr;
+    end else if (burst_fire) begin
+      burst_addr_q <= burst_addr_q + {{(AW_ADDR_W - 7 - AW_BEAT_SHIFT) {1'b0}}, burst_beats, {AW_BEAT_SHIFT{1'b0}}};
+    end
+    if (record_fire) begin
+      done_ctx_q    <= ticket_ctx_q;
+      done_line_q   <= record_line;
+      done_lane_q   <= ticket_rec_addr_q[AW_BEAT_SHIFT-1:4];
+      done_record_q <= ticket_record_q;
+    end
+  end
+
+  // ---- Responses on the result ID ----
+  wire       res_b_valid;
+  wire [1:0] res_b_kind;
+  wire       res_b_err;
+
+  wire       b_result = res_b_valid && (res_b_kind == KIND_RESULT);
+  wire       b_record = res_b_valid && (res_b_kind == KIND_RECORD);
+  wire       b_rewrite = res_b_valid && (res_b_kind == KIND_REWRITE);
+  wire       record_final = (b_record && !result_err_q) || b_rewrite;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_wait_q          <= 1'b0;
+      rewrite_q            <= 1'b0;
+      result_err_q         <= 1'b0;
+      rec_done_q           <= 1'b0;
+      rec_done_err_q       <= 1'b0;
+      rec_done_rewritten_q <= 1'b0;
+    end else begin
+      if (record_fire) begin
+        done_wait_q <= 1'b1;
+      end else if (record_final) begin
+        done_wait_q <= 1'b0;
+      end
+
+      if (b_record && result_err_q) begin
+        rewrite_q <= 1'b1;
+      end else if (rewrite_fire) begin
+        rewrite_q <= 1'b0;
+      end
+
+      // Result responses of the next ticket can arrive before a rewrite's
+      // response, so the error flag is taken and cleared at the record.
+      if (b_result && res_b_err) begin
+        result_err_q <= 1'b1;
+      end else if (b_record) begin
+        result_err_q <= 1'b0;
+      end
+
+      rec_done_q           <= record_final;
+      rec_done_err_q       <= res_b_err;
+      rec_done_rewritten_q <= b_rewrite;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_done_ctx_q <= done_ctx_q;
+  end
+
+  assign out_rec_done           = rec_done_q;
+  assign out_rec_done_ctx       = rec_done_ctx_q;
+  assign out_rec_done_err       = rec_done_err_q;
+  assign out_rec_done_rewritten = rec_done_rewritten_q;
+
+  // ==========================================================================
+  // Write channels
+  // ==========================================================================
+  aw_out_wr u_wr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_awlock          (m_axi_awlock),
+      .m_axi_awcache         (m_axi_awcache),
+      .m_axi_awprot          (m_axi_awprot),
+      .m_axi_awqos           (m_axi_awqos),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .res_aw_valid          (res_aw_valid),
+      .res_aw_ready          (res_aw_ready),
+      .res_aw_kind           (res_aw_kind),
+      .res_aw_addr           (res_aw_addr),
+      .res_aw_beats          (res_aw_beats),
+      .res_wd_valid          (res_wd_valid),
+      .res_wd_ready          (res_wd_ready),
+      .res_wd_data           (res_wd_data),
+      .rec_data              (done_record_q),
+      .rec_lane              (done_lane_q),
+      .res_b_valid           (res_b_valid),
+      .res_b_kind            (res_b_kind),
+      .res_b_err             (res_b_err),
+      .append_wr_valid       (append_wr_valid),
+      .out_append_wr_ready   (out_append_wr_ready),
+      .append_wr_addr        (append_wr_addr),
+      .append_wr_beats       (append_wr_beats),
+      .append_wd_valid       (append_wd_valid),
+      .out_append_wd_ready   (out_append_wd_ready),
+      .append_wd_data        (append_wd_data),
+      .append_wd_strb        (append_wd_strb),
+      .out_append_bresp_valid(out_append_bresp_valid),
+      .out_append_bresp_err  (out_append_bresp_err)
+  );
 
 endmodule

@@ -87,25 +87,307 @@ module aw_pv #(
   output wire [AW_ROW_FP_W-1:0] pv_out_m;
   output wire [AW_ROW_FP_W-1:0] pv_out_l;
 
-  // ---- Placeholder outputs ----
-  assign pv_pg_ready = 1'b0;
-  assign pv_p_ready = 1'b0;
-  assign pv_buf_rd_en = 1'b0;
-  assign pv_buf_rd_slot = {(AW_SLOT_W) {1'b0}};
-  assign pv_buf_rd_addr = {(AW_BUF_ADDR_W) {1'b0}};
-  assign pv_v_release = 1'b0;
-  assign pv_v_release_slot = {(AW_SLOT_W) {1'b0}};
-  assign pv_acc_en = 1'b0;
-  assign pv_acc_we = 1'b0;
-  assign pv_acc_addr = {(AW_ACC_ADDR_W) {1'b0}};
-  assign pv_acc_wdata = {(AW_ACC_W) {1'b0}};
-  assign pv_out_valid = 1'b0;
-  assign pv_out_ctx = {(AW_CTX_W) {1'b0}};
-  assign pv_out_row = {(AW_ROW_W) {1'b0}};
-  assign pv_out_chunk = {2{1'b0}};
-  assign pv_out_data = {(AW_ACC_W) {1'b0}};
-  assign pv_out_last = 1'b0;
-  assign pv_out_m = {(AW_ROW_FP_W) {1'b0}};
-  assign pv_out_l = {(AW_ROW_FP_W) {1'b0}};
+  `include "aw_arith.vh"
+
+  localparam LANES = 32;
+  localparam ACCUM_W = AW_ROWS * LANES * AW_FP_W;
+  localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
+  localparam [AW_TOKEN_W-1:0] TOKEN_LAST = {AW_TOKEN_W{1'b1}};
+
+  // ==========================================================================
+  // Page control
+  // ==========================================================================
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_WAIT = 3'd1;
+  localparam [2:0] ST_RUN = 3'd2;
+  localparam [2:0] ST_DRAIN = 3'd3;
+  localparam [2:0] ST_FULL = 3'd4;
+
+  reg  [            2:0] state_q;
+  reg  [            1:0] phase_q;
+  reg  [            1:0] capture_count_q;
+  wire                   merge_free;
+
+  // ---- Page header ----
+  reg  [  AW_SLOT_W-1:0] page_slot_q;
+  reg  [   AW_CTX_W-1:0] page_ctx_q;
+  reg                    page_first_q;
+  reg                    page_last_q;
+  reg  [ AW_COUNT_W-1:0] page_count_q;
+  reg  [AW_ROW_FP_W-1:0] page_alpha_q;
+  reg  [AW_ROW_FP_W-1:0] page_m_q;
+  reg  [AW_ROW_FP_W-1:0] page_l_q;
+
+  reg                    open_q;
+  wire                   header_take = smax_pg_valid && open_q && (state_q == ST_IDLE);
+
+  always @(posedge clk) begin
+    if (header_take) begin
+      page_slot_q  <= smax_pg_slot;
+      page_ctx_q   <= smax_pg_ctx;
+      page_first_q <= smax_pg_first;
+      page_last_q  <= smax_pg_last;
+      page_count_q <= smax_pg_count;
+      page_alpha_q <= smax_pg_alpha;
+      page_m_q     <= smax_pg_m;
+    end
+  end
+
+  // ---- Token issue ----
+  // A token starts only in phase 0 and takes the four phases in turn, so a
+  // chunk always meets its own accumulator in the ring.
+  wire                   weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == 2'd0);
+  reg                    token_busy_q;
+  reg  [ AW_TOKEN_W-1:0] token_q;
+  reg  [AW_ROW_BF_W-1:0] weight_q;
+
+  wire                   issue = (phase_q == 2'd0) ? weight_take : token_busy_q;
+  wire [ AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : token_q;
+  wire                   token_end = issue && (phase_q == 2'd3) && (token_q == TOKEN_LAST);
+
+  always @(posedge clk) begin
+    if (weight_take) begin
+      token_q  <= smax_p_token;
+      weight_q <= smax_p_data;
+    end
+    if (weight_take && (smax_p_token == TOKEN_LAST)) begin
+      page_l_q <= smax_p_l;
+    end
+  end
+
+  // ---- V half reads ----
+  // -I8 holds 64 dimensions in a beat, so odd chunks take the upper half of
+  // the beat read for the even chunk before them.
+  wire [AW_BUF_ADDR_W-1:0] read_addr_b16 = {issue_token, phase_q};
+  wire [AW_BUF_ADDR_W-1:0] read_addr_i8 = {1'b0, issue_token, phase_q[1]};
+
+  assign pv_buf_rd_en   = issue && (!IS_I8 || !phase_q[0]);
+  assign pv_buf_rd_slot = page_slot_q;
+  assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
+
+  // ==========================================================================
+  // Operand pipeline: issue, read, data, operand register
+  // ==========================================================================
+  wire       issue_masked = ({1'b0, issue_token} >= page_count_q);
+
+  reg        valid_s1;
+  reg        valid_s2;
+  reg        valid_s3;
+  reg        valid_s4;
+  reg  [1:0] chunk_s1;
+  reg  [1:0] chunk_s2;
+  reg  [1:0] chunk_s3;
+  reg  [1:0] chunk_s4;
+  reg        first_s1;
+  reg        first_s2;
+  reg        first_s3;
+  reg        last_s1;
+  reg        last_s2;
+  reg        last_s3;
+  reg        last_s4;
+  reg        masked_s1;
+  reg        masked_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s1 <= issue;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    chunk_s1  <= phase_q;
+    chunk_s2  <= chunk_s1;
+    chunk_s3  <= chunk_s2;
+    chunk_s4  <= chunk_s3;
+    first_s1  <= (issue_token == {AW_TOKEN_W{1'b0}});
+    first_s2  <= first_s1;
+    first_s3  <= first_s2 && valid_s2;
+    last_s1   <= (issue_token == TOKEN_LAST);
+    last_s2   <= last_s1;
+    last_s3   <= last_s2;
+    last_s4   <= last_s3;
+    masked_s1 <= issue_masked;
+    masked_s2 <= masked_s1;
+  end
+
+  // ---- Weights aligned with the V data ----
+  reg [AW_ROW_BF_W-1:0] weight_s2;
+
+  always @(posedge clk) begin
+    weight_s2 <= weight_q;
+  end
+
+  // ---- V data to BF16 ----
+  reg [AW_DATA_W/2-1:0] upper_q;
+  wire [LANES*AW_BF_W-1:0] value_b16 = kvbuf_v_rdata;
+  wire [LANES*8-1:0] value_int8 = chunk_s2[0] ? upper_q : kvbuf_v_rdata[AW_DATA_W/2-1:0];
+  reg [LANES*AW_BF_W-1:0] value_i8;
+
+  integer lane;
+  integer row;
+
+  always @(posedge clk) begin
+    if (!chunk_s2[0]) begin
+      upper_q <= kvbuf_v_rdata[AW_DATA_W-1:AW_DATA_W/2];
+    end
+  end
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      value_i8[lane*AW_BF_W+:AW_BF_W] = int8_to_bf16(value_int8[lane*8+:8]);
+    end
+  end
+
+  // ---- Operand register ----
+  // Masked tokens multiply +0 by +0, because stale V may hold Inf or NaN.
+  // Idle cycles multiply -0 by +0, and the -0 product leaves the sum alone.
+  reg [  AW_ROW_BF_W-1:0] weight_s3;
+  reg [LANES*AW_BF_W-1:0] value_s3;
+
+  always @(posedge clk) begin
+    for (row = 0; row < AW_ROWS; row = row + 1) begin
+      weight_s3[row*AW_BF_W+:AW_BF_W] <= !valid_s2  ? 16'h8000 :
+                                         masked_s2 ? 16'h0000 :
+                                                     weight_s2[row*AW_BF_W+:AW_BF_W];
+    end
+    value_s3 <= (!valid_s2 || masked_s2) ? {(LANES * AW_BF_W) {1'b0}} :
+                IS_I8                    ? value_i8 :
+                                           value_b16[LANES*AW_BF_W-1:0];
+  end
+
+  // ==========================================================================
+  // Array
+  // ==========================================================================
+  wire [ACCUM_W-1:0] accum;
+
+  aw_pv_array u_array (
+      .clk   (clk),
+      .weight(weight_s3),
+      .value (value_s3),
+      .clear (first_s3),
+      .accum (accum)
+  );
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+  // The last chunk enters the adders in stage 4, so from the next cycle the
+  // hold registers show final sums, chunk phase_q in each cycle.
+  wire ring_final = valid_s4 && last_s4 && (chunk_s4 == 2'd3);
+  wire capture = (state_q == ST_FULL) && merge_free;
+  wire capture_start = capture && (capture_count_q == 2'd0);
+  wire capture_done = capture && (capture_count_q == 2'd3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q          <= 1'b0;
+      state_q         <= ST_IDLE;
+      phase_q         <= 2'd0;
+      capture_count_q <= 2'd0;
+      token_busy_q    <= 1'b0;
+    end else begin
+      open_q  <= 1'b1;
+      phase_q <= phase_q + 1'b1;
+
+      if (phase_q == 2'd0) begin
+        token_busy_q <= weight_take;
+      end else if (phase_q == 2'd3) begin
+        token_busy_q <= 1'b0;
+      end
+
+      if (capture) begin
+        capture_count_q <= capture_count_q + 1'b1;
+      end
+
+      case (state_q)
+        ST_IDLE:  if (header_take) state_q <= ST_WAIT;
+        ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= ST_RUN;
+        ST_RUN:   if (token_end) state_q <= ST_DRAIN;
+        ST_DRAIN: if (ring_final) state_q <= ST_FULL;
+        ST_FULL:  if (capture_done) state_q <= ST_IDLE;
+        default:  state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ---- V release after the last beat has returned ----
+  reg release_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= valid_s2 && last_s2 && (chunk_s2 == 2'd3);
+    end
+  end
+
+  assign pv_v_release      = release_q;
+  assign pv_v_release_slot = page_slot_q;
+
+  assign pv_pg_ready       = open_q && (state_q == ST_IDLE);
+  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == 2'd0);
+
+  // ==========================================================================
+  // Merge
+  // ==========================================================================
+  aw_pv_merge u_merge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .merge_free     (merge_free),
+      .capture_valid  (capture),
+      .capture_start  (capture_start),
+      .capture_done   (capture_done),
+      .capture_chunk  (phase_q),
+      .capture_data   (accum),
+      .page_ctx       (page_ctx_q),
+      .page_first     (page_first_q),
+      .page_last      (page_last_q),
+      .page_alpha     (page_alpha_q),
+      .page_m         (page_m_q),
+      .page_l         (page_l_q),
+      .pv_acc_en      (pv_acc_en),
+      .pv_acc_we      (pv_acc_we),
+      .pv_acc_addr    (pv_acc_addr),
+      .pv_acc_wdata   (pv_acc_wdata),
+      .sched_acc_rdata(sched_acc_rdata),
+      .pv_out_valid   (pv_out_valid),
+      .out_pv_ready   (out_pv_ready),
+      .pv_out_ctx     (pv_out_ctx),
+      .pv_out_row     (pv_out_row),
+      .pv_out_chunk   (pv_out_chunk),
+      .pv_out_data    (pv_out_data),
+      .pv_out_last    (pv_out_last),
+      .pv_out_m       (pv_out_m),
+      .pv_out_l       (pv_out_l)
+  );
+
+  // ==========================================================================
+  // INT8 to BF16, exact
+  // ==========================================================================
+  function [AW_BF_W-1:0] int8_to_bf16;
+    input [7:0] value;
+    reg [7:0] magnitude;
+    reg [2:0] lead;
+    reg [6:0] fraction;
+    integer bit_index;
+    begin
+      magnitude = value[7] ? (~value + 8'd1) : value;
+      lead = 3'd0;
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        if (magnitude[bit_index]) lead = bit_index[2:0];
+      end
+      fraction = magnitude[6:0] << (3'd7 - lead);
+      if (magnitude == 8'd0) int8_to_bf16 = {AW_BF_W{1'b0}};
+      else int8_to_bf16 = {value[7], 8'd127 + {5'd0, lead}, fraction};
+    end
+  endfunction
 
 endmodule

@@ -1,0 +1,116 @@
+aw_out
+======
+
+aw_out turns a job's final accumulators into the result area and the
+completion record, and it owns the AXI write channels, which it shares with
+aw_append.
+
+Tickets
+-------
+
+Tickets from aw_csr are taken one at a time, in order. The modes are handled
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Mode
+     - Handling
+   * - PV
+     - Takes the 64-word stream from aw_pv, writes 64 result beats and the
+       log-sum-exp beat, then the record
+   * - ZERO
+     - Writes 64 zero beats and a log-sum-exp beat of 0xFF800000 in every
+       row, then the record
+   * - DROP
+     - Takes the 64-word stream and discards it, then writes the record
+   * - NONE
+     - Writes the record only
+
+Normalization
+-------------
+
+When the first word of a PV stream is offered, its row maxima and sums are
+captured and the 16 rows are fed, one per cycle, to one reciprocal and one
+log2 pipeline. A word of row r is accepted once the reciprocal of row r has
+returned, so the stream starts about 10 cycles after it is offered and then
+runs at one word per cycle. Each word is registered, scaled by 1/l in 32 FP32
+multipliers and rounded to BF16, 4 cycles in all. Rows with a zero l (exponent
+field zero) give +0 results.
+
+The log-sum-exp of row r is ``(m + log2 l) x ln 2``, formed by an adder and a
+multiplier behind log2, and is 0xFF800000 for a zero l. Its beat holds row r
+at bits ``32r`` and is written last, at result address + 4,096.
+
+Result beats enter a 16-beat FIFO. A word is accepted only when the FIFO has
+room for it and for every word still in the multipliers, because the
+arithmetic cannot stall.
+
+Write bursts
+------------
+
+The 65 beats of a job form one contiguous area. They are cut into INCR bursts
+of at most 16 beats that end at every 4 KiB boundary, which gives five bursts
+for any 64-byte aligned address. A burst address is requested only when all
+of its beats wait in the FIFO, so result data never holds the write channel.
+
+The record follows on ID 0 as one beat at the record address with bits [5:0]
+cleared, with the record in its own 16-byte lane and only that lane's strobes
+set. Its address is requested after the job's last result burst.
+
+Only one ticket waits for its record response at a time. A later ticket's
+results are written meanwhile, but its record waits until the earlier one is
+complete, so completions are reported in ticket order even when a record is
+written twice. This can delay a record by up to one write-response latency
+when two jobs finish back to back.
+
+Responses on ID 0 return in order, and the kind of each ID 0 burst (result,
+record, rewrite) is queued at its address. A result response with SLVERR or
+DECERR marks the job. At the record's response a marked job writes its record
+again with status bus error and reports ``out_rec_done_rewritten`` after that
+response. ``out_rec_done_err`` is the error of the last record response.
+
+Arbiter
+-------
+
+The address channel takes bursts from the ticket engine (ID 0) and from
+``append_wr_*`` (ID 1) in turn when both wait. At most 8 bursts are
+outstanding, counted from the address register load to the response. Write
+data follows the address handshakes in order through an 8-entry queue and
+never leads its own address. The append's beats come from ``append_wd_*``
+and the burst is closed by the unit's own beat count. Append responses are
+returned in order on ``out_append_bresp_*``.
+
+The fixed write attributes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - awsize
+     - 6 (64-byte beats)
+   * - awburst
+     - INCR
+   * - awcache
+     - 0b0011
+   * - awlock, awprot, awqos
+     - 0
+
+AWVALID and WVALID are low in reset and BREADY is high from the first cycle
+after it. Both channels are driven from registers.
+
+Checker
+-------
+
+aw_out_sva asserts the following: control outputs are known, every port is
+closed in reset and BREADY is high after it, AW and W are stable until
+accepted, bursts have the fixed attributes, at most 16 beats and never cross
+4 KiB, write data never leads its address and carries WLAST exactly on beat
+AWLEN, at most 8 bursts are outstanding and no response arrives without one,
+result bursts belong to a PV or ZERO ticket, the record follows the last
+result burst, a taken stream matches the ticket's context and mode, the
+result FIFO is never pushed full, completions come one per ticket in ticket
+order, and append responses match append bursts.

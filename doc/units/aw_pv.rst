@@ -1,0 +1,126 @@
+aw_pv
+=====
+
+aw_pv multiplies each page's softmax weights by the page's V rows and merges
+the result into the job's running output. It holds one page in its array while
+the previous page is merged, so the merge is hidden behind the next page's
+accumulation.
+
+Accumulation
+------------
+
+A page header is taken when the array is empty. aw_pv then waits for
+``kvbuf_v_ready`` of the page's slot and takes one token of weights every four
+cycles, always starting in phase 0 of a free-running two-bit counter. Each
+cycle covers one 32-dimension chunk of the token for all 16 rows, so the array
+forms 512 BF16 products per cycle and a page takes 256 cycles.
+
+The operand pipeline is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 0
+     - Weight handshake (phase 0), V read for the chunk
+   * - 1
+     - Buffer read in flight
+   * - 2
+     - V data returns. -I8 selects the half beat and converts INT8 to BF16
+       exactly. Masked tokens and idle cycles select their forced operands.
+   * - 3
+     - Operand register, 512 BF16 multipliers
+   * - 4
+     - FP32 adders (3 cycles) on the page accumulators
+
+Each of the 512 lanes (row, dimension within the chunk) keeps its four chunk
+accumulators in a ring made of the adder's three pipeline stages and one hold
+register. Chunk j meets its own running sum every fourth cycle, so no select
+is needed, and the hold register always shows the chunk given by the phase
+counter. The first token of a page adds to +0 instead of the ring, so every
+page starts from zero without a clear pass.
+
+Tokens at or past the page's count multiply +0 by +0, because stale V data may
+hold infinities or NaN. Idle cycles multiply -0 by +0, and the -0 product
+leaves every sum unchanged, so the ring can hold a finished page for as long
+as the merge needs. V reads of -I8 are issued on even chunks only (beat
+``2t + j/2``), and odd chunks take the upper half of the beat read before them.
+
+``pv_v_release`` is pulsed one cycle after the last V beat of the page has
+returned. The row sums on ``smax_p_l`` are captured with token 63.
+
+Merge
+-----
+
+When the last chunk has passed the adders, the 2,048 page sums are copied in
+four cycles into a snapshot of 64 words of 1,024 bits, and the array takes the
+next header. The snapshot is then merged in two passes.
+
+The passes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Pass
+     - Cycles
+     - Work
+   * - Merge
+     - 72
+     - Reads word ``{ctx, row, chunk}`` of the accumulator store for 64
+       cycles. Each word is registered, multiplied by alpha of its row and
+       added to its page sum (32 FP32 multipliers and adders), and written
+       back into the snapshot 8 cycles after its read. Skipped on the job's
+       first page.
+   * - Drain
+     - 64
+     - Writes the snapshot back to the store, or on the job's last page
+       streams it to aw_out on ``pv_out_*`` in row-major order, one word per
+       accepted cycle.
+
+A page therefore occupies the merge for about 137 cycles, well inside the 256
+cycles of the next page, and a page takes about 270 cycles in the array
+including the header turnaround. A stalled final stream holds the snapshot,
+which in turn holds the next page in the ring and then stops the weight
+handshake.
+
+During a final stream ``pv_out_m`` (from the page header) and ``pv_out_l``
+(captured with token 63) are held for all 64 words.
+
+Storage
+-------
+
+The unit's storage is listed below. None of it is reset, and every value is
+written before it is read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Storage
+     - Bits
+     - Use
+   * - Ring hold registers
+     - 16,384
+     - One chunk sum per lane, three more in the adder stages
+   * - Snapshot
+     - 65,536
+     - Page sums, then merged output words
+   * - Page and merge information
+     - 3,072
+     - Alpha, maxima and sums of the page in the array and of the page in
+       the merge
+
+Checker
+-------
+
+aw_pv_sva asserts the following: control outputs are known outside reset and
+closed in reset, the final stream is held until accepted, tokens 0 to 63
+follow each header in order, every V read addresses a ready half of the
+page's own slot within the half, the half is released exactly once after its
+last read and after all 64 tokens, a new header waits for the release, the
+final stream runs in row-major order with ``pv_out_last`` on word 63, with a
+constant context and stable maxima and sums, and the store is idle during a
+final stream.

@@ -1,0 +1,178 @@
+// ============================================================================
+// aw_pv_sva.sv : value array handshake and page order checker
+// ============================================================================
+
+module aw_pv_sva #(
+    parameter VARIANT = 0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          smax_pg_valid,
+    input logic          pv_pg_ready,
+    input logic [   1:0] smax_pg_slot,
+    input logic [   1:0] smax_pg_ctx,
+    input logic          smax_pg_last,
+    input logic          smax_p_valid,
+    input logic          pv_p_ready,
+    input logic [   5:0] smax_p_token,
+    input logic [   3:0] kvbuf_v_ready,
+    input logic          pv_buf_rd_en,
+    input logic [   1:0] pv_buf_rd_slot,
+    input logic [   7:0] pv_buf_rd_addr,
+    input logic          pv_v_release,
+    input logic [   1:0] pv_v_release_slot,
+    input logic          pv_acc_en,
+    input logic          pv_acc_we,
+    input logic [   7:0] pv_acc_addr,
+    input logic          pv_out_valid,
+    input logic          out_pv_ready,
+    input logic [   1:0] pv_out_ctx,
+    input logic [   3:0] pv_out_row,
+    input logic [   1:0] pv_out_chunk,
+    input logic [1023:0] pv_out_data,
+    input logic          pv_out_last,
+    input logic [ 511:0] pv_out_m,
+    input logic [ 511:0] pv_out_l
+);
+
+  localparam int READS_PER_PAGE = (VARIANT == 1) ? 128 : 256;
+
+  wire header_fire = smax_pg_valid && pv_pg_ready;
+  wire weight_fire = smax_p_valid && pv_p_ready;
+  wire out_fire = pv_out_valid && out_pv_ready;
+
+  // ---- Control known ----
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pv_pg_ready, pv_p_ready, pv_buf_rd_en, pv_v_release, pv_acc_en, pv_out_valid}
+  ))
+  else $error("aw_pv: unknown control");
+
+  // ---- Reset ----
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  a_reset_closed :
+  assert property (@(posedge clk) started && !rst_n |->
+      !pv_pg_ready && !pv_p_ready && !pv_out_valid && !pv_buf_rd_en && !pv_acc_en && !pv_v_release)
+  else $error("aw_pv: port open in reset");
+
+  // ---- Output stream held until taken ----
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_out_valid && !out_pv_ready |=> pv_out_valid && $stable(
+      {pv_out_ctx, pv_out_row, pv_out_chunk, pv_out_last, pv_out_data, pv_out_m, pv_out_l}
+  ))
+  else $error("aw_pv: output withdrawn or changed before ready");
+
+  // ---- Page and token order ----
+  // Tokens 0 to 63 follow each header in order, every V read hits a ready
+  // half of the page's own slot, and the half is released once, after its
+  // last read.
+  logic       page_open;
+  logic [1:0] page_slot;
+  logic [6:0] tokens;
+  logic [8:0] reads;
+  logic       released;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_open <= 1'b0;
+      tokens    <= '0;
+      reads     <= '0;
+      released  <= 1'b0;
+    end else begin
+      if (header_fire) begin
+        page_open <= 1'b1;
+        page_slot <= smax_pg_slot;
+        tokens    <= '0;
+        reads     <= '0;
+        released  <= 1'b0;
+      end
+      if (weight_fire) tokens <= tokens + 1'b1;
+      if (pv_buf_rd_en) reads <= reads + 1'b1;
+      if (pv_v_release) released <= 1'b1;
+    end
+  end
+
+  a_header_after_page :
+  assert property (@(posedge clk) disable iff (!rst_n) header_fire |-> !page_open || released)
+  else $error("aw_pv: header taken before the previous page was released");
+
+  a_token_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weight_fire |-> page_open && (tokens < 64) && (smax_p_token == tokens[5:0]))
+  else $error("aw_pv: token %0d taken, expected %0d", smax_p_token, tokens);
+
+  a_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_buf_rd_en |-> page_open && !released && (pv_buf_rd_slot == page_slot) &&
+                       kvbuf_v_ready[pv_buf_rd_slot])
+  else $error("aw_pv: V read of slot %0d not owned", pv_buf_rd_slot);
+
+  a_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_buf_rd_en |-> (pv_buf_rd_addr < READS_PER_PAGE) && (reads < READS_PER_PAGE))
+  else $error("aw_pv: V read past the half");
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_v_release |-> page_open && !released && (pv_v_release_slot == page_slot) &&
+                       (reads == READS_PER_PAGE) && (tokens == 64))
+  else $error("aw_pv: release of slot %0d early or repeated", pv_v_release_slot);
+
+  // ---- Final stream order ----
+  logic [5:0] out_word;
+  logic       out_open;
+  logic [1:0] out_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_word <= '0;
+      out_open <= 1'b0;
+    end else if (out_fire) begin
+      out_word <= out_word + 1'b1;
+      out_open <= !pv_out_last;
+      out_ctx  <= pv_out_ctx;
+    end
+  end
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_out_valid |-> ({pv_out_row, pv_out_chunk} == out_word) &&
+                       (pv_out_last == (out_word == 6'd63)))
+  else $error("aw_pv: stream word %0d out of order", {pv_out_row, pv_out_chunk});
+
+  a_out_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) pv_out_valid && out_open |-> pv_out_ctx == out_ctx)
+  else $error("aw_pv: context changed inside a stream");
+
+  a_out_stable_page :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire && !pv_out_last |=> $stable(
+      pv_out_m
+  ) && $stable(
+      pv_out_l
+  ))
+  else $error("aw_pv: row maxima or sums changed inside a stream");
+
+  // ---- Accumulator store ----
+  // The final stream of a job never touches the store
+  a_acc_quiet_in_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pv_acc_en && pv_out_valid))
+  else $error("aw_pv: store access during a final stream");
+
+  a_acc_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pv_acc_en |-> !$isunknown(
+      {pv_acc_we, pv_acc_addr}
+  ))
+  else $error("aw_pv: unknown store address");
+
+  // ---- Coverage ----
+  c_last_page :
+  cover property (@(posedge clk) disable iff (!rst_n) header_fire && smax_pg_last);
+  c_out_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) pv_out_valid && !out_pv_ready);
+  c_store_write :
+  cover property (@(posedge clk) disable iff (!rst_n) pv_acc_en && pv_acc_we);
+
+endmodule

@@ -1,0 +1,70 @@
+// ============================================================================
+// aw_pv_array.v : 16 x 32 BF16 products into page accumulators
+// ============================================================================
+
+module aw_pv_array (
+    clk,
+    weight,
+    value,
+    clear,
+    accum
+);
+
+  `include "aw_params.vh"
+  `include "aw_arith.vh"
+
+  localparam LANES = 32;
+  localparam ACCUM_W = AW_ROWS * LANES * AW_FP_W;
+
+  input wire clk;
+  input wire [AW_ROW_BF_W-1:0] weight;
+  input wire [LANES*AW_BF_W-1:0] value;
+  input wire clear;
+  output wire [ACCUM_W-1:0] accum;
+
+  // ---- Clear aligned with the products ----
+  reg clear_q;
+
+  always @(posedge clk) begin
+    clear_q <= clear;
+  end
+
+  // ---- Product and accumulate ring per lane ----
+  // Each lane keeps four accumulators in flight: three in the adder pipeline
+  // and one in the hold register, so chunk j meets its own sum every fourth
+  // cycle without a select. An idle cycle adds -0, which changes no value.
+  genvar row;
+  genvar lane;
+  generate
+    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam BIT = (row * LANES + lane) * AW_FP_W;
+
+        wire [AW_FP_W-1:0] product;
+        wire [AW_FP_W-1:0] sum;
+        reg  [AW_FP_W-1:0] hold_q;
+
+        aw_fp_bf16_mul u_mul (
+            .clk    (clk),
+            .a      (weight[row*AW_BF_W+:AW_BF_W]),
+            .b      (value[lane*AW_BF_W+:AW_BF_W]),
+            .product(product)
+        );
+
+        aw_fp_add u_add (
+            .clk(clk),
+            .a  (clear_q ? {AW_FP_W{1'b0}} : hold_q),
+            .b  (product),
+            .sum(sum)
+        );
+
+        always @(posedge clk) begin
+          hold_q <= sum;
+        end
+
+        assign accum[BIT+:AW_FP_W] = hold_q;
+      end
+    end
+  endgenerate
+
+endmodule
