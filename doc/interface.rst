@@ -149,7 +149,7 @@ The register map is listed below. The access types are RO (read only), RW
    * - 0x004
      - VERSION
      - RO
-     - see 4.3
+     - 0x00000100 (-B16), 0x00010100 (-I8)
      - Version [15:0] = 0x0100, VARIANT [16] (0 -B16, 1 -I8)
    * - 0x008
      - CTRL

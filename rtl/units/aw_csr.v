@@ -135,35 +135,201 @@ module aw_csr #(
   input wire out_rec_done_err;
   input wire out_rec_done_rewritten;
 
-  // ---- Placeholder outputs ----
-  assign s_axil_awready = 1'b0;
-  assign s_axil_wready = 1'b0;
-  assign s_axil_bvalid = 1'b0;
-  assign s_axil_bresp = {2{1'b0}};
-  assign s_axil_arready = 1'b0;
-  assign s_axil_rvalid = 1'b0;
-  assign s_axil_rdata = {(AW_CSR_DATA_W) {1'b0}};
-  assign s_axil_rresp = {2{1'b0}};
-  assign irq = 1'b0;
-  assign csr_rd_valid = 1'b0;
-  assign csr_rd_addr = {(AW_ADDR_W) {1'b0}};
-  assign csr_rd_beats = {(AW_BEATS_W) {1'b0}};
-  assign csr_rd_ctx = {(AW_CTX_W) {1'b0}};
-  assign csr_rd_urgent = 1'b0;
-  assign csr_rd_user = {(AW_USER_W) {1'b0}};
-  assign csr_kv_base = {(AW_ADDR_W) {1'b0}};
-  assign csr_kv_heads = {(AW_KV_HEADS_W) {1'b0}};
-  assign csr_kv_inflight = {(AW_KV_INFLIGHT_W) {1'b0}};
-  assign csr_start_valid = 1'b0;
-  assign csr_start_ctx = {(AW_CTX_W) {1'b0}};
-  assign csr_start_urgent = 1'b0;
-  assign csr_start_desc = {(AW_DATA_W) {1'b0}};
-  assign csr_end_ready = 1'b0;
-  assign csr_tkt_valid = 1'b0;
-  assign csr_tkt_ctx = {(AW_CTX_W) {1'b0}};
-  assign csr_tkt_mode = {(AW_MODE_W) {1'b0}};
-  assign csr_tkt_out_addr = {(AW_ADDR_W) {1'b0}};
-  assign csr_tkt_rec_addr = {(AW_ADDR_W) {1'b0}};
-  assign csr_tkt_record = {(AW_REC_W) {1'b0}};
+  // ---- Internal buses ----
+  wire regs_enable;
+  wire [AW_ADDR_W-1:0] regs_kv_base;
+  wire [AW_KV_HEADS_W-1:0] regs_kv_heads;
+  wire [AW_KV_INFLIGHT_W-1:0] regs_kv_inflight;
+  wire [AW_ADDR_W-1:0] regs_uring_base;
+  wire [AW_RING_SIZE_W-1:0] regs_uring_size;
+  wire [AW_RING_IDX_W-1:0] regs_uring_prod;
+  wire [AW_ADDR_W-1:0] regs_bring_base;
+  wire [AW_RING_SIZE_W-1:0] regs_bring_size;
+  wire [AW_RING_IDX_W-1:0] regs_bring_prod;
+  wire [AW_ADDR_W-1:0] regs_cring_base;
+  wire [AW_RING_SIZE_W-1:0] regs_cring_size;
+  wire [AW_RING_IDX_W-1:0] regs_cring_cons;
+  wire [AW_RING_IDX_W-1:0] ring_uring_cons;
+  wire [AW_RING_IDX_W-1:0] ring_bring_cons;
+  wire ring_accept;
+  wire [AW_CTX_NUM-1:0] ring_busy;
+  wire [AW_CTX_NUM-1:0] ring_urgent;
+  wire [AW_CTX_NUM-1:0] ring_parked;
+  wire ring_end_valid;
+  wire [AW_CTX_W-1:0] ring_end_ctx;
+  wire [AW_STATUS_W-1:0] ring_end_status;
+  wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
+  wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
+  wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_start;
+  wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
+  wire [AW_CYCLES_W-1:0] ring_cycle;
+  wire cring_free;
+  wire [AW_CTX_W-1:0] cring_free_ctx;
+  wire [AW_RING_IDX_W-1:0] cring_prod;
+  wire [AW_RING_IDX_W-1:0] cring_reserved;
+  wire cring_post;
+  wire cring_post_failed;
+  wire cring_post_recerr;
+  wire [AW_REC_PAGES_W-1:0] cring_post_pages;
+  wire [AW_REC_SAT_W-1:0] cring_post_sat;
+  wire [AW_RING_IDX_W-1:0] cring_post_index;
+
+  // Byte offsets, awprot and arprot are ignored, and a descriptor read is
+  // one beat. The reserved index is read only by the bound checker.
+  wire unused_inputs = &{1'b0, s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot,
+      s_axil_arprot, fetch_rd_last, fetch_rd_user, fetch_rd_beat};
+  wire unused_checker = &{1'b0, cring_reserved};
+
+  // ---- Register file ----
+  aw_csr_regs #(
+      .VARIANT(VARIANT)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr[AW_CSR_ADDR_W-1:2]),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr[AW_CSR_ADDR_W-1:2]),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq),
+      .regs_enable(regs_enable),
+      .regs_kv_base(regs_kv_base),
+      .regs_kv_heads(regs_kv_heads),
+      .regs_kv_inflight(regs_kv_inflight),
+      .regs_uring_base(regs_uring_base),
+      .regs_uring_size(regs_uring_size),
+      .regs_uring_prod(regs_uring_prod),
+      .regs_bring_base(regs_bring_base),
+      .regs_bring_size(regs_bring_size),
+      .regs_bring_prod(regs_bring_prod),
+      .regs_cring_base(regs_cring_base),
+      .regs_cring_size(regs_cring_size),
+      .regs_cring_cons(regs_cring_cons),
+      .ring_uring_cons(ring_uring_cons),
+      .ring_bring_cons(ring_bring_cons),
+      .ring_accept(ring_accept),
+      .ring_busy(ring_busy),
+      .ring_urgent(ring_urgent),
+      .ring_parked(ring_parked),
+      .cring_prod(cring_prod),
+      .cring_post(cring_post),
+      .cring_post_failed(cring_post_failed),
+      .cring_post_recerr(cring_post_recerr),
+      .cring_post_pages(cring_post_pages),
+      .cring_post_sat(cring_post_sat),
+      .cring_post_index(cring_post_index)
+  );
+
+  // ---- Submission rings ----
+  aw_csr_ring #(
+      .VARIANT(VARIANT)
+  ) u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_enable(regs_enable),
+      .regs_kv_heads(regs_kv_heads),
+      .regs_uring_base(regs_uring_base),
+      .regs_uring_size(regs_uring_size),
+      .regs_uring_prod(regs_uring_prod),
+      .regs_bring_base(regs_bring_base),
+      .regs_bring_size(regs_bring_size),
+      .regs_bring_prod(regs_bring_prod),
+      .csr_rd_valid(csr_rd_valid),
+      .fetch_rd_ready(fetch_rd_ready),
+      .csr_rd_addr(csr_rd_addr),
+      .csr_rd_beats(csr_rd_beats),
+      .csr_rd_ctx(csr_rd_ctx),
+      .csr_rd_urgent(csr_rd_urgent),
+      .csr_rd_user(csr_rd_user),
+      .fetch_rd_valid(fetch_rd_valid),
+      .fetch_rd_data(fetch_rd_data),
+      .fetch_rd_err(fetch_rd_err),
+      .fetch_rd_ctx(fetch_rd_ctx),
+      .csr_start_valid(csr_start_valid),
+      .csr_start_ctx(csr_start_ctx),
+      .csr_start_urgent(csr_start_urgent),
+      .csr_start_desc(csr_start_desc),
+      .cring_free(cring_free),
+      .cring_free_ctx(cring_free_ctx),
+      .ring_uring_cons(ring_uring_cons),
+      .ring_bring_cons(ring_bring_cons),
+      .ring_accept(ring_accept),
+      .ring_busy(ring_busy),
+      .ring_urgent(ring_urgent),
+      .ring_parked(ring_parked),
+      .ring_end_valid(ring_end_valid),
+      .ring_end_ctx(ring_end_ctx),
+      .ring_end_status(ring_end_status),
+      .ring_ctx_tag(ring_ctx_tag),
+      .ring_ctx_index(ring_ctx_index),
+      .ring_ctx_start(ring_ctx_start),
+      .ring_ctx_out_addr(ring_ctx_out_addr),
+      .ring_cycle(ring_cycle)
+  );
+
+  // ---- Completion ring ----
+  aw_csr_cring #(
+      .VARIANT(VARIANT)
+  ) u_cring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_cring_base(regs_cring_base),
+      .regs_cring_size(regs_cring_size),
+      .regs_cring_cons(regs_cring_cons),
+      .ring_end_valid(ring_end_valid),
+      .ring_end_ctx(ring_end_ctx),
+      .ring_end_status(ring_end_status),
+      .ring_ctx_tag(ring_ctx_tag),
+      .ring_ctx_urgent(ring_urgent),
+      .ring_ctx_index(ring_ctx_index),
+      .ring_ctx_start(ring_ctx_start),
+      .ring_ctx_out_addr(ring_ctx_out_addr),
+      .ring_cycle(ring_cycle),
+      .sched_end_valid(sched_end_valid),
+      .csr_end_ready(csr_end_ready),
+      .sched_end_ctx(sched_end_ctx),
+      .sched_end_status(sched_end_status),
+      .sched_end_pages(sched_end_pages),
+      .sched_end_mode(sched_end_mode),
+      .append_sat_count(append_sat_count),
+      .csr_tkt_valid(csr_tkt_valid),
+      .out_tkt_ready(out_tkt_ready),
+      .csr_tkt_ctx(csr_tkt_ctx),
+      .csr_tkt_mode(csr_tkt_mode),
+      .csr_tkt_out_addr(csr_tkt_out_addr),
+      .csr_tkt_rec_addr(csr_tkt_rec_addr),
+      .csr_tkt_record(csr_tkt_record),
+      .out_rec_done(out_rec_done),
+      .out_rec_done_ctx(out_rec_done_ctx),
+      .out_rec_done_err(out_rec_done_err),
+      .out_rec_done_rewritten(out_rec_done_rewritten),
+      .cring_free(cring_free),
+      .cring_free_ctx(cring_free_ctx),
+      .cring_prod(cring_prod),
+      .cring_reserved(cring_reserved),
+      .cring_post(cring_post),
+      .cring_post_failed(cring_post_failed),
+      .cring_post_recerr(cring_post_recerr),
+      .cring_post_pages(cring_post_pages),
+      .cring_post_sat(cring_post_sat),
+      .cring_post_index(cring_post_index)
+  );
+
+  // ---- Shared settings ----
+  assign csr_kv_base = regs_kv_base;
+  assign csr_kv_heads = regs_kv_heads;
+  assign csr_kv_inflight = regs_kv_inflight;
 
 endmodule

@@ -1,0 +1,158 @@
+aw_csr
+======
+
+aw_csr holds the control registers and follows every job from its descriptor
+read to its posted record. It is split into three modules: aw_csr_regs (the
+AXI4-Lite slave and the register file), aw_csr_ring (descriptor reads,
+checks, parking and start) and aw_csr_cring (job ends, output tickets and the
+completion ring). A context table of four entries is shared by them.
+
+Register port
+-------------
+
+The write address and the write data are caught in holding registers of
+their own, and a write takes effect at the edge after the later of the two
+has been accepted. A read address is held for one cycle, and the addressed
+value is registered in the next, so ``rvalid`` rises two cycles after the
+AR handshake. A read and a write accepted in the same cycle both sample at
+the same edge, so the read returns the value before the write. Every ready
+is held low by a flop that reset clears and the first edge after reset sets,
+so an access that starts in the first cycle after reset is accepted one
+cycle later and completes normally. Responses are always OKAY.
+
+Writes merge the bytes whose strobe is set into the current register value.
+The range rules of KV_HEADS and KV_INFLIGHT apply to the merged field, so a
+partial write that yields a value outside the range is ignored as a whole.
+A ring size above 12 is stored as 12. INT_STATUS and ERR_STATUS clear only
+the strobed bits written with 1, and a bit set by the block in the same
+cycle stays set. ERR_STATUS.INDEX is cleared together with RECERR, and when
+RECERR is set again in the cycle that clears it, INDEX takes the new index.
+``irq`` is the registered OR of INT_STATUS and INT_ENABLE, one cycle after
+the status bit.
+
+Submission
+----------
+
+A descriptor read is decided in one cycle and presented in the next on
+client AW_CL_CSR as a one-beat read (user field 0). The urgent ring is taken
+whenever it holds work and a context is free. The bulk ring is taken only
+while fewer than three contexts hold bulk jobs. The lowest free context is used.
+The consumer index moves, the job is counted in CNT_ACCEPTED and its start
+cycle is taken when the read request is accepted. A new decision is made in
+the cycle after that handshake, so one read leaves at most every second
+cycle, and a read is outstanding for every context in state FETCH.
+
+The context states are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - IDLE
+     - Free
+   * - FETCH
+     - Descriptor read issued
+   * - CHECK
+     - Descriptor stored, checks running (one cycle)
+   * - WAIT
+     - Good descriptor, not started (parked while an older dependent job is
+       in flight)
+   * - RUN
+     - Started, or ended by aw_csr itself, until the record is posted
+
+Descriptor check and start
+--------------------------
+
+The returned beat is stored in the context's 512-bit descriptor register,
+and the checks of the interface specification run on the stored copy in the
+next cycle. A read error or a failed check ends the job at once with mode
+NONE, page count 0 and status BUSERR (TAG 0) or BADDESC.
+
+A waiting job starts when no older context still in flight is either unread
+(FETCH or CHECK) or a dependent job (same SEQ and HEAD, append flag on
+either). Age is kept in a 4 x 4 matrix written at each acceptance, and the
+pair matches are registered, so a decision is made two cycles after the
+descriptor returns. A job ended for a bad descriptor counts as in flight
+until its record posts, and a job whose descriptor read failed never makes
+another job dependent. When several jobs can start, an urgent one goes
+first, then the oldest. ``csr_start_*`` is driven from registers, with the
+descriptor taken from the context's register.
+
+Job end and tickets
+-------------------
+
+``csr_end_ready`` is high outside reset. Ends from aw_sched and the unit's
+own ends enter one four-entry queue of context numbers, the scheduler's end
+first when both arrive in one cycle, so tickets follow the order in which
+ends are taken. The head of the queue becomes a ticket when no ticket is
+offered and ``reserved - CRING_CONS`` is below 2^CRING_SIZE. In that cycle
+the reserved index advances and the ticket registers take the mode, the
+result address (OUTADDR bits 47:0), the record address
+``CRING_BASE + 16 x (reserved mod 2^CRING_SIZE)`` and the record. CYCLES
+counts from the accepted descriptor read to the cycle the ticket is built.
+SATURATIONS takes ``append_sat_count`` of the context, and is 0 in -B16 and
+for the unit's own ends.
+
+On ``out_rec_done`` the posted record's status, page count and saturation
+count are registered. In the next cycle CRING_PROD advances, the counters
+and INT_STATUS are updated, RECERR and ERR_STATUS are set for
+``out_rec_done_err``, and the context becomes free. A record counts as
+failed when its status is not ok or ``out_rec_done_rewritten`` is set.
+
+Storage and timing
+------------------
+
+The unit holds no RAM. The storage is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Storage
+     - Size
+   * - Descriptor registers
+     - 4 x 512 bits
+   * - Context fields (state, ring, index, start cycle, end status, pages,
+       mode, saturations, record index)
+     - 4 x about 100 bits
+   * - Ticket register
+     - 228 bits
+   * - Register file and counters
+     - about 400 bits
+
+The longest paths are the 48-bit ring address additions (request and
+ticket), each alone in its cycle, and the 32-bit counter additions.
+
+Checker
+-------
+
+aw_csr_sva keeps its own record of every job from the port transfers and
+asserts the properties listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Properties
+   * - Register port
+     - Readys and valids low in reset, responses held until taken and
+       always OKAY, no response without a request, master valids held
+   * - Descriptor reads
+     - Request held stable, one aligned beat, only into a free context, no
+       fourth bulk job, a beat only for a context awaiting one
+   * - Start
+     - Only for a job whose good descriptor has returned and that has not
+       started, never before an older dependent or unread job, payload
+       equal to the descriptor read
+   * - Ends and tickets
+     - Ends only for started jobs, ticket held stable, one ticket per
+       accepted job, scheduler ends ticketed in their order, record fields
+       and record address
+   * - Rings
+     - Consumer indices move by one and only with a read of work,
+       CRING_PROD moves by one and never passes the reserved index, an
+       entry is reserved only with room, records posted in ticket order,
+       STATUS.BUSY equal to the jobs in flight
