@@ -76,6 +76,28 @@ synth_run = $(GATESYN) --run-record $(4)/run.json --top $(2) \
 SYN_FAIL_PATTERN := FLOW-042|SDC-002
 SYN_SUMMARY      := FLOW-040
 
+# ---- Unit synthesis ----
+# The same libraries and settings as synth_run, built from Tcl commands so
+# that the unit's parameter is set and the worst paths are reported.
+SYN_UNIT_PATHS ?= 4
+SYN_PATH_LINE  := ^Path from
+
+# sources, include folder, top, variant, constraints, output folder
+synth_unit_run = $(GATESYN) --run-record $(6)/run.json -e \
+    'read_liberty $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' \
+    'set_dont_use {$(SYN_DONT_USE)}' \
+    'read_rtl -include $(2) -parameter VARIANT=$(4) $(strip $(1))' \
+    'set_reset_inputs rst_n' \
+    'set_design_rules -same_polarity' \
+    'set_thread_count $(SYN_THREADS)' \
+    'link_design $(3)' \
+    'read_sdc $(5)' \
+    'synthesize' \
+    'write_netlist $(6)/$(3).v' \
+    'report_cell_usage' \
+    'report_results' \
+    'report_estimate -path_count $(SYN_UNIT_PATHS)'
+
 # ---- Murphi models ----
 RUMUR    ?= rumur
 MODEL_CC ?= cc
