@@ -51,13 +51,16 @@ The stages of a K read are listed below, counted from the read enable.
    * - 2
      - Beat captured, ``qk_k_release`` on the last beat
    * - 3
-     - Chunk select (-I8 INT8 to BF16 conversion)
+     - Chunk select (-I8 INT8 to BF16 conversion), Q chunk selected into a
+       register
    * - 4
-     - Q chunk select, 16 x 32 BF16 products
+     - 16 x 32 BF16 products
    * - 5 to 20
      - Five adder levels of the 32-input tree
    * - 20 to 26
      - Chunk pair sums, then the token sum
+   * - 25
+     - Page constant of the token's bank selected into a register
    * - 26 to 29
      - Multiply by the page constant
    * - 29

@@ -11,8 +11,9 @@ Operation
 ---------
 
 aw_smax takes a page from aw_qk when its issue stage is idle and the previous
-page header has been sent. In the accepting cycle it forms
-``m_new = max(m_old, page max)`` for every row, with ``m_old`` read as
+page header has been sent. In the cycle after the take it forms
+``m_new = max(m_old, page max)`` for every row from registered copies of the
+page fields, with ``m_old`` read as
 negative infinity on a page with ``first`` set, and stores ``m_new`` as the
 context's maximum. A header slot of four cycles then passes ``m_old - m_new``
 through the lanes to give alpha. Where ``m_new`` equals ``m_old`` alpha is

@@ -670,15 +670,19 @@ module aw_fetch #(
   end
 
   // ---- Next burst address ----
+  // Every slot steps its own address, so the pick selects only which
+  // register loads and no adder follows the slot pick.
   always @(posedge clk) begin
-    if (kv_take) begin
-      slot_addr_q[sched_kv_slot] <= sched_kv_addr;
-    end
-    if (kv_issue) begin
-      slot_addr_q[pick_slot] <= {
-        slot_addr_q[pick_slot][AW_ADDR_W-1:BURST_BYTES_SHIFT] + 1'b1,
-        slot_addr_q[pick_slot][BURST_BYTES_SHIFT-1:0]
-      };
+    for (i = 0; i < AW_SLOTS; i = i + 1) begin
+      if (kv_take && (sched_kv_slot == i[AW_SLOT_W-1:0])) begin
+        slot_addr_q[i] <= sched_kv_addr;
+      end
+      if (kv_issue && (pick_slot == i[AW_SLOT_W-1:0])) begin
+        slot_addr_q[i] <= {
+          slot_addr_q[i][AW_ADDR_W-1:BURST_BYTES_SHIFT] + 1'b1,
+          slot_addr_q[i][BURST_BYTES_SHIFT-1:0]
+        };
+      end
     end
   end
 

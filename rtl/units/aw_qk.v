@@ -398,13 +398,20 @@ module aw_qk #(
       .wr_en   (sched_q_rd_valid),
       .wr_word (q_ret_q),
       .wr_data (sched_q_rd_data),
-      .rd_chunk(tag_q[ST_MUL][TAG_CHUNK+:2]),
+      .rd_chunk(tag_q[ST_MUL-1][TAG_CHUNK+:2]),
       .rd_data (q_chunks)
   );
 
   wire                   hold_pair = tag_q[ST_HOLD][TAG_CHUNK+:2] == 2'd1;
-  wire [    AW_FP_W-1:0] row_c = info_c_q[tag_q[ST_SCALE][TAG_BANK]];
+  reg  [    AW_FP_W-1:0] row_c_q;
   wire [AW_ROW_FP_W-1:0] row_score;
+
+  // The page constant is selected a stage ahead, so the bank select and its
+  // fan-out to the 16 scale multipliers sit in a cycle of their own. A
+  // bank's constant is stable from its pop until the bank is free again.
+  always @(posedge clk) begin
+    row_c_q <= info_c_q[tag_q[ST_SCALE-1][TAG_BANK]];
+  end
 
   genvar row;
   generate
@@ -414,7 +421,7 @@ module aw_qk #(
           .q_chunk  (q_chunks[row*AW_DATA_W+:AW_DATA_W]),
           .k_chunk  (k_chunk_q),
           .hold_pair(hold_pair),
-          .scale    (row_c),
+          .scale    (row_c_q),
           .score    (row_score[row*AW_FP_W+:AW_FP_W])
       );
     end

@@ -26,20 +26,35 @@ module aw_qk_qregs (
 
   // ---- Storage ----
   // Word 4r + j holds row r, dimensions 32j to 32j + 31, as in the Q store.
-  reg [AW_DATA_W-1:0] word_q[0:WORDS-1];
+  // The words are plain registers, because all 16 rows are read at once.
+  reg [WORDS*AW_DATA_W-1:0] words_q;
 
-  always @(posedge clk) begin
-    if (wr_en) begin
-      word_q[wr_word] <= wr_data;
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_word
+      always @(posedge clk) begin
+        if (wr_en && (wr_word == word)) begin
+          words_q[word*AW_DATA_W+:AW_DATA_W] <= wr_data;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ---- Chunk select ----
+  // The chunk is read into a register one cycle before the multipliers use
+  // it, because its select fans out to all 8,192 bits. Words are written
+  // only while no token is between the K read and the multipliers.
+  reg [AW_ROWS*AW_DATA_W-1:0] rd_data_q;
+
   genvar row;
   generate
     for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
-      assign rd_data[row*AW_DATA_W+:AW_DATA_W] = word_q[{row[3:0], rd_chunk}];
+      always @(posedge clk) begin
+        rd_data_q[row*AW_DATA_W+:AW_DATA_W] <= words_q[{row[3:0], rd_chunk}*AW_DATA_W+:AW_DATA_W];
+      end
     end
   endgenerate
+
+  assign rd_data = rd_data_q;
 
 endmodule

@@ -175,6 +175,10 @@ module aw_smax #(
   reg [AW_ROW_FP_W-1:0] l_state_q[0:AW_CTX_NUM-1];
 
   reg [AW_ROW_FP_W-1:0] m_old_q;
+  reg [AW_ROW_FP_W-1:0] page_max_q;
+  reg max_wait_q;
+  reg max_bank_q;
+  reg [AW_CTX_W-1:0] max_ctx_q;
   reg [AW_FP_W-1:0] vscale_q;
   reg [AW_ROW_FP_W-1:0] l_out_q;
 
@@ -185,15 +189,19 @@ module aw_smax #(
 
   assign smax_page_ready = alive_q & (is_state_q == IS_IDLE) & ~hdr_busy_q;
 
+  // ---- New row maxima ----
+  // The maxima are formed in the cycle after the take, from registered
+  // copies, to keep the page fields' input path short. The header reads
+  // them no earlier than three cycles after the take.
   genvar row;
   generate
     for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row_max
-      wire [AW_FP_W-1:0] old_value = m_old[row*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] old_value = m_old_q[row*AW_FP_W+:AW_FP_W];
       wire [AW_FP_W-1:0] new_value;
 
       aw_fp_max u_max (
           .a     (old_value),
-          .b     (qk_page_max[row*AW_FP_W+:AW_FP_W]),
+          .b     (page_max_q[row*AW_FP_W+:AW_FP_W]),
           .result(new_value)
       );
 
@@ -213,11 +221,16 @@ module aw_smax #(
       info_last_q[qk_page_bank]   <= qk_page_last;
       info_count_q[qk_page_bank]  <= qk_page_count;
       info_vscale_q[qk_page_bank] <= qk_page_vscale;
-      info_m_q[qk_page_bank]      <= m_new;
-      info_same_q[qk_page_bank]   <= m_same;
-      m_state_q[qk_page_ctx]      <= m_new;
       m_old_q                     <= m_old;
+      page_max_q                  <= qk_page_max;
+      max_bank_q                  <= qk_page_bank;
+      max_ctx_q                   <= qk_page_ctx;
       vscale_q                    <= qk_page_vscale;
+    end
+    if (max_wait_q) begin
+      info_m_q[max_bank_q] <= m_new;
+      info_same_q[max_bank_q] <= m_same;
+      m_state_q[max_ctx_q] <= m_new;
     end
   end
 
@@ -267,8 +280,10 @@ module aw_smax #(
       token_q      <= {AW_TOKEN_W{1'b0}};
       cur_bank_q   <= 1'b0;
       recip_wait_q <= {(RECIP_WAIT + 1) {1'b0}};
+      max_wait_q   <= 1'b0;
     end else begin
       alive_q      <= 1'b1;
+      max_wait_q   <= page_take;
       recip_wait_q <= {recip_wait_q[RECIP_WAIT-1:0], page_take};
       if (advance) begin
         phase_q <= phase_q + 2'd1;
@@ -351,13 +366,39 @@ module aw_smax #(
   wire [1:0] diff_phase = diff_tag[TAG_PHASE+:2];
 
   wire power_bank = power_tag[TAG_BANK];
-  wire power_mask = {1'b0, power_tag[TAG_TOKEN+:AW_TOKEN_W]} >= info_count_q[power_bank];
   wire [1:0] power_phase = power_tag[TAG_PHASE+:2];
   wire term_bank = term_tag[TAG_BANK];
   wire [1:0] term_phase = term_tag[TAG_PHASE+:2];
-  wire [AW_ROW_FP_W-1:0] term_alpha = info_alpha_q[term_bank];
-  wire [AW_ROW_FP_W-1:0] term_l_old = l_state_q[info_ctx_q[term_bank]];
   wire term_direct = ~|info_vscale_q[term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
+
+  // ---- Lane operands a stage ahead ----
+  // The bank, context and phase selects over the 512-bit page fields take
+  // a cycle of their own before the multipliers. The fields of a bank stay
+  // stable for far longer than one cycle after its last token.
+  wire [TAG_W-1:0] early_term_tag = tag_q[ST_TERM-1];
+  wire early_term_bank = early_term_tag[TAG_BANK];
+  wire [1:0] early_term_phase = early_term_tag[TAG_PHASE+:2];
+  wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha_q[early_term_bank];
+  wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx_q[early_term_bank]];
+  wire [TAG_W-1:0] early_power_tag = tag_q[ST_POWER-1];
+  wire early_power_bank = early_power_tag[TAG_BANK];
+
+  reg [LANES*AW_FP_W-1:0] merge_alpha_q;
+  reg [LANES*AW_FP_W-1:0] merge_l_old_q;
+  reg [AW_FP_W-1:0] lane_vscale_q;
+  reg power_mask_q;
+
+  integer early_lane;
+  always @(posedge clk) begin
+    for (early_lane = 0; early_lane < LANES; early_lane = early_lane + 1) begin
+      merge_alpha_q[early_lane*AW_FP_W+:AW_FP_W] <=
+          early_alpha[(early_term_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
+      merge_l_old_q[early_lane*AW_FP_W+:AW_FP_W] <=
+          early_l_old[(early_term_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
+    end
+    lane_vscale_q <= info_vscale_q[early_power_bank];
+    power_mask_q  <= {1'b0, early_power_tag[TAG_TOKEN+:AW_TOKEN_W]} >= info_count_q[early_power_bank];
+  end
 
   wire [LANES*AW_FP_W-1:0] lane_power;
   wire [LANES*AW_BF_W-1:0] lane_weight;
@@ -368,8 +409,6 @@ module aw_smax #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [AW_FP_W-1:0] diff_a = diff_source[{diff_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
       wire [AW_FP_W-1:0] diff_b = diff_m[{diff_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
-      wire [AW_FP_W-1:0] merge_alpha = term_alpha[{term_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
-      wire [AW_FP_W-1:0] merge_l_old = term_l_old[{term_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
 
       aw_smax_lane #(
           .VARIANT(VARIANT)
@@ -377,15 +416,15 @@ module aw_smax #(
           .clk        (clk),
           .diff_a     (diff_a),
           .diff_b     (diff_b),
-          .mask       (power_mask),
-          .vscale     (info_vscale_q[power_bank]),
+          .mask       (power_mask_q),
+          .vscale     (lane_vscale_q),
           .recip      (lane_recip),
           .direct     (term_direct),
           .acc_valid  (term_tag[TAG_VALID] & ~term_tag[TAG_HEADER]),
           .acc_phase  (term_phase),
           .acc_restart(term_tag[TAG_TOKEN+:AW_TOKEN_W] == {AW_TOKEN_W{1'b0}}),
-          .merge_alpha(merge_alpha),
-          .merge_l_old(merge_l_old),
+          .merge_alpha(merge_alpha_q[lane*AW_FP_W+:AW_FP_W]),
+          .merge_l_old(merge_l_old_q[lane*AW_FP_W+:AW_FP_W]),
           .merge_first(info_first_q[merge_tag[TAG_BANK]]),
           .power      (lane_power[lane*AW_FP_W+:AW_FP_W]),
           .weight     (lane_weight[lane*AW_BF_W+:AW_BF_W]),
