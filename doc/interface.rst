@@ -638,8 +638,10 @@ zero and merged into the job's running sums.
 Each row's relative L2 error against an FP64 evaluation of section 8.1 is at
 most 2^-8 (in -I8 against the dequantized cache). The error is taken over the
 result row after BF16 rounding, and rows whose FP64 result is all zero are
-compared by absolute error. The log-sum-exp is within 2^-12 relative or
-2^-12 absolute (whichever is larger) of the FP64 value. exp2 alone has a
+compared by absolute error. The log-sum-exp is within 2^-8 absolute or
+2^-12 relative (whichever is larger) of the FP64 value. The absolute term
+follows from the row sum of section 8.2, which adds BF16-rounded weights and
+so carries up to 2^-9 relative error into log(l). exp2 alone has a
 relative error of at most 2^-14 over [-126, 0].
 
 8.4 Jobs without visited tokens

@@ -187,7 +187,7 @@ below. It returns the worst row error in units of 2^-8.
      - Per-row relative L2 error of the BF16 row against FP64 at most 2^-8
        (absolute where the FP64 row is zero), no Inf or NaN
    * - Log-sum-exp
-     - Within 2^-12 relative or 2^-12 absolute, whichever is larger, and not
+     - Within 2^-8 absolute or 2^-12 relative, whichever is larger, and not
        NaN
    * - Job without visited pages
      - Results exactly 0x0000 and log-sum-exp exactly 0xFF800000

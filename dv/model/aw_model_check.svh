@@ -5,7 +5,8 @@
 function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string msg,
                              output real worst_err);
   localparam real ROW_LIMIT = 1.0 / 256.0;
-  localparam real LSE_LIMIT = 1.0 / 4096.0;
+  localparam real LSE_REL_LIMIT = 1.0 / 4096.0;
+  localparam real LSE_ABS_LIMIT = 1.0 / 256.0;
   bit            pass;
   int            notes;
   bit    [127:0] record;
@@ -91,8 +92,8 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
 
       lse_bits  = mem.read32(e.out_addr + 48'(AW_OUT_LSE_OFFSET + 4 * r));
       lse       = fp32_to_real(lse_bits);
-      tolerance = e.lse[r] < 0.0 ? -e.lse[r] * LSE_LIMIT : e.lse[r] * LSE_LIMIT;
-      if (tolerance < LSE_LIMIT) tolerance = LSE_LIMIT;
+      tolerance = e.lse[r] < 0.0 ? -e.lse[r] * LSE_REL_LIMIT : e.lse[r] * LSE_REL_LIMIT;
+      if (tolerance < LSE_ABS_LIMIT) tolerance = LSE_ABS_LIMIT;
       if (fp_is_nan(lse) || lse - e.lse[r] > tolerance || e.lse[r] - lse > tolerance) begin
         pass = 1'b0;
         if (notes++ < 8) begin
