@@ -665,7 +665,8 @@ is written as ``clamp(rne(x x r), -127, 127)`` (a subnormal x is read as
 zero), where r is the correctly
 rounded FP32 reciprocal of the page's K scale (V scale), the product is taken
 exactly and rne rounds to the nearest integer with ties to even. A zero x
-gives 0. A NaN x gives 0 and counts as a saturation, as does every element
+gives 0. A NaN x, or a NaN product (a NaN scale, or an infinite x with an
+infinite scale), gives 0 and counts as a saturation, as does every element
 whose rounded product lies outside -127 to 127 or is infinite. A zero scale
 gives an infinite r, so every nonzero element saturates.
 

@@ -21,25 +21,29 @@ Row write
 ---------
 
 A context is queued for writing when the source is complete,
-``ptw_tail_valid`` has been seen for it, ``mask_setup_done`` and
-``sched_q_done`` are high and ``sched_abort`` is low. An abort before the
+``ptw_tail_valid`` has been seen for it, in -I8 the reciprocals of its scales
+are ready, ``mask_setup_done`` and ``sched_q_done`` are high and
+``sched_abort`` is low. An abort before the
 engine takes the context gives ``append_fail`` and no write. The engine
 issues the two row bursts listed below, with all strobes set, and offers
 each row's data only after its address has been taken.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 45 40
+   :widths: 10 30 30 30
 
    * - Row
-     - Address
-     - Data
+     - -B16 address (4 beats)
+     - -I8 address (2 beats)
+     - Source
    * - K
      - tail + 256 x slot
-     - Source beats 0 to 3
+     - tail + 128 x slot
+     - Beats 0 to 3
    * - V
      - tail + 16,384 + 256 x slot
-     - Source beats 4 to 7
+     - tail + 8,192 + 128 x slot
+     - Beats 4 to 7
 
 Here slot is ``(context length - 1) mod 64``. The engine moves to the next
 context once both bursts and all data have been taken, without waiting for
@@ -51,11 +55,54 @@ context's next start.
 
 ``append_ctx_busy`` is high from the start of an append job until its
 outcome and while a source burst is requested or outstanding or an error is
-still to be reported. ``append_sat_count`` is 0.
+still to be reported.
 
-In -I8 the quantizer is not built. An -I8 append reports ``append_err``
-(BUSERR, rank ``{PAGE, tail idx, APPEND}``) and ``append_fail`` when it would
-write, and writes nothing.
+-I8 quantizer
+-------------
+
+In -I8 the source beats pass through aw_append_quant on their way to the
+write data queue. The K and V scales that arrive with ``ptw_tail_valid`` are
+kept per context, and one restoring divider replaces them with their
+correctly rounded FP32 reciprocals r, one quotient bit per cycle. A
+reciprocal takes 28 cycles, and up to 24 more for a subnormal scale, which is
+normalized first. A zero scale gives an infinite r of the same sign, an
+infinite scale gives a zero r, and a NaN scale gives a NaN r. The contexts
+are served in order of context number, and a start or a new tail for the
+context being served discards its result.
+
+The quantizer converts eight elements per cycle in three stages (operands,
+the exact 8 by 24-bit significand product, rounding and clamping), so one
+append keeps the engine for about 56 cycles. Each element x is written as
+``clamp(rne(x x r), -127, 127)``, with the outcomes listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Element
+     - Result
+     - Saturation
+   * - x zero or subnormal
+     - 0
+     - No
+   * - x NaN, or the product NaN (r NaN, or x infinite and r zero)
+     - 0
+     - Yes
+   * - Product infinite
+     - 127 with the sign of the product
+     - Yes
+   * - ``|rne(x x r)|`` above 127
+     - 127 with the sign of the product
+     - Yes
+   * - Otherwise
+     - ``rne(x x r)``
+     - No
+
+The saturations of both rows are counted, and the count is placed on the
+context's field of ``append_sat_count`` when the last element has been
+converted, before the last data beat is offered. The field is cleared at
+the context's next start and stays 0 for an append that is never written.
+It is always 0 in -B16.
 
 Storage
 -------
@@ -63,7 +110,8 @@ Storage
 The source buffer is one aw_lib_ram_sp of 512 bits x 64 words (two
 fakeram7_64x256), of which the lower 32 words are used. Returned beats take
 the port ahead of the engine's reads. A two-entry FIFO holds the read data
-for ``append_wd``.
+for ``append_wd``. In -I8 the quantizer adds flops for the scale table
+(4 x 64 bits), one source beat, one assembled write beat and its pipeline.
 
 Checker
 -------
@@ -72,5 +120,7 @@ aw_append_sva asserts the following: no valid in reset, source read, write
 address and write data held until ready, source bursts of 1 to 8 beats that
 do not cross 4 KiB, row bursts of one row with all strobes, no write before
 its conditions hold, no write response without an append outstanding, room
-in both queues, ``append_ok`` and ``append_fail`` never together, and the
-error code and rank.
+in both queues and, in -I8, in the quantizer for every source beat read,
+``append_ok`` and ``append_fail`` never together, a saturation count of at
+most 256 (0 in -B16) that holds while the outcome is held, and the error
+code and rank.

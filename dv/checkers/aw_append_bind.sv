@@ -38,5 +38,7 @@ bind aw_append aw_append_sva #(
     .resp_pop_valid        (resp_pop_valid),
     .resp_push_ready       (resp_push_ready),
     .wd_push_ready         (wd_push_ready),
-    .buf_rd_pend_q         (buf_rd_pend_q)
+    .buf_rd_pend_q         (buf_rd_pend_q),
+    .quant_src_ready       (quant_src_ready),
+    .append_sat_count      (append_sat_count)
 );

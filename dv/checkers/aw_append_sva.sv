@@ -38,7 +38,9 @@ module aw_append_sva #(
     input logic         resp_pop_valid,
     input logic         resp_push_ready,
     input logic         wd_push_ready,
-    input logic         buf_rd_pend_q
+    input logic         buf_rd_pend_q,
+    input logic         quant_src_ready,
+    input logic [ 35:0] append_sat_count
 );
 
   localparam logic [4:0] ROW_BEATS = (VARIANT == 1) ? 5'd2 : 5'd4;
@@ -116,14 +118,38 @@ module aw_append_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> resp_push_ready)
   else $error("aw_append: response order queue full");
 
-  a_wd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_rd_pend_q |-> wd_push_ready)
-  else $error("aw_append: write data queue overrun");
+  // In -I8 a source beat goes to the quantizer, which pushes the rows with
+  // a handshake of its own.
+  if (VARIANT == 1) begin : g_quant_room
+    a_quant_room :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_rd_pend_q |-> quant_src_ready)
+    else $error("aw_append: source beat overruns the quantizer");
+  end else begin : g_wd_room
+    a_wd_room :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_rd_pend_q |-> wd_push_ready)
+    else $error("aw_append: write data queue overrun");
+  end
 
   // ---- Outcome ----
   a_ok_fail_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) (append_ok & append_fail) == '0)
   else $error("aw_append: append_ok and append_fail together");
+
+  // ---- Saturations ----
+  for (genvar c = 0; c < 4; c++) begin : g_sat
+    a_sat_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        append_sat_count[c*9+:9] <= (VARIANT == 1 ? 9'd256 : 9'd0))
+    else $error("aw_append: saturation count of context %0d out of range", c);
+
+    a_sat_held :
+    assert property (@(posedge clk) disable iff (!rst_n) (append_ok[c] || append_fail[c]) && $past(
+        append_ok[c] || append_fail[c]
+    ) |-> $stable(
+        append_sat_count[c*9+:9]
+    ))
+    else $error("aw_append: saturation count of context %0d changed after the outcome", c);
+  end
 
   a_err_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -137,6 +137,10 @@ class aw_model;
     value = bf16_to_real(x);
     if (value == 0.0) return 8'd0;
     product = value * fp32_to_real(recip);
+    if (fp_is_nan(product)) begin
+      saturations++;
+      return 8'd0;
+    end
     if (fp_is_inf(product)) begin
       saturations++;
       return product > 0.0 ? 8'sd127 : -8'sd127;

@@ -91,7 +91,7 @@ def quantize(raw, scale):
         rounded = np.rint(product)
         clamped = np.clip(np.nan_to_num(rounded, nan=0.0, posinf=127.0, neginf=-127.0), -127, 127)
         zero = (values == 0.0) & ~nan
-        saturated = ~zero & (nan | np.isinf(product) | (np.abs(rounded) > 127))
+        saturated = ~zero & (nan | np.isnan(product) | np.isinf(product) | (np.abs(rounded) > 127))
         clamped[zero | nan] = 0.0
     return clamped.astype(np.int8).tobytes(), int(saturated.sum())
 

@@ -263,8 +263,10 @@ module aw_append #(
   wire [AW_DATA_W:0] wd_pop_data;
   wire [AW_DATA_W-1:0] buf_rdata;
 
-  wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != WR_BEATS) &&
+  wire quant_src_ready;
+  wire read_room = IS_I8 ? (quant_src_ready && !buf_rd_pend_q) :
       (({1'b0, wd_count} + {2'b00, buf_rd_pend_q}) < 3'd2);
+  wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != SRC_BEATS) && read_room;
   wire buf_rd_last = (eng_rd_q == ROW_BEATS[3:0] - 1'b1) || (eng_rd_q == WR_BEATS - 1'b1);
   wire [BUF_ADDR_W-1:0] buf_rd_addr = {1'b0, eng_ctx_q, eng_rd_q[2:0]};
 
@@ -298,15 +300,22 @@ module aw_append #(
   wire [3:0] wd_allowed = (eng_wr_q == 2'd0) ? 4'd0 : (eng_wr_q == 2'd1) ? {1'b0, ROW_BEATS[2:0]} : WR_BEATS;
   wire wd_open = eng_active_q && (eng_wd_q < wd_allowed);
 
+  // In -I8 the quantizer takes the source beats and pushes the rows.
+  wire quant_wd_valid;
+  wire [AW_DATA_W-1:0] quant_wd_data;
+  wire quant_wd_last;
+  wire wd_push_valid = IS_I8 ? quant_wd_valid : buf_rd_pend_q;
+  wire [AW_DATA_W:0] wd_push_data = IS_I8 ? {quant_wd_last, quant_wd_data} : {buf_rd_last_q, buf_rdata};
+
   aw_lib_fifo #(
       .WIDTH(AW_DATA_W + 1),
       .DEPTH(2)
   ) u_write_data (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(buf_rd_pend_q),
+      .push_valid(wd_push_valid),
       .push_ready(wd_push_ready),
-      .push_data ({buf_rd_last_q, buf_rdata}),
+      .push_data (wd_push_data),
       .pop_valid (wd_pop_valid),
       .pop_ready (out_append_wd_ready && wd_open),
       .pop_data  (wd_pop_data),
@@ -399,6 +408,43 @@ module aw_append #(
   assign append_wr_addr  = wr_addr_q;
   assign append_wr_beats = ROW_BEATS;
 
+  // ---- -I8 quantizer ----
+  wire [AW_CTX_NUM-1:0] quant_scale_ready;
+  wire [AW_CTX_NUM*AW_SAT_W-1:0] quant_sat_count;
+
+  generate
+    if (IS_I8) begin : g_quant
+      aw_append_quant u_quant (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .csr_start_valid(csr_start_valid),
+          .csr_start_ctx  (csr_start_ctx),
+          .ptw_tail_valid (ptw_tail_valid),
+          .ptw_tail_ctx   (ptw_tail_ctx),
+          .ptw_tail_kscale(ptw_tail_kscale),
+          .ptw_tail_vscale(ptw_tail_vscale),
+          .run_start      (eng_start),
+          .run_ctx        (queued_ctx),
+          .src_valid      (buf_rd_pend_q),
+          .src_data       (buf_rdata),
+          .src_ready      (quant_src_ready),
+          .wd_valid       (quant_wd_valid),
+          .wd_ready       (wd_push_ready),
+          .wd_data        (quant_wd_data),
+          .wd_last        (quant_wd_last),
+          .scale_ready    (quant_scale_ready),
+          .sat_count      (quant_sat_count)
+      );
+    end else begin : g_copy
+      assign quant_src_ready   = 1'b0;
+      assign quant_wd_valid    = 1'b0;
+      assign quant_wd_data     = {AW_DATA_W{1'b0}};
+      assign quant_wd_last     = 1'b0;
+      assign quant_scale_ready = {AW_CTX_NUM{1'b1}};
+      assign quant_sat_count   = {(AW_CTX_NUM * AW_SAT_W) {1'b0}};
+    end
+  endgenerate
+
   // ---- Response order ----
   wire resp_pop_valid;
   wire [AW_CTX_W-1:0] resp_ctx;
@@ -441,7 +487,7 @@ module aw_append #(
 
   always @(*) begin
     for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
-      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri];
+      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] && quant_scale_ready[ri];
     end
   end
 
@@ -543,13 +589,8 @@ module aw_append #(
             end
           end
           ST_WAIT: begin
-            // -I8 quantization is not built, so an -I8 append fails and
-            // reports a bus error rather than leave the page unwritten.
             if (sched_abort[si]) begin
               state_q[si] <= ST_FAIL;
-            end else if (ready_to_write[si] && IS_I8) begin
-              state_q[si]       <= ST_FAIL;
-              err_wr_pend_q[si] <= 1'b1;
             end else if (ready_to_write[si]) begin
               state_q[si] <= ST_QUEUED;
             end
@@ -636,10 +677,10 @@ module aw_append #(
   assign append_fail      = fail_level;
   assign append_src_done  = src_done_q;
   assign append_ctx_busy  = busy_level;
-  assign append_sat_count = {(AW_CTX_NUM * AW_SAT_W) {1'b0}};
+  assign append_sat_count = quant_sat_count;
 
   // ---- Unused inputs ----
-  // The scales feed the -I8 quantizer, which this build does not contain.
+  // Only the -I8 quantizer reads the scales.
   wire unused_inputs = &{1'b0, ptw_tail_kscale, ptw_tail_vscale, fetch_rd_user[AW_USER_W-1:3],
                          fetch_rd_beat[AW_BEAT_IDX_W-1:3], resp_pop_valid, resp_count, wd_push_ready};
 

@@ -1,0 +1,550 @@
+// ============================================================================
+// aw_append_quant.v : -I8 append row quantizer and scale reciprocals
+// ============================================================================
+
+module aw_append_quant (
+    clk,
+    rst_n,
+    csr_start_valid,
+    csr_start_ctx,
+    ptw_tail_valid,
+    ptw_tail_ctx,
+    ptw_tail_kscale,
+    ptw_tail_vscale,
+    run_start,
+    run_ctx,
+    src_valid,
+    src_data,
+    src_ready,
+    wd_valid,
+    wd_ready,
+    wd_data,
+    wd_last,
+    scale_ready,
+    sat_count
+);
+
+  `include "aw_params.vh"
+
+  // ---- Ports ----
+  input wire clk;
+  input wire rst_n;
+  input wire csr_start_valid;
+  input wire [AW_CTX_W-1:0] csr_start_ctx;
+  input wire ptw_tail_valid;
+  input wire [AW_CTX_W-1:0] ptw_tail_ctx;
+  input wire [AW_FP_W-1:0] ptw_tail_kscale;
+  input wire [AW_FP_W-1:0] ptw_tail_vscale;
+  input wire run_start;
+  input wire [AW_CTX_W-1:0] run_ctx;
+  input wire src_valid;
+  input wire [AW_DATA_W-1:0] src_data;
+  output wire src_ready;
+  output wire wd_valid;
+  input wire wd_ready;
+  output wire [AW_DATA_W-1:0] wd_data;
+  output wire wd_last;
+  output wire [AW_CTX_NUM-1:0] scale_ready;
+  output wire [AW_CTX_NUM*AW_SAT_W-1:0] sat_count;
+
+  localparam LANES = 8;
+  localparam SIG_W = 24;
+  localparam REM_W = 25;
+  localparam QUOT_W = 26;
+  localparam EXP_W = 10;
+  localparam PROD_W = 32;
+  localparam ESUM_W = 9;
+
+  // Exponent sums x_exp + r_exp that decide the element result
+  localparam [ESUM_W-1:0] ESUM_ROUND_LO = 9'd252;
+  localparam [ESUM_W-1:0] ESUM_SAT = 9'd261;
+
+  localparam [AW_FP_W-1:0] FP_QNAN = 32'h7FC0_0000;
+  localparam [7:0] QMAX = 8'd127;
+
+  // ---- Divider states ----
+  localparam DV_W = 3;
+  localparam [DV_W-1:0] DV_IDLE = 3'd0;
+  localparam [DV_W-1:0] DV_LOAD = 3'd1;
+  localparam [DV_W-1:0] DV_NORM = 3'd2;
+  localparam [DV_W-1:0] DV_DIV = 3'd3;
+  localparam [DV_W-1:0] DV_ROUND = 3'd4;
+
+  integer ci;
+  integer li;
+  integer ti;
+
+  // ==========================================================================
+  // ---- Scale table ----
+  // ==========================================================================
+  // Each entry holds the page scales until the divider replaces them with
+  // their reciprocals, which ready_q then marks.
+  reg [AW_FP_W-1:0] kvalue_q[0:AW_CTX_NUM-1];
+  reg [AW_FP_W-1:0] vvalue_q[0:AW_CTX_NUM-1];
+  reg [AW_CTX_NUM-1:0] pending_q;
+  reg [AW_CTX_NUM-1:0] ready_q;
+
+  reg [DV_W-1:0] dv_state_q;
+  reg [AW_CTX_W-1:0] dv_ctx_q;
+  reg dv_half_q;
+
+  reg [AW_CTX_W-1:0] pick_ctx;
+
+  always @(*) begin
+    pick_ctx = {AW_CTX_W{1'b0}};
+    for (ci = AW_CTX_NUM - 1; ci >= 0; ci = ci - 1) begin
+      if (pending_q[ci]) begin
+        pick_ctx = ci[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  // A start that meets the pick would leave the old job's scales marked
+  // ready for the new job, so the pick waits a cycle.
+  wire dv_pick = (dv_state_q == DV_IDLE) && (|pending_q) && !(csr_start_valid && (csr_start_ctx == pick_ctx));
+  wire dv_abort = (dv_state_q != DV_IDLE) &&
+      ((ptw_tail_valid && (ptw_tail_ctx == dv_ctx_q)) || (csr_start_valid && (csr_start_ctx == dv_ctx_q)));
+  wire dv_write = (dv_state_q == DV_ROUND) && !dv_abort;
+  wire [AW_FP_W-1:0] dv_result;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= {AW_CTX_NUM{1'b0}};
+      ready_q   <= {AW_CTX_NUM{1'b0}};
+    end else begin
+      for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
+        if (dv_pick && (pick_ctx == ti[AW_CTX_W-1:0])) begin
+          pending_q[ti] <= 1'b0;
+        end
+        if (dv_write && dv_half_q && (dv_ctx_q == ti[AW_CTX_W-1:0])) begin
+          ready_q[ti] <= 1'b1;
+        end
+        if (ptw_tail_valid && (ptw_tail_ctx == ti[AW_CTX_W-1:0])) begin
+          pending_q[ti] <= 1'b1;
+          ready_q[ti]   <= 1'b0;
+        end
+        if (csr_start_valid && (csr_start_ctx == ti[AW_CTX_W-1:0])) begin
+          pending_q[ti] <= 1'b0;
+          ready_q[ti]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
+      if (ptw_tail_valid && (ptw_tail_ctx == ti[AW_CTX_W-1:0])) begin
+        kvalue_q[ti] <= ptw_tail_kscale;
+        vvalue_q[ti] <= ptw_tail_vscale;
+      end else if (dv_write && (dv_ctx_q == ti[AW_CTX_W-1:0])) begin
+        if (dv_half_q) begin
+          vvalue_q[ti] <= dv_result;
+        end else begin
+          kvalue_q[ti] <= dv_result;
+        end
+      end
+    end
+  end
+
+  assign scale_ready = ready_q;
+
+  // ==========================================================================
+  // ---- Reciprocal divider ----
+  // ==========================================================================
+  // One restoring step per cycle gives 26 quotient bits of 1/m for the
+  // significand m in [1, 2), then the remainder supplies the sticky bit, so
+  // the rounded result is exact including subnormal and overflowed ones.
+  reg dv_sign_q;
+  reg dv_special_q;
+  reg [AW_FP_W-1:0] dv_special_value_q;
+  reg signed [EXP_W-1:0] dv_exp_q;
+  reg [SIG_W-1:0] dv_sig_q;
+  reg [REM_W-1:0] dv_rem_q;
+  reg [QUOT_W-1:0] dv_quot_q;
+  reg [4:0] dv_count_q;
+
+  wire [AW_FP_W-1:0] dv_operand = dv_half_q ? vvalue_q[dv_ctx_q] : kvalue_q[dv_ctx_q];
+  wire [7:0] op_exp = dv_operand[30:23];
+  wire [22:0] op_frac = dv_operand[22:0];
+  wire op_nan = (&op_exp) && (|op_frac);
+  wire op_inf = (&op_exp) && !(|op_frac);
+  wire op_zero = !(|op_exp) && !(|op_frac);
+  wire op_subnormal = !(|op_exp) && (|op_frac);
+
+  wire dv_ge = (dv_rem_q >= {1'b0, dv_sig_q});
+  wire [SIG_W-1:0] dv_rem_next = dv_ge ? (dv_rem_q[SIG_W-1:0] - dv_sig_q) : dv_rem_q[SIG_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dv_state_q <= DV_IDLE;
+      dv_ctx_q   <= {AW_CTX_W{1'b0}};
+      dv_half_q  <= 1'b0;
+      dv_count_q <= 5'd0;
+    end else if (dv_abort) begin
+      dv_state_q <= DV_IDLE;
+    end else begin
+      case (dv_state_q)
+        DV_IDLE: begin
+          if (dv_pick) begin
+            dv_state_q <= DV_LOAD;
+            dv_ctx_q   <= pick_ctx;
+            dv_half_q  <= 1'b0;
+          end
+        end
+        DV_LOAD: begin
+          dv_count_q <= 5'd0;
+          if (op_nan || op_inf || op_zero) begin
+            dv_state_q <= DV_ROUND;
+          end else if (op_subnormal) begin
+            dv_state_q <= DV_NORM;
+          end else begin
+            dv_state_q <= DV_DIV;
+          end
+        end
+        DV_NORM: begin
+          if (dv_sig_q[SIG_W-1]) begin
+            dv_state_q <= DV_DIV;
+          end
+        end
+        DV_DIV: begin
+          dv_count_q <= dv_count_q + 1'b1;
+          if (dv_count_q == QUOT_W[4:0] - 1'b1) begin
+            dv_state_q <= DV_ROUND;
+          end
+        end
+        DV_ROUND: begin
+          if (dv_half_q) begin
+            dv_state_q <= DV_IDLE;
+          end else begin
+            dv_state_q <= DV_LOAD;
+            dv_half_q  <= 1'b1;
+          end
+        end
+        default: begin
+          dv_state_q <= DV_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    case (dv_state_q)
+      DV_LOAD: begin
+        dv_sign_q          <= dv_operand[31];
+        dv_special_q       <= op_nan || op_inf || op_zero;
+        dv_special_value_q <= op_nan ? FP_QNAN : {dv_operand[31], op_inf ? 31'd0 : {8'hFF, 23'd0}};
+        dv_sig_q           <= {!op_subnormal, op_frac};
+        dv_exp_q           <= op_subnormal ? -10'sd126 : ($signed({2'b00, op_exp}) - 10'sd127);
+        dv_rem_q           <= {2'b01, 23'd0};
+        dv_quot_q          <= {QUOT_W{1'b0}};
+      end
+      DV_NORM: begin
+        if (!dv_sig_q[SIG_W-1]) begin
+          dv_sig_q <= {dv_sig_q[SIG_W-2:0], 1'b0};
+          dv_exp_q <= dv_exp_q - 1'b1;
+        end
+      end
+      DV_DIV: begin
+        dv_quot_q <= {dv_quot_q[QUOT_W-2:0], dv_ge};
+        dv_rem_q  <= {dv_rem_next, 1'b0};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ---- Rounding ----
+  // 1/m is exactly 1 only for m = 1, the one case with the leading bit set.
+  wire quot_one = dv_quot_q[QUOT_W-1];
+  wire [SIG_W-1:0] quot_sig = quot_one ? dv_quot_q[QUOT_W-1:2] : dv_quot_q[QUOT_W-2:1];
+  wire quot_guard = quot_one ? dv_quot_q[1] : dv_quot_q[0];
+  wire quot_sticky = (quot_one && dv_quot_q[0]) || (|dv_rem_q);
+  wire signed [EXP_W-1:0] result_exp = (quot_one ? 10'sd127 : 10'sd126) - dv_exp_q;
+
+  reg [30:0] result_mag;
+  reg result_guard;
+  reg result_sticky;
+
+  always @(*) begin
+    if (result_exp >= 10'sd1) begin
+      result_mag    = {result_exp[7:0], quot_sig[SIG_W-2:0]};
+      result_guard  = quot_guard;
+      result_sticky = quot_sticky;
+    end else if (result_exp == 10'sd0) begin
+      result_mag    = {8'd0, quot_sig[SIG_W-1:1]};
+      result_guard  = quot_sig[0];
+      result_sticky = quot_guard || quot_sticky;
+    end else begin
+      result_mag    = {9'd0, quot_sig[SIG_W-1:2]};
+      result_guard  = quot_sig[1];
+      result_sticky = quot_sig[0] || quot_guard || quot_sticky;
+    end
+  end
+
+  wire [30:0] rounded_mag = result_mag + {30'd0, result_guard && (result_sticky || result_mag[0])};
+
+  assign dv_result = dv_special_q ? dv_special_value_q :
+      (result_exp >= 10'sd255) ? {dv_sign_q, 8'hFF, 23'd0} : {dv_sign_q, rounded_mag};
+
+  // ==========================================================================
+  // ---- Element issue ----
+  // ==========================================================================
+  // A source beat of 32 elements is taken in four groups of eight. Two
+  // source beats make one 64-byte write beat, and beats 2 and 3 are the V row.
+  reg [AW_CTX_W-1:0] run_ctx_q;
+  reg [1:0] out_beat_q;
+  reg half_q;
+  reg [1:0] group_q;
+  reg src_full_q;
+  reg [AW_DATA_W-1:0] src_q;
+  reg out_full_q;
+  reg s1_valid_q;
+  reg s2_valid_q;
+
+  wire first_group = !half_q && (group_q == 2'd0);
+  wire last_group = (group_q == 2'd3);
+  wire issue = src_full_q && !(first_group && (s1_valid_q || s2_valid_q || out_full_q));
+  wire wd_fire = out_full_q && wd_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_ctx_q  <= {AW_CTX_W{1'b0}};
+      out_beat_q <= 2'd0;
+      half_q     <= 1'b0;
+      group_q    <= 2'd0;
+      src_full_q <= 1'b0;
+    end else if (run_start) begin
+      run_ctx_q  <= run_ctx;
+      out_beat_q <= 2'd0;
+      half_q     <= 1'b0;
+      group_q    <= 2'd0;
+      src_full_q <= 1'b0;
+    end else begin
+      if (src_valid) begin
+        src_full_q <= 1'b1;
+      end else if (issue && last_group) begin
+        src_full_q <= 1'b0;
+      end
+      if (issue) begin
+        group_q <= group_q + 1'b1;
+        if (last_group) begin
+          half_q <= !half_q;
+        end
+      end
+      if (wd_fire) begin
+        out_beat_q <= out_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (src_valid) begin
+      src_q <= src_data;
+    end
+  end
+
+  assign src_ready = !src_full_q;
+
+  wire [127:0] group_data = src_q[group_q*128+:128];
+  wire [AW_FP_W-1:0] recip = out_beat_q[1] ? vvalue_q[run_ctx_q] : kvalue_q[run_ctx_q];
+
+  // ==========================================================================
+  // ---- Stage 1 : operands ----
+  // ==========================================================================
+  reg [127:0] group_s1;
+  reg [AW_FP_W-1:0] recip_s1;
+  reg [2:0] slot_s1;
+  reg final_s1;
+
+  always @(posedge clk) begin
+    if (issue) begin
+      group_s1 <= group_data;
+      recip_s1 <= recip;
+      slot_s1  <= {half_q, group_q};
+      final_s1 <= half_q && last_group && (out_beat_q == 2'd3);
+    end
+  end
+
+  // ==========================================================================
+  // ---- Stage 2 : exact product ----
+  // ==========================================================================
+  wire [7:0] r_exp = recip_s1[30:23];
+  wire r_hidden = |r_exp;
+  wire r_nan = (&r_exp) && (|recip_s1[22:0]);
+  wire r_inf = (&r_exp) && !(|recip_s1[22:0]);
+  wire r_zero = !r_hidden && !(|recip_s1[22:0]);
+  wire [SIG_W-1:0] r_sig = {r_hidden, recip_s1[22:0]};
+  wire [7:0] r_exp_eff = r_hidden ? r_exp : 8'd1;
+
+  reg [PROD_W-1:0] lane_prod[0:LANES-1];
+  reg [ESUM_W-1:0] lane_esum[0:LANES-1];
+  reg [LANES-1:0] lane_sign;
+  reg [LANES-1:0] lane_zero;
+  reg [LANES-1:0] lane_nan;
+  reg [LANES-1:0] lane_inf;
+  reg [15:0] x;
+  reg x_nan;
+  reg x_inf;
+  reg x_zero;
+
+  // A zero or subnormal x wins over every r, then a NaN r, then inf x 0.
+  always @(*) begin
+    for (li = 0; li < LANES; li = li + 1) begin
+      x             = group_s1[li*16+:16];
+      x_nan         = (&x[14:7]) && (|x[6:0]);
+      x_inf         = (&x[14:7]) && !(|x[6:0]);
+      x_zero        = !(|x[14:7]);
+      lane_prod[li] = {24'd0, 1'b1, x[6:0]} * {8'd0, r_sig};
+      lane_esum[li] = {1'b0, x[14:7]} + {1'b0, r_exp_eff};
+      lane_sign[li] = x[15] ^ recip_s1[31];
+      lane_zero[li] = !x_nan && (x_zero || (r_zero && !x_inf && !r_nan));
+      lane_nan[li]  = x_nan || (!x_zero && (r_nan || (x_inf && r_zero)));
+      lane_inf[li]  = !x_nan && !x_zero && !r_nan && (x_inf || r_inf) && !(x_inf && r_zero);
+    end
+  end
+
+  reg [PROD_W-1:0] prod_s2[0:LANES-1];
+  reg [ESUM_W-1:0] esum_s2[0:LANES-1];
+  reg [LANES-1:0] sign_s2;
+  reg [LANES-1:0] zero_s2;
+  reg [LANES-1:0] nan_s2;
+  reg [LANES-1:0] inf_s2;
+  reg [2:0] slot_s2;
+  reg final_s2;
+
+  always @(posedge clk) begin
+    if (s1_valid_q) begin
+      for (li = 0; li < LANES; li = li + 1) begin
+        prod_s2[li] <= lane_prod[li];
+        esum_s2[li] <= lane_esum[li];
+      end
+      sign_s2  <= lane_sign;
+      zero_s2  <= lane_zero;
+      nan_s2   <= lane_nan;
+      inf_s2   <= lane_inf;
+      slot_s2  <= slot_s1;
+      final_s2 <= final_s1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue && !run_start;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  // ==========================================================================
+  // ---- Stage 3 : round and clamp ----
+  // ==========================================================================
+  // With a normal r the product is at least 2^esum x 2^-254, so a sum of
+  // 261 or more is at least 128 and a sum of 251 or less is below one half.
+  // The window between keeps eight integer bits after a left shift of
+  // esum - 252.
+  reg [7:0] value[0:LANES-1];
+  reg [LANES-1:0] sat;
+  reg [PROD_W+7:0] shifted;
+  reg [8:0] rounded;
+  reg [6:0] magnitude;
+  reg [3:0] shift;
+
+  always @(*) begin
+    for (li = 0; li < LANES; li = li + 1) begin
+      shift     = esum_s2[li][3:0] - ESUM_ROUND_LO[3:0];
+      shifted   = {8'd0, prod_s2[li]} << shift;
+      rounded   = {1'b0, shifted[39:32]} + {8'd0, shifted[31] && ((|shifted[30:0]) || shifted[32])};
+      magnitude = rounded[6:0];
+      sat[li]   = 1'b0;
+      if (zero_s2[li] || nan_s2[li] || (esum_s2[li] < ESUM_ROUND_LO)) begin
+        magnitude = 7'd0;
+        sat[li]   = nan_s2[li];
+      end else if (inf_s2[li] || (esum_s2[li] >= ESUM_SAT) || (rounded > {1'b0, QMAX})) begin
+        magnitude = QMAX[6:0];
+        sat[li]   = 1'b1;
+      end
+      value[li] = sign_s2[li] ? (8'd0 - {1'b0, magnitude}) : {1'b0, magnitude};
+    end
+  end
+
+  reg [AW_DATA_W-1:0] out_q;
+  reg [LANES-1:0] sat_s3;
+  reg final_s3;
+
+  always @(posedge clk) begin
+    if (s2_valid_q) begin
+      for (li = 0; li < LANES; li = li + 1) begin
+        out_q[(slot_s2*LANES+li)*8+:8] <= value[li];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_full_q <= 1'b0;
+      sat_s3     <= {LANES{1'b0}};
+      final_s3   <= 1'b0;
+    end else begin
+      sat_s3   <= s2_valid_q ? sat : {LANES{1'b0}};
+      final_s3 <= s2_valid_q && final_s2;
+      if (s2_valid_q && (slot_s2 == 3'd7)) begin
+        out_full_q <= 1'b1;
+      end else if (wd_fire) begin
+        out_full_q <= 1'b0;
+      end
+    end
+  end
+
+  assign wd_valid = out_full_q;
+  assign wd_data  = out_q;
+  assign wd_last  = out_beat_q[0];
+
+  // ==========================================================================
+  // ---- Saturation count ----
+  // ==========================================================================
+  reg [AW_SAT_W-1:0] count_q;
+  reg [AW_SAT_W-1:0] sat_q[0:AW_CTX_NUM-1];
+  reg [3:0] sat_lanes;
+
+  always @(*) begin
+    sat_lanes = 4'd0;
+    for (li = 0; li < LANES; li = li + 1) begin
+      sat_lanes = sat_lanes + {3'd0, sat_s3[li]};
+    end
+  end
+
+  wire [AW_SAT_W-1:0] count_next = count_q + {{(AW_SAT_W - 4) {1'b0}}, sat_lanes};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= {AW_SAT_W{1'b0}};
+      for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
+        sat_q[ti] <= {AW_SAT_W{1'b0}};
+      end
+    end else begin
+      if (run_start || final_s3) begin
+        count_q <= {AW_SAT_W{1'b0}};
+      end else begin
+        count_q <= count_next;
+      end
+      for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
+        if (final_s3 && (run_ctx_q == ti[AW_CTX_W-1:0])) begin
+          sat_q[ti] <= count_next;
+        end
+        if (csr_start_valid && (csr_start_ctx == ti[AW_CTX_W-1:0])) begin
+          sat_q[ti] <= {AW_SAT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < AW_CTX_NUM; gi = gi + 1) begin : g_sat
+      assign sat_count[gi*AW_SAT_W+:AW_SAT_W] = sat_q[gi];
+    end
+  endgenerate
+
+endmodule
