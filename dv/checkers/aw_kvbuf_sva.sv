@@ -36,7 +36,11 @@ module aw_kvbuf_sva #(
     input logic [ADDR_W-1:0] pv_buf_rd_addr,
     input logic [DATA_W-1:0] kvbuf_v_rdata,
     input logic              pv_v_release,
-    input logic [SLOT_W-1:0] pv_v_release_slot
+    input logic [SLOT_W-1:0] pv_v_release_slot,
+
+    // Owner state of the unit, bound by name
+    input logic [2*SLOTS-1:0] k_state_q,
+    input logic [2*SLOTS-1:0] v_state_q
 );
 
   localparam int HALVES = 2 * SLOTS;
@@ -179,6 +183,43 @@ module aw_kvbuf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_alloc |-> !reading[{sched_alloc_slot, 1'b0}] && !reading[{sched_alloc_slot, 1'b1}])
   else $error("aw_kvbuf: slot %0d allocated while an array reads it", sched_alloc_slot);
+
+  // ---- Unit state against the shadow ----
+  // Every half of the unit is in the shadow's state, so it is FILLING
+  // exactly from its allocation to its done and COMPUTING from its done to
+  // its release. A half being read is COMPUTING.
+  logic [       1:0] unit_state  [HALVES];
+  logic [HALVES-1:0] release_hit;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unit_state[2*slot]    = k_state_q[2*slot+:2];
+      unit_state[2*slot+1]  = v_state_q[2*slot+:2];
+      release_hit[2*slot]   = qk_k_release && qk_k_release_slot == slot;
+      release_hit[2*slot+1] = pv_v_release && pv_v_release_slot == slot;
+    end
+  end
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    a_one_owner_unit :
+    assert property (@(posedge clk) disable iff (!rst_n) unit_state[half] == owner[half])
+    else
+      $error("aw_kvbuf: half %0d in state %0d, expected %0d", half, unit_state[half], owner[half]);
+
+    a_one_owner_reader :
+    assert property (@(posedge clk) disable iff (!rst_n) reading[half] |-> owner[half] == COMPUTING)
+    else $error("aw_kvbuf: half %0d read while not COMPUTING", half);
+
+    a_computing_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unit_state[half] == COMPUTING && !release_hit[half] |=> unit_state[half] == COMPUTING)
+    else $error("aw_kvbuf: half %0d left COMPUTING without its release", half);
+
+    a_computing_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unit_state[half] == COMPUTING && release_hit[half] |=> unit_state[half] == FREE)
+    else $error("aw_kvbuf: half %0d not FREE after its release", half);
+  end
 
   // ---- Outputs follow the owner state ----
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_state

@@ -1,0 +1,324 @@
+// ============================================================================
+// aw_mask_gen_fv.sv : Formal harness for one context's page order
+// ============================================================================
+
+module aw_mask_gen_fv #(
+    parameter int QP_MAX = 7
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         start_valid,
+    input logic         start_len_zero,
+    input logic [ 13:0] start_qp,
+    input logic [  6:0] start_qcount,
+    input logic         start_append,
+    input logic         cfg_valid,
+    input logic         cfg_win_en,
+    input logic [  7:0] cfg_window,
+    input logic [  6:0] cfg_dil_n,
+    input logic [  6:0] cfg_dil_d,
+    input logic [  3:0] cfg_globals_n,
+    input logic [111:0] cfg_globals,
+    input logic         setup_done,
+    input logic         leaf_valid,
+    input logic [  7:0] leaf_group,
+    input logic [ 63:0] leaf_bits,
+    input logic         bitmap_done,
+    input logic         tok_take,
+    input logic [ 13:0] watch
+);
+
+  localparam int GLOBALS = 8;
+
+  logic        leaf_pop;
+  logic        tok_valid;
+  logic [13:0] tok_page;
+  logic [14:0] tok_idx;
+  logic [ 6:0] tok_count;
+  logic        tok_visit;
+  logic        tok_last;
+  logic        tok_tail;
+  logic        tok_end;
+  logic        busy;
+
+  aw_mask_gen dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (start_valid),
+      .start_len_zero(start_len_zero),
+      .start_qp      (start_qp),
+      .start_qcount  (start_qcount),
+      .start_append  (start_append),
+      .cfg_valid     (cfg_valid),
+      .cfg_win_en    (cfg_win_en),
+      .cfg_window    (cfg_window),
+      .cfg_dil_n     (cfg_dil_n),
+      .cfg_dil_d     (cfg_dil_d),
+      .cfg_globals_n (cfg_globals_n),
+      .cfg_globals   (cfg_globals),
+      .setup_done    (setup_done),
+      .cancel        (1'b0),
+      .leaf_valid    (leaf_valid),
+      .leaf_group    (leaf_group),
+      .leaf_bits     (leaf_bits),
+      .leaf_pop      (leaf_pop),
+      .bitmap_done   (bitmap_done),
+      .tok_valid     (tok_valid),
+      .tok_take      (tok_take),
+      .tok_page      (tok_page),
+      .tok_idx       (tok_idx),
+      .tok_count     (tok_count),
+      .tok_visit     (tok_visit),
+      .tok_last      (tok_last),
+      .tok_tail      (tok_tail),
+      .tok_end       (tok_end),
+      .busy          (busy)
+  );
+
+  // ---- Reset at the first cycle ----
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @* begin
+    if (!started) assume (!rst_n);
+  end
+
+  // ---- Job and header as the harness sees them ----
+  logic         job;
+  logic         len_zero;
+  logic [ 13:0] qp;
+  logic [  6:0] qcount;
+  logic         append;
+  logic         cfg_seen;
+  logic         win_en;
+  logic [  7:0] window;
+  logic [  6:0] dil_n;
+  logic [  6:0] dil_d;
+  logic [  3:0] globals_n;
+  logic [111:0] globals;
+  logic         done_seen;
+  logic         setup_seen;
+  logic         leaf_seen;
+  logic [  7:0] leaf_group_last;
+  logic         watch_leaf;
+  logic         watch_sent;
+  logic         qp_sent;
+  logic         have_prev;
+  logic [ 13:0] prev_page;
+  logic [ 14:0] visits;
+  logic         last_seen;
+  logic         end_seen;
+  logic [ 13:0] watch_q;
+
+  wire          take = tok_valid && tok_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job        <= 1'b0;
+      cfg_seen   <= 1'b0;
+      done_seen  <= 1'b0;
+      setup_seen <= 1'b0;
+      leaf_seen  <= 1'b0;
+      watch_leaf <= 1'b0;
+      watch_sent <= 1'b0;
+      qp_sent    <= 1'b0;
+      have_prev  <= 1'b0;
+      visits     <= '0;
+      last_seen  <= 1'b0;
+      end_seen   <= 1'b0;
+    end else if (start_valid) begin
+      job        <= 1'b1;
+      len_zero   <= start_len_zero;
+      qp         <= start_qp;
+      qcount     <= start_qcount;
+      append     <= start_append;
+      cfg_seen   <= 1'b0;
+      done_seen  <= 1'b0;
+      setup_seen <= 1'b0;
+      leaf_seen  <= 1'b0;
+      watch_leaf <= 1'b0;
+      watch_sent <= 1'b0;
+      qp_sent    <= 1'b0;
+      have_prev  <= 1'b0;
+      visits     <= '0;
+      last_seen  <= 1'b0;
+      end_seen   <= 1'b0;
+    end else begin
+      if (cfg_valid) begin
+        cfg_seen  <= 1'b1;
+        win_en    <= cfg_win_en;
+        window    <= cfg_window;
+        dil_n     <= cfg_dil_n;
+        dil_d     <= cfg_dil_d;
+        globals_n <= cfg_globals_n;
+        globals   <= cfg_globals;
+      end
+      if (bitmap_done) done_seen <= 1'b1;
+      if (setup_done) setup_seen <= 1'b1;
+      if (leaf_valid) begin
+        leaf_seen       <= 1'b1;
+        leaf_group_last <= leaf_group;
+        if (leaf_group == watch[13:6] && leaf_bits[watch[5:0]]) watch_leaf <= 1'b1;
+      end
+      if (take) begin
+        if (tok_visit) begin
+          have_prev <= 1'b1;
+          prev_page <= tok_page;
+          visits    <= visits + 1'b1;
+          if (tok_page == watch) watch_sent <= 1'b1;
+          if (tok_page == qp) qp_sent <= 1'b1;
+        end
+        if (tok_last) last_seen <= 1'b1;
+        if (tok_end) end_seen <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) watch_q <= watch;
+
+  // ---- Reference set ----
+  // Page p is visited when p <= qp and the window, a dilated step, a global
+  // entry or a presented bitmap leaf selects it. The query page stays below
+  // 256, so the distance to it is taken on 8 bits.
+  function automatic logic visited(input logic [13:0] page, input logic bitmap_hit);
+    logic [13:0] distance;
+    logic [ 7:0] near;
+    logic        in_window;
+    logic        in_dilated;
+    logic        in_globals;
+    distance = qp - page;
+    near = distance[7:0];
+    in_window = win_en && ({1'b0, page} + {7'd0, window} >= {1'b0, qp});
+    in_dilated = dil_n != 7'd0 && near != 8'd0 && (near % {1'b0, dil_d}) == 8'd0 &&
+        (near / {1'b0, dil_d}) <= {1'b0, dil_n};
+    in_globals = 1'b0;
+    for (int g = 0; g < GLOBALS; g++) begin
+      if (g < globals_n && globals[14*g+:14] == page) in_globals = 1'b1;
+    end
+    visited = page <= qp && (in_window || in_dilated || in_globals || bitmap_hit);
+  endfunction
+
+  wire watch_ref = visited(
+      watch, watch_leaf || (leaf_valid && leaf_group == watch[13:6] && leaf_bits[watch[5:0]])
+  );
+
+  // ---- Contract of setup, bitmap and output ----
+  always @* begin
+    if (started) assume (watch == watch_q);
+    if (rst_n) begin
+
+      // start only for an idle context
+      assume (!start_valid || !busy && !tok_valid && (!job || end_seen));
+      assume (!start_valid || start_len_zero || start_qp <= QP_MAX);
+      assume (!start_valid || start_len_zero || (start_qcount >= 7'd1 && start_qcount <= 7'd64));
+
+      // one good header per job with LEN above 0
+      assume (!cfg_valid || (job && !len_zero && !cfg_seen && !start_valid));
+      assume (!cfg_valid || cfg_dil_n <= 7'd64);
+      assume (!cfg_valid || cfg_dil_n == 7'd0 || (cfg_dil_d >= 7'd1 && cfg_dil_d <= 7'd64));
+      assume (!cfg_valid || cfg_globals_n <= 4'd8);
+      assume (!setup_done || (cfg_seen && !start_valid));
+
+      // nonzero leaves in ascending groups up to the query page, then done
+      assume (!leaf_valid || (job && !len_zero && !start_valid && !done_seen && !bitmap_done));
+      assume (!leaf_valid || leaf_group <= qp[13:6]);
+      assume (!leaf_valid || leaf_bits != 64'd0);
+      assume (!leaf_valid || leaf_group != qp[13:6] || (leaf_bits >> qp[5:0]) <= 64'd1);
+      assume (!bitmap_done || (job && !len_zero && !start_valid));
+
+      // the output takes only an offered token
+      assume (!tok_take || tok_valid);
+    end
+  end
+
+  // A leaf stays at the head of its queue until popped, and the next leaf
+  // has a higher group.
+  logic        head_held;
+  logic [ 7:0] head_group;
+  logic [63:0] head_bits;
+  logic        setup_held;
+  logic        done_held;
+
+  always @(posedge clk) begin
+    head_held  <= rst_n && leaf_valid && !leaf_pop && !start_valid;
+    head_group <= leaf_group;
+    head_bits  <= leaf_bits;
+    setup_held <= rst_n && setup_done && !start_valid;
+    done_held  <= rst_n && bitmap_done && !start_valid;
+  end
+
+  always @* begin
+    if (rst_n && started) begin
+      assume (!head_held || (leaf_valid && leaf_group == head_group && leaf_bits == head_bits));
+      assume (head_held || !leaf_valid || !leaf_seen || leaf_group > leaf_group_last);
+      assume (!setup_held || setup_done);
+      assume (!done_held || bitmap_done);
+    end
+  end
+
+  // ---- Order ----
+  a_ascending :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || !have_prev || tok_page > prev_page);
+
+  a_not_above_query :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || (!len_zero && tok_page <= qp));
+
+  // ---- Exactly the reference set ----
+  a_visited_only :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || tok_page != watch || watch_ref);
+
+  a_visited_all :
+  assert property (@(posedge clk) !rst_n || !take || !tok_end || len_zero || !watch_ref ||
+                   watch_sent || (tok_visit && tok_page == watch));
+
+  // No leaf can follow the end token, so every page of the reference set is
+  // known when the end token leaves.
+  a_end_after_leaves :
+  assert property (@(posedge clk) !rst_n || !take || !tok_end || len_zero || done_seen || bitmap_done ||
+                   (leaf_seen && leaf_group_last == qp[13:6] && !leaf_valid));
+
+  // ---- Flags, index and count ----
+  a_idx :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || tok_idx == visits);
+
+  a_count :
+  assert property (@(posedge clk) !rst_n || !take || !(tok_visit || tok_tail) ||
+                   tok_count == ((tok_page == qp) ? qcount : 7'd64));
+
+  a_last_final :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || !last_seen);
+
+  a_last_top :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || !tok_last || !watch_ref ||
+                   watch <= tok_page);
+
+  a_last_given :
+  assert property (@(posedge clk) !rst_n || !take || !tok_end || last_seen || (tok_visit && tok_last) ||
+                   (visits == '0 && !tok_visit));
+
+  a_end_once :
+  assert property (@(posedge clk) !rst_n || !take || (job && !end_seen));
+
+  a_end_flags :
+  assert property (@(posedge clk) !rst_n || !take || tok_visit || (tok_end && !tok_last));
+
+  a_end_visit :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || !tok_end || tok_last);
+
+  a_tail :
+  assert property (@(posedge clk) !rst_n || !take ||
+                   tok_tail == (append && !len_zero && tok_page == qp && (tok_visit || tok_end)));
+
+  a_tail_given :
+  assert property (@(posedge clk) !rst_n || !take || !tok_end || !append || len_zero || qp_sent ||
+                   tok_tail);
+
+  a_len_zero :
+  assert property (@(posedge clk) !rst_n || !take || !len_zero || (!tok_visit && !tok_tail && tok_end));
+
+  // ---- Reachability ----
+  c_long_job :
+  cover property (@(posedge clk) rst_n && take && tok_end && visits >= 15'd3 && leaf_seen && tok_tail);
+
+endmodule
