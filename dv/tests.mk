@@ -11,3 +11,4 @@ $(call test, fetch_random,    dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch,    1, bo
 $(call test, fetch_random_i8, dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch_i8, 2, both, +cycles=40000)
 $(call test, model_selftest, dv/model/tb_model_selftest.f, tb_model_selftest, 1, both,    )
 $(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1, both,    +cases=dv/tests/cases)
+$(call test, mask_random,     dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, )

@@ -91,27 +91,311 @@ module aw_mask #(
   output wire [AW_CTX_NUM-1:0] mask_setup_done;
   output wire [AW_CTX_NUM-1:0] mask_ctx_busy;
 
-  // ---- Placeholder outputs ----
-  assign mask_rd_valid = 1'b0;
-  assign mask_rd_addr = {(AW_ADDR_W) {1'b0}};
-  assign mask_rd_beats = {(AW_BEATS_W) {1'b0}};
-  assign mask_rd_ctx = {(AW_CTX_W) {1'b0}};
-  assign mask_rd_urgent = 1'b0;
-  assign mask_rd_user = {(AW_USER_W) {1'b0}};
-  assign mask_pg_valid = 1'b0;
-  assign mask_pg_ctx = {(AW_CTX_W) {1'b0}};
-  assign mask_pg_page = {(AW_PAGE_W) {1'b0}};
-  assign mask_pg_idx = {(AW_IDX_W) {1'b0}};
-  assign mask_pg_count = {(AW_COUNT_W) {1'b0}};
-  assign mask_pg_visit = 1'b0;
-  assign mask_pg_last = 1'b0;
-  assign mask_pg_tail = 1'b0;
-  assign mask_pg_end = 1'b0;
-  assign mask_err_valid = 1'b0;
-  assign mask_err_ctx = {(AW_CTX_W) {1'b0}};
-  assign mask_err_code = {(AW_STATUS_W) {1'b0}};
-  assign mask_err_rank = {(AW_RANK_W) {1'b0}};
-  assign mask_setup_done = {(AW_CTX_NUM) {1'b0}};
-  assign mask_ctx_busy = {(AW_CTX_NUM) {1'b0}};
+  localparam CTX = AW_CTX_NUM;
+  localparam GLOBALS = AW_MH_GLOBALS;
+
+  // ---- Start fields ----
+  wire [AW_CTX_LEN_W-1:0] start_len = csr_start_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W];
+  wire start_append = csr_start_desc[AW_DESC_APPEND_BIT];
+  wire [AW_ADDR_W-1:0] start_addr = csr_start_desc[AW_DESC_MASKADDR_LSB+:AW_ADDR_W];
+  wire start_len_zero = start_len == {AW_CTX_LEN_W{1'b0}};
+  wire [AW_CTX_LEN_W-2:0] start_len_less = start_len[AW_CTX_LEN_W-2:0] - 1'b1;
+  wire [AW_PAGE_W-1:0] start_qp = start_len_less[AW_TOKEN_W+:AW_PAGE_W];
+  wire [AW_COUNT_W-1:0] start_qcount = {1'b0, start_len_less[AW_TOKEN_W-1:0]} + 1'b1;
+
+  // ---- Setup ----
+  wire [CTX-1:0] cfg_valid;
+  wire cfg_win_en;
+  wire [7:0] cfg_window;
+  wire [6:0] cfg_dil_n;
+  wire [6:0] cfg_dil_d;
+  wire [3:0] cfg_globals_n;
+  wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
+  wire load_valid;
+  wire [AW_CTX_W-1:0] load_ctx;
+  wire [255:0] load_summary;
+  wire flag_valid;
+  wire [AW_CTX_W-1:0] flag_ctx;
+  wire [4:0] flag_line;
+  wire [7:0] flag_any;
+  wire [7:0] flag_masked;
+  wire scan_valid;
+  wire [AW_CTX_W-1:0] scan_ctx;
+  wire [8:0] scan_leaves;
+  wire scan_qbit;
+  wire [CTX-1:0] scan_done;
+  wire store_valid;
+  wire [AW_CTX_W-1:0] store_ctx;
+  wire [4:0] store_line;
+  wire [AW_DATA_W-1:0] store_data;
+  wire [CTX-1:0] setup_busy;
+
+  aw_mask_setup u_setup (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (csr_start_valid),
+      .start_ctx     (csr_start_ctx),
+      .start_urgent  (csr_start_urgent),
+      .start_len_zero(start_len_zero),
+      .start_qp      (start_qp),
+      .start_addr    (start_addr),
+      .cancel        (sched_abort),
+      .mask_rd_valid (mask_rd_valid),
+      .fetch_rd_ready(fetch_rd_ready),
+      .mask_rd_addr  (mask_rd_addr),
+      .mask_rd_beats (mask_rd_beats),
+      .mask_rd_ctx   (mask_rd_ctx),
+      .mask_rd_urgent(mask_rd_urgent),
+      .mask_rd_user  (mask_rd_user),
+      .fetch_rd_valid(fetch_rd_valid),
+      .fetch_rd_data (fetch_rd_data),
+      .fetch_rd_err  (fetch_rd_err),
+      .fetch_rd_last (fetch_rd_last),
+      .fetch_rd_ctx  (fetch_rd_ctx),
+      .fetch_rd_user (fetch_rd_user),
+      .fetch_rd_beat (fetch_rd_beat),
+      .mask_err_valid(mask_err_valid),
+      .mask_err_ctx  (mask_err_ctx),
+      .mask_err_code (mask_err_code),
+      .mask_err_rank (mask_err_rank),
+      .cfg_valid     (cfg_valid),
+      .cfg_win_en    (cfg_win_en),
+      .cfg_window    (cfg_window),
+      .cfg_dil_n     (cfg_dil_n),
+      .cfg_dil_d     (cfg_dil_d),
+      .cfg_globals_n (cfg_globals_n),
+      .cfg_globals   (cfg_globals),
+      .load_valid    (load_valid),
+      .load_ctx      (load_ctx),
+      .load_summary  (load_summary),
+      .flag_valid    (flag_valid),
+      .flag_ctx      (flag_ctx),
+      .flag_line     (flag_line),
+      .flag_any      (flag_any),
+      .flag_masked   (flag_masked),
+      .scan_valid    (scan_valid),
+      .scan_ctx      (scan_ctx),
+      .scan_leaves   (scan_leaves),
+      .scan_qbit     (scan_qbit),
+      .scan_done     (scan_done),
+      .store_valid   (store_valid),
+      .store_ctx     (store_ctx),
+      .store_line    (store_line),
+      .store_data    (store_data),
+      .setup_done    (mask_setup_done),
+      .busy          (setup_busy)
+  );
+
+  // ---- Leaf store and bitmap producer ----
+  wire [CTX-1:0] leaf_valid;
+  wire [CTX*8-1:0] leaf_group;
+  wire [CTX*AW_LEAF_W-1:0] leaf_bits;
+  wire [CTX-1:0] leaf_pop;
+  wire [CTX-1:0] bitmap_done;
+  wire [CTX-1:0] bitmap_busy;
+
+  aw_mask_bmap u_bmap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_valid (csr_start_valid),
+      .start_ctx   (csr_start_ctx),
+      .start_qp    (start_qp),
+      .load_valid  (load_valid),
+      .load_ctx    (load_ctx),
+      .load_summary(load_summary),
+      .flag_valid  (flag_valid),
+      .flag_ctx    (flag_ctx),
+      .flag_line   (flag_line),
+      .flag_any    (flag_any),
+      .flag_masked (flag_masked),
+      .scan_valid  (scan_valid),
+      .scan_ctx    (scan_ctx),
+      .scan_leaves (scan_leaves),
+      .scan_qbit   (scan_qbit),
+      .store_valid (store_valid),
+      .store_ctx   (store_ctx),
+      .store_line  (store_line),
+      .store_data  (store_data),
+      .cancel      (sched_abort),
+      .scan_done   (scan_done),
+      .leaf_valid  (leaf_valid),
+      .leaf_group  (leaf_group),
+      .leaf_bits   (leaf_bits),
+      .leaf_pop    (leaf_pop),
+      .bitmap_done (bitmap_done),
+      .busy        (bitmap_busy)
+  );
+
+  // ---- Page generators ----
+  wire [CTX-1:0] tok_valid;
+  wire [CTX-1:0] tok_take;
+  wire [AW_PAGE_W-1:0] tok_page[0:CTX-1];
+  wire [AW_IDX_W-1:0] tok_idx[0:CTX-1];
+  wire [AW_COUNT_W-1:0] tok_count[0:CTX-1];
+  wire [CTX-1:0] tok_visit;
+  wire [CTX-1:0] tok_last;
+  wire [CTX-1:0] tok_tail;
+  wire [CTX-1:0] tok_end;
+  wire [CTX-1:0] gen_busy;
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX; ctx = ctx + 1) begin : g_gen
+      aw_mask_gen u_gen (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .start_valid   (csr_start_valid && (csr_start_ctx == ctx)),
+          .start_len_zero(start_len_zero),
+          .start_qp      (start_qp),
+          .start_qcount  (start_qcount),
+          .start_append  (start_append),
+          .cfg_valid     (cfg_valid[ctx]),
+          .cfg_win_en    (cfg_win_en),
+          .cfg_window    (cfg_window),
+          .cfg_dil_n     (cfg_dil_n),
+          .cfg_dil_d     (cfg_dil_d),
+          .cfg_globals_n (cfg_globals_n),
+          .cfg_globals   (cfg_globals),
+          .setup_done    (mask_setup_done[ctx]),
+          .cancel        (sched_abort[ctx]),
+          .leaf_valid    (leaf_valid[ctx]),
+          .leaf_group    (leaf_group[ctx*8+:8]),
+          .leaf_bits     (leaf_bits[ctx*AW_LEAF_W+:AW_LEAF_W]),
+          .leaf_pop      (leaf_pop[ctx]),
+          .bitmap_done   (bitmap_done[ctx]),
+          .tok_valid     (tok_valid[ctx]),
+          .tok_take      (tok_take[ctx]),
+          .tok_page      (tok_page[ctx]),
+          .tok_idx       (tok_idx[ctx]),
+          .tok_count     (tok_count[ctx]),
+          .tok_visit     (tok_visit[ctx]),
+          .tok_last      (tok_last[ctx]),
+          .tok_tail      (tok_tail[ctx]),
+          .tok_end       (tok_end[ctx]),
+          .busy          (gen_busy[ctx])
+      );
+    end
+  endgenerate
+
+  // ---- Credits ----
+  reg [AW_PGQ_CREDIT_W-1:0] credit[0:CTX-1];
+  reg [CTX-1:0] urgent;
+  integer c;
+
+  // ---- Output arbiter: urgent first, then round robin ----
+  reg [CTX-1:0] eligible;
+  reg [AW_CTX_W-1:0] rr_next;
+  reg [AW_CTX_W-1:0] rr_ctx;
+  reg grant;
+  reg grant_urgent;
+  reg [AW_CTX_W-1:0] grant_ctx;
+  integer offset;
+
+  reg out_valid;
+  wire out_free = !out_valid || ptw_pg_ready;
+
+  always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      eligible[c] = tok_valid[c] && (credit[c] != {AW_PGQ_CREDIT_W{1'b0}}) && !sched_abort[c];
+    end
+    grant = 1'b0;
+    grant_urgent = 1'b0;
+    grant_ctx = rr_next;
+    for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
+      rr_ctx = rr_next + offset[AW_CTX_W-1:0];
+      if (eligible[rr_ctx]) begin
+        grant = out_free;
+        grant_ctx = rr_ctx;
+      end
+    end
+    for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
+      rr_ctx = rr_next + offset[AW_CTX_W-1:0];
+      if (eligible[rr_ctx] && urgent[rr_ctx]) begin
+        grant_urgent = 1'b1;
+        grant_ctx = rr_ctx;
+      end
+    end
+  end
+
+  generate
+    for (ctx = 0; ctx < CTX; ctx = ctx + 1) begin : g_take
+      assign tok_take[ctx] = grant && (grant_ctx == ctx);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      rr_next   <= {AW_CTX_W{1'b0}};
+      urgent    <= {CTX{1'b0}};
+      for (c = 0; c < CTX; c = c + 1) begin
+        credit[c] <= {AW_PGQ_CREDIT_W{1'b0}};
+      end
+    end else begin
+      if (grant) begin
+        out_valid <= 1'b1;
+        if (!grant_urgent) begin
+          rr_next <= grant_ctx + 1'b1;
+        end
+      end else if (ptw_pg_ready) begin
+        out_valid <= 1'b0;
+      end
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (csr_start_valid && (csr_start_ctx == c[AW_CTX_W-1:0])) begin
+          credit[c] <= AW_PGQ_DEPTH[AW_PGQ_CREDIT_W-1:0];
+          urgent[c] <= csr_start_urgent;
+        end else begin
+          credit[c] <= credit[c] - {{(AW_PGQ_CREDIT_W - 1) {1'b0}}, tok_take[c]} +
+              {{(AW_PGQ_CREDIT_W - 1) {1'b0}}, sched_pgq_pop && (sched_pgq_pop_ctx == c[AW_CTX_W-1:0])};
+        end
+      end
+    end
+  end
+
+  // ---- Output register ----
+  reg [AW_CTX_W-1:0] out_ctx;
+  reg [AW_PAGE_W-1:0] out_page;
+  reg [AW_IDX_W-1:0] out_idx;
+  reg [AW_COUNT_W-1:0] out_count;
+  reg out_visit;
+  reg out_last;
+  reg out_tail;
+  reg out_end;
+
+  always @(posedge clk) begin
+    if (grant) begin
+      out_ctx   <= grant_ctx;
+      out_page  <= tok_page[grant_ctx];
+      out_idx   <= tok_idx[grant_ctx];
+      out_count <= tok_count[grant_ctx];
+      out_visit <= tok_visit[grant_ctx];
+      out_last  <= tok_last[grant_ctx];
+      out_tail  <= tok_tail[grant_ctx];
+      out_end   <= tok_end[grant_ctx];
+    end
+  end
+
+  assign mask_pg_valid = out_valid;
+  assign mask_pg_ctx   = out_ctx;
+  assign mask_pg_page  = out_page;
+  assign mask_pg_idx   = out_idx;
+  assign mask_pg_count = out_count;
+  assign mask_pg_visit = out_visit;
+  assign mask_pg_last  = out_last;
+  assign mask_pg_tail  = out_tail;
+  assign mask_pg_end   = out_end;
+
+  // ---- Busy ----
+  // A token waiting in the output register keeps its context busy, so the
+  // context is not restarted before an aborted job's token has left.
+  reg [CTX-1:0] out_busy;
+
+  always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      out_busy[c] = out_valid && (out_ctx == c[AW_CTX_W-1:0]);
+    end
+  end
+
+  assign mask_ctx_busy = setup_busy | bitmap_busy | gen_busy | out_busy;
 
 endmodule

@@ -121,33 +121,715 @@ module aw_ptw #(
   input wire [AW_CTX_NUM-1:0] sched_abort;
   output wire [AW_CTX_NUM-1:0] ptw_ctx_busy;
 
-  // ---- Placeholder outputs ----
-  assign ptw_rd_valid = 1'b0;
-  assign ptw_rd_addr = {(AW_ADDR_W) {1'b0}};
-  assign ptw_rd_beats = {(AW_BEATS_W) {1'b0}};
-  assign ptw_rd_ctx = {(AW_CTX_W) {1'b0}};
-  assign ptw_rd_urgent = 1'b0;
-  assign ptw_rd_user = {(AW_USER_W) {1'b0}};
-  assign ptw_pg_ready = 1'b0;
-  assign ptw_pg_valid = 1'b0;
-  assign ptw_pg_ctx = {(AW_CTX_W) {1'b0}};
-  assign ptw_pg_page = {(AW_PAGE_W) {1'b0}};
-  assign ptw_pg_idx = {(AW_IDX_W) {1'b0}};
-  assign ptw_pg_count = {(AW_COUNT_W) {1'b0}};
-  assign ptw_pg_visit = 1'b0;
-  assign ptw_pg_last = 1'b0;
-  assign ptw_pg_tail = 1'b0;
-  assign ptw_pg_end = 1'b0;
-  assign ptw_pg_addr = {(AW_ADDR_W) {1'b0}};
-  assign ptw_pg_kscale = {(AW_FP_W) {1'b0}};
-  assign ptw_pg_vscale = {(AW_FP_W) {1'b0}};
-  assign ptw_pg_fault = {(AW_FAULT_W) {1'b0}};
-  assign ptw_tail_valid = 1'b0;
-  assign ptw_tail_ctx = {(AW_CTX_W) {1'b0}};
-  assign ptw_tail_idx = {(AW_IDX_W) {1'b0}};
-  assign ptw_tail_addr = {(AW_ADDR_W) {1'b0}};
-  assign ptw_tail_kscale = {(AW_FP_W) {1'b0}};
-  assign ptw_tail_vscale = {(AW_FP_W) {1'b0}};
-  assign ptw_ctx_busy = {(AW_CTX_NUM) {1'b0}};
+  localparam CTX = AW_CTX_NUM;
+  localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
+  localparam LINES = 16;
+  localparam LINE_IDX_W = 4;
+  localparam LINE_W = AW_ADDR_W - AW_BEAT_SHIFT;
+  localparam PIN_W = 5;
+  localparam QUEUE_DEPTH = 4;
+  localparam QPTR_W = 2;
+  localparam SLOT_IDX_W = 23;
+  localparam RDQ_W = LINE_IDX_W + LINE_W + AW_CTX_W + 1;
+
+  // ---- Entry states ----
+  localparam [1:0] EN_INVALID = 2'd0;
+  localparam [1:0] EN_PENDING = 2'd1;
+  localparam [1:0] EN_READY = 2'd2;
+  localparam [1:0] EN_FAILED = 2'd3;
+
+  integer c;
+  integer i;
+
+  // ---- Token queues, one per context ----
+  reg [AW_PAGE_W-1:0] q_page[0:CTX*QUEUE_DEPTH-1];
+  reg [AW_IDX_W-1:0] q_idx[0:CTX*QUEUE_DEPTH-1];
+  reg [AW_COUNT_W-1:0] q_count[0:CTX*QUEUE_DEPTH-1];
+  reg [3:0] q_flags[0:CTX*QUEUE_DEPTH-1];
+  reg [LINE_IDX_W-1:0] q_bt_idx[0:CTX*QUEUE_DEPTH-1];
+  reg [LINE_IDX_W-1:0] q_sc_idx[0:CTX*QUEUE_DEPTH-1];
+  reg [2:0] q_sc_slot[0:CTX*QUEUE_DEPTH-1];
+  reg [QPTR_W-1:0] q_wr[0:CTX-1];
+  reg [QPTR_W-1:0] q_rd[0:CTX-1];
+  reg [QPTR_W:0] q_fill[0:CTX-1];
+
+  // ============================================================================
+  // ---- Job records ----
+  // ============================================================================
+  wire [AW_HEAD_W-1:0] start_head = csr_start_desc[AW_DESC_HEAD_LSB+:AW_HEAD_W];
+  wire start_append = csr_start_desc[AW_DESC_APPEND_BIT];
+  wire [AW_CTX_LEN_W-2:0] start_len_less = csr_start_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W-1] - 1'b1;
+  wire [AW_PAGE_W-1:0] start_qp = start_len_less[AW_TOKEN_W+:AW_PAGE_W];
+
+  // Tables are 64-byte aligned, so entry lines are found without the
+  // address's low six bits.
+  wire [LINE_W-1:0] start_bt_line = csr_start_desc[AW_DESC_BTADDR_LSB+AW_BEAT_SHIFT+:LINE_W];
+  wire [LINE_W-1:0] start_sc_line = csr_start_desc[AW_DESC_SCADDR_LSB+AW_BEAT_SHIFT+:LINE_W];
+  wire [LINE_W-1:0] start_qp_bt = start_bt_line + {{(LINE_W - AW_PAGE_W + 4) {1'b0}}, start_qp[AW_PAGE_W-1:4]};
+
+  reg [LINE_W-1:0] bt_base[0:CTX-1];
+  reg [LINE_W-1:0] sc_base[0:CTX-1];
+  reg [AW_HEAD_W-1:0] head[0:CTX-1];
+  reg [LINE_W-1:0] qp_line[0:CTX-1];
+  reg [CTX-1:0] urgent;
+  reg [CTX-1:0] dead;
+  wire [CTX-1:0] start_hit;
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX; ctx = ctx + 1) begin : g_start
+      assign start_hit[ctx] = csr_start_valid && (csr_start_ctx == ctx);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      if (start_hit[c]) begin
+        bt_base[c] <= start_bt_line;
+        sc_base[c] <= start_sc_line;
+        head[c]    <= start_head;
+        qp_line[c] <= start_qp_bt;
+      end
+    end
+  end
+
+  // ---- Query page scale line for an append job (one cycle after start) ----
+  reg start_s1;
+  reg [AW_CTX_W-1:0] start_ctx_s1;
+  reg start_append_s1;
+  reg [SLOT_IDX_W-1:0] start_slot_s1;
+  wire [LINE_W-1:0] start_sc_addr_s1 = sc_base[start_ctx_s1] +
+      {{(LINE_W - SLOT_IDX_W + 3) {1'b0}}, start_slot_s1[SLOT_IDX_W-1:3]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s1 <= 1'b0;
+    end else begin
+      start_s1 <= csr_start_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    start_ctx_s1    <= csr_start_ctx;
+    start_append_s1 <= start_append;
+    start_slot_s1   <= start_qp * csr_kv_heads + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, start_head};
+  end
+
+  // ============================================================================
+  // ---- Entry cache ----
+  // ============================================================================
+  reg [1:0] entry_state[0:LINES-1];
+  reg [AW_CTX_W-1:0] entry_ctx[0:LINES-1];
+  reg [LINE_W-1:0] entry_line[0:LINES-1];
+  reg [PIN_W-1:0] entry_pins[0:LINES-1];
+  reg [AW_DATA_W-1:0] entry_data[0:LINES-1];
+  reg [LINE_IDX_W-1:0] victim_ptr;
+
+  // ---- Lookup port ----
+  reg [AW_CTX_W-1:0] lookup_ctx;
+  reg [LINE_W-1:0] lookup_line;
+  reg [LINES-1:0] lookup_hits;
+  reg lookup_hit;
+  reg [LINE_IDX_W-1:0] lookup_idx;
+
+  always @(*) begin
+    for (i = 0; i < LINES; i = i + 1) begin
+      lookup_hits[i] = (entry_state[i] != EN_INVALID) && (entry_ctx[i] == lookup_ctx) &&
+          (entry_line[i] == lookup_line);
+    end
+    lookup_hit = |lookup_hits;
+    lookup_idx = {LINE_IDX_W{1'b0}};
+    for (i = LINES - 1; i >= 0; i = i - 1) begin
+      if (lookup_hits[i]) begin
+        lookup_idx = i[LINE_IDX_W-1:0];
+      end
+    end
+  end
+
+  // ---- Victim: next unpinned entry without a read in flight ----
+  reg [LINES-1:0] victim_ok;
+  reg victim_found;
+  reg [LINE_IDX_W-1:0] victim_idx;
+  reg [LINE_IDX_W-1:0] victim_try;
+
+  always @(*) begin
+    for (i = 0; i < LINES; i = i + 1) begin
+      victim_ok[i] = (entry_state[i] != EN_PENDING) && (entry_pins[i] == {PIN_W{1'b0}});
+    end
+    victim_found = |victim_ok;
+    victim_idx   = victim_ptr;
+    for (i = LINES - 1; i >= 0; i = i - 1) begin
+      victim_try = victim_ptr + i[LINE_IDX_W-1:0];
+      if (victim_ok[victim_try]) begin
+        victim_idx = victim_try;
+      end
+    end
+  end
+
+  // ---- Line read queue ----
+  wire rdq_ready;
+  wire rdq_valid;
+  wire [RDQ_W-1:0] rdq_head;
+  wire [2:0] rdq_count;
+  wire can_allocate = victim_found && rdq_ready;
+
+  // ============================================================================
+  // ---- Input: line addresses ----
+  // ============================================================================
+  reg i1_valid;
+  reg [AW_CTX_W-1:0] i1_ctx;
+  reg [AW_PAGE_W-1:0] i1_page;
+  reg [AW_IDX_W-1:0] i1_idx;
+  reg [AW_COUNT_W-1:0] i1_count;
+  reg i1_visit;
+  reg i1_last;
+  reg i1_tail;
+  reg i1_end;
+  reg [LINE_W-1:0] i1_bt_line;
+  reg [SLOT_IDX_W-1:0] i1_slot;
+
+  reg i2_valid;
+  reg [AW_CTX_W-1:0] i2_ctx;
+  reg [AW_PAGE_W-1:0] i2_page;
+  reg [AW_IDX_W-1:0] i2_idx;
+  reg [AW_COUNT_W-1:0] i2_count;
+  reg i2_visit;
+  reg i2_last;
+  reg i2_tail;
+  reg i2_end;
+  reg [LINE_W-1:0] i2_bt_line;
+  reg [LINE_W-1:0] i2_sc_line;
+  reg [2:0] i2_sc_slot;
+
+  reg r_valid;
+  wire r_done;
+  wire i2_move = i2_valid && (!r_valid || r_done);
+  wire i1_move = i1_valid && (!i2_valid || i2_move);
+  assign ptw_pg_ready = !i1_valid || i1_move;
+  wire accept = mask_pg_valid && ptw_pg_ready;
+
+  wire [LINE_W-1:0] in_bt_addr = bt_base[mask_pg_ctx] +
+      {{(LINE_W - AW_PAGE_W + 4) {1'b0}}, mask_pg_page[AW_PAGE_W-1:4]};
+  wire [LINE_W-1:0] i1_sc_addr = sc_base[i1_ctx] +
+      {{(LINE_W - SLOT_IDX_W + 3) {1'b0}}, i1_slot[SLOT_IDX_W-1:3]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i1_valid <= 1'b0;
+      i2_valid <= 1'b0;
+    end else begin
+      if (accept) begin
+        i1_valid <= 1'b1;
+      end else if (i1_move) begin
+        i1_valid <= 1'b0;
+      end
+      if (i1_move) begin
+        i2_valid <= 1'b1;
+      end else if (i2_move) begin
+        i2_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      i1_ctx <= mask_pg_ctx;
+      i1_page <= mask_pg_page;
+      i1_idx <= mask_pg_idx;
+      i1_count <= mask_pg_count;
+      i1_visit <= mask_pg_visit;
+      i1_last <= mask_pg_last;
+      i1_tail <= mask_pg_tail;
+      i1_end <= mask_pg_end;
+      i1_bt_line <= in_bt_addr;
+      i1_slot    <= mask_pg_page * csr_kv_heads + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, head[mask_pg_ctx]};
+    end
+    if (i1_move) begin
+      i2_ctx     <= i1_ctx;
+      i2_page    <= i1_page;
+      i2_idx     <= i1_idx;
+      i2_count   <= i1_count;
+      i2_visit   <= i1_visit;
+      i2_last    <= i1_last;
+      i2_tail    <= i1_tail;
+      i2_end     <= i1_end;
+      i2_bt_line <= i1_bt_line;
+      i2_sc_line <= i1_sc_addr;
+      i2_sc_slot <= i1_slot[2:0];
+    end
+  end
+
+  // ============================================================================
+  // ---- Resolve: find or allocate the token's lines ----
+  // ============================================================================
+  reg [AW_CTX_W-1:0] r_ctx;
+  reg [AW_PAGE_W-1:0] r_page;
+  reg [AW_IDX_W-1:0] r_idx;
+  reg [AW_COUNT_W-1:0] r_count;
+  reg r_visit;
+  reg r_last;
+  reg r_tail;
+  reg r_end;
+  reg [LINE_W-1:0] r_bt_line;
+  reg [LINE_W-1:0] r_sc_line;
+  reg [2:0] r_sc_slot;
+  reg r_second;
+  reg [LINE_IDX_W-1:0] r_bt_idx;
+
+  // Credits keep at most AW_PGQ_DEPTH tokens of a context between the
+  // generator and the scheduler, so the queue is never full here. The check
+  // only holds the stage if that rule is ever broken.
+  wire r_space = q_fill[r_ctx] != QUEUE_DEPTH[QPTR_W:0];
+  wire r_need = r_visit || r_tail;
+  wire r_drop = dead[r_ctx] || sched_abort[r_ctx];
+  wire r_found = lookup_hit || can_allocate;
+  wire [LINE_IDX_W-1:0] r_entry = lookup_hit ? lookup_idx : victim_idx;
+  wire r_lookup = r_valid && !r_drop && r_need && (r_space || (IS_I8 && !r_second));
+  wire r_last_line = !IS_I8 || r_second;
+  assign r_done = r_valid && (r_drop || (r_space && (!r_need || (r_found && r_last_line))));
+  wire r_push = r_valid && !r_drop && r_space && (!r_need || (r_found && r_last_line));
+  wire r_first_done = r_lookup && r_found && !r_second;
+
+  // ---- Prefetch requests ----
+  reg [CTX-1:0] pf_bt_valid;
+  reg [CTX-1:0] pf_sc_valid;
+  reg [LINE_W-1:0] pf_bt_line[0:CTX-1];
+  reg [LINE_W-1:0] pf_sc_line[0:CTX-1];
+  reg pf_pick;
+  reg pf_pick_sc;
+  reg [AW_CTX_W-1:0] pf_ctx;
+
+  always @(*) begin
+    pf_pick = 1'b0;
+    pf_pick_sc = 1'b0;
+    pf_ctx = {AW_CTX_W{1'b0}};
+    for (c = CTX - 1; c >= 0; c = c - 1) begin
+      if (pf_sc_valid[c]) begin
+        pf_pick = 1'b1;
+        pf_pick_sc = 1'b1;
+        pf_ctx = c[AW_CTX_W-1:0];
+      end
+    end
+    for (c = CTX - 1; c >= 0; c = c - 1) begin
+      if (pf_bt_valid[c]) begin
+        pf_pick = 1'b1;
+        pf_pick_sc = 1'b0;
+        pf_ctx = c[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  // The lookup port belongs to the resolve stage. A prefetch uses it only
+  // when no token waits there.
+  wire pf_lookup = !r_lookup && pf_pick;
+  wire pf_allocate = pf_lookup && !lookup_hit && can_allocate;
+
+  always @(*) begin
+    if (r_lookup) begin
+      lookup_ctx  = r_ctx;
+      lookup_line = r_second ? r_sc_line : r_bt_line;
+    end else begin
+      lookup_ctx  = pf_ctx;
+      lookup_line = pf_pick_sc ? pf_sc_line[pf_ctx] : pf_bt_line[pf_ctx];
+    end
+  end
+
+  wire allocate = (r_lookup && !lookup_hit && can_allocate) || pf_allocate;
+  wire [LINE_W-1:0] next_line = r_bt_line + 1'b1;
+  wire next_line_ok = (r_bt_line < qp_line[r_ctx]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+    end else begin
+      if (i2_move) begin
+        r_valid <= 1'b1;
+      end else if (r_done) begin
+        r_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i2_move) begin
+      r_ctx     <= i2_ctx;
+      r_page    <= i2_page;
+      r_idx     <= i2_idx;
+      r_count   <= i2_count;
+      r_visit   <= i2_visit;
+      r_last    <= i2_last;
+      r_tail    <= i2_tail;
+      r_end     <= i2_end;
+      r_bt_line <= i2_bt_line;
+      r_sc_line <= i2_sc_line;
+      r_sc_slot <= i2_sc_slot;
+      r_second  <= 1'b0;
+    end else if (r_first_done && IS_I8) begin
+      r_second <= 1'b1;
+      r_bt_idx <= r_entry;
+    end
+  end
+
+  // ---- Prefetch registers ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_bt_valid <= {CTX{1'b0}};
+      pf_sc_valid <= {CTX{1'b0}};
+    end else begin
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (start_hit[c]) begin
+          pf_bt_valid[c] <= start_append;
+          pf_sc_valid[c] <= 1'b0;
+        end else if (dead[c] || sched_abort[c] || (r_valid && r_end && (r_ctx == c[AW_CTX_W-1:0]))) begin
+          pf_bt_valid[c] <= 1'b0;
+          pf_sc_valid[c] <= 1'b0;
+        end else begin
+          if (r_first_done && (r_ctx == c[AW_CTX_W-1:0]) && next_line_ok) begin
+            pf_bt_valid[c] <= 1'b1;
+          end else if (pf_lookup && !pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
+                       (lookup_hit || can_allocate)) begin
+            pf_bt_valid[c] <= 1'b0;
+          end
+          if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
+            pf_sc_valid[c] <= start_append_s1 && IS_I8;
+          end else if (pf_lookup && pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
+                       (lookup_hit || can_allocate)) begin
+            pf_sc_valid[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      if (start_hit[c]) begin
+        pf_bt_line[c] <= start_qp_bt;
+      end else if (r_first_done && (r_ctx == c[AW_CTX_W-1:0]) && next_line_ok) begin
+        pf_bt_line[c] <= next_line;
+      end
+      if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
+        pf_sc_line[c] <= start_sc_addr_s1;
+      end
+    end
+  end
+
+  // ============================================================================
+  // ---- Token queues ----
+  // ============================================================================
+
+  wire [LINE_IDX_W-1:0] push_bt_idx = IS_I8 ? r_bt_idx : r_entry;
+  wire [LINE_IDX_W-1:0] push_sc_idx = r_entry;
+
+  // ---- Heads ready to leave ----
+  reg [CTX-1:0] head_ready;
+  reg [AW_CTX_W+QPTR_W-1:0] head_slot[0:CTX-1];
+  reg head_need;
+
+  always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      head_slot[c] = {c[AW_CTX_W-1:0], q_rd[c]};
+      head_need = q_flags[head_slot[c]][3] || q_flags[head_slot[c]][1];
+      head_ready[c] = (q_fill[c] != {(QPTR_W + 1) {1'b0}}) &&
+          (dead[c] || sched_abort[c] || !head_need ||
+           ((entry_state[q_bt_idx[head_slot[c]]] != EN_PENDING) &&
+            (!IS_I8 || (entry_state[q_sc_idx[head_slot[c]]] != EN_PENDING))));
+    end
+  end
+
+  // ---- T0: pick a context, urgent first ----
+  wire advance;
+  reg [AW_CTX_W-1:0] rr_next;
+  reg [AW_CTX_W-1:0] rr_ctx;
+  reg pick;
+  reg pick_urgent;
+  reg [AW_CTX_W-1:0] pick_ctx;
+  integer offset;
+
+  always @(*) begin
+    pick = 1'b0;
+    pick_urgent = 1'b0;
+    pick_ctx = rr_next;
+    for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
+      rr_ctx = rr_next + offset[AW_CTX_W-1:0];
+      if (head_ready[rr_ctx]) begin
+        pick = advance;
+        pick_ctx = rr_ctx;
+      end
+    end
+    for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
+      rr_ctx = rr_next + offset[AW_CTX_W-1:0];
+      if (head_ready[rr_ctx] && urgent[rr_ctx]) begin
+        pick_urgent = 1'b1;
+        pick_ctx = rr_ctx;
+      end
+    end
+  end
+
+  wire [AW_CTX_W+QPTR_W-1:0] pick_slot = head_slot[pick_ctx];
+  wire pick_need = q_flags[pick_slot][3] || q_flags[pick_slot][1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_next <= {AW_CTX_W{1'b0}};
+      for (c = 0; c < CTX; c = c + 1) begin
+        q_wr[c]   <= {QPTR_W{1'b0}};
+        q_rd[c]   <= {QPTR_W{1'b0}};
+        q_fill[c] <= {(QPTR_W + 1) {1'b0}};
+      end
+    end else begin
+      if (pick && !pick_urgent) begin
+        rr_next <= pick_ctx + 1'b1;
+      end
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (r_push && (r_ctx == c[AW_CTX_W-1:0])) begin
+          q_wr[c] <= q_wr[c] + 1'b1;
+        end
+        if (pick && (pick_ctx == c[AW_CTX_W-1:0])) begin
+          q_rd[c] <= q_rd[c] + 1'b1;
+        end
+        q_fill[c] <= q_fill[c] + {{QPTR_W{1'b0}}, r_push && (r_ctx == c[AW_CTX_W-1:0])} -
+            {{QPTR_W{1'b0}}, pick && (pick_ctx == c[AW_CTX_W-1:0])};
+      end
+    end
+  end
+
+  wire [AW_CTX_W+QPTR_W-1:0] push_slot = {r_ctx, q_wr[r_ctx]};
+
+  always @(posedge clk) begin
+    if (r_push) begin
+      q_page[push_slot]    <= r_page;
+      q_idx[push_slot]     <= r_idx;
+      q_count[push_slot]   <= r_count;
+      q_flags[push_slot]   <= {r_visit, r_last, r_tail, r_end};
+      q_bt_idx[push_slot]  <= push_bt_idx;
+      q_sc_idx[push_slot]  <= push_sc_idx;
+      q_sc_slot[push_slot] <= r_sc_slot;
+    end
+  end
+
+  // ============================================================================
+  // ---- Entry bookkeeping ----
+  // ============================================================================
+  wire [LINE_IDX_W-1:0] return_idx = fetch_rd_user[LINE_IDX_W-1:0];
+  // The block-table line is pinned as soon as it is found, so the scale
+  // line's allocation in -I8 cannot take it. A token dropped between the
+  // two lookups gives its pin back.
+  wire pin_first = IS_I8 ? r_first_done : (r_push && r_need);
+  wire unpin_first = IS_I8 && r_valid && r_drop && r_second;
+  reg [PIN_W-1:0] pin_add[0:LINES-1];
+  reg [PIN_W-1:0] pin_sub[0:LINES-1];
+  reg [AW_RD_TAG_W:0] reads[0:CTX-1];
+
+  always @(*) begin
+    for (i = 0; i < LINES; i = i + 1) begin
+      pin_add[i] = {{(PIN_W - 1) {1'b0}}, pin_first && (r_entry == i[LINE_IDX_W-1:0])} +
+          {{(PIN_W - 1) {1'b0}}, r_push && r_need && IS_I8 && (push_sc_idx == i[LINE_IDX_W-1:0])};
+      pin_sub[i] = {{(PIN_W - 1) {1'b0}}, pick && pick_need && (q_bt_idx[pick_slot] == i[LINE_IDX_W-1:0])} +
+          {{(PIN_W - 1) {1'b0}}, pick && pick_need && IS_I8 && (q_sc_idx[pick_slot] == i[LINE_IDX_W-1:0])} +
+          {{(PIN_W - 1) {1'b0}}, unpin_first && (r_bt_idx == i[LINE_IDX_W-1:0])};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_ptr <= {LINE_IDX_W{1'b0}};
+      for (i = 0; i < LINES; i = i + 1) begin
+        entry_state[i] <= EN_INVALID;
+        entry_pins[i]  <= {PIN_W{1'b0}};
+      end
+      for (c = 0; c < CTX; c = c + 1) begin
+        reads[c] <= {(AW_RD_TAG_W + 1) {1'b0}};
+      end
+    end else begin
+      if (allocate) begin
+        victim_ptr <= victim_idx + 1'b1;
+      end
+      for (i = 0; i < LINES; i = i + 1) begin
+        entry_pins[i] <= entry_pins[i] + pin_add[i] - pin_sub[i];
+
+        // A new job's start drops its context's lines; none has a read in
+        // flight, because the context was idle.
+        if (allocate && (victim_idx == i[LINE_IDX_W-1:0])) begin
+          entry_state[i] <= EN_PENDING;
+        end else if (fetch_rd_valid && (return_idx == i[LINE_IDX_W-1:0])) begin
+          entry_state[i] <= fetch_rd_err ? EN_FAILED : EN_READY;
+        end else if (csr_start_valid && (entry_ctx[i] == csr_start_ctx) && (entry_state[i] != EN_PENDING)) begin
+          entry_state[i] <= EN_INVALID;
+        end
+      end
+      for (c = 0; c < CTX; c = c + 1) begin
+        reads[c] <= reads[c] + {{AW_RD_TAG_W{1'b0}}, allocate && (lookup_ctx == c[AW_CTX_W-1:0])} -
+            {{AW_RD_TAG_W{1'b0}}, fetch_rd_valid && (fetch_rd_ctx == c[AW_CTX_W-1:0])};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (allocate) begin
+      entry_ctx[victim_idx]  <= lookup_ctx;
+      entry_line[victim_idx] <= lookup_line;
+    end
+    if (fetch_rd_valid) begin
+      entry_data[return_idx] <= fetch_rd_data;
+    end
+  end
+
+  // ---- Line reads ----
+  aw_lib_fifo #(
+      .WIDTH(RDQ_W),
+      .DEPTH(4)
+  ) u_rdq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(allocate),
+      .push_ready(rdq_ready),
+      .push_data ({victim_idx, lookup_line, lookup_ctx, urgent[lookup_ctx]}),
+      .pop_valid (rdq_valid),
+      .pop_ready (fetch_rd_ready),
+      .pop_data  (rdq_head),
+      .count     (rdq_count)
+  );
+
+  assign ptw_rd_valid  = rdq_valid;
+  assign ptw_rd_addr   = {rdq_head[AW_CTX_W+1+:LINE_W], {(AW_BEAT_SHIFT) {1'b0}}};
+  assign ptw_rd_beats  = 5'd1;
+  assign ptw_rd_ctx    = rdq_head[1+:AW_CTX_W];
+  assign ptw_rd_urgent = rdq_head[0];
+  assign ptw_rd_user   = {{(AW_USER_W - LINE_IDX_W) {1'b0}}, rdq_head[RDQ_W-1-:LINE_IDX_W]};
+
+  // ============================================================================
+  // ---- T1: entry words ----
+  // ============================================================================
+  reg t1_valid;
+  reg [AW_CTX_W-1:0] t1_ctx;
+  reg [AW_PAGE_W-1:0] t1_page;
+  reg [AW_IDX_W-1:0] t1_idx;
+  reg [AW_COUNT_W-1:0] t1_count;
+  reg [3:0] t1_flags;
+  reg [LINE_IDX_W-1:0] t1_bt_idx;
+  reg [LINE_IDX_W-1:0] t1_sc_idx;
+  reg [2:0] t1_sc_slot;
+  reg t1_bt_failed;
+  reg t1_sc_failed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid <= 1'b0;
+    end else if (advance) begin
+      t1_valid <= pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      t1_ctx       <= pick_ctx;
+      t1_page      <= q_page[pick_slot];
+      t1_idx       <= q_idx[pick_slot];
+      t1_count     <= q_count[pick_slot];
+      t1_flags     <= q_flags[pick_slot];
+      t1_bt_idx    <= q_bt_idx[pick_slot];
+      t1_sc_idx    <= q_sc_idx[pick_slot];
+      t1_sc_slot   <= q_sc_slot[pick_slot];
+      t1_bt_failed <= entry_state[q_bt_idx[pick_slot]] == EN_FAILED;
+      t1_sc_failed <= IS_I8 && (entry_state[q_sc_idx[pick_slot]] == EN_FAILED);
+    end
+  end
+
+  wire [AW_DATA_W-1:0] t1_bt_line = entry_data[t1_bt_idx];
+  wire [AW_DATA_W-1:0] t1_sc_line = entry_data[t1_sc_idx];
+  wire [31:0] t1_bt_entry = t1_bt_line[t1_page[3:0]*32+:32];
+  wire [63:0] t1_scales = t1_sc_line[t1_sc_slot*64+:64];
+
+  // ---- Back end ----
+  wire fault_valid;
+  wire [AW_CTX_W-1:0] fault_ctx;
+  wire [CTX-1:0] xlate_busy;
+
+  aw_ptw_xlate #(
+      .VARIANT(VARIANT)
+  ) u_xlate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_kv_base    (csr_kv_base),
+      .csr_kv_heads   (csr_kv_heads),
+      .advance        (advance),
+      .in_valid       (t1_valid),
+      .in_ctx         (t1_ctx),
+      .in_page        (t1_page),
+      .in_idx         (t1_idx),
+      .in_count       (t1_count),
+      .in_visit       (t1_flags[3]),
+      .in_last        (t1_flags[2]),
+      .in_tail        (t1_flags[1]),
+      .in_end         (t1_flags[0]),
+      .in_need        (t1_flags[3] || t1_flags[1]),
+      .in_head        (head[t1_ctx]),
+      .in_bt_entry    (t1_bt_entry),
+      .in_bt_failed   (t1_bt_failed),
+      .in_scales      (t1_scales),
+      .in_sc_failed   (t1_sc_failed),
+      .fault_valid    (fault_valid),
+      .fault_ctx      (fault_ctx),
+      .dead           (dead),
+      .kill           (sched_abort),
+      .ptw_pg_valid   (ptw_pg_valid),
+      .sched_pg_ready (sched_pg_ready),
+      .ptw_pg_ctx     (ptw_pg_ctx),
+      .ptw_pg_page    (ptw_pg_page),
+      .ptw_pg_idx     (ptw_pg_idx),
+      .ptw_pg_count   (ptw_pg_count),
+      .ptw_pg_visit   (ptw_pg_visit),
+      .ptw_pg_last    (ptw_pg_last),
+      .ptw_pg_tail    (ptw_pg_tail),
+      .ptw_pg_end     (ptw_pg_end),
+      .ptw_pg_addr    (ptw_pg_addr),
+      .ptw_pg_kscale  (ptw_pg_kscale),
+      .ptw_pg_vscale  (ptw_pg_vscale),
+      .ptw_pg_fault   (ptw_pg_fault),
+      .ptw_tail_valid (ptw_tail_valid),
+      .ptw_tail_ctx   (ptw_tail_ctx),
+      .ptw_tail_idx   (ptw_tail_idx),
+      .ptw_tail_addr  (ptw_tail_addr),
+      .ptw_tail_kscale(ptw_tail_kscale),
+      .ptw_tail_vscale(ptw_tail_vscale),
+      .stage_ctx_busy (xlate_busy)
+  );
+
+  // ---- Faulted contexts ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead   <= {CTX{1'b0}};
+      urgent <= {CTX{1'b0}};
+    end else begin
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (start_hit[c]) begin
+          dead[c]   <= 1'b0;
+          urgent[c] <= csr_start_urgent;
+        end else if (fault_valid && (fault_ctx == c[AW_CTX_W-1:0])) begin
+          dead[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---- Busy ----
+  reg [CTX-1:0] busy;
+
+  always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      busy[c] = (reads[c] != {(AW_RD_TAG_W + 1) {1'b0}}) || pf_bt_valid[c] || pf_sc_valid[c] ||
+          (i1_valid && (i1_ctx == c[AW_CTX_W-1:0])) || (i2_valid && (i2_ctx == c[AW_CTX_W-1:0])) ||
+          (r_valid && (r_ctx == c[AW_CTX_W-1:0])) || (q_fill[c] != {(QPTR_W + 1) {1'b0}}) ||
+          (t1_valid && (t1_ctx == c[AW_CTX_W-1:0])) || xlate_busy[c];
+    end
+  end
+
+  assign ptw_ctx_busy = busy;
+
+  // Every line read is one beat, so the beat number and last flag carry
+  // nothing here. The read queue depth is checked by the bound checker.
+  wire ignored_unused = &{1'b0, fetch_rd_last, fetch_rd_beat, fetch_rd_user[AW_USER_W-1:LINE_IDX_W],
+      rdq_count, start_len_less[AW_TOKEN_W-1:0], start_slot_s1[2:0]};
 
 endmodule

@@ -1,0 +1,125 @@
+aw_mask
+=======
+
+aw_mask turns a job's mask descriptor into an ascending stream of visited
+pages. It reads and checks the header, loads the leaf words that the job
+needs into a leaf store, and runs one page generator per context. The
+generators take turns at one output register towards aw_ptw.
+
+Setup
+-----
+
+A start with LEN above 0 reads the descriptor's first two lines as one
+2-beat burst. The header is checked as the beat arrives, and the summary is
+cut to the bits up to the query page's, ``qp / 64``. Its population count
+gives the number of leaves L and the leaf lines ``ceil(L / 8)``. Line 1
+arrives with the header. Lines 2 and up are read in bursts of at most 16
+beats that never cross 4 KiB, and no other line is read. A request carries
+the line number of its first beat in the user field. A start with LEN 0
+reads nothing and raises ``mask_setup_done`` at once.
+
+When every needed line is in, a scan builds the effective summary, which
+keeps a summary bit only if its leaf word has a page up to qp. It visits
+only the summary bytes that have a set bit, one per cycle, so it takes at
+most 32 cycles. It also records the rank of each byte's first leaf.
+``mask_setup_done`` rises when the scan ends.
+
+The errors that setup reports are listed below. Each context reports at
+most one, and nothing after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Cause
+     - Code
+     - Rank
+   * - Error on the header beat (line 0)
+     - BUSERR
+     - {MASK, 0, 0}
+   * - Header check of the interface specification fails
+     - BADDESC
+     - {MASK, 0, 0}
+   * - Error on a needed leaf line, line 1 included
+     - BUSERR
+     - {MASK, 1, 0}
+
+An error on line 1 is ignored when the job needs no leaf.
+
+Leaf store
+----------
+
+Leaves are kept by rank, 32 lines of 512 bits per context. The store is two
+banks of 512 x 64 (aw_lib_ram_sp, two fakeram7_64x256 macros each), even
+lines in bank 0 and odd lines in bank 1, addressed ``{ctx, line / 2}``. A
+returning line is written in its arrival cycle. Lines of one burst alternate
+banks, so a leaf read waits at most one cycle behind a burst.
+
+Page generator
+--------------
+
+Each context's generator holds the next candidate of every source: the
+window page, the next dilated page, the smallest pending global page and
+the lowest set bit of the current leaf. A step takes the smallest candidate
+and advances every source that offered it, so a page named by several
+sources is sent once. A step takes two cycles (candidates, then minimum and
+update) and never depends on the distance between pages. The generator
+stays one page ahead, so the ``last`` flag is known when a page is sent.
+The first dilated page, ``qp mod D`` when ``N x D`` exceeds qp, comes from a
+14-cycle restoring remainder at setup.
+
+The bitmap producer serves all contexts. It takes a context's effective
+summary through the pipelined 256-bit priority encoder (two stages), forms
+the leaf's rank from the byte rank and the bits below it, reads the leaf
+line and pushes the leaf word, limited to qp on the query page's group,
+into that context's 4-entry leaf queue. A context has at most one search in
+the encoder at a time, so it receives a leaf every third cycle at most.
+
+The producer's stages are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - P0
+     - Round-robin pick of a context with summary bits left and queue room
+   * - P1, P2
+     - 256-bit priority encoder, summary bit cleared at P2
+   * - P3
+     - Leaf rank
+   * - P4
+     - Leaf store read, held while a returning line writes the same bank
+   * - P5
+     - Leaf word select and queue push
+
+Tokens and credits
+------------------
+
+Tokens follow the page stream rules of the microarchitecture. The append-only
+token carries page qp and the query page's count. The closing token of a job
+with no page and no append carries page 0 and count 0. Each context has
+``AW_PGQ_DEPTH`` credits, and a token is granted only with a credit. The
+output register takes an urgent context's token first, otherwise the next
+context in round-robin order. A context emits a token at most every two
+cycles, and the gap to its next token is at most four cycles while the
+output is ready and the context has credit.
+
+``sched_abort`` stops a context's reads, drops its generator state, leaf
+queue and bitmap producer work, and leaves a token already in the output
+register to complete its handshake. ``mask_ctx_busy`` is high while a burst
+is outstanding, setup is running, a leaf is queued or in the producer, a
+token remains to be sent, or the output register holds the context's token.
+
+Checker
+-------
+
+aw_mask_sva asserts that both valid/ready outputs hold until accepted, that
+read bursts are 1 to 16 beats and stay within 4 KiB, that no token leaves
+without credit or before ``mask_setup_done``, that visited pages of a
+context ascend up to qp with consecutive ``idx``, that counts, ``tail``,
+``last`` and ``end`` follow the stream rules, that nothing follows an end
+token, that an offered token keeps its context busy, that errors carry
+phase MASK, and that the pages sent equal a reference set built from the
+header and leaves as they pass the read bus.

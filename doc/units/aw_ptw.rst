@@ -1,0 +1,90 @@
+aw_ptw
+======
+
+aw_ptw translates each page token of aw_mask into a physical page address
+and passes it to aw_sched, in order within each context. It reads
+block-table lines (and scale lines in -I8) through a 16-line entry cache and
+reports invalid entries and failed line reads as faults on the token.
+
+Pipeline
+--------
+
+The front end works out the token's lines and finds or allocates them in
+the cache. The back end reads the entries and forms the address. The stages
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - I1
+     - Block-table line ``BTADDR / 64 + page / 16``, scale entry
+       ``page x KV_HEADS + head``
+   * - I2
+     - Scale line ``SCADDR / 64 + entry / 8``
+   * - R
+     - Cache lookup and allocation, one line per cycle (two cycles in -I8),
+       push into the context's 4-entry token queue
+   * - T0
+     - Pick of a context whose head token has its lines, urgent first,
+       otherwise round robin
+   * - T1
+     - Entry and scale words read from the cache lines
+   * - X1
+     - Fault code: BUSERR if a needed line read failed, otherwise PAGE if
+       the entry's VALID bit is clear
+   * - X2, X3
+     - ``PPN x KV_HEADS`` as two partial products, then their sum plus head
+   * - X4
+     - ``KV_BASE + index x page size`` modulo 2^48
+   * - Out
+     - Output register, held until ``sched_pg_ready``
+
+Tokens without ``visit`` or ``tail`` pass through the same queue without a
+lookup. They carry address 0 and scales of 1.0. In -B16 every scale is
+1.0 (AW_FP_ONE). ``ptw_tail_valid`` is high in the cycle a tail token without
+fault leaves.
+
+Entry cache
+-----------
+
+The cache holds 16 lines of 512 bits in flops, each tagged with its context
+and line address and in one of four states: INVALID, PENDING (read in
+flight), READY and FAILED. A start drops every line of its context. A token
+pins its lines from lookup until T0 picks it, and a new line takes the next
+entry after the last allocation that is neither pinned nor PENDING. Line
+reads are one beat, with the entry number in the user field, through a
+4-entry request queue.
+
+Two kinds of prefetch use the lookup port when no token waits in R. After a
+token's block-table line is found, the next line is prefetched if it holds
+entries up to the query page. A job with APPEND prefetches the query page's
+block-table line at its start, and in -I8 its scale line one cycle later. A
+prefetch never reports an error. A token whose line is FAILED leaves with
+fault BUSERR, so an error is only reported by a token that needs the line.
+
+Faults and aborts
+-----------------
+
+A token that leaves with a fault marks its context dead. Later tokens of
+the context are dropped as they reach R or T1, and queued ones drain
+without output, until the next start. ``sched_abort`` drops the context's
+tokens in the same places and in the back-end stages, but a token already
+in the output register completes its handshake. ``ptw_ctx_busy`` is high
+while a line read or prefetch of the context is outstanding or any of its
+tokens is inside.
+
+A token of a context must not arrive in the cycle of that context's start.
+aw_mask cannot send one that early.
+
+Checker
+-------
+
+aw_ptw_sva asserts that the read and token outputs hold until accepted, that
+line reads are single 64-byte aligned beats, that no token leaves that did
+not come in, that a context's tokens leave in ``idx`` order and none after
+its end or fault token, that only translated tokens carry a fault, that
+scales are 1.0 in -B16, that the tail pulse matches a clean tail token
+leaving, and that the context is busy while its tokens or reads are inside.

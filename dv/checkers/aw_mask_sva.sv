@@ -1,0 +1,359 @@
+// ============================================================================
+// aw_mask_sva.sv : Page generator handshake and stream checker
+// ============================================================================
+
+module aw_mask_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         csr_start_valid,
+    input logic [  1:0] csr_start_ctx,
+    input logic [511:0] csr_start_desc,
+    input logic         mask_rd_valid,
+    input logic         fetch_rd_ready,
+    input logic [ 47:0] mask_rd_addr,
+    input logic [  4:0] mask_rd_beats,
+    input logic [  1:0] mask_rd_ctx,
+    input logic         mask_rd_urgent,
+    input logic [  7:0] mask_rd_user,
+    input logic         mask_pg_valid,
+    input logic         ptw_pg_ready,
+    input logic [  1:0] mask_pg_ctx,
+    input logic [ 13:0] mask_pg_page,
+    input logic [ 14:0] mask_pg_idx,
+    input logic [  6:0] mask_pg_count,
+    input logic         mask_pg_visit,
+    input logic         mask_pg_last,
+    input logic         mask_pg_tail,
+    input logic         mask_pg_end,
+    input logic         sched_pgq_pop,
+    input logic [  1:0] sched_pgq_pop_ctx,
+    input logic [  3:0] sched_abort,
+    input logic         mask_err_valid,
+    input logic [  1:0] mask_err_ctx,
+    input logic [  1:0] mask_err_code,
+    input logic [ 19:0] mask_err_rank,
+    input logic [  3:0] mask_setup_done,
+    input logic [  3:0] mask_ctx_busy,
+
+    // Header and leaves inside the unit, bound by name
+    input logic [  3:0] cfg_valid,
+    input logic         cfg_win_en,
+    input logic [  7:0] cfg_window,
+    input logic [  6:0] cfg_dil_n,
+    input logic [  6:0] cfg_dil_d,
+    input logic [  3:0] cfg_globals_n,
+    input logic [111:0] cfg_globals,
+    input logic [  3:0] leaf_valid,
+    input logic [ 31:0] leaf_group,
+    input logic [255:0] leaf_bits,
+    input logic [  3:0] bitmap_done
+);
+
+  localparam CTX = 4;
+  localparam CREDITS = 4;
+
+  wire         rd_fire = mask_rd_valid && fetch_rd_ready;
+  wire         pg_fire = mask_pg_valid && ptw_pg_ready;
+  wire  [47:0] rd_end = mask_rd_addr + {37'd0, mask_rd_beats, 6'd0} - 48'd1;
+
+  // ---- Per-context stream state ----
+  logic        started = 1'b0;
+  int          credit                                                       [CTX];
+  int          visits                                                       [CTX];
+  int          last_page                                                    [CTX];
+  bit          ended                                                        [CTX];
+  bit          last_seen                                                    [CTX];
+  int          qp                                                           [CTX];
+  int          qcount                                                       [CTX];
+  bit          append                                                       [CTX];
+  bit          len_zero                                                     [CTX];
+
+  int          len;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        credit[c] <= 0;
+        ended[c]  <= 1'b1;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (csr_start_valid && csr_start_ctx == c) begin
+          len = int'(csr_start_desc[84:64]);
+          credit[c]    <= CREDITS;
+          visits[c]    <= 0;
+          last_page[c] <= -1;
+          ended[c]     <= 1'b0;
+          last_seen[c] <= 1'b0;
+          len_zero[c]  <= (len == 0);
+          qp[c]        <= (len > 0) ? (len - 1) / 64 : 0;
+          qcount[c]    <= (len > 0) ? len - 64 * ((len - 1) / 64) : 0;
+          append[c]    <= csr_start_desc[87];
+        end else begin
+          credit[c] <= credit[c] - int'(pg_fire && mask_pg_ctx == c) + int'(sched_pgq_pop && sched_pgq_pop_ctx == c);
+          if (pg_fire && mask_pg_ctx == c) begin
+            if (mask_pg_visit) begin
+              visits[c]    <= visits[c] + 1;
+              last_page[c] <= int'(mask_pg_page);
+            end
+            if (mask_pg_last) last_seen[c] <= 1'b1;
+            if (mask_pg_end) ended[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---- Control known ----
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mask_rd_valid, mask_pg_valid, mask_err_valid, mask_setup_done, mask_ctx_busy}
+  ))
+  else $error("aw_mask: unknown control");
+
+  // ---- Read requests ----
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_rd_valid && !fetch_rd_ready |=> mask_rd_valid && $stable(
+      {mask_rd_addr, mask_rd_beats, mask_rd_ctx, mask_rd_urgent, mask_rd_user}
+  ))
+  else $error("aw_mask: read request withdrawn or changed");
+
+  a_rd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_rd_valid |-> mask_rd_beats >= 1 && mask_rd_beats <= 16 && mask_rd_addr[5:0] == 6'd0 &&
+      mask_rd_addr[47:12] == rd_end[47:12])
+  else
+    $error(
+        "aw_mask: read burst %h x %0d is malformed or crosses 4 KiB", mask_rd_addr, mask_rd_beats
+    );
+
+  // ---- Page tokens ----
+  a_pg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_pg_valid && !ptw_pg_ready |=> mask_pg_valid && $stable(
+      {mask_pg_ctx, mask_pg_page, mask_pg_idx, mask_pg_count, mask_pg_visit, mask_pg_last,
+       mask_pg_tail, mask_pg_end}
+  ))
+  else $error("aw_mask: token withdrawn or changed");
+
+  a_pg_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) pg_fire |-> credit[mask_pg_ctx] > 0)
+  else $error("aw_mask: ctx %0d token without credit", mask_pg_ctx);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit[0] <= CREDITS && credit[1] <= CREDITS && credit[2] <= CREDITS && credit[3] <= CREDITS)
+  else $error("aw_mask: more pops than tokens");
+
+  a_pg_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) pg_fire |-> !ended[mask_pg_ctx])
+  else $error("aw_mask: ctx %0d token after its end token", mask_pg_ctx);
+
+  a_pg_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_visit |-> int'(mask_pg_page) > last_page[mask_pg_ctx] &&
+      int'(mask_pg_page) <= qp[mask_pg_ctx] && !last_seen[mask_pg_ctx] && !len_zero[mask_pg_ctx])
+  else
+    $error(
+        "aw_mask: ctx %0d page %0d out of order or past the query page", mask_pg_ctx, mask_pg_page
+    );
+
+  a_pg_idx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire |-> int'(mask_pg_idx) == visits[mask_pg_ctx])
+  else
+    $error(
+        "aw_mask: ctx %0d idx %0d, %0d pages before it",
+        mask_pg_ctx,
+        mask_pg_idx,
+        visits[mask_pg_ctx]
+    );
+
+  a_pg_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && (mask_pg_visit || mask_pg_tail) |->
+      int'(mask_pg_count) == ((int'(mask_pg_page) == qp[mask_pg_ctx]) ? qcount[mask_pg_ctx] : 64))
+  else $error("aw_mask: ctx %0d page %0d count %0d", mask_pg_ctx, mask_pg_page, mask_pg_count);
+
+  a_pg_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire |-> mask_pg_tail == (append[mask_pg_ctx] && (mask_pg_visit || mask_pg_end) &&
+      int'(mask_pg_page) == qp[mask_pg_ctx]))
+  else
+    $error(
+        "aw_mask: ctx %0d tail flag wrong on page %0d (visit %0d end %0d qp %0d)",
+        mask_pg_ctx,
+        mask_pg_page,
+        mask_pg_visit,
+        mask_pg_end,
+        qp[mask_pg_ctx]
+    );
+
+  a_pg_closing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && !mask_pg_visit |-> mask_pg_end && !mask_pg_last)
+  else $error("aw_mask: ctx %0d token without visit is not the last", mask_pg_ctx);
+
+  a_pg_last_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_end && mask_pg_visit |-> mask_pg_last)
+  else $error("aw_mask: ctx %0d end on a page that is not the last", mask_pg_ctx);
+
+  a_pg_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) pg_fire |-> mask_setup_done[mask_pg_ctx])
+  else $error("aw_mask: ctx %0d token before setup done", mask_pg_ctx);
+
+  a_pg_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_pg_valid |-> mask_ctx_busy[mask_pg_ctx])
+  else $error("aw_mask: ctx %0d token offered while not busy", mask_pg_ctx);
+
+  // ---- Reference set ----
+  // The header and every presented leaf are kept per context, and a page is
+  // in the reference set when the visited-page rule selects it.
+  localparam int PAGES = 16384;
+  localparam int GLOBALS = 8;
+
+  bit win_en    [CTX];
+  int window    [CTX];
+  int dil_n     [CTX];
+  int dil_d     [CTX];
+  int globals_n [CTX];
+  int globals   [CTX] [GLOBALS];
+  bit leaf_page [CTX] [  PAGES];
+  bit sent_page [CTX] [  PAGES];
+  bit bitmap_end[CTX];
+  int leaf_last [CTX];
+  bit aborted   [CTX];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      if (csr_start_valid && csr_start_ctx == c) begin
+        win_en[c]     <= 1'b0;
+        dil_n[c]      <= 0;
+        globals_n[c]  <= 0;
+        bitmap_end[c] <= 1'b0;
+        leaf_last[c]  <= -1;
+        aborted[c]    <= 1'b0;
+        for (int page = 0; page < PAGES; page++) begin
+          leaf_page[c][page] <= 1'b0;
+          sent_page[c][page] <= 1'b0;
+        end
+      end else if (rst_n) begin
+        if (cfg_valid[c]) begin
+          win_en[c]    <= cfg_win_en;
+          window[c]    <= int'(cfg_window);
+          dil_n[c]     <= int'(cfg_dil_n);
+          dil_d[c]     <= int'(cfg_dil_d);
+          globals_n[c] <= int'(cfg_globals_n);
+          for (int g = 0; g < GLOBALS; g++) globals[c][g] <= int'(cfg_globals[14*g+:14]);
+        end
+        if (leaf_valid[c]) begin
+          leaf_last[c] <= int'(leaf_group[8*c+:8]);
+          for (int j = 0; j < 64; j++) begin
+            if (leaf_bits[64*c+j]) leaf_page[c][64*int'(leaf_group[8*c+:8])+j] <= 1'b1;
+          end
+        end
+        if (bitmap_done[c]) bitmap_end[c] <= 1'b1;
+        if (sched_abort[c]) aborted[c] <= 1'b1;
+        if (pg_fire && mask_pg_ctx == c && mask_pg_visit) sent_page[c][mask_pg_page] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic bit visited(int c, int page);
+    int distance = qp[c] - page;
+    if (page < 0 || page > qp[c] || len_zero[c]) return 1'b0;
+    if (win_en[c] && page + window[c] >= qp[c]) return 1'b1;
+    if (dil_n[c] > 0 && distance > 0 && distance % dil_d[c] == 0 && distance / dil_d[c] <= dil_n[c])
+      return 1'b1;
+    for (int g = 0; g < globals_n[c]; g++) begin
+      if (globals[c][g] == page) return 1'b1;
+    end
+    return leaf_page[c][page];
+  endfunction
+
+  // First page of the reference set from page 'from' on that was not sent,
+  // counting the token in flight, or -1
+  function automatic int missed(int c, int from);
+    for (int page = from; page <= qp[c]; page++) begin
+      if (visited(
+              c, page
+          ) && !sent_page[c][page] && !(mask_pg_visit && int'(mask_pg_page) == page)) begin
+        return page;
+      end
+    end
+    return -1;
+  endfunction
+
+  a_pg_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) pg_fire && mask_pg_visit |-> visited(
+      mask_pg_ctx, int'(mask_pg_page)
+  ))
+  else $error("aw_mask: ctx %0d page %0d is not in the visited set", mask_pg_ctx, mask_pg_page);
+
+  a_pg_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_end && !aborted[mask_pg_ctx] |-> missed(
+      mask_pg_ctx, 0
+  ) < 0)
+  else $error("aw_mask: ctx %0d ended without page %0d", mask_pg_ctx, missed(mask_pg_ctx, 0));
+
+  a_pg_last_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_visit && mask_pg_last |-> missed(
+      mask_pg_ctx, int'(mask_pg_page) + 1
+  ) < 0)
+  else
+    $error(
+        "aw_mask: ctx %0d page %0d marked last below page %0d",
+        mask_pg_ctx,
+        mask_pg_page,
+        missed(
+            mask_pg_ctx, int'(mask_pg_page) + 1
+        )
+    );
+
+  a_pg_end_after_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_end && !len_zero[mask_pg_ctx] |->
+      bitmap_end[mask_pg_ctx] || bitmap_done[mask_pg_ctx] ||
+      (leaf_last[mask_pg_ctx] == qp[mask_pg_ctx] / 64 && !leaf_valid[mask_pg_ctx]))
+  else $error("aw_mask: ctx %0d ended before its bitmap leaves", mask_pg_ctx);
+
+  a_pg_last_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_end |-> last_seen[mask_pg_ctx] || (mask_pg_visit && mask_pg_last) ||
+      (visits[mask_pg_ctx] == 0 && !mask_pg_visit))
+  else $error("aw_mask: ctx %0d ended without a last page", mask_pg_ctx);
+
+  a_pg_tail_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && mask_pg_end && append[mask_pg_ctx] && !len_zero[mask_pg_ctx] |->
+      mask_pg_tail || sent_page[mask_pg_ctx][qp[mask_pg_ctx]])
+  else $error("aw_mask: ctx %0d ended without its tail page", mask_pg_ctx);
+
+  a_pg_len_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire && len_zero[mask_pg_ctx] |-> !mask_pg_visit && !mask_pg_tail && mask_pg_end)
+  else $error("aw_mask: ctx %0d token of a job without tokens", mask_pg_ctx);
+
+  // ---- Errors ----
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_err_valid |-> mask_err_rank[19:17] == 3'd1 && mask_err_rank[1:0] == 2'd0 &&
+      mask_err_rank[16:3] == 14'd0 && (mask_err_code == 2'd2 || mask_err_code == 2'd3))
+  else $error("aw_mask: error code %0d rank %h", mask_err_code, mask_err_rank);
+
+  a_err_no_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_err_valid |-> !mask_setup_done[mask_err_ctx])
+  else $error("aw_mask: ctx %0d error after setup done", mask_err_ctx);
+
+  // ---- Reset ----
+  a_reset_quiet :
+  assert property (@(posedge clk) started && !rst_n |-> !mask_rd_valid && !mask_pg_valid && !mask_err_valid)
+  else $error("aw_mask: valid in reset");
+
+endmodule

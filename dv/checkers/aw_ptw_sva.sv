@@ -1,0 +1,160 @@
+// ============================================================================
+// aw_ptw_sva.sv : Translation handshake and stream checker
+// ============================================================================
+
+module aw_ptw_sva #(
+    parameter VARIANT = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        csr_start_valid,
+    input logic [ 1:0] csr_start_ctx,
+    input logic        ptw_rd_valid,
+    input logic        fetch_rd_ready,
+    input logic [47:0] ptw_rd_addr,
+    input logic [ 4:0] ptw_rd_beats,
+    input logic [ 1:0] ptw_rd_ctx,
+    input logic        ptw_rd_urgent,
+    input logic [ 7:0] ptw_rd_user,
+    input logic        mask_pg_valid,
+    input logic        ptw_pg_ready,
+    input logic [ 1:0] mask_pg_ctx,
+    input logic        ptw_pg_valid,
+    input logic        sched_pg_ready,
+    input logic [ 1:0] ptw_pg_ctx,
+    input logic [13:0] ptw_pg_page,
+    input logic [14:0] ptw_pg_idx,
+    input logic [ 6:0] ptw_pg_count,
+    input logic        ptw_pg_visit,
+    input logic        ptw_pg_last,
+    input logic        ptw_pg_tail,
+    input logic        ptw_pg_end,
+    input logic [47:0] ptw_pg_addr,
+    input logic [31:0] ptw_pg_kscale,
+    input logic [31:0] ptw_pg_vscale,
+    input logic [ 1:0] ptw_pg_fault,
+    input logic        ptw_tail_valid,
+    input logic [ 1:0] ptw_tail_ctx,
+    input logic [14:0] ptw_tail_idx,
+    input logic [47:0] ptw_tail_addr,
+    input logic [ 3:0] ptw_ctx_busy
+);
+
+  localparam CTX = 4;
+  localparam logic [31:0] FP_ONE = 32'h3F80_0000;
+
+  wire in_fire = mask_pg_valid && ptw_pg_ready;
+  wire out_fire = ptw_pg_valid && sched_pg_ready;
+
+  // ---- Per-context stream state ----
+  logic started = 1'b0;
+  int pending[CTX];
+  int last_idx[CTX];
+  bit closed[CTX];
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        pending[c] <= 0;
+        closed[c]  <= 1'b1;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (csr_start_valid && csr_start_ctx == c) begin
+          pending[c]  <= 0;
+          last_idx[c] <= -1;
+          closed[c]   <= 1'b0;
+        end else begin
+          pending[c] <= pending[c] + int'(in_fire && mask_pg_ctx == c) - int'(out_fire && ptw_pg_ctx == c);
+          if (out_fire && ptw_pg_ctx == c) begin
+            last_idx[c] <= int'(ptw_pg_idx);
+            if (ptw_pg_end || ptw_pg_fault != 2'd0) closed[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---- Control known ----
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {ptw_rd_valid, ptw_pg_valid, ptw_pg_ready, ptw_tail_valid, ptw_ctx_busy}
+  ))
+  else $error("aw_ptw: unknown control");
+
+  // ---- Line reads ----
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_rd_valid && !fetch_rd_ready |=> ptw_rd_valid && $stable(
+      {ptw_rd_addr, ptw_rd_beats, ptw_rd_ctx, ptw_rd_urgent, ptw_rd_user}
+  ))
+  else $error("aw_ptw: line read withdrawn or changed");
+
+  a_rd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_rd_valid |-> ptw_rd_beats == 5'd1 && ptw_rd_addr[5:0] == 6'd0)
+  else $error("aw_ptw: line read %h x %0d", ptw_rd_addr, ptw_rd_beats);
+
+  a_rd_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_rd_valid |-> ptw_ctx_busy[ptw_rd_ctx])
+  else $error("aw_ptw: ctx %0d line read while not busy", ptw_rd_ctx);
+
+  // ---- Translated tokens ----
+  a_pg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_pg_valid && !sched_pg_ready |=> ptw_pg_valid && $stable(
+      {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last, ptw_pg_tail,
+       ptw_pg_end, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale, ptw_pg_fault}
+  ))
+  else $error("aw_ptw: token withdrawn or changed");
+
+  a_pg_not_invented :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> pending[ptw_pg_ctx] > 0)
+  else $error("aw_ptw: ctx %0d token out that never came in", ptw_pg_ctx);
+
+  a_pg_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> !closed[ptw_pg_ctx] && int'(ptw_pg_idx) >= last_idx[ptw_pg_ctx])
+  else
+    $error(
+        "aw_ptw: ctx %0d token idx %0d out of order or after its end or fault",
+        ptw_pg_ctx,
+        ptw_pg_idx
+    );
+
+  a_pg_fault_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_pg_valid |-> ptw_pg_fault != 2'd3 && (ptw_pg_fault == 2'd0 || ptw_pg_visit || ptw_pg_tail))
+  else $error("aw_ptw: fault %0d on a token that needs no translation", ptw_pg_fault);
+
+  a_pg_scale_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_pg_valid && VARIANT == 0 |-> ptw_pg_kscale == FP_ONE && ptw_pg_vscale == FP_ONE)
+  else $error("aw_ptw: scale other than 1.0 in -B16");
+
+  a_pg_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_pg_valid |-> ptw_ctx_busy[ptw_pg_ctx])
+  else $error("aw_ptw: ctx %0d token offered while not busy", ptw_pg_ctx);
+
+  a_in_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fire |=> ptw_ctx_busy[$past(mask_pg_ctx)])
+  else $error("aw_ptw: token taken in but context not busy");
+
+  // ---- Tail handover ----
+  a_tail_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_tail_valid == (out_fire && ptw_pg_tail && ptw_pg_fault == 2'd0))
+  else $error("aw_ptw: tail pulse does not match a clean tail token leaving");
+
+  a_tail_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw_tail_valid |-> ptw_tail_ctx == ptw_pg_ctx && ptw_tail_idx == ptw_pg_idx && ptw_tail_addr == ptw_pg_addr)
+  else $error("aw_ptw: tail fields differ from the token");
+
+  // ---- Reset ----
+  a_reset_quiet :
+  assert property (@(posedge clk) started && !rst_n |-> !ptw_rd_valid && !ptw_pg_valid && !ptw_tail_valid)
+  else $error("aw_ptw: valid in reset");
+
+endmodule

@@ -1,0 +1,162 @@
+// ============================================================================
+// aw_mask_bits.v : one context's bitmap summary, leaf flags and ranks
+// ============================================================================
+
+module aw_mask_bits (
+    clk,
+    rst_n,
+    start_valid,
+    load_valid,
+    load_summary,
+    flag_valid,
+    flag_line,
+    flag_any,
+    flag_masked,
+    scan_valid,
+    scan_leaves,
+    scan_qbit,
+    clear_valid,
+    clear_index,
+    query_group,
+    query_base,
+    query_bits,
+    pending,
+    scan_done
+);
+
+  localparam GROUPS = 32;
+
+  // ---- Ports ----
+  input wire clk;
+  input wire rst_n;
+  input wire start_valid;
+  input wire load_valid;
+  input wire [255:0] load_summary;
+  input wire flag_valid;
+  input wire [4:0] flag_line;
+  input wire [7:0] flag_any;
+  input wire [7:0] flag_masked;
+  input wire scan_valid;
+  input wire [8:0] scan_leaves;
+  input wire scan_qbit;
+  input wire clear_valid;
+  input wire [7:0] clear_index;
+  input wire [4:0] query_group;
+  output wire [7:0] query_base;
+  output wire [7:0] query_bits;
+  output wire [255:0] pending;
+  output reg scan_done;
+
+  // ---- Storage ----
+  // Leaves are stored by rank (their order among the set summary bits), so
+  // the scan below records the rank of each summary group's first leaf.
+  reg [255:0] summary;
+  reg [255:0] leaf_nonzero;
+  reg [7:0] line0_masked;
+  reg [255:0] effective;
+  reg [7:0] rank_base[0:GROUPS-1];
+
+  // ---- Scan state ----
+  reg scan_on;
+  reg [5:0] scan_group;
+  reg [8:0] scan_rank;
+
+  // ---- Next summary group with a set bit ----
+  reg [GROUPS-1:0] group_any;
+  reg [GROUPS-1:0] group_open;
+  reg group_found;
+  reg [4:0] group_next;
+  integer group;
+
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_any[group]  = |summary[group*8+:8];
+      group_open[group] = group_any[group] && ({1'b0, group[4:0]} >= scan_group);
+    end
+    group_found = |group_open;
+    group_next  = 5'd0;
+    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
+      if (group_open[group]) begin
+        group_next = group[4:0];
+      end
+    end
+  end
+
+  // ---- Deposit of leaf flags onto the group's summary bits ----
+  wire [7:0] group_bits = summary[group_next*8+:8];
+  wire [263:0] flags_padded = {8'd0, leaf_nonzero};
+  wire [7:0] flags_window = scan_rank[8] ? 8'd0 : flags_padded[{1'b0, scan_rank[7:0]}+:8];
+  reg [7:0] group_effective;
+  reg [3:0] group_count;
+  integer bit_pos;
+
+  always @(*) begin
+    group_count = 4'd0;
+    group_effective = 8'd0;
+    for (bit_pos = 0; bit_pos < 8; bit_pos = bit_pos + 1) begin
+      if (group_bits[bit_pos]) begin
+        group_effective[bit_pos] = flags_window[group_count[2:0]];
+        group_count = group_count + 4'd1;
+      end
+    end
+  end
+
+  // ---- Control ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_on   <= 1'b0;
+      scan_done <= 1'b0;
+    end else if (start_valid) begin
+      scan_on   <= 1'b0;
+      scan_done <= 1'b0;
+    end else if (scan_valid) begin
+      scan_on <= 1'b1;
+    end else if (scan_on && !group_found) begin
+      scan_on   <= 1'b0;
+      scan_done <= 1'b1;
+    end
+  end
+
+  // ---- Storage updates ----
+  wire [7:0] last_rank = scan_leaves[7:0] - 8'd1;
+
+  always @(posedge clk) begin
+    if (start_valid) begin
+      effective <= 256'd0;
+    end else if (scan_on && group_found) begin
+      effective[group_next*8+:8] <= group_effective;
+    end else if (clear_valid) begin
+      effective[clear_index] <= 1'b0;
+    end
+
+    if (load_valid) begin
+      summary <= load_summary;
+    end
+
+    if (flag_valid) begin
+      leaf_nonzero[flag_line*8+:8] <= flag_any;
+      if (flag_line == 5'd0) begin
+        line0_masked <= flag_masked;
+      end
+    end
+
+    // The query page's leaf is the last one. Its flag from the header burst
+    // was taken before the leaf count was known, so it is replaced here.
+    if (scan_valid) begin
+      scan_group <= 6'd0;
+      scan_rank  <= 9'd0;
+      if (scan_qbit && (scan_leaves != 9'd0) && (scan_leaves <= 9'd8)) begin
+        leaf_nonzero[last_rank] <= line0_masked[last_rank[2:0]];
+      end
+    end else if (scan_on && group_found) begin
+      rank_base[group_next] <= scan_rank[7:0];
+      scan_rank             <= scan_rank + {5'd0, group_count};
+      scan_group            <= {1'b0, group_next} + 6'd1;
+    end
+  end
+
+  assign pending    = effective;
+  assign query_base = rank_base[query_group];
+  assign query_bits = summary[query_group*8+:8];
+
+endmodule

@@ -1,0 +1,380 @@
+// ============================================================================
+// aw_mask_gen.v : one context's ascending visited-page generator
+// ============================================================================
+
+module aw_mask_gen (
+    clk,
+    rst_n,
+    start_valid,
+    start_len_zero,
+    start_qp,
+    start_qcount,
+    start_append,
+    cfg_valid,
+    cfg_win_en,
+    cfg_window,
+    cfg_dil_n,
+    cfg_dil_d,
+    cfg_globals_n,
+    cfg_globals,
+    setup_done,
+    cancel,
+    leaf_valid,
+    leaf_group,
+    leaf_bits,
+    leaf_pop,
+    bitmap_done,
+    tok_valid,
+    tok_take,
+    tok_page,
+    tok_idx,
+    tok_count,
+    tok_visit,
+    tok_last,
+    tok_tail,
+    tok_end,
+    busy
+);
+
+  `include "aw_params.vh"
+
+  localparam CAND_W = AW_PAGE_W + 1;
+  localparam [CAND_W-1:0] NONE = {1'b1, {(AW_PAGE_W) {1'b0}}};
+  localparam GLOBALS = 8;
+  localparam DIV_STEPS = AW_PAGE_W;
+
+  // ---- Phases ----
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PH_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PH_WAIT = 3'd1;
+  localparam [PHASE_W-1:0] PH_PREP = 3'd2;
+  localparam [PHASE_W-1:0] PH_RUN = 3'd3;
+  localparam [PHASE_W-1:0] PH_TAIL = 3'd4;
+  localparam [PHASE_W-1:0] PH_TERM = 3'd5;
+  localparam [PHASE_W-1:0] PH_DONE = 3'd6;
+
+  // ---- Ports ----
+  input wire clk;
+  input wire rst_n;
+  input wire start_valid;
+  input wire start_len_zero;
+  input wire [AW_PAGE_W-1:0] start_qp;
+  input wire [AW_COUNT_W-1:0] start_qcount;
+  input wire start_append;
+  input wire cfg_valid;
+  input wire cfg_win_en;
+  input wire [7:0] cfg_window;
+  input wire [6:0] cfg_dil_n;
+  input wire [6:0] cfg_dil_d;
+  input wire [3:0] cfg_globals_n;
+  input wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
+  input wire setup_done;
+  input wire cancel;
+  input wire leaf_valid;
+  input wire [7:0] leaf_group;
+  input wire [63:0] leaf_bits;
+  output wire leaf_pop;
+  input wire bitmap_done;
+  output reg tok_valid;
+  input wire tok_take;
+  output reg [AW_PAGE_W-1:0] tok_page;
+  output reg [AW_IDX_W-1:0] tok_idx;
+  output reg [AW_COUNT_W-1:0] tok_count;
+  output reg tok_visit;
+  output reg tok_last;
+  output reg tok_tail;
+  output reg tok_end;
+  output wire busy;
+
+  // ---- Job state ----
+  reg [PHASE_W-1:0] phase;
+  reg [AW_PAGE_W-1:0] qp;
+  reg [AW_COUNT_W-1:0] qcount;
+  reg append;
+  reg [AW_IDX_W-1:0] idx;
+  reg pend_ok;
+  reg [AW_PAGE_W-1:0] pend_page;
+
+  // ---- Source state ----
+  reg win_ok;
+  reg [AW_PAGE_W-1:0] win_page;
+  reg dil_ok;
+  reg [AW_PAGE_W-1:0] dil_page;
+  reg [AW_PAGE_W-1:0] dil_last;
+  reg [6:0] dil_n;
+  reg [6:0] dil_d;
+  reg [GLOBALS-1:0] glb_pend;
+  reg [AW_PAGE_W-1:0] glb_page[0:GLOBALS-1];
+  reg leaf_ok;
+  reg [7:0] leaf_grp;
+  reg [63:0] leaf_rem;
+
+  // ---- Dilated start (restoring remainder of qp by D) ----
+  reg [3:0] div_step;
+  reg [6:0] div_rem;
+  reg [12:0] dil_span;
+  wire [7:0] div_trial = {div_rem, qp[div_step]};
+  wire div_sub = div_trial >= {1'b0, dil_d};
+  wire [7:0] div_next = div_sub ? div_trial - {1'b0, dil_d} : div_trial;
+  wire [AW_PAGE_W:0] span_wide = {2'b00, dil_span};
+  wire span_fits = span_wide <= {1'b0, qp};
+  wire [AW_PAGE_W-1:0] dil_first = span_fits ? qp - {1'b0, dil_span} : {6'd0, div_next};
+
+  // ---- Stage 1: candidates of every source ----
+  reg [CAND_W-1:0] glb_min;
+  reg [CAND_W-1:0] glb_level1[0:3];
+  reg [CAND_W-1:0] glb_level2[0:1];
+  reg [CAND_W-1:0] glb_cand[0:GLOBALS-1];
+  integer g;
+
+  always @(*) begin
+    for (g = 0; g < GLOBALS; g = g + 1) begin
+      glb_cand[g] = glb_pend[g] ? {1'b0, glb_page[g]} : NONE;
+    end
+    for (g = 0; g < 4; g = g + 1) begin
+      glb_level1[g] = (glb_cand[2*g] < glb_cand[2*g+1]) ? glb_cand[2*g] : glb_cand[2*g+1];
+    end
+    for (g = 0; g < 2; g = g + 1) begin
+      glb_level2[g] = (glb_level1[2*g] < glb_level1[2*g+1]) ? glb_level1[2*g] : glb_level1[2*g+1];
+    end
+    glb_min = (glb_level2[0] < glb_level2[1]) ? glb_level2[0] : glb_level2[1];
+  end
+
+  wire leaf_found;
+  wire [5:0] leaf_index;
+  wire [63:0] leaf_rest;
+
+  aw_mask_leaf u_leaf (
+      .leaf (leaf_rem),
+      .found(leaf_found),
+      .index(leaf_index),
+      .rest (leaf_rest)
+  );
+
+  wire [AW_PAGE_W:0] dil_plus = {1'b0, dil_page} + {8'd0, dil_d};
+
+  reg [CAND_W-1:0] win_cand_s1;
+  reg [CAND_W-1:0] dil_cand_s1;
+  reg [CAND_W-1:0] glb_cand_s1;
+  reg [CAND_W-1:0] bmp_cand_s1;
+  reg [AW_PAGE_W-1:0] dil_plus_s1;
+  reg dil_plus_ok_s1;
+  reg [63:0] leaf_rest_s1;
+  reg leaf_rest_zero_s1;
+  reg fresh_s1;
+  reg known_s1;
+
+  wire step;
+  wire leaf_load;
+
+  always @(posedge clk) begin
+    win_cand_s1       <= win_ok ? {1'b0, win_page} : NONE;
+    dil_cand_s1       <= dil_ok ? {1'b0, dil_page} : NONE;
+    glb_cand_s1       <= glb_min;
+    bmp_cand_s1       <= (leaf_ok && leaf_found) ? {1'b0, leaf_grp, leaf_index} : NONE;
+    dil_plus_s1       <= dil_plus[AW_PAGE_W-1:0];
+    dil_plus_ok_s1    <= dil_plus <= {1'b0, dil_last};
+    leaf_rest_s1      <= leaf_rest;
+    leaf_rest_zero_s1 <= ~|leaf_rest;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_s1 <= 1'b0;
+      known_s1 <= 1'b0;
+    end else begin
+      fresh_s1 <= (phase == PH_RUN) && !step && !leaf_load && !cancel;
+      known_s1 <= leaf_ok || bitmap_done;
+    end
+  end
+
+  // ---- Stage 2: smallest candidate ----
+  wire [CAND_W-1:0] min_a = (win_cand_s1 < dil_cand_s1) ? win_cand_s1 : dil_cand_s1;
+  wire [CAND_W-1:0] min_b = (glb_cand_s1 < bmp_cand_s1) ? glb_cand_s1 : bmp_cand_s1;
+  wire [CAND_W-1:0] next_cand = (min_a < min_b) ? min_a : min_b;
+  wire next_none = next_cand[AW_PAGE_W];
+  wire [AW_PAGE_W-1:0] next_page = next_cand[AW_PAGE_W-1:0];
+
+  assign step = (phase == PH_RUN) && setup_done && fresh_s1 && known_s1 && !tok_valid && !cancel;
+
+  wire take_bmp = step && !next_none && (bmp_cand_s1 == next_cand);
+  wire leaf_empties = take_bmp && leaf_rest_zero_s1;
+  assign leaf_load = (phase == PH_RUN) && !cancel && leaf_valid && (leaf_empties || (!leaf_ok && !step));
+  assign leaf_pop = leaf_load;
+
+  // ---- Token of a visited page ----
+  wire [AW_COUNT_W-1:0] pend_count = (pend_page == qp) ? qcount : AW_PAGE_TOKENS[AW_COUNT_W-1:0];
+  wire pend_is_qp = pend_page == qp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase     <= PH_IDLE;
+      tok_valid <= 1'b0;
+      pend_ok   <= 1'b0;
+      win_ok    <= 1'b0;
+      dil_ok    <= 1'b0;
+      leaf_ok   <= 1'b0;
+      glb_pend  <= {GLOBALS{1'b0}};
+      idx       <= {AW_IDX_W{1'b0}};
+      div_step  <= 4'd0;
+    end else if (start_valid) begin
+      phase     <= start_len_zero ? PH_TERM : PH_WAIT;
+      tok_valid <= 1'b0;
+      pend_ok   <= 1'b0;
+      win_ok    <= 1'b0;
+      dil_ok    <= 1'b0;
+      leaf_ok   <= 1'b0;
+      glb_pend  <= {GLOBALS{1'b0}};
+      idx       <= {AW_IDX_W{1'b0}};
+    end else if (cancel) begin
+      phase     <= PH_IDLE;
+      tok_valid <= 1'b0;
+      leaf_ok   <= 1'b0;
+    end else begin
+      if (tok_valid && tok_take) begin
+        tok_valid <= 1'b0;
+      end
+
+      case (phase)
+        PH_WAIT: begin
+          if (cfg_valid) begin
+            phase    <= PH_PREP;
+            div_step <= DIV_STEPS[3:0] - 4'd1;
+            win_ok   <= cfg_win_en;
+            for (g = 0; g < GLOBALS; g = g + 1) begin
+              glb_pend[g] <= (g < cfg_globals_n) && (cfg_globals[g*AW_PAGE_W+:AW_PAGE_W] <= qp);
+            end
+          end
+        end
+
+        PH_PREP: begin
+          div_step <= div_step - 4'd1;
+          if (div_step == 4'd0) begin
+            phase  <= PH_RUN;
+            dil_ok <= (dil_n != 7'd0) && ({7'd0, dil_d} <= qp);
+          end
+        end
+
+        PH_RUN: begin
+          if (step) begin
+            if (!next_none) begin
+              if (win_cand_s1 == next_cand) begin
+                win_ok <= next_page != qp;
+              end
+              if (dil_cand_s1 == next_cand) begin
+                dil_ok <= dil_plus_ok_s1;
+              end
+              for (g = 0; g < GLOBALS; g = g + 1) begin
+                if (glb_page[g] == next_page) begin
+                  glb_pend[g] <= 1'b0;
+                end
+              end
+              pend_ok <= 1'b1;
+              if (pend_ok) begin
+                tok_valid <= 1'b1;
+                idx       <= idx + 1'b1;
+              end
+            end else if (pend_ok) begin
+              tok_valid <= 1'b1;
+              idx       <= idx + 1'b1;
+              phase     <= (append && !pend_is_qp) ? PH_TAIL : PH_DONE;
+            end else begin
+              phase <= append ? PH_TAIL : PH_TERM;
+            end
+          end
+          if (leaf_load) begin
+            leaf_ok <= 1'b1;
+          end else if (leaf_empties) begin
+            leaf_ok <= 1'b0;
+          end
+        end
+
+        PH_TAIL, PH_TERM: begin
+          if (!tok_valid) begin
+            tok_valid <= 1'b1;
+            phase     <= PH_DONE;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---- Datapath registers ----
+  always @(posedge clk) begin
+    if (start_valid) begin
+      qp     <= start_qp;
+      qcount <= start_qcount;
+      append <= start_append;
+    end
+
+    if ((phase == PH_WAIT) && cfg_valid) begin
+      win_page <= (qp >= {6'd0, cfg_window}) ? qp - {6'd0, cfg_window} : {AW_PAGE_W{1'b0}};
+      dil_n    <= cfg_dil_n;
+      dil_d    <= cfg_dil_d;
+      dil_last <= qp - {7'd0, cfg_dil_d};
+      div_rem  <= 7'd0;
+      for (g = 0; g < GLOBALS; g = g + 1) begin
+        glb_page[g] <= cfg_globals[g*AW_PAGE_W+:AW_PAGE_W];
+      end
+    end
+
+    if (phase == PH_PREP) begin
+      div_rem  <= div_next[6:0];
+      dil_span <= dil_n * dil_d;
+      if (div_step == 4'd0) begin
+        dil_page <= dil_first;
+      end
+    end
+
+    if ((phase == PH_RUN) && step && !next_none) begin
+      if (win_cand_s1 == next_cand) begin
+        win_page <= next_page + 1'b1;
+      end
+      if (dil_cand_s1 == next_cand) begin
+        dil_page <= dil_plus_s1;
+      end
+      pend_page <= next_page;
+    end
+
+    if (leaf_load) begin
+      leaf_grp <= leaf_group;
+      leaf_rem <= leaf_bits;
+    end else if (take_bmp) begin
+      leaf_rem <= leaf_rest_s1;
+    end
+
+    // token fields
+    if ((phase == PH_RUN) && step && pend_ok) begin
+      tok_page  <= pend_page;
+      tok_idx   <= idx;
+      tok_count <= pend_count;
+      tok_visit <= 1'b1;
+      tok_last  <= next_none;
+      tok_tail  <= append && pend_is_qp;
+      tok_end   <= next_none && !(append && !pend_is_qp);
+    end else if ((phase == PH_TAIL) && !tok_valid) begin
+      tok_page  <= qp;
+      tok_idx   <= idx;
+      tok_count <= qcount;
+      tok_visit <= 1'b0;
+      tok_last  <= 1'b0;
+      tok_tail  <= 1'b1;
+      tok_end   <= 1'b1;
+    end else if ((phase == PH_TERM) && !tok_valid) begin
+      tok_page  <= {AW_PAGE_W{1'b0}};
+      tok_idx   <= {AW_IDX_W{1'b0}};
+      tok_count <= {AW_COUNT_W{1'b0}};
+      tok_visit <= 1'b0;
+      tok_last  <= 1'b0;
+      tok_tail  <= 1'b0;
+      tok_end   <= 1'b1;
+    end
+  end
+
+  assign busy = (phase == PH_PREP) || (phase == PH_RUN) || (phase == PH_TAIL) ||
+      (phase == PH_TERM) || tok_valid;
+
+endmodule

@@ -1,0 +1,536 @@
+// ============================================================================
+// aw_mask_setup.v : mask descriptor reads, header check and leaf intake
+// ============================================================================
+
+module aw_mask_setup (
+    clk,
+    rst_n,
+    start_valid,
+    start_ctx,
+    start_urgent,
+    start_len_zero,
+    start_qp,
+    start_addr,
+    cancel,
+    mask_rd_valid,
+    fetch_rd_ready,
+    mask_rd_addr,
+    mask_rd_beats,
+    mask_rd_ctx,
+    mask_rd_urgent,
+    mask_rd_user,
+    fetch_rd_valid,
+    fetch_rd_data,
+    fetch_rd_err,
+    fetch_rd_last,
+    fetch_rd_ctx,
+    fetch_rd_user,
+    fetch_rd_beat,
+    mask_err_valid,
+    mask_err_ctx,
+    mask_err_code,
+    mask_err_rank,
+    cfg_valid,
+    cfg_win_en,
+    cfg_window,
+    cfg_dil_n,
+    cfg_dil_d,
+    cfg_globals_n,
+    cfg_globals,
+    load_valid,
+    load_ctx,
+    load_summary,
+    flag_valid,
+    flag_ctx,
+    flag_line,
+    flag_any,
+    flag_masked,
+    scan_valid,
+    scan_ctx,
+    scan_leaves,
+    scan_qbit,
+    scan_done,
+    store_valid,
+    store_ctx,
+    store_line,
+    store_data,
+    setup_done,
+    busy
+);
+
+  `include "aw_params.vh"
+  `include "aw_codes.vh"
+  `include "aw_formats.vh"
+
+  localparam CTX = AW_CTX_NUM;
+  localparam GLOBALS = AW_MH_GLOBALS;
+  localparam LINE_W = 6;
+  localparam [LINE_W-1:0] FIRST_LEAF_READ = 6'd2;
+  localparam [AW_BEATS_W-1:0] HEADER_BEATS = 5'd2;
+  localparam [AW_RANK_W-1:0] RANK_HEADER = {AW_PH_MASK, {(AW_IDX_W) {1'b0}}, AW_STEP_XLATE};
+  localparam [AW_RANK_W-1:0] RANK_LEAVES = {
+    AW_PH_MASK, {{(AW_IDX_W - 1) {1'b0}}, 1'b1}, AW_STEP_XLATE
+  };
+
+  // ---- Setup states ----
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_HEADER = 3'd1;
+  localparam [ST_W-1:0] ST_LEAVES = 3'd2;
+  localparam [ST_W-1:0] ST_SCAN = 3'd3;
+  localparam [ST_W-1:0] ST_DONE = 3'd4;
+  localparam [ST_W-1:0] ST_FAIL = 3'd5;
+
+  // ---- Ports ----
+  input wire clk;
+  input wire rst_n;
+  input wire start_valid;
+  input wire [AW_CTX_W-1:0] start_ctx;
+  input wire start_urgent;
+  input wire start_len_zero;
+  input wire [AW_PAGE_W-1:0] start_qp;
+  input wire [AW_ADDR_W-1:0] start_addr;
+  input wire [CTX-1:0] cancel;
+  output reg mask_rd_valid;
+  input wire fetch_rd_ready;
+  output reg [AW_ADDR_W-1:0] mask_rd_addr;
+  output reg [AW_BEATS_W-1:0] mask_rd_beats;
+  output reg [AW_CTX_W-1:0] mask_rd_ctx;
+  output reg mask_rd_urgent;
+  output reg [AW_USER_W-1:0] mask_rd_user;
+  input wire fetch_rd_valid;
+  input wire [AW_DATA_W-1:0] fetch_rd_data;
+  input wire fetch_rd_err;
+  input wire fetch_rd_last;
+  input wire [AW_CTX_W-1:0] fetch_rd_ctx;
+  input wire [AW_USER_W-1:0] fetch_rd_user;
+  input wire [AW_BEAT_IDX_W-1:0] fetch_rd_beat;
+  output reg mask_err_valid;
+  output reg [AW_CTX_W-1:0] mask_err_ctx;
+  output reg [AW_STATUS_W-1:0] mask_err_code;
+  output reg [AW_RANK_W-1:0] mask_err_rank;
+  output wire [CTX-1:0] cfg_valid;
+  output wire cfg_win_en;
+  output wire [7:0] cfg_window;
+  output wire [6:0] cfg_dil_n;
+  output wire [6:0] cfg_dil_d;
+  output wire [3:0] cfg_globals_n;
+  output wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
+  output wire load_valid;
+  output wire [AW_CTX_W-1:0] load_ctx;
+  output wire [255:0] load_summary;
+  output wire flag_valid;
+  output wire [AW_CTX_W-1:0] flag_ctx;
+  output wire [4:0] flag_line;
+  output reg [7:0] flag_any;
+  output reg [7:0] flag_masked;
+  output reg scan_valid;
+  output reg [AW_CTX_W-1:0] scan_ctx;
+  output reg [8:0] scan_leaves;
+  output reg scan_qbit;
+  input wire [CTX-1:0] scan_done;
+  output wire store_valid;
+  output wire [AW_CTX_W-1:0] store_ctx;
+  output wire [4:0] store_line;
+  output wire [AW_DATA_W-1:0] store_data;
+  output wire [CTX-1:0] setup_done;
+  output wire [CTX-1:0] busy;
+
+  // ---- Context records ----
+  reg [ST_W-1:0] state[0:CTX-1];
+  reg [AW_ADDR_W-1:0] base[0:CTX-1];
+  reg [CTX-1:0] urgent;
+  reg [7:0] query_group[0:CTX-1];
+  reg [AW_LEAF_W-1:0] query_mask[0:CTX-1];
+  reg [CTX-1:0] header_sent;
+  reg [CTX-1:0] line1_seen;
+  reg [CTX-1:0] query_bit;
+  reg [8:0] leaves[0:CTX-1];
+  reg [LINE_W-1:0] lines[0:CTX-1];
+  reg [LINE_W-1:0] next_line[0:CTX-1];
+  reg [LINE_W-1:0] lines_seen[0:CTX-1];
+  reg [2:0] bursts[0:CTX-1];
+  integer c;
+
+  // ============================================================================
+  // ---- Read requests ----
+  // ============================================================================
+  reg [CTX-1:0] want_header;
+  reg [CTX-1:0] want_leaves;
+  reg [AW_CTX_W-1:0] rr_next;
+  reg [AW_CTX_W-1:0] rr_ctx;
+  reg pick;
+  reg pick_urgent;
+  reg [AW_CTX_W-1:0] pick_ctx;
+  integer offset;
+
+  always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      want_header[c] = (state[c] == ST_HEADER) && !header_sent[c] && !cancel[c];
+      want_leaves[c] = (state[c] == ST_LEAVES) && (next_line[c] <= lines[c]) && !cancel[c];
+    end
+    pick = 1'b0;
+    pick_urgent = 1'b0;
+    pick_ctx = rr_next;
+    for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
+      rr_ctx = rr_next + offset[AW_CTX_W-1:0];
+      if (want_header[rr_ctx] || want_leaves[rr_ctx]) begin
+        pick = 1'b1;
+        pick_ctx = rr_ctx;
+      end
+    end
+    for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
+      rr_ctx = rr_next + offset[AW_CTX_W-1:0];
+      if ((want_header[rr_ctx] || want_leaves[rr_ctx]) && urgent[rr_ctx]) begin
+        pick_urgent = 1'b1;
+        pick_ctx = rr_ctx;
+      end
+    end
+  end
+
+  // ---- Burst of the picked context ----
+  wire [LINE_W-1:0] pick_line = next_line[pick_ctx];
+  wire [AW_ADDR_W-1:0] pick_addr = want_header[pick_ctx] ? base[pick_ctx] :
+      base[pick_ctx] + {{(AW_ADDR_W - LINE_W - AW_BEAT_SHIFT) {1'b0}}, pick_line, 6'd0};
+  wire [LINE_W:0] lines_left = {1'b0, lines[pick_ctx]} - {1'b0, pick_line} + 7'd1;
+  wire [LINE_W:0] page_left = 7'd64 - {1'b0, pick_addr[11:6]};
+  wire [LINE_W:0] beats_a = (lines_left < page_left) ? lines_left : page_left;
+  wire [AW_BEATS_W-1:0] beats_b = (beats_a < 7'd16) ? beats_a[AW_BEATS_W-1:0] : 5'd16;
+  wire [AW_BEATS_W-1:0] pick_beats = want_header[pick_ctx] ? HEADER_BEATS : beats_b;
+  wire load_request = pick && (!mask_rd_valid || fetch_rd_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_rd_valid <= 1'b0;
+      rr_next       <= {AW_CTX_W{1'b0}};
+    end else begin
+      if (load_request) begin
+        mask_rd_valid <= 1'b1;
+        if (!pick_urgent) begin
+          rr_next <= pick_ctx + 1'b1;
+        end
+      end else if (fetch_rd_ready) begin
+        mask_rd_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_request) begin
+      mask_rd_addr   <= pick_addr;
+      mask_rd_beats  <= pick_beats;
+      mask_rd_ctx    <= pick_ctx;
+      mask_rd_urgent <= urgent[pick_ctx];
+      mask_rd_user   <= want_header[pick_ctx] ? {AW_USER_W{1'b0}} : {2'b00, pick_line};
+    end
+  end
+
+  // ============================================================================
+  // ---- Returned beats (stage 1) ----
+  // ============================================================================
+  reg b1_valid;
+  reg [AW_CTX_W-1:0] b1_ctx;
+  reg [7:0] b1_line;
+  reg b1_err;
+  reg b1_last;
+  reg [AW_DATA_W-1:0] b1_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_valid <= 1'b0;
+    end else begin
+      b1_valid <= fetch_rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_rd_valid) begin
+      b1_ctx  <= fetch_rd_ctx;
+      b1_line <= fetch_rd_user + {4'd0, fetch_rd_beat};
+      b1_err  <= fetch_rd_err;
+      b1_last <= fetch_rd_last;
+      b1_data <= fetch_rd_data;
+    end
+  end
+
+  wire b1_live = b1_valid && ((state[b1_ctx] == ST_HEADER) || (state[b1_ctx] == ST_LEAVES));
+  wire b1_header = b1_line == 8'd0;
+  wire [4:0] b1_slot = b1_line[4:0] - 5'd1;
+
+  // ---- Leaf line into the store ----
+  assign store_valid = b1_live && !b1_header && !b1_err;
+  assign store_ctx   = b1_ctx;
+  assign store_line  = b1_slot;
+  assign store_data  = b1_data;
+
+  // ---- Leaf flags ----
+  // Only the query page's leaf is limited to pages up to qp. It is the last
+  // leaf, with rank leaves - 1.
+  wire [8:0] b1_last_rank = leaves[b1_ctx] - 9'd1;
+  reg [7:0] b1_rank;
+  reg [AW_LEAF_W-1:0] b1_word;
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < 8; slot = slot + 1) begin
+      b1_word = b1_data[slot*AW_LEAF_W+:AW_LEAF_W];
+      b1_rank = {b1_slot, slot[2:0]};
+      flag_masked[slot] = |(b1_word & query_mask[b1_ctx]);
+      if ((b1_slot != 5'd0) && query_bit[b1_ctx] && ({1'b0, b1_rank} == b1_last_rank)) begin
+        flag_any[slot] = flag_masked[slot];
+      end else begin
+        flag_any[slot] = |b1_word;
+      end
+    end
+  end
+
+  assign flag_valid = store_valid;
+  assign flag_ctx   = b1_ctx;
+  assign flag_line  = b1_slot;
+
+  // ---- Header check ----
+  wire [AW_DATA_W-1:0] header = b1_data;
+  wire [3:0] header_g = header[AW_MH_G_LSB+:AW_MH_G_W];
+  wire [7:0] header_n = header[AW_MH_N_LSB+:AW_MH_N_W];
+  wire [7:0] header_d = header[AW_MH_D_LSB+:AW_MH_D_W];
+  wire header_bitmap = header[AW_MH_BITMAP_BIT];
+  reg globals_ok;
+  reg [GLOBALS*AW_PAGE_W-1:0] header_globals;
+  integer g;
+
+  always @(*) begin
+    globals_ok = 1'b1;
+    for (g = 0; g < GLOBALS; g = g + 1) begin
+      header_globals[g*AW_PAGE_W+:AW_PAGE_W] = header[AW_MH_GLOBAL_LSB+g*AW_MH_GLOBAL_W+:AW_PAGE_W];
+      if ((g < header_g) &&
+          (|header[AW_MH_GLOBAL_LSB+g*AW_MH_GLOBAL_W+AW_PAGE_W+:AW_MH_GLOBAL_W-AW_PAGE_W])) begin
+        globals_ok = 1'b0;
+      end
+    end
+  end
+
+  wire header_ok = (header[AW_MH_RSVD0_LSB+:AW_MH_RSVD0_W] == {AW_MH_RSVD0_W{1'b0}}) &&
+      (header[AW_MH_RSVD1_LSB+:AW_MH_RSVD1_W] == {AW_MH_RSVD1_W{1'b0}}) &&
+      (header[AW_MH_RSVD2_LSB+:AW_MH_RSVD2_W] == {AW_MH_RSVD2_W{1'b0}}) &&
+      (header_n <= AW_MH_N_MAX[7:0]) &&
+      ((header_n == 8'd0) || ((header_d != 8'd0) && (header_d <= AW_MH_D_MAX[7:0]))) &&
+      (header_g <= AW_MH_G_MAX[3:0]) && globals_ok;
+
+  // ---- Summary bits up to the query page and their byte counts ----
+  wire [255:0] summary_limit = {256{1'b1}} >> (8'd255 - query_group[b1_ctx]);
+  wire [255:0] header_summary = header_bitmap ?
+      (header[AW_MH_SUMMARY_LSB+:AW_MH_SUMMARY_W] & summary_limit) : 256'd0;
+  reg [127:0] byte_counts;
+  integer byte_pos;
+  integer bit_pos;
+
+  always @(*) begin
+    for (byte_pos = 0; byte_pos < 32; byte_pos = byte_pos + 1) begin
+      byte_counts[byte_pos*4+:4] = 4'd0;
+      for (bit_pos = 0; bit_pos < 8; bit_pos = bit_pos + 1) begin
+        byte_counts[byte_pos*4+:4] = byte_counts[byte_pos*4+:4] +
+            {3'd0, header_summary[byte_pos*8+bit_pos]};
+      end
+    end
+  end
+
+  // ============================================================================
+  // ---- Stage 2: bookkeeping and errors ----
+  // ============================================================================
+  reg h2_valid;
+  reg [AW_CTX_W-1:0] h2_ctx;
+  reg [7:0] h2_line;
+  reg h2_err;
+  reg h2_last;
+  reg h2_ok;
+  reg h2_win_en;
+  reg [7:0] h2_window;
+  reg [6:0] h2_dil_n;
+  reg [6:0] h2_dil_d;
+  reg [3:0] h2_globals_n;
+  reg [GLOBALS*AW_PAGE_W-1:0] h2_globals;
+  reg [255:0] h2_summary;
+  reg [127:0] h2_counts;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h2_valid <= 1'b0;
+    end else begin
+      h2_valid <= b1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b1_valid) begin
+      h2_ctx  <= b1_ctx;
+      h2_line <= b1_line;
+      h2_err  <= b1_err;
+      h2_last <= b1_last;
+    end
+    if (b1_valid && b1_header) begin
+      h2_ok        <= header_ok;
+      h2_win_en    <= header[AW_MH_WIN_EN_BIT];
+      h2_window    <= header[AW_MH_W_LSB+:AW_MH_W_W];
+      h2_dil_n     <= header_n[6:0];
+      h2_dil_d     <= header_d[6:0];
+      h2_globals_n <= header_g;
+      h2_globals   <= header_globals;
+      h2_summary   <= header_summary;
+      h2_counts    <= byte_counts;
+    end
+  end
+
+  reg [8:0] h2_leaves;
+  integer part;
+
+  always @(*) begin
+    h2_leaves = 9'd0;
+    for (part = 0; part < 32; part = part + 1) begin
+      h2_leaves = h2_leaves + {5'd0, h2_counts[part*4+:4]};
+    end
+  end
+
+  wire [LINE_W-1:0] h2_lines = h2_leaves[8:3] + {5'd0, |h2_leaves[2:0]};
+  wire h2_live = h2_valid && ((state[h2_ctx] == ST_HEADER) || (state[h2_ctx] == ST_LEAVES));
+  wire h2_header = h2_line == 8'd0;
+  wire h2_header_good = h2_live && h2_header && !h2_err && h2_ok;
+  wire h2_header_bad = h2_live && h2_header && (h2_err || !h2_ok);
+  wire h2_leaf_bad = h2_live && !h2_header && h2_err &&
+      ((h2_line != 8'd1) || (leaves[h2_ctx] != 9'd0));
+
+  assign cfg_win_en    = h2_win_en;
+  assign cfg_window    = h2_window;
+  assign cfg_dil_n     = h2_dil_n;
+  assign cfg_dil_d     = h2_dil_d;
+  assign cfg_globals_n = h2_globals_n;
+  assign cfg_globals   = h2_globals;
+  assign load_valid    = h2_header_good;
+  assign load_ctx      = h2_ctx;
+  assign load_summary  = h2_summary;
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTX; ctx = ctx + 1) begin : g_cfg
+      assign cfg_valid[ctx] = h2_header_good && (h2_ctx == ctx);
+      assign setup_done[ctx] = state[ctx] == ST_DONE;
+      assign busy[ctx] = (state[ctx] == ST_HEADER) || (state[ctx] == ST_LEAVES) ||
+          (state[ctx] == ST_SCAN) || (bursts[ctx] != 3'd0);
+    end
+  endgenerate
+
+  // ---- Errors ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_err_valid <= 1'b0;
+    end else begin
+      mask_err_valid <= (h2_header_bad || h2_leaf_bad) && !cancel[h2_ctx];
+    end
+  end
+
+  always @(posedge clk) begin
+    mask_err_ctx  <= h2_ctx;
+    mask_err_code <= (h2_header && !h2_err) ? AW_ST_BADDESC : AW_ST_BUSERR;
+    mask_err_rank <= h2_header ? RANK_HEADER : RANK_LEAVES;
+  end
+
+  // ============================================================================
+  // ---- Context state ----
+  // ============================================================================
+  reg [CTX-1:0] leaves_in;
+  reg scan_pick;
+  reg [AW_CTX_W-1:0] scan_pick_ctx;
+
+  always @(*) begin
+    scan_pick = 1'b0;
+    scan_pick_ctx = {AW_CTX_W{1'b0}};
+    for (c = CTX - 1; c >= 0; c = c - 1) begin
+      leaves_in[c] = (state[c] == ST_LEAVES) && !cancel[c] && (next_line[c] > lines[c]) &&
+          ((lines[c] == {LINE_W{1'b0}}) ||
+           (line1_seen[c] && (lines_seen[c] == lines[c] - 6'd1)));
+      if (leaves_in[c]) begin
+        scan_pick = 1'b1;
+        scan_pick_ctx = c[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+      for (c = 0; c < CTX; c = c + 1) begin
+        state[c]  <= ST_IDLE;
+        bursts[c] <= 3'd0;
+      end
+      header_sent <= {CTX{1'b0}};
+      line1_seen  <= {CTX{1'b0}};
+      urgent      <= {CTX{1'b0}};
+      query_bit   <= {CTX{1'b0}};
+    end else begin
+      scan_valid <= scan_pick;
+      for (c = 0; c < CTX; c = c + 1) begin
+
+        // burst count
+        bursts[c] <= bursts[c] + {2'd0, load_request && (pick_ctx == c[AW_CTX_W-1:0])} -
+            {2'd0, h2_valid && h2_last && (h2_ctx == c[AW_CTX_W-1:0])};
+
+        if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
+          state[c]       <= start_len_zero ? ST_DONE : ST_HEADER;
+          urgent[c]      <= start_urgent;
+          header_sent[c] <= 1'b0;
+          line1_seen[c]  <= 1'b0;
+        end else if (cancel[c] && (state[c] != ST_DONE) && (state[c] != ST_IDLE)) begin
+          state[c] <= ST_FAIL;
+        end else begin
+          if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && want_header[c]) begin
+            header_sent[c] <= 1'b1;
+          end
+          if (h2_valid && (h2_ctx == c[AW_CTX_W-1:0]) && (h2_line == 8'd1)) begin
+            line1_seen[c] <= 1'b1;
+          end
+          if ((h2_header_bad || h2_leaf_bad) && (h2_ctx == c[AW_CTX_W-1:0])) begin
+            state[c] <= ST_FAIL;
+          end else if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
+            state[c]     <= ST_LEAVES;
+            query_bit[c] <= h2_summary[query_group[c]];
+          end else if (scan_pick && (scan_pick_ctx == c[AW_CTX_W-1:0])) begin
+            state[c] <= ST_SCAN;
+          end else if ((state[c] == ST_SCAN) && scan_done[c]) begin
+            state[c] <= ST_DONE;
+          end
+        end
+      end
+    end
+  end
+
+  // ---- Context datapath ----
+  always @(posedge clk) begin
+    if (scan_pick) begin
+      scan_ctx    <= scan_pick_ctx;
+      scan_leaves <= leaves[scan_pick_ctx];
+      scan_qbit   <= query_bit[scan_pick_ctx];
+    end
+    for (c = 0; c < CTX; c = c + 1) begin
+      if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
+        base[c]        <= start_addr;
+        query_group[c] <= start_qp[AW_PAGE_W-1:6];
+        query_mask[c]  <= {AW_LEAF_W{1'b1}} >> (6'd63 - start_qp[5:0]);
+        leaves[c]      <= 9'd0;
+        lines[c]       <= {LINE_W{1'b0}};
+        next_line[c]   <= FIRST_LEAF_READ;
+        lines_seen[c]  <= {LINE_W{1'b0}};
+      end else begin
+        if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
+          leaves[c] <= h2_leaves;
+          lines[c]  <= h2_lines;
+        end
+        if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && !want_header[c]) begin
+          next_line[c] <= next_line[c] + {1'b0, pick_beats};
+        end
+        if (h2_valid && (h2_ctx == c[AW_CTX_W-1:0]) && (h2_line > 8'd1)) begin
+          lines_seen[c] <= lines_seen[c] + 6'd1;
+        end
+      end
+    end
+  end
+
+endmodule
