@@ -428,7 +428,9 @@ Fields that a variant or the flags do not use are not checked (SCADDR in
 
 The mask descriptor is 128-byte aligned. Its first 64-byte line is the
 header. Leaf words follow from the second line on. The first two lines are
-always read together as one burst, even when BITMAP is clear. The header's fields are
+always read together as one burst, even when BITMAP is clear. A read error
+on the second line counts only when the job needs a leaf word from it, as one
+of the leaf line reads of section 10.2. The header's fields are
 listed below.
 
 .. list-table::

@@ -94,7 +94,7 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
 
   // Mask header, check and leaf lines
   if (!done && job.len > 0) begin
-    if (read_lines(job.maskaddr[47:0], 2)) begin
+    if (read_lines(job.maskaddr[47:0], 1)) begin
       status = AW_ST_BUSERR;
       done   = 1'b1;
     end else begin
@@ -108,7 +108,12 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
         if (mask.bitmap) begin
           int unsigned leaves;
           leaves = mask.leaf_index(qp / AW_PAGE_TOKENS + 1);
-          if (leaves > AW_MH_LEAVES_PER_BEAT && read_lines(
+          // The second line comes with the header, and its error counts
+          // only when a leaf word of it is needed.
+          if (leaves > 0 && read_lines(job.maskaddr[47:0] + 48'(AW_BEAT_BYTES), 1)) begin
+            status = AW_ST_BUSERR;
+            done   = 1'b1;
+          end else if (leaves > AW_MH_LEAVES_PER_BEAT && read_lines(
                   job.maskaddr[47:0] + 48'(2 * AW_BEAT_BYTES), (leaves - 1) / AW_MH_LEAVES_PER_BEAT
               )) begin
             status = AW_ST_BUSERR;

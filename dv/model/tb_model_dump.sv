@@ -521,8 +521,8 @@ module tb_model_dump;
     foreach (statuses[s]) begin
       if (statuses[s] == 0) begin
         errors++;
+        $display("MISMATCH no case ends with status %0d", s);
       end
-      $display("MISMATCH no case ends with status %0d", s);
     end
     if (appends < 4 || results < 12) begin
       errors++;

@@ -450,7 +450,7 @@ module tb_model_selftest;
     mem = base.clone();
     mem.rd_err[(MASK_ADDR+64)>>6] = 1'b1;
     e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
-    expect_outcome(e, AW_ST_BUSERR, 0, "mask line 1 error");
+    expect_outcome(e, AW_ST_OK, 21, "mask line 1 error without a needed leaf");
     mem = base.clone();
     mem.rd_err[(Q_ADDR+4032)>>6] = 1'b1;
     e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
@@ -486,6 +486,13 @@ module tb_model_selftest;
     job = make_job(8 * 64 * 64 + 1, 1'b0);
     e   = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
     expect_outcome(e, AW_ST_BUSERR, 0, "leaf line 2 needed");
+
+    // Line 1 comes with the header and fails only a job that needs a leaf
+    mem.rd_err.delete((MASK_ADDR+128)>>6);
+    mem.rd_err[(MASK_ADDR+64)>>6] = 1'b1;
+    job = make_job(64, 1'b0);
+    e   = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "leaf line 1 needed");
   endtask
 
   // ---- Append ----

@@ -192,7 +192,7 @@ def recompute(case):
     # Mask, append source and Q
     mask = None
     if job.len > 0:
-        if memory.read_fails(job.maskaddr, 2):
+        if memory.read_fails(job.maskaddr, 1):
             return fail(ST_BUSERR)
         mask = Mask(memory, job.maskaddr)
         if mask.bad:
@@ -200,6 +200,8 @@ def recompute(case):
         out.visited = mask.visited(job.qp)
         if mask.bitmap:
             leaves = len(mask.leaf_words(job.qp))
+            if leaves > 0 and memory.read_fails(job.maskaddr + 64, 1):
+                return fail(ST_BUSERR)
             if leaves > 8 and memory.read_fails(job.maskaddr + 128, (leaves - 1) // 8):
                 return fail(ST_BUSERR)
     if job.append and memory.read_fails(job.apaddr, 8):
