@@ -1,0 +1,672 @@
+// ============================================================================
+// aw_attn_sva.sv : Top-level invariants on pages, buffers and writes
+// ============================================================================
+
+module aw_attn_sva #(
+    parameter VARIANT = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rst_n_sync,
+    // Job start
+    input logic         csr_start_valid,
+    input logic [  1:0] csr_start_ctx,
+    input logic         csr_start_urgent,
+    input logic [511:0] csr_start_desc,
+    input logic [  3:0] sched_abort,
+    // Output tickets and records
+    input logic         csr_tkt_valid,
+    input logic         out_tkt_ready,
+    input logic [  1:0] csr_tkt_ctx,
+    input logic [  1:0] csr_tkt_mode,
+    input logic [ 47:0] csr_tkt_out_addr,
+    input logic [ 47:0] csr_tkt_rec_addr,
+    input logic         out_rec_done,
+    input logic [  1:0] out_rec_done_ctx,
+    // Page streams
+    input logic         mask_pg_valid,
+    input logic         ptw_pg_valid,
+    input logic         ptw_pg_ready,
+    input logic         sched_pg_ready,
+    input logic [  1:0] ptw_pg_ctx,
+    input logic [ 13:0] ptw_pg_page,
+    input logic [ 14:0] ptw_pg_idx,
+    input logic         ptw_pg_visit,
+    input logic         ptw_pg_end,
+    input logic [  1:0] ptw_pg_fault,
+    input logic         ptw_tail_valid,
+    input logic [  1:0] ptw_tail_ctx,
+    input logic [ 47:0] ptw_tail_addr,
+    // Slots and buffer halves
+    input logic         sched_alloc,
+    input logic [  1:0] sched_alloc_slot,
+    input logic         sched_kv_valid,
+    input logic         fetch_kv_ready,
+    input logic [  1:0] sched_kv_slot,
+    input logic [  1:0] sched_kv_ctx,
+    input logic [ 47:0] sched_kv_addr,
+    input logic         sched_kv_hold,
+    input logic [  3:0] kvbuf_slot_free,
+    input logic         fetch_buf_wr_en,
+    input logic [  1:0] fetch_buf_wr_slot,
+    input logic         fetch_buf_wr_half,
+    input logic         fetch_half_done,
+    input logic [  1:0] fetch_half_slot,
+    input logic         fetch_half_sel,
+    input logic         qk_buf_rd_en,
+    input logic [  1:0] qk_buf_rd_slot,
+    input logic         qk_k_release,
+    input logic [  1:0] qk_k_release_slot,
+    input logic         pv_buf_rd_en,
+    input logic [  1:0] pv_buf_rd_slot,
+    input logic         pv_v_release,
+    input logic [  1:0] pv_v_release_slot,
+    // Ports
+    input logic         s_axil_awready,
+    input logic         s_axil_wready,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_arready,
+    input logic         s_axil_rvalid,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  5:0] m_axi_arid,
+    input logic [ 47:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic         m_axi_arlock,
+    input logic [  3:0] m_axi_arcache,
+    input logic [  2:0] m_axi_arprot,
+    input logic [  3:0] m_axi_arqos,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic         m_axi_rlast,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  5:0] m_axi_awid,
+    input logic [ 47:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awcache,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [511:0] m_axi_wdata,
+    input logic [ 63:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  5:0] m_axi_bid,
+    input logic [  1:0] m_axi_bresp
+);
+
+  `include "aw_params.vh"
+  `include "aw_codes.vh"
+  `include "aw_formats.vh"
+
+  localparam int PAGE_BYTES = VARIANT == AW_VARIANT_I8 ? 16384 : 32768;
+  localparam int TICKETS = 8;
+
+  // Read by the testbench for its verdict
+  int         failures = 0;
+
+  // ---- Reset release ----
+  // Ports stay closed for two cycles after rst_n rises, while the reset
+  // synchronizer releases. The first edge is skipped, because a random start
+  // can hold the synchronized reset low with no falling edge, so the flops
+  // only reset there.
+  logic [1:0] released;
+  logic       first_edge_seen = 1'b0;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released <= 2'd0;
+    else if (released != 2'd3) released <= released + 2'd1;
+  end
+
+  wire closed = first_edge_seen && (!rst_n || released < 2'd2);
+
+  a_reset_ports_closed :
+  assert property (@(posedge clk) closed |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid)
+  else begin
+    failures++;
+    $error(
+        "aw_attn: a port is open during reset or its release (awready %b wready %b arready %b bvalid %b rvalid %b arvalid %b awvalid %b wvalid %b)",
+        $sampled(s_axil_awready), $sampled(s_axil_wready), $sampled(s_axil_arready),
+        $sampled(s_axil_bvalid), $sampled(s_axil_rvalid), $sampled(m_axi_arvalid),
+        $sampled(m_axi_awvalid), $sampled(m_axi_wvalid));
+  end
+
+  a_reset_ready_low :
+  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !m_axi_rready && !m_axi_bready)
+  else begin
+    failures++;
+    $error("aw_attn: rready or bready high in reset");
+  end
+
+  a_ready_high :
+  assert property (@(posedge clk) rst_n && released == 2'd3 |-> m_axi_rready && m_axi_bready)
+  else begin
+    failures++;
+    $error("aw_attn: rready or bready low outside reset");
+  end
+
+  // ---- Master port rules ----
+  wire [78:0] ar_payload = {
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arqos
+  };
+  wire [68:0] aw_payload = {
+    m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache
+  };
+  wire [576:0] w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+  wire [47:0] ar_last_beat = {m_axi_araddr[47:6], 6'd0} + {34'd0, m_axi_arlen, 6'd0};
+  wire [47:0] aw_last_beat = {m_axi_awaddr[47:6], 6'd0} + {34'd0, m_axi_awlen, 6'd0};
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      ar_payload
+  ))
+  else begin
+    failures++;
+    $error("aw_attn: read address withdrawn or changed before ready");
+  end
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      aw_payload
+  ))
+  else begin
+    failures++;
+    $error("aw_attn: write address withdrawn or changed before ready");
+  end
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      w_payload
+  ))
+  else begin
+    failures++;
+    $error("aw_attn: write data withdrawn or changed before ready");
+  end
+
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 && m_axi_arlen <= 8'd15 &&
+      m_axi_arcache == 4'b0011 && !m_axi_arlock && m_axi_arprot == 3'd0 && m_axi_arqos == 4'd0 &&
+      m_axi_araddr[5:0] == 6'd0 && ar_last_beat[47:12] == m_axi_araddr[47:12])
+  else begin
+    failures++;
+    $error("aw_attn: read burst at %h of %0d beats breaks the port rules", $sampled(m_axi_araddr),
+           $sampled(m_axi_arlen + 1));
+  end
+
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+      m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 && m_axi_awlen <= 8'd15 &&
+      m_axi_awcache == 4'b0011 && m_axi_awid <= AW_WID_APPEND &&
+      aw_last_beat[47:12] == m_axi_awaddr[47:12])
+  else begin
+    failures++;
+    $error("aw_attn: write burst at %h of %0d beats breaks the port rules", $sampled(m_axi_awaddr),
+           $sampled(m_axi_awlen + 1));
+  end
+
+  logic [6:0] reads_open;
+  logic [4:0] writes_open;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      reads_open  <= '0;
+      writes_open <= '0;
+    end else begin
+      reads_open <= reads_open + 7'(m_axi_arvalid && m_axi_arready) -
+                    7'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      writes_open <= writes_open + 5'(m_axi_awvalid && m_axi_awready) -
+                     5'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  a_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) reads_open <= 7'd32)
+  else begin
+    failures++;
+    $error("aw_attn: %0d read bursts outstanding", $sampled(reads_open));
+  end
+
+  a_writes_open :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) writes_open <= 5'd8)
+  else begin
+    failures++;
+    $error("aw_attn: %0d write bursts outstanding", $sampled(writes_open));
+  end
+
+  // ---- Context tracking ----
+  wire         start = csr_start_valid;
+  wire  [20:0] start_len = csr_start_desc[AW_DESC_LEN_LSB+:21];
+  wire         pg_fire = ptw_pg_valid && sched_pg_ready;
+  wire         tkt_fire = csr_tkt_valid && out_tkt_ready;
+  wire         ar_fire = m_axi_arvalid && m_axi_arready;
+  wire         aw_fire = m_axi_awvalid && m_axi_awready;
+  wire         b_fire = m_axi_bvalid && m_axi_bready;
+
+  logic [ 3:0] started;
+  logic [ 3:0] ticket_open;
+  logic [ 3:0] ctx_urgent;
+  logic [ 3:0] stream_ended;
+  logic [ 3:0] seen_visit;
+  logic [13:0] last_page                                       [4];
+  logic [14:0] visits                                          [4];
+  logic [14:0] query_page                                      [4];
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      started      <= '0;
+      ticket_open  <= '0;
+      ctx_urgent   <= '0;
+      stream_ended <= '0;
+      seen_visit   <= '0;
+      for (int c = 0; c < 4; c++) begin
+        last_page[c]  <= '0;
+        visits[c]     <= '0;
+        query_page[c] <= '0;
+      end
+    end else begin
+      if (pg_fire) begin
+        if (ptw_pg_visit) begin
+          seen_visit[ptw_pg_ctx] <= 1'b1;
+          last_page[ptw_pg_ctx]  <= ptw_pg_page;
+          visits[ptw_pg_ctx]     <= visits[ptw_pg_ctx] + 15'd1;
+        end
+        if (ptw_pg_end || ptw_pg_fault != AW_FAULT_NONE) stream_ended[ptw_pg_ctx] <= 1'b1;
+      end
+      if (tkt_fire) ticket_open[csr_tkt_ctx] <= 1'b0;
+      if (start) begin
+        started[csr_start_ctx]      <= 1'b1;
+        ticket_open[csr_start_ctx]  <= 1'b1;
+        ctx_urgent[csr_start_ctx]   <= csr_start_urgent;
+        stream_ended[csr_start_ctx] <= 1'b0;
+        seen_visit[csr_start_ctx]   <= 1'b0;
+        visits[csr_start_ctx]       <= '0;
+        query_page[csr_start_ctx]   <= start_len == 0 ? 15'd0 : 15'((start_len - 21'd1) >> 6);
+      end
+    end
+  end
+
+  // ---- Progress counts, printed by the testbench on a hang ----
+  int starts = 0;
+  int mask_offers = 0;
+  int mask_tokens = 0;
+  int tokens = 0;
+  int allocs = 0;
+  int halves_done = 0;
+  int tickets = 0;
+  int records_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n_sync) begin
+      starts       <= starts + int'(start);
+      mask_offers  <= mask_offers + int'(mask_pg_valid);
+      mask_tokens  <= mask_tokens + int'(mask_pg_valid && ptw_pg_ready);
+      tokens       <= tokens + int'(pg_fire);
+      allocs       <= allocs + int'(sched_alloc);
+      halves_done  <= halves_done + int'(fetch_half_done);
+      tickets      <= tickets + int'(tkt_fire);
+      records_done <= records_done + int'(out_rec_done);
+    end
+  end
+
+  // ---- Exactly one ticket per start ----
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) start |-> !ticket_open[csr_start_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: start of context %0d before the ticket of its last job", $sampled(
+                                                                                  csr_start_ctx));
+  end
+
+  a_ticket_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      tkt_fire && csr_tkt_mode != AW_MODE_NONE |-> ticket_open[csr_tkt_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: ticket mode %0d for context %0d without a started job",
+           $sampled(csr_tkt_mode), $sampled(csr_tkt_ctx));
+  end
+
+  // A job in error may stop its stream without an end token
+  a_ticket_after_stream :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      tkt_fire && ticket_open[csr_tkt_ctx] |->
+      stream_ended[csr_tkt_ctx] || sched_abort[csr_tkt_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: ticket for context %0d before its page stream ended", $sampled(csr_tkt_ctx));
+  end
+
+  final begin
+    if (|ticket_open) $error("aw_attn: started jobs without a ticket at the end (%b)", ticket_open);
+  end
+
+  // ---- Visited pages ascending, each once ----
+  a_pages_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pg_fire && ptw_pg_visit && seen_visit[ptw_pg_ctx] |-> ptw_pg_page > last_page[ptw_pg_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: context %0d visits page %0d after page %0d", $sampled(ptw_pg_ctx),
+           $sampled(ptw_pg_page), $sampled(last_page[ptw_pg_ctx]));
+  end
+
+  a_page_ordinal :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pg_fire && ptw_pg_visit |-> ptw_pg_idx == visits[ptw_pg_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: context %0d page %0d has ordinal %0d, expected %0d", $sampled(ptw_pg_ctx),
+           $sampled(ptw_pg_page), $sampled(ptw_pg_idx), $sampled(visits[ptw_pg_ctx]));
+  end
+
+  a_page_below_query :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pg_fire && ptw_pg_visit |-> 15'(ptw_pg_page) <= query_page[ptw_pg_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: context %0d visits page %0d above its query page", $sampled(ptw_pg_ctx),
+           $sampled(ptw_pg_page));
+  end
+
+  a_no_token_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pg_fire |-> started[ptw_pg_ctx] && !stream_ended[ptw_pg_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: token for context %0d after its stream ended", $sampled(ptw_pg_ctx));
+  end
+
+  // ---- Buffer half owners ----
+  logic [1:0] half_state[4] [2];
+  logic [1:0] slot_ctx  [4];
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      for (int s = 0; s < 4; s++) begin
+        half_state[s][0] <= AW_HALF_FREE;
+        half_state[s][1] <= AW_HALF_FREE;
+        slot_ctx[s]      <= '0;
+      end
+    end else begin
+      if (sched_alloc) begin
+        half_state[sched_alloc_slot][0] <= AW_HALF_FILLING;
+        half_state[sched_alloc_slot][1] <= AW_HALF_FILLING;
+        slot_ctx[sched_alloc_slot]      <= sched_kv_ctx;
+      end
+      if (fetch_half_done) half_state[fetch_half_slot][fetch_half_sel] <= AW_HALF_COMPUTING;
+      if (qk_k_release) half_state[qk_k_release_slot][AW_HALF_K] <= AW_HALF_FREE;
+      if (pv_v_release) half_state[pv_v_release_slot][AW_HALF_V] <= AW_HALF_FREE;
+    end
+  end
+
+  logic [3:0] slot_held;
+  logic [2:0] bulk_slots;
+  logic [3:0] ctx_holds_slot;
+
+  always_comb begin
+    bulk_slots = '0;
+    ctx_holds_slot = '0;
+    for (int s = 0; s < 4; s++) begin
+      slot_held[s] = half_state[s][0] != AW_HALF_FREE || half_state[s][1] != AW_HALF_FREE;
+      if (slot_held[s]) begin
+        ctx_holds_slot[slot_ctx[s]] = 1'b1;
+        if (!ctx_urgent[slot_ctx[s]]) bulk_slots = bulk_slots + 3'd1;
+      end
+    end
+  end
+
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      sched_alloc |-> !slot_held[sched_alloc_slot] && kvbuf_slot_free[sched_alloc_slot])
+  else begin
+    failures++;
+    $error("aw_attn: slot %0d allocated while held", $sampled(sched_alloc_slot));
+  end
+
+  a_alloc_with_command :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      sched_alloc |-> sched_kv_valid && fetch_kv_ready && sched_kv_slot == sched_alloc_slot)
+  else begin
+    failures++;
+    $error("aw_attn: slot %0d allocated without its KV command", $sampled(sched_alloc_slot));
+  end
+
+  for (genvar s = 0; s < 4; s++) begin : g_free
+    a_free_vector :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) kvbuf_slot_free[s] |-> !slot_held[s])
+    else begin
+      failures++;
+      $error("aw_attn: slot %0d reported free while held", s);
+    end
+  end
+
+  a_bulk_slots :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) bulk_slots <= 3'd3)
+  else begin
+    failures++;
+    $error("aw_attn: bulk jobs hold %0d slots", $sampled(bulk_slots));
+  end
+
+  a_done_while_filling :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      fetch_half_done |-> half_state[fetch_half_slot][fetch_half_sel] == AW_HALF_FILLING)
+  else begin
+    failures++;
+    $error("aw_attn: slot %0d half %0d done while not filling", $sampled(fetch_half_slot),
+           $sampled(fetch_half_sel));
+  end
+
+  a_write_while_filling :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      fetch_buf_wr_en |-> half_state[fetch_buf_wr_slot][fetch_buf_wr_half] == AW_HALF_FILLING)
+  else begin
+    failures++;
+    $error("aw_attn: write into slot %0d half %0d while not filling", $sampled(fetch_buf_wr_slot),
+           $sampled(fetch_buf_wr_half));
+  end
+
+  a_k_read_while_computing :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      qk_buf_rd_en |-> half_state[qk_buf_rd_slot][AW_HALF_K] == AW_HALF_COMPUTING)
+  else begin
+    failures++;
+    $error("aw_attn: K read of slot %0d while not computing", $sampled(qk_buf_rd_slot));
+  end
+
+  a_v_read_while_computing :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pv_buf_rd_en |-> half_state[pv_buf_rd_slot][AW_HALF_V] == AW_HALF_COMPUTING)
+  else begin
+    failures++;
+    $error("aw_attn: V read of slot %0d while not computing", $sampled(pv_buf_rd_slot));
+  end
+
+  a_k_release :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      qk_k_release |-> half_state[qk_k_release_slot][AW_HALF_K] == AW_HALF_COMPUTING)
+  else begin
+    failures++;
+    $error("aw_attn: K half of slot %0d released while not computing", $sampled(qk_k_release_slot));
+  end
+
+  a_v_release :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pv_v_release |-> half_state[pv_v_release_slot][AW_HALF_V] == AW_HALF_COMPUTING)
+  else begin
+    failures++;
+    $error("aw_attn: V half of slot %0d released while not computing", $sampled(pv_v_release_slot));
+  end
+
+  // ---- Tail page held until its append responses (DR-02) ----
+  logic [3:0] tail_armed;
+  logic [47:0] tail_page[4];
+  logic [1:0] appends_landed[4];
+  logic [1:0] append_owner[$];
+  logic [3:0] append_match;
+  logic [1:0] append_ctx;
+  logic [3:0] read_hits_tail;
+
+  always_comb begin
+    append_match = '0;
+    read_hits_tail = '0;
+    append_ctx = '0;
+    for (int c = 0; c < 4; c++) begin
+      append_match[c] = tail_armed[c] && m_axi_awaddr >= tail_page[c] &&
+                        m_axi_awaddr < tail_page[c] + PAGE_BYTES;
+      if (append_match[c]) append_ctx = 2'(c);
+      read_hits_tail[c] = tail_armed[c] && m_axi_araddr >= tail_page[c] &&
+                          m_axi_araddr < tail_page[c] + PAGE_BYTES && appends_landed[c] < 2'd2;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      tail_armed <= '0;
+      append_owner.delete();
+      for (int c = 0; c < 4; c++) begin
+        tail_page[c]      <= '0;
+        appends_landed[c] <= '0;
+      end
+    end else begin
+      if (aw_fire && m_axi_awid == AW_WID_APPEND) append_owner.push_back(append_ctx);
+      if (b_fire && m_axi_bid == AW_WID_APPEND && append_owner.size() != 0) begin
+        automatic logic [1:0] owner = append_owner.pop_front();
+        if (m_axi_bresp == AW_RESP_OKAY && appends_landed[owner] != 2'd3)
+          appends_landed[owner] <= appends_landed[owner] + 2'd1;
+      end
+      if (ptw_tail_valid) begin
+        tail_armed[ptw_tail_ctx]     <= 1'b1;
+        tail_page[ptw_tail_ctx]      <= ptw_tail_addr & ~48'(PAGE_BYTES - 1);
+        appends_landed[ptw_tail_ctx] <= '0;
+      end
+      if (out_rec_done) tail_armed[out_rec_done_ctx] <= 1'b0;
+    end
+  end
+
+  // Tail page reads that the check below has seen, for the testbench to
+  // confirm that a test reached the case
+  int tail_reads_checked = 0;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 4; c++)
+    if (rst_n_sync && ar_fire && tail_armed[c] && m_axi_araddr >= tail_page[c] &&
+          m_axi_araddr < tail_page[c] + PAGE_BYTES)
+      tail_reads_checked <= tail_reads_checked + 1;
+  end
+
+  a_hold_is_tail :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      sched_kv_valid && fetch_kv_ready && sched_kv_hold |->
+      tail_armed[sched_kv_ctx] && sched_kv_addr == tail_page[sched_kv_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: held page %h of context %0d is not its translated tail page",
+           $sampled(sched_kv_addr), $sampled(sched_kv_ctx));
+  end
+
+  a_append_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      aw_fire && m_axi_awid == AW_WID_APPEND |-> $onehot(
+      append_match
+  ))
+  else begin
+    failures++;
+    $error("aw_attn: append write at %h outside every translated tail page", $sampled(
+                                                                                 m_axi_awaddr));
+  end
+
+  a_tail_read_after_append :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) ar_fire |-> read_hits_tail == '0)
+  else begin
+    failures++;
+    $error("aw_attn: read at %h of a tail page before both append responses", $sampled(
+                                                                                  m_axi_araddr));
+  end
+
+  // ---- Results only after the last page ----
+  logic        tkt_valid          [TICKETS];
+  logic [ 1:0] tkt_ctx            [TICKETS];
+  logic [ 1:0] tkt_mode           [TICKETS];
+  logic [47:0] tkt_out            [TICKETS];
+  logic [47:0] tkt_rec            [TICKETS];
+  logic        result_write_ok;
+  logic        result_write_known;
+
+  always_comb begin
+    result_write_ok = 1'b0;
+    result_write_known = 1'b0;
+    for (int t = 0; t < TICKETS; t++) begin
+      if (tkt_valid[t]) begin
+        if (m_axi_awaddr[47:6] == tkt_rec[t][47:6]) begin
+          result_write_known = 1'b1;
+          result_write_ok = 1'b1;
+        end else if (m_axi_awaddr >= tkt_out[t] && m_axi_awaddr < tkt_out[t] + 48'd4160) begin
+          result_write_known = 1'b1;
+          if (tkt_mode[t] == AW_MODE_ZERO ||
+              (tkt_mode[t] == AW_MODE_PV && !ctx_holds_slot[tkt_ctx[t]]))
+            result_write_ok = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      for (int t = 0; t < TICKETS; t++) tkt_valid[t] <= 1'b0;
+    end else begin
+      automatic int free_entry = -1;
+      automatic int done_entry = -1;
+      for (int t = TICKETS - 1; t >= 0; t--) begin
+        if (!tkt_valid[t]) free_entry = t;
+        if (tkt_valid[t] && out_rec_done && tkt_ctx[t] == out_rec_done_ctx) done_entry = t;
+      end
+      if (done_entry >= 0) tkt_valid[done_entry] <= 1'b0;
+      if (tkt_fire && free_entry >= 0) begin
+        tkt_valid[free_entry] <= 1'b1;
+        tkt_ctx[free_entry]   <= csr_tkt_ctx;
+        tkt_mode[free_entry]  <= csr_tkt_mode;
+        tkt_out[free_entry]   <= csr_tkt_out_addr;
+        tkt_rec[free_entry]   <= csr_tkt_rec_addr;
+      end
+    end
+  end
+
+  a_result_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      aw_fire && m_axi_awid == AW_WID_RESULT |-> result_write_known)
+  else begin
+    failures++;
+    $error("aw_attn: result write at %h belongs to no ticket", $sampled(m_axi_awaddr));
+  end
+
+  a_result_after_last_page :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      aw_fire && m_axi_awid == AW_WID_RESULT |-> result_write_ok)
+  else begin
+    failures++;
+    $error("aw_attn: result write at %h before the last page or for a job in error",
+           $sampled(m_axi_awaddr));
+  end
+
+endmodule

@@ -1,0 +1,870 @@
+// ============================================================================
+// aw_tb_pkg.sv : Top-level testbench generators, scoreboard and coverage
+// ============================================================================
+
+package aw_tb_pkg;
+
+  import aw_model_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Bus log
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit [47:0] addr;
+    int        beats;
+    bit [5:0]  id;
+    longint    cycle;
+  } aw_rd_entry_t;
+
+  typedef struct {
+    bit [47:0] addr;
+    int        beats;
+    bit [5:0]  id;
+    bit [1:0]  resp;
+    longint    cycle;
+    bit [47:0] first_byte;
+  } aw_wr_entry_t;
+
+  class aw_bus_log;
+    aw_rd_entry_t reads            [$];
+    aw_wr_entry_t writes           [$];
+    int           protocol_errors;
+    longint       last_read_cycle;
+    longint       last_write_cycle;
+    int           reads_total;
+    int           writes_total;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Memory model settings
+  // ---------------------------------------------------------------------------
+
+  class aw_mem_cfg;
+    bit measure     = 1'b0;
+    int lat_min     = 100;
+    int lat_max     = 400;
+    int ar_stall    = 20;
+    int r_gap       = 15;
+    int aw_stall    = 20;
+    int w_stall     = 20;
+    int b_delay_min = 0;
+    int b_delay_max = 60;
+    bit interleave  = 1'b1;
+
+    function void set_measure();
+      measure     = 1'b1;
+      lat_min     = 200;
+      lat_max     = 200;
+      ar_stall    = 0;
+      r_gap       = 0;
+      aw_stall    = 0;
+      w_stall     = 0;
+      b_delay_min = 200;
+      b_delay_max = 200;
+      interleave  = 1'b0;
+    endfunction
+
+    function void set_random(int lo, int hi, int stall);
+      measure     = 1'b0;
+      lat_min     = lo;
+      lat_max     = hi;
+      ar_stall    = stall;
+      r_gap       = stall;
+      aw_stall    = stall;
+      w_stall     = stall;
+      b_delay_min = 0;
+      b_delay_max = 3 * stall;
+      interleave  = 1'b1;
+    endfunction
+  endclass
+
+  // Shared between the memory model, the testbench and the scoreboard
+  aw_mem tb_mem;
+  aw_mem_cfg tb_mem_cfg;
+  aw_bus_log tb_log;
+  longint tb_cycle;
+
+  // ---------------------------------------------------------------------------
+  // Number helpers
+  // ---------------------------------------------------------------------------
+
+  localparam bit [15:0] BF16_POS_INF = 16'h7F80;
+  localparam bit [15:0] BF16_NEG_INF = 16'hFF80;
+  localparam bit [15:0] BF16_NAN = 16'h7FC1;
+
+  function automatic bit [15:0] to_bf16(real value);
+    bit [63:0] bits = $realtobits(value);
+    int        exponent = int'(bits[62:52]) - 1023 + 127;
+    if (value == 0.0 || exponent <= 0) return {bits[63], 15'd0};
+    if (exponent >= 255) return {bits[63], 15'h7F80};
+    return {bits[63], exponent[7:0], bits[51:45]};
+  endfunction
+
+  function automatic bit [31:0] to_fp32(real value);
+    bit [63:0] bits = $realtobits(value);
+    int        exponent = int'(bits[62:52]) - 1023 + 127;
+    if (value == 0.0 || exponent <= 0) return {bits[63], 31'd0};
+    return {bits[63], exponent[7:0], bits[51:29]};
+  endfunction
+
+  // Uniform in [-range, range)
+  function automatic real rand_real(real range);
+    return (real'($urandom_range(0, 1 << 20)) / real'(1 << 19) - 1.0) * range;
+  endfunction
+
+  function automatic bit [47:0] align_up(bit [47:0] value, int unsigned align);
+    return (value + align - 1) & ~(48'(align) - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Mask shape
+  // ---------------------------------------------------------------------------
+
+  // One randomize() per job picks the shape; the fields are then drawn against
+  // the query page in post_randomize.
+  class aw_mask_shape;
+    rand bit     win_en;
+    rand bit     dilated;
+    rand bit     global_on;
+    rand bit     bitmap;
+    rand bit     full_size;
+    int unsigned qp;
+    aw_maskd     mask;
+
+    constraint c_some {
+      win_en || dilated || global_on || bitmap;
+      full_size dist {
+        0 := 4,
+        1 := 1
+      };
+    }
+
+    function void post_randomize();
+      mask = new();
+      mask.win_en = win_en;
+      mask.bitmap = bitmap;
+      if (win_en) mask.w = full_size ? 8'($urandom_range(0, 255)) : 8'($urandom_range(0, 3));
+      if (dilated) begin
+        mask.n = full_size ? 8'($urandom_range(1, 64)) : 8'($urandom_range(1, 3));
+        mask.d = full_size ? 8'($urandom_range(1, 64)) : 8'($urandom_range(1, 4));
+      end
+      if (global_on) begin
+        mask.g = full_size ? 4'd8 : 4'($urandom_range(1, 3));
+        for (int g = 0; g < 8; g++) mask.globals[g] = 16'($urandom_range(0, qp));
+        // Entries at or above G are ignored, so give them out-of-range values
+        for (int g = mask.g; g < 8; g++) mask.globals[g] = 16'($urandom_range(0, 65535));
+      end
+      if (bitmap) begin
+        int groups = qp / 64 + 1;
+        int picks = full_size ? groups : $urandom_range(1, 2);
+        for (int i = 0; i < picks; i++) mask.summary[$urandom_range(0, groups-1)] = 1'b1;
+        // Summary bits above the query page's group are not read
+        if (full_size) mask.summary[255] = 1'b1;
+        for (int i = 0; i < 256; i++) begin
+          if (mask.summary[i]) begin
+            bit [63:0] leaf = '0;
+            int        bits = full_size ? $urandom_range(1, 6) : 1;
+            for (int b = 0; b < bits; b++) leaf[$urandom_range(0, 63)] = 1'b1;
+            if ($urandom_range(0, 7) == 0) leaf = '0;
+            mask.leaves.push_back(leaf);
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Sequence: block table, scale array and physical pages of one (seq, head)
+  // ---------------------------------------------------------------------------
+
+  class aw_tb_seq;
+    bit          [31:0] seq;
+    bit          [ 7:0] head;
+    bit          [47:0] btaddr;
+    bit          [47:0] scaddr;
+    int unsigned        max_pages;
+    bit          [30:0] ppn[int];
+    bit                 invalid[int];
+    bit                 filled[int];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Job
+  // ---------------------------------------------------------------------------
+
+  class aw_tb_job;
+    aw_job               job;
+    aw_maskd             mask;
+    aw_tb_seq            seq;
+    aw_expect            exp;
+    bit                  urgent;
+    bit          [ 15:0] ring_index;
+    bit          [ 47:0] desc_addr;
+    bit                  desc_err;
+    int                  qp;
+    int unsigned         visited        [$];
+    longint              doorbell_cycle;
+    longint              record_cycle;
+    longint              first_kv_cycle      = -1;
+    bit                  predicted;
+    bit                  done;
+    bit          [127:0] record;
+    int                  control_reads;
+    int                  kv_reads;
+    int                  mask_reads;
+    int                  result_writes;
+    int                  append_writes;
+    bit                  bad_fields;
+    longint              accept_cycle        = -1;
+    aw_mem               snapshot;
+    bit                  was_parked;
+    aw_tb_job            partners       [$];
+    string               name;
+
+    // Header and the leaf lines of the summary bits up to the query page's
+    function int unsigned mask_bytes();
+      int leaves = 0;
+      if (mask.bitmap) for (int i = 0; i <= qp / 64 && i < 256; i++) leaves += mask.summary[i];
+      return leaves <= 8 ? 128 : 64 + 64 * ((leaves + 7) / 8);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+
+  class aw_tb_cov;
+    int                variant;
+    bit                win_en;
+    bit                dilated;
+    bit                global_on;
+    bit                bitmap;
+    int unsigned       pages;
+    int unsigned       window;
+    int unsigned       dilated_pages;
+    int unsigned       stride;
+    int unsigned       globals;
+    int unsigned       summary_bits;
+    bit                query_visited;
+    bit          [1:0] status;
+    bit                urgent;
+    bit                append;
+    int unsigned       slot;
+    int unsigned       saturations;
+    int unsigned       busy;
+    bit                urgent_busy;
+    bit                parked_busy;
+
+    covergroup cg_mask;
+      cp_win: coverpoint win_en;
+      cp_dil: coverpoint dilated;
+      cp_glob: coverpoint global_on;
+      cp_bitmap: coverpoint bitmap;
+      cp_sources: cross cp_win, cp_dil, cp_glob, cp_bitmap;
+      cp_window: coverpoint window iff (win_en) {
+        bins zero = {0};
+        bins short_range = {[1 : 3]};
+        bins long_range = {[4 : 254]};
+        bins top = {255};
+      }
+      cp_dilated: coverpoint dilated_pages {
+        bins none = {0}; bins one = {1}; bins some = {[2 : 63]}; bins top = {64};
+      }
+      cp_stride: coverpoint stride iff (dilated) {
+        bins unit = {1}; bins mid = {[2 : 63]}; bins top = {64};
+      }
+      cp_globals: coverpoint globals {bins none = {0}; bins some = {[1 : 7]}; bins top = {8};}
+      cp_summary: coverpoint summary_bits iff (bitmap) {
+        bins none = {0}; bins one = {1}; bins some = {[2 : 8]}; bins many = {[9 : $]};
+      }
+      cp_pages: coverpoint pages {
+        bins none = {0};
+        bins one = {1};
+        bins few = {[2 : 4]};
+        bins several = {[5 : 16]};
+        bins many = {[17 : 255]};
+        bins huge = {[256 : $]};
+      }
+      cp_query_visited: coverpoint query_visited;
+    endgroup
+
+    covergroup cg_status;
+      cp_status: coverpoint status;
+      cp_variant: coverpoint variant {bins b16 = {0}; bins i8 = {1};}
+      cp_urgent: coverpoint urgent;
+      cp_status_ring: cross cp_status, cp_variant, cp_urgent;
+    endgroup
+
+    covergroup cg_occupancy;
+      cp_busy: coverpoint busy {bins level[] = {[0 : 4]};}
+      cp_urgent: coverpoint urgent_busy;
+      cp_parked: coverpoint parked_busy;
+      cp_busy_urgent: cross cp_busy, cp_urgent;
+    endgroup
+
+    covergroup cg_append;
+      cp_slot: coverpoint slot iff (append) {
+        bins new_page = {0}; bins middle = {[1 : 62]}; bins last = {63};
+      }
+      cp_query_visited: coverpoint query_visited iff (append);
+      cp_saturations: coverpoint saturations iff (append && variant == 1) {
+        bins none = {0}; bins some = {[1 : 255]}; bins all = {256};
+      }
+    endgroup
+
+    function new(int variant_code);
+      variant = variant_code;
+      cg_mask = new();
+      cg_status = new();
+      cg_occupancy = new();
+      cg_append = new();
+    endfunction
+
+    // At the doorbell
+    function void sample_job(aw_tb_job j);
+      win_en = j.mask.win_en;
+      dilated = j.mask.n != 0;
+      global_on = j.mask.g != 0;
+      bitmap = j.mask.bitmap;
+      pages = j.visited.size();
+      window = j.mask.w;
+      dilated_pages = j.mask.n;
+      stride = j.mask.d;
+      globals = j.mask.g;
+      summary_bits = 0;
+      for (int i = 0; i <= j.qp / 64 && i < 256; i++) summary_bits += j.mask.summary[i];
+      query_visited = 1'b0;
+      foreach (j.visited[i]) if (j.visited[i] == j.qp) query_visited = 1'b1;
+      cg_mask.sample();
+    endfunction
+
+    // At the record
+    function void sample_record(aw_tb_job j, bit [127:0] record);
+      status = record[33:32];
+      urgent = j.urgent;
+      cg_status.sample();
+      append = j.job.append && j.job.len != 0;
+      slot = (j.job.len - 1) % 64;
+      saturations = record[95:80];
+      query_visited = 1'b0;
+      foreach (j.visited[i]) if (j.visited[i] == j.qp) query_visited = 1'b1;
+      cg_append.sample();
+    endfunction
+
+    function void sample_occupancy(bit [31:0] status_reg);
+      busy = $countones(status_reg[3:0]);
+      urgent_busy = |status_reg[7:4];
+      parked_busy = |status_reg[11:8];
+      cg_occupancy.sample();
+    endfunction
+
+    function void report();
+      $display("COVERAGE mask=%0.1f status=%0.1f occupancy=%0.1f append=%0.1f",
+               cg_mask.get_coverage(), cg_status.get_coverage(), cg_occupancy.get_coverage(),
+               cg_append.get_coverage());
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Environment: layout, generators and scoreboard
+  // ---------------------------------------------------------------------------
+
+  class aw_tb_env;
+    aw_cfg              cfg;
+    aw_model            model;
+    aw_tb_cov           cov;
+    aw_tb_job           jobs                  [$];
+    aw_tb_job           pending               [$];
+    int                 errors;
+    int                 records;
+    int                 failed_records;
+    longint             page_sum;
+    longint             saturation_sum;
+    real                worst_err;
+    bit          [47:0] next_addr;
+    bit          [30:0] next_ppn;
+    bit          [31:0] next_seq;
+    bit          [31:0] next_tag;
+    bit                 poison_tail;
+    string              dump_dir;
+    bit                 verbose;
+    longint             record_write_cycle[bit     [47:0]];
+
+    // ---- Rings ----
+    bit          [47:0] uring_base                          = 48'h0000_0010_0000;
+    bit          [47:0] bring_base                          = 48'h0000_0011_0000;
+    bit          [47:0] cring_base                          = 48'h0000_0012_0000;
+    int unsigned        uring_log2                          = 3;
+    int unsigned        bring_log2                          = 4;
+    int unsigned        cring_log2                          = 4;
+    bit          [15:0] uring_prod;
+    bit          [15:0] bring_prod;
+    bit          [15:0] cring_cons;
+
+    function new(int variant, int kv_heads);
+      cfg = new();
+      cfg.variant = variant;
+      cfg.kv_heads = kv_heads;
+      cfg.kv_base = 48'h0040_0000_0000;
+      model = new();
+      cov = new(variant);
+      next_addr = 48'h0000_0100_0000;
+      next_ppn = 31'd16;
+      next_seq = 32'h5000;
+      next_tag = 32'hA000_0001;
+    endfunction
+
+    function void error(string msg);
+      errors++;
+      $error("%s", msg);
+    endfunction
+
+    // Forget everything in flight, as after a reset of the block and memory
+    function void abandon();
+      foreach (pending[i]) pending[i].done = 1'b1;
+      pending.delete();
+      uring_prod = 0;
+      bring_prod = 0;
+      cring_cons = 0;
+      tb_log.reads.delete();
+      tb_log.writes.delete();
+    endfunction
+
+    // ---- Layout ----
+    function int unsigned page_bytes();
+      return cfg.variant ? 16384 : 32768;
+    endfunction
+
+    function bit [47:0] alloc(int unsigned bytes, int unsigned align = 4096);
+      bit [47:0] addr = align_up(next_addr, align);
+      next_addr = addr + align_up(bytes, 64);
+      return addr;
+    endfunction
+
+    function bit [47:0] page_addr(aw_tb_seq s, int page);
+      return cfg.kv_base + (48'(s.ppn[page]) * cfg.kv_heads + s.head) * page_bytes();
+    endfunction
+
+    function aw_tb_seq new_seq(int unsigned max_pages, int head = -1);
+      aw_tb_seq s = new();
+      s.seq = next_seq++;
+      s.head = head < 0 ? 8'($urandom_range(0, cfg.kv_heads - 1)) : 8'(head);
+      s.max_pages = max_pages;
+      s.btaddr = alloc(4 * max_pages);
+      if (cfg.variant) s.scaddr = alloc(8 * max_pages * cfg.kv_heads);
+      return s;
+    endfunction
+
+    // ---- Contents ----
+    function void fill_kv(aw_tb_seq s, int page, int valid_tokens, real range = 2.0);
+      bit [ 47:0] base = page_addr(s, page);
+      int         half = page_bytes() / 2;
+      int         row_bytes = cfg.variant ? 128 : 256;
+      bit [511:0] line;
+      for (int part = 0; part < 2; part++) begin
+        for (int offset = 0; offset < half; offset += 64) begin
+          int token = offset / row_bytes;
+          bit stale = token >= valid_tokens;
+          if (cfg.variant) begin
+            for (int b = 0; b < 64; b++) line[8*b+:8] = 8'($urandom_range(0, 255));
+          end else begin
+            for (int e = 0; e < 32; e++) begin
+              if (stale && poison_tail) begin
+                case ($urandom_range(
+                    0, 2
+                ))
+                  0: line[16*e+:16] = BF16_POS_INF;
+                  1: line[16*e+:16] = BF16_NEG_INF;
+                  default: line[16*e+:16] = BF16_NAN;
+                endcase
+              end else line[16*e+:16] = to_bf16(rand_real(range));
+            end
+          end
+          tb_mem.write_line(base + part * half + offset, line, '1);
+        end
+      end
+      if (cfg.variant) begin
+        bit [47:0] entry = s.scaddr + 8 * (page * cfg.kv_heads + s.head);
+        tb_mem.write32(entry, to_fp32(0.004 + rand_real(0.002) + 0.002));
+        tb_mem.write32(entry + 4, to_fp32(0.004 + rand_real(0.002) + 0.002));
+      end
+      s.filled[page] = 1'b1;
+    endfunction
+
+    // Block-table entries 0 to qp, valid unless the sequence marks them
+    // invalid, written a line at a time
+    function void fill_table(aw_tb_seq s, int qp);
+      for (int first = 0; first <= qp; first += 16) begin
+        bit [511:0] line = '0;
+        bit [ 63:0] strb = '0;
+        for (int e = 0; e < 16 && first + e <= qp; e++) begin
+          int p = first + e;
+          if (!s.ppn.exists(p)) s.ppn[p] = next_ppn++;
+          line[32*e+:32] = {!s.invalid.exists(p), s.ppn[p]};
+          strb[4*e+:4]   = 4'hF;
+        end
+        tb_mem.write_line(s.btaddr + 4 * first, line, strb);
+      end
+    endfunction
+
+    function void fill_q(aw_tb_job j, real range = 2.0);
+      bit [511:0] line;
+      for (int offset = 0; offset < 4096; offset += 64) begin
+        for (int e = 0; e < 32; e++) line[16*e+:16] = to_bf16(rand_real(range));
+        tb_mem.write_line(j.job.qaddr[47:0] + offset, line, '1);
+      end
+    endfunction
+
+    function void fill_append_source(aw_tb_job j, real range = 2.0);
+      bit [511:0] line;
+      for (int offset = 0; offset < 512; offset += 64) begin
+        for (int e = 0; e < 32; e++) line[16*e+:16] = to_bf16(rand_real(range));
+        tb_mem.write_line(j.job.apaddr[47:0] + offset, line, '1);
+      end
+    endfunction
+
+    // ---- Job construction ----
+    // Allocates the job's structures, writes Q, mask, block table, append
+    // source and the KV pages that it visits. The caller may change memory
+    // before the doorbell.
+    function aw_tb_job make_job(aw_tb_seq s, int unsigned len, bit append, aw_maskd mask,
+                                bit urgent = 1'b0, string name = "job");
+      aw_tb_job j = new();
+      aw_job    d = new();
+      j.name = name;
+      j.seq = s;
+      j.mask = mask;
+      j.urgent = urgent;
+      d.tag = next_tag++;
+      d.seq = s.seq;
+      d.len = len;
+      d.append = append;
+      d.head = s.head;
+      d.scale = to_fp32(1.0 / $sqrt(128.0));
+      d.qaddr = alloc(4096);
+      d.btaddr = s.btaddr;
+      d.scaddr = cfg.variant ? s.scaddr : 64'h0;
+      d.maskaddr = alloc(128 + 64 * 32, 128);
+      d.outaddr = alloc(4160);
+      d.apaddr = append ? alloc(512) : 64'h0;
+      j.job = d;
+      j.qp = len == 0 ? -1 : (len - 1) / 64;
+      mask.store(tb_mem, d.maskaddr[47:0]);
+      fill_q(j);
+      if (append) fill_append_source(j, cfg.variant ? 0.6 : 2.0);
+      if (len != 0) begin
+        fill_table(s, j.qp);
+        model.visited_pages(d, mask, j.visited);
+        foreach (j.visited[i]) begin
+          if (!s.filled.exists(j.visited[i]))
+            fill_kv(s, j.visited[i], j.visited[i] == j.qp ? len - 64 * j.qp : 64);
+        end
+        if (append && !s.filled.exists(j.qp)) fill_kv(s, j.qp, len - 64 * j.qp);
+      end
+      return j;
+    endfunction
+
+    // Mask with a window of w pages behind the query page
+    function aw_maskd window_mask(int w);
+      aw_maskd m = new();
+      m.win_en = 1'b1;
+      m.w = 8'(w);
+      return m;
+    endfunction
+
+    function aw_maskd global_mask(int unsigned pages[$]);
+      aw_maskd m = new();
+      m.g = 4'(pages.size());
+      foreach (pages[i]) m.globals[i] = 16'(pages[i]);
+      return m;
+    endfunction
+
+    function aw_maskd random_mask(int unsigned qp, int max_pages);
+      aw_mask_shape shape = new();
+      int unsigned  pages         [$];
+      aw_job        probe = new();
+      probe.len = 64 * qp + 1;
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        shape.qp = qp;
+        if (!shape.randomize()) error("mask shape randomize failed");
+        model.visited_pages(probe, shape.mask, pages);
+        if (pages.size() <= max_pages) return shape.mask;
+      end
+      return window_mask(0);
+    endfunction
+
+    // ---- Regions ----
+    function bit inside_range(bit [47:0] addr, int unsigned bytes, bit [47:0] base,
+                              longint unsigned size);
+      return addr >= base && 64'(addr) + bytes <= 64'(base) + size;
+    endfunction
+
+    function bit is_kv_read(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
+      foreach (j.visited[i])
+      if (inside_range(addr, bytes, page_addr(j.seq, j.visited[i]), page_bytes())) return 1;
+      return 0;
+    endfunction
+
+    function bit is_control_read(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
+      int          qp = j.qp < 0 ? 0 : j.qp;
+      int unsigned bt_bytes = align_up(4 * (qp + 1), 64);
+      if (inside_range(addr, bytes, j.desc_addr, 64)) return 1;
+      if (inside_range(addr, bytes, j.job.qaddr[47:0], 4096)) return 1;
+      if (inside_range(addr, bytes, j.job.maskaddr[47:0], j.mask_bytes())) return 1;
+      if (inside_range(addr, bytes, j.job.btaddr[47:0], bt_bytes)) return 1;
+      if (j.job.append && inside_range(addr, bytes, j.job.apaddr[47:0], 512)) return 1;
+      if (cfg.variant) begin
+        bit [47:0] sc_end = align_up(
+            j.job.scaddr[47:0] + 8 * (qp * cfg.kv_heads + j.seq.head + 1), 64
+        );
+        if (inside_range(addr, bytes, j.job.scaddr[47:0], sc_end - j.job.scaddr[47:0])) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit is_append_write(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
+      bit [47:0] page;
+      int        slot;
+      int        row_bytes = cfg.variant ? 128 : 256;
+      if (!j.job.append || j.qp < 0) return 0;
+      page = page_addr(j.seq, j.qp);
+      slot = (j.job.len - 1) % 64;
+      return inside_range(
+          addr, bytes, page + row_bytes * slot, row_bytes
+      ) || inside_range(
+          addr, bytes, page + page_bytes() / 2 + row_bytes * slot, row_bytes
+      );
+    endfunction
+
+    function bit out_has_write_error(aw_tb_job j);
+      for (int offset = 0; offset < 4160; offset += 64)
+      if (tb_mem.wr_err.exists((j.job.outaddr[47:0] + offset) >> 6)) return 1;
+      return 0;
+    endfunction
+
+    // ---- Bus log against the jobs in flight ----
+    function void drain_log();
+      while (tb_log.reads.size() != 0) begin
+        aw_rd_entry_t r = tb_log.reads.pop_front();
+        int unsigned  bytes = 64 * r.beats;
+        bit           known = 0;
+        foreach (pending[i]) begin
+          aw_tb_job j = pending[i];
+          if (is_kv_read(j, r.addr, bytes)) begin
+            known = 1;
+            j.kv_reads++;
+            if (j.first_kv_cycle < 0) j.first_kv_cycle = r.cycle;
+          end else if (is_control_read(j, r.addr, bytes)) begin
+            known = 1;
+            if (inside_range(r.addr, bytes, j.job.maskaddr[47:0], j.mask_bytes())) j.mask_reads++;
+            if (inside_range(r.addr, bytes, j.desc_addr, 64) && j.accept_cycle < 0)
+              j.accept_cycle = r.cycle;
+            if (!inside_range(r.addr, bytes, j.desc_addr, 64)) j.control_reads++;
+          end
+        end
+        if (!known)
+          error($sformatf(
+                "read of %0d beats at %h (cycle %0d) outside every job in flight",
+                r.beats,
+                r.addr,
+                r.cycle
+                ));
+      end
+      while (tb_log.writes.size() != 0) begin
+        aw_wr_entry_t w = tb_log.writes.pop_front();
+        int unsigned  bytes = 64 * w.beats;
+        bit           known = 0;
+        if (inside_range(w.addr, bytes, cring_base, 16 << cring_log2)) begin
+          known = 1;
+          record_write_cycle[w.first_byte] = w.cycle;
+          if (w.id != 0) error($sformatf("record write at %h on ID %0d", w.addr, w.id));
+        end
+        foreach (pending[i]) begin
+          aw_tb_job j = pending[i];
+          if (inside_range(w.addr, bytes, j.job.outaddr[47:0], 4160)) begin
+            known = 1;
+            j.result_writes++;
+            if (w.id != 0) error($sformatf("result write at %h on ID %0d", w.addr, w.id));
+          end else if (is_append_write(j, w.addr, bytes)) begin
+            known = 1;
+            j.append_writes++;
+            if (w.id != 1) error($sformatf("append write at %h on ID %0d", w.addr, w.id));
+          end
+        end
+        if (!known)
+          error($sformatf(
+                "write of %0d beats at %h (cycle %0d) outside every job in flight",
+                w.beats,
+                w.addr,
+                w.cycle
+                ));
+      end
+      predict_ready();
+    endfunction
+
+    // ---- Prediction ----
+    // A job with a bad descriptor fails its check before it could be parked
+    function bit depends_on(aw_tb_job later, aw_tb_job earlier);
+      return later.job.seq == earlier.job.seq && later.job.head == earlier.job.head &&
+             (later.job.append || earlier.job.append) && !later.desc_err && !earlier.desc_err &&
+             !later.bad_fields && !earlier.bad_fields;
+    endfunction
+
+    // The order of two dependent jobs is their acceptance order, which the
+    // descriptor reads show. A job with a dependent partner in flight keeps a
+    // snapshot from its doorbell until that order is known. Once accepted, it is
+    // predicted from the snapshot if it runs first, or after the record of the
+    // earlier partner from the memory that then holds its append.
+    function void predict_ready();
+      foreach (pending[i]) begin
+        aw_tb_job j = pending[i];
+        bit       blocked = 0;
+        if (j.predicted) continue;
+        if (j.snapshot != null) begin
+          bit earlier = 0;
+          if (j.accept_cycle < 0) continue;
+          foreach (j.partners[k]) begin
+            aw_tb_job partner = j.partners[k];
+            if (partner.accept_cycle >= 0 && partner.accept_cycle < j.accept_cycle) begin
+              earlier = 1;
+              if (!partner.done) blocked = 1;
+            end
+          end
+          if (blocked) continue;
+          j.was_parked = earlier;
+          if (earlier) j.snapshot = tb_mem.clone();
+        end else begin
+          j.snapshot = tb_mem.clone();
+        end
+        if (verbose)
+          $display(
+              "[%0d] predict %s (accepted at %0d, %s)",
+              tb_cycle,
+              j.name,
+              j.accept_cycle,
+              j.was_parked ? "after its partner" : "from its doorbell"
+          );
+        j.exp = model.predict(j.snapshot, cfg, j.job, j.desc_err, j.urgent, j.ring_index);
+        j.predicted = 1'b1;
+        if (dump_dir != "")
+          model.dump_case({dump_dir, "/", j.name, ".json"}, j.snapshot, cfg, j.job, j.exp);
+        j.snapshot = null;
+      end
+    endfunction
+
+    // At the doorbell
+    function void take_snapshots(aw_tb_job batch[$]);
+      foreach (batch[i]) begin
+        aw_tb_job j = batch[i];
+        foreach (pending[k])
+        if (pending[k] != j && !pending[k].done && depends_on(j, pending[k]))
+          j.partners.push_back(pending[k]);
+        if (j.partners.size() != 0) j.snapshot = tb_mem.clone();
+      end
+    endfunction
+
+    // ---- Records ----
+    function aw_tb_job find_job(bit ring, bit [15:0] index);
+      foreach (pending[i])
+      if (pending[i].urgent == ring && pending[i].ring_index == index) return pending[i];
+      return null;
+    endfunction
+
+    function void retire(int cring_index);
+      bit       [ 47:0] addr = cring_base + 16 * (cring_index % (1 << cring_log2));
+      bit       [127:0] rec = {tb_mem.read64(addr + 8), tb_mem.read64(addr)};
+      aw_tb_job         j = find_job(rec[36], rec[63:48]);
+      string            msg;
+      real              err;
+      drain_log();
+      if (j == null) begin
+        error($sformatf("record %h at %h matches no job in flight", rec, addr));
+        return;
+      end
+      if (!j.predicted) begin
+        string earlier = "";
+        foreach (pending[i])
+        if (pending[i] != j && !pending[i].done && depends_on(j, pending[i]))
+          earlier = {earlier, " ", pending[i].name};
+        error($sformatf(
+              "%s (%s ring, index %0d): record posted before the record of%s",
+              j.name,
+              j.urgent ? "urgent" : "bulk",
+              j.ring_index,
+              earlier
+              ));
+        j.done = 1'b1;
+        foreach (pending[i])
+        if (pending[i] == j) begin
+          pending.delete(i);
+          break;
+        end
+        return;
+      end
+      j.record = rec;
+      j.exp.record_addr = addr;
+      j.record_cycle = record_write_cycle.exists(addr) ? record_write_cycle[addr] : tb_cycle;
+      if (!model.check(tb_mem, cfg, j.exp, msg, err))
+        error($sformatf("%s tag %h: %s", j.name, j.job.tag, msg));
+      if (err > worst_err) worst_err = err;
+      check_side_effects(j);
+      records++;
+      if (rec[33:32] != 0) failed_records++;
+      page_sum += rec[79:64];
+      saturation_sum += rec[95:80];
+      cov.sample_record(j, rec);
+      j.done = 1'b1;
+      foreach (pending[i])
+      if (pending[i] == j) begin
+        pending.delete(i);
+        break;
+      end
+      $display(
+          "[%0d] record %s tag %h status %0d pages %0d cycles %0d (len %0d, %0d visited, mask %0d/%0d/%0d/%0d/%0d, %0d leaves)",
+          tb_cycle, j.name, rec[31:0], rec[33:32], rec[79:64], rec[127:96], j.job.len,
+          j.visited.size(), j.mask.win_en, j.mask.w, j.mask.n, j.mask.d, j.mask.g,
+          j.mask.leaves.size());
+      predict_ready();
+    endfunction
+
+    function int unsigned tail_ordinal(aw_tb_job j);
+      int unsigned below = 0;
+      foreach (j.visited[i]) if (j.visited[i] < j.qp) below++;
+      return below;
+    endfunction
+
+    function void check_side_effects(aw_tb_job j);
+      bit [1:0] status = j.exp.status;
+      if (j.bad_fields && (j.control_reads != 0 || j.kv_reads != 0))
+        error($sformatf(
+              "%s: bad descriptor, yet %0d control and %0d KV reads followed",
+              j.name,
+              j.control_reads,
+              j.kv_reads
+              ));
+      if (status == 3 && j.kv_reads != 0)
+        error($sformatf("%s: bad descriptor, yet %0d KV reads", j.name, j.kv_reads));
+      if (status != 0 && j.result_writes != 0 && !(status == 2 && out_has_write_error(j)))
+        error($sformatf(
+              "%s: status %0d, yet %0d result bursts written", j.name, status, j.result_writes));
+      // A KV read error on a page below the tail page may come after the append
+      if (!j.exp.append_written && j.append_writes != 0 &&
+          !(status == 2 && j.exp.pages < tail_ordinal(
+              j
+          )))
+        error($sformatf("%s: append written although the job failed before it", j.name));
+      if (j.exp.append_written && j.append_writes == 0)
+        error($sformatf("%s: append expected but not written", j.name));
+    endfunction
+
+    function void final_checks();
+      drain_log();
+      foreach (pending[i])
+      error($sformatf("%s tag %h: no record", pending[i].name, pending[i].job.tag));
+      if (tb_log.protocol_errors != 0)
+        error($sformatf("%0d memory port protocol errors", tb_log.protocol_errors));
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1128 @@
+// ============================================================================
+// tb_aw_attn.sv : Top-level testbench with directed and random tests
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+`ifdef AW_TB_I8
+`define AW_TB_TOP aw_attn_i8
+`else
+`define AW_TB_TOP aw_attn_b16
+`endif
+
+module tb_aw_attn;
+
+  import aw_model_pkg::*;
+  import aw_tb_pkg::*;
+
+  `include "aw_regs.vh"
+  `include "aw_codes.vh"
+
+`ifdef AW_TB_I8
+  localparam int VARIANT = 1;
+`else
+  localparam int VARIANT = 0;
+`endif
+  localparam int KV_HEADS = 2;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the block
+  // ---------------------------------------------------------------------------
+
+  // Reset falls before the first clock edge, so every asynchronous reset sees
+  // an edge whatever the simulator's start values.
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1.25 clk = ~clk;
+  initial #0.5 rst_n = 1'b0;
+
+  logic         s_axil_awvalid;
+  logic         s_axil_awready;
+  logic [ 11:0] s_axil_awaddr;
+  logic [  2:0] s_axil_awprot;
+  logic         s_axil_wvalid;
+  logic         s_axil_wready;
+  logic [ 31:0] s_axil_wdata;
+  logic [  3:0] s_axil_wstrb;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready;
+  logic [  1:0] s_axil_bresp;
+  logic         s_axil_arvalid;
+  logic         s_axil_arready;
+  logic [ 11:0] s_axil_araddr;
+  logic [  2:0] s_axil_arprot;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready;
+  logic [ 31:0] s_axil_rdata;
+  logic [  1:0] s_axil_rresp;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  5:0] m_axi_arid;
+  logic [ 47:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_arlock;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic [  3:0] m_axi_arqos;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+  logic [  5:0] m_axi_rid;
+  logic [511:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [  5:0] m_axi_awid;
+  logic [ 47:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_awlock;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic [  3:0] m_axi_awqos;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [511:0] m_axi_wdata;
+  logic [ 63:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  5:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         irq;
+
+  `AW_TB_TOP dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arqos   (m_axi_arqos),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awqos   (m_axi_awqos),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .irq           (irq)
+  );
+
+  aw_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arqos  (m_axi_arqos),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awqos  (m_axi_awqos),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp)
+  );
+
+  aw_axil_driver u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+
+  aw_tb_env        env;
+  string           test_name;
+  longint          max_cycles;
+  bit              service_on = 1'b0;
+  bit              service_idle = 1'b1;
+  bit       [15:0] last_cring_prod;
+  int              accepted;
+
+  always @(posedge clk) tb_cycle <= tb_cycle + 1;
+
+  // ---- Watchdog ----
+  initial begin
+    wait (max_cycles != 0);
+    while (tb_cycle < max_cycles) @(posedge clk);
+    $display("TEST FAILED: %s hangs at cycle %0d with %0d jobs in flight", test_name, tb_cycle,
+             env.pending.size());
+    foreach (env.pending[i])
+    $display(
+        "  waiting: %s tag %h ring %s index %0d doorbell at %0d, %0d control and %0d KV reads",
+        env.pending[i].name,
+        env.pending[i].job.tag,
+        env.pending[i].urgent ? "urgent" : "bulk",
+        env.pending[i].ring_index,
+        env.pending[i].doorbell_cycle,
+        env.pending[i].control_reads,
+        env.pending[i].kv_reads
+    );
+    $display(
+        "  last read at %0d, last write at %0d, %0d reads and %0d writes in all, CRING_PROD %0d",
+        tb_log.last_read_cycle, tb_log.last_write_cycle, tb_log.reads_total, tb_log.writes_total,
+        last_cring_prod);
+    $display(
+        "  inside: %0d starts, %0d cycles with a mask token offered, %0d mask and %0d translated page tokens, %0d slot allocations, %0d halves filled, %0d tickets, %0d records",
+        dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.mask_offers,
+        dut.u_attn.u_aw_attn_sva.mask_tokens, dut.u_attn.u_aw_attn_sva.tokens,
+        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
+        dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.records_done);
+    $error("watchdog: %s did not finish within %0d cycles", test_name, max_cycles);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Software
+  // ---------------------------------------------------------------------------
+
+  task automatic expect_reg(bit [11:0] addr, bit [31:0] value, string what);
+    bit [31:0] data;
+    u_axil.read32(addr, data);
+    if (data !== value)
+      env.error($sformatf("%s: register %h reads %h, expected %h", what, addr, data, value));
+  endtask
+
+  task automatic start_reset(int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic init_block();
+    expect_reg(AW_REG_ID, AW_ID_RST, "identifier");
+    expect_reg(AW_REG_VERSION, {15'd0, 1'(VARIANT), AW_VERSION}, "version");
+    expect_reg(AW_REG_KV_INFLIGHT, AW_KV_INFLIGHT_RST, "KV_INFLIGHT reset value");
+    u_axil.write32(AW_REG_KV_BASE_LO, env.cfg.kv_base[31:0]);
+    u_axil.write32(AW_REG_KV_BASE_HI, {16'd0, env.cfg.kv_base[47:32]});
+    u_axil.write32(AW_REG_KV_HEADS, env.cfg.kv_heads);
+    expect_reg(AW_REG_KV_HEADS, env.cfg.kv_heads, "KV_HEADS");
+    u_axil.write32(AW_REG_URING_BASE_LO, env.uring_base[31:0]);
+    u_axil.write32(AW_REG_URING_BASE_HI, {16'd0, env.uring_base[47:32]});
+    u_axil.write32(AW_REG_URING_SIZE, env.uring_log2);
+    u_axil.write32(AW_REG_BRING_BASE_LO, env.bring_base[31:0]);
+    u_axil.write32(AW_REG_BRING_BASE_HI, {16'd0, env.bring_base[47:32]});
+    u_axil.write32(AW_REG_BRING_SIZE, env.bring_log2);
+    u_axil.write32(AW_REG_CRING_BASE_LO, env.cring_base[31:0]);
+    u_axil.write32(AW_REG_CRING_BASE_HI, {16'd0, env.cring_base[47:32]});
+    u_axil.write32(AW_REG_CRING_SIZE, env.cring_log2);
+    u_axil.write32(AW_REG_INT_ENABLE, 32'h7);
+    u_axil.write32(AW_REG_CTRL, 32'h1);
+  endtask
+
+  function automatic int ring_load(bit urgent);
+    int n = 0;
+    foreach (env.pending[i]) if (env.pending[i].urgent == urgent) n++;
+    return n;
+  endfunction
+
+  // Writes the descriptors, predicts every job that can be predicted, then
+  // rings once.
+  task automatic submit(aw_tb_job batch[$], bit urgent);
+    int unsigned size = 1 << (urgent ? env.uring_log2 : env.bring_log2);
+    bit [47:0] base = urgent ? env.uring_base : env.bring_base;
+    while (ring_load(urgent) + batch.size() > size) @(posedge clk);
+    foreach (batch[i]) begin
+      aw_tb_job j = batch[i];
+      bit [15:0] index = urgent ? env.uring_prod : env.bring_prod;
+      j.urgent = urgent;
+      j.ring_index = index;
+      j.desc_addr = base + 64 * (index % size);
+      tb_mem.write_line(j.desc_addr, j.job.pack(), '1);
+      if (j.desc_err) tb_mem.rd_err[j.desc_addr>>6] = 1'b1;
+      else tb_mem.rd_err.delete(j.desc_addr >> 6);
+      if (urgent) env.uring_prod++;
+      else env.bring_prod++;
+      env.pending.push_back(j);
+      env.jobs.push_back(j);
+      env.cov.sample_job(j);
+      accepted++;
+    end
+    env.take_snapshots(batch);
+    env.predict_ready();
+    u_axil.write32(urgent ? AW_REG_URING_PROD : AW_REG_BRING_PROD,
+                   urgent ? env.uring_prod : env.bring_prod);
+    foreach (batch[i]) batch[i].doorbell_cycle = u_axil.last_w_cycle;
+  endtask
+
+  task automatic submit_one(aw_tb_job j, bit urgent = 1'b0);
+    aw_tb_job batch[$];
+    batch.push_back(j);
+    submit(batch, urgent);
+  endtask
+
+  // ---- Completion service ----
+  task automatic service();
+    bit [31:0] data;
+    forever begin
+      if (!service_on) begin
+        service_idle = 1'b1;
+        @(posedge clk);
+        continue;
+      end
+      service_idle = 1'b0;
+      for (int n = 0; n < 200 && !irq; n++) @(posedge clk);
+      u_axil.read32(AW_REG_STATUS, data);
+      if (u_axil.abort) continue;
+      env.cov.sample_occupancy(data);
+      u_axil.read32(AW_REG_INT_STATUS, data);
+      if (u_axil.abort) continue;
+      if (data != 0) u_axil.write32(AW_REG_INT_STATUS, data);
+      u_axil.read32(AW_REG_CRING_PROD, data);
+      if (u_axil.abort) continue;
+      last_cring_prod = data[15:0];
+      while (env.cring_cons != data[15:0]) begin
+        env.retire(env.cring_cons);
+        env.cring_cons++;
+      end
+      u_axil.write32(AW_REG_CRING_CONS, env.cring_cons);
+      env.drain_log();
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (env.pending.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic wait_job(aw_tb_job j);
+    while (!j.done) @(posedge clk);
+  endtask
+
+  // Counters against the records seen, then the interrupt once cleared
+  task automatic check_counters();
+    bit [31:0] data;
+    expect_reg(AW_REG_CNT_ACCEPTED, accepted, "CNT_ACCEPTED");
+    expect_reg(AW_REG_CNT_COMPLETED, env.records, "CNT_COMPLETED");
+    expect_reg(AW_REG_CNT_FAILED, env.failed_records, "CNT_FAILED");
+    expect_reg(AW_REG_CNT_PAGES, 32'(env.page_sum), "CNT_PAGES");
+    expect_reg(AW_REG_CNT_SATURATIONS, 32'(env.saturation_sum), "CNT_SATURATIONS");
+    expect_reg(AW_REG_URING_CONS, env.uring_prod, "URING_CONS");
+    expect_reg(AW_REG_BRING_CONS, env.bring_prod, "BRING_CONS");
+    expect_reg(AW_REG_CRING_PROD, env.cring_cons, "CRING_PROD");
+    expect_reg(AW_REG_STATUS, 32'h0, "STATUS when idle");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h7);
+    expect_reg(AW_REG_INT_STATUS, 32'h0, "INT_STATUS after clearing");
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) env.error("irq high with INT_STATUS clear");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Job helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic aw_tb_job window_job(int unsigned len, int w, bit append = 1'b0,
+                                          string name = "job");
+    aw_tb_seq s = env.new_seq((len + 63) / 64 + 1);
+    return env.make_job(s, len, append, env.window_mask(w), 1'b0, name);
+  endfunction
+
+  function automatic aw_maskd empty_mask();
+    aw_maskd m = new();
+    return m;
+  endfunction
+
+  function automatic void fill_v_const(aw_tb_job j, bit [15:0] value);
+    bit [511:0] line;
+    for (int e = 0; e < 32; e++) line[16*e+:16] = value;
+    foreach (j.visited[i]) begin
+      bit [47:0] page = env.page_addr(j.seq, j.visited[i]);
+      for (int offset = 16384; offset < 32768; offset += 64)
+      tb_mem.write_line(page + offset, line, '1);
+    end
+  endfunction
+
+  function automatic void check_budget(string what, int p, longint cycles, longint budget);
+    $display("%s P=%0d cycles=%0d budget=%0d", what, p, cycles, budget);
+    if (cycles > budget)
+      env.error($sformatf("%s of %0d cycles above the budget of %0d", what, cycles, budget));
+  endfunction
+
+  function automatic void kv_error(aw_tb_job j, int page, int offset);
+    tb_mem.rd_err[(env.page_addr(j.seq, page)+offset)>>6] = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_one_page();
+    tb_mem_cfg.set_random(100, 400, 0);
+    submit_one(window_job(40, 0, 1'b0, "one_page"));
+    wait_idle();
+  endtask
+
+  task automatic test_multi_page();
+    aw_tb_seq s = env.new_seq(8);
+    aw_maskd  m = env.window_mask(1);
+    m.n = 8'd1;
+    m.d = 8'd3;
+    submit_one(window_job(300, 4, 1'b0, "window_5"));
+    wait_idle();
+    m.g = 4'd2;
+    m.globals[0] = 16'd0;
+    m.globals[1] = 16'd2;
+    submit_one(env.make_job(s, 7 * 64 + 13, 1'b0, m, 1'b0, "window_dilated_global"));
+    wait_idle();
+  endtask
+
+  // Four jobs rung together, then one more for each record, eight in all
+  task automatic test_back_to_back();
+    aw_tb_job batch[$];
+    int       rung;
+    for (rung = 0; rung < 4; rung++)
+      batch.push_back(
+          window_job(
+          $urandom_range(1, 3 * 64), $urandom_range(0, 2), 1'b0, $sformatf("bulk_%0d", rung)));
+    submit(batch, 1'b0);
+    while (rung < 8) begin
+      int done_before = env.records;
+      while (env.records == done_before) @(posedge clk);
+      submit_one(window_job(
+                 $urandom_range(1, 3 * 64), $urandom_range(0, 2), 1'b0, $sformatf("bulk_%0d", rung)
+                 ));
+      rung++;
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_append();
+    aw_tb_job first = window_job(100, 1, 1'b1, "append");
+    aw_tb_job reader = env.make_job(
+        first.seq, 101, 1'b0, env.window_mask(1), 1'b0, "append_reader"
+    );
+    aw_tb_job batch[$] = '{first, reader};
+    submit(batch, 1'b0);
+    wait_idle();
+    submit_one(window_job(64, 0, 1'b1, "append_last_slot"));
+    wait_idle();
+  endtask
+
+  task automatic test_append_new_page();
+    submit_one(window_job(129, 2, 1'b1, "append_new_page"));
+    wait_idle();
+  endtask
+
+  // DR-01: stale Inf and NaN in the masked slots of a new tail page
+  task automatic test_tail_stale();
+    env.poison_tail = 1'b1;
+    submit_one(window_job(65, 1, 1'b1, "tail_stale_append"));
+    wait_idle();
+    submit_one(window_job(64 + 17, 1, 1'b0, "tail_stale_read"));
+    wait_idle();
+    env.poison_tail = 1'b0;
+  endtask
+
+  // DR-02: short reads and long write responses
+  task automatic test_append_order();
+    tb_mem_cfg.lat_min = 100;
+    tb_mem_cfg.lat_max = 100;
+    tb_mem_cfg.b_delay_min = 400;
+    tb_mem_cfg.b_delay_max = 400;
+    submit_one(window_job(20, 0, 1'b1, "append_order_slot19"));
+    wait_idle();
+    submit_one(window_job(1, 0, 1'b1, "append_order_slot0"));
+    wait_idle();
+    if (dut.u_attn.u_aw_attn_sva.tail_reads_checked == 0)
+      env.error("no tail page read was checked against its append responses");
+  endtask
+
+  // DR-03: a fault below the tail page stops the append
+  task automatic test_fault_below_tail_append();
+    aw_tb_seq s = env.new_seq(4);
+    s.invalid[1] = 1'b1;
+    submit_one(env.make_job(s, 200, 1'b1, env.window_mask(3), 1'b0, "fault_page1_append"));
+    wait_idle();
+  endtask
+
+  task automatic test_bad_mask_append();
+    aw_tb_seq s = env.new_seq(4);
+    aw_maskd  m = env.window_mask(2);
+    m.rsvd0 = 6'h1;
+    submit_one(env.make_job(s, 150, 1'b1, m, 1'b0, "bad_mask_reserved_append"));
+    wait_idle();
+    s   = env.new_seq(4);
+    m   = env.window_mask(2);
+    m.n = 8'd2;
+    m.d = 8'd0;
+    submit_one(env.make_job(s, 150, 1'b1, m, 1'b0, "bad_mask_stride_append"));
+    wait_idle();
+  endtask
+
+  // DR-04: one fault set under three latency ranges gives one record
+  task automatic test_fault_order();
+    aw_tb_seq s_kv = env.new_seq(117);
+    aw_tb_seq s_pf = env.new_seq(117);
+    aw_tb_job first                   [$];
+    int       ranges                  [3] [3] = '{'{100, 150, 0}, '{100, 400, 20}, '{350, 400, 40}};
+    s_kv.invalid[115] = 1'b1;
+    s_pf.invalid[105] = 1'b1;
+    for (int phase = 0; phase < 3; phase++) begin
+      aw_tb_job batch[$];
+      aw_tb_job j;
+      tb_mem_cfg.set_random(ranges[phase][0], ranges[phase][1], ranges[phase][2]);
+      j = env.make_job(
+          s_kv,
+          116 * 64,
+          1'b0,
+          env.window_mask(
+              12
+          ),
+          1'b0,
+          $sformatf(
+              "kv_error_104_fault_115_phase%0d", phase)
+      );
+      if (phase == 0) kv_error(j, 104, env.page_bytes() / 2 + 4096);
+      batch.push_back(j);
+      j = env.make_job(
+          s_pf,
+          116 * 64,
+          1'b0,
+          env.window_mask(
+              12
+          ),
+          1'b0,
+          $sformatf(
+              "fault_105_kv_error_110_phase%0d", phase)
+      );
+      if (phase == 0) kv_error(j, 110, 64);
+      batch.push_back(j);
+      submit(batch, 1'b0);
+      wait_idle();
+      if (phase == 0) first = batch;
+      else begin
+        foreach (batch[i]) begin
+          if (batch[i].record[95:64] != first[i].record[95:64] ||
+              batch[i].record[35:32] != first[i].record[35:32])
+            env.error($sformatf(
+                      "%s: record %h differs from phase 0 record %h",
+                      batch[i].name,
+                      batch[i].record,
+                      first[i].record
+                      ));
+        end
+      end
+    end
+  endtask
+
+  // DR-05: a cached invalid entry must not survive into the next job
+  task automatic test_cache_stale();
+    aw_tb_seq    s = env.new_seq(4);
+    int unsigned globals[$] = '{0, 1};
+    aw_tb_job    j1;
+    aw_tb_job    j2;
+    s.invalid[2] = 1'b1;
+    j1 = env.make_job(s, 130, 1'b0, env.global_mask(globals), 1'b0, "cache_stale_first");
+    submit_one(j1);
+    wait_idle();
+
+    s.invalid.delete(2);
+    s.ppn[2] = env.next_ppn++;
+    env.fill_table(s, 2);
+    env.fill_kv(s, 2, 1);
+    j2 = env.make_job(s, 129, 1'b1, env.window_mask(2), 1'b0, "cache_stale_second");
+    submit_one(j2);
+    wait_idle();
+  endtask
+
+  // Q rows holding only dimension 0
+  function automatic void q_first_dim(aw_tb_job j, real base, real step);
+    for (int r = 0; r < 16; r++) begin
+      bit [511:0] line = '0;
+      line[15:0] = to_bf16(base + r * step);
+      tb_mem.write_line(j.job.qaddr[47:0] + 256 * r, line, '1);
+      for (int offset = 64; offset < 256; offset += 64)
+      tb_mem.write_line(j.job.qaddr[47:0] + 256 * r + offset, '0, '1);
+    end
+  endfunction
+
+  // K of one token, dimension 0 only: a BF16 value, or in -I8 an INT8 value
+  // that the page's K scale turns into it
+  function automatic void k_first_dim(aw_tb_job j, int page, int token, real value, int code);
+    bit [ 47:0] base = env.page_addr(j.seq, page);
+    int         row = VARIANT ? 128 : 256;
+    bit [511:0] line = '0;
+    if (VARIANT) line[7:0] = 8'(code);
+    else line[15:0] = to_bf16(value);
+    tb_mem.write_line(base + row * token, line, '1);
+    if (!VARIANT)
+      for (int offset = 64; offset < 256; offset += 64)
+      tb_mem.write_line(base + row * token + offset, '0, '1);
+    else tb_mem.write_line(base + row * token + 64, '0, '1);
+  endfunction
+
+  function automatic void set_scales(aw_tb_job j, int page, real kscale, real vscale);
+    bit [47:0] entry = j.seq.scaddr + 8 * (page * env.cfg.kv_heads + j.seq.head);
+    tb_mem.write32(entry, to_fp32(kscale));
+    tb_mem.write32(entry + 4, to_fp32(vscale));
+  endfunction
+
+  // DR-07: a top score just below an integer with V = 1.0078125, then a row
+  // maximum that rises by 60 on the last page
+  task automatic test_accuracy_dr07();
+    aw_tb_job j = window_job(3, 0, 1'b0, "dr07_near_integer");
+    bit [511:0] line;
+    j.job.scale = to_fp32($ln(2.0));
+    q_first_dim(j, 1.0, 0.125);
+    for (int t = 0; t < 64; t++) begin
+      real value = t == 0 ? 2.984375 : t == 1 ? 1.5 : -0.25;
+      k_first_dim(j, 0, t, value, t == 0 ? 127 : t == 1 ? 64 : -11);
+    end
+    if (VARIANT) begin
+      bit [47:0] page = env.page_addr(j.seq, 0);
+      line = {64{8'd127}};
+      for (int offset = 8192; offset < 16384; offset += 64)
+      tb_mem.write_line(page + offset, line, '1);
+      set_scales(j, 0, 2.984375 / 127.0, 1.0078125 / 127.0);
+    end else fill_v_const(j, 16'h3F81);
+    submit_one(j);
+    wait_idle();
+
+    j = window_job(256, 3, 1'b0, "dr07_max_rises_60");
+    j.job.scale = to_fp32($ln(2.0));
+    q_first_dim(j, 1.0, 0.0);
+    if (VARIANT) begin
+      for (int t = 0; t < 64; t++) k_first_dim(j, 3, t, 0.0, t == 10 ? 127 : 0);
+      set_scales(j, 3, 60.0 / 127.0, 0.006);
+    end else begin
+      k_first_dim(j, 3, 10, 60.0, 0);
+    end
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  task automatic test_accuracy_random();
+    aw_tb_job batch[$];
+    for (int i = 0; i < 3; i++) begin
+      aw_tb_job j = window_job($urandom_range(65, 192), 2, 1'b0, $sformatf("accuracy_%0d", i));
+      j.job.scale = to_fp32((0.5 + i * 0.75) / $sqrt(128.0));
+      batch.push_back(j);
+    end
+    submit(batch, 1'b0);
+    wait_idle();
+    $display("ACCURACY worst row error %0.3f x 2^-8", env.worst_err);
+  endtask
+
+  // DR-08, short: every weight is 1, so the result is V exactly
+  task automatic test_two_level_short();
+    aw_tb_job j = window_job(16 * 64, 15, 1'b0, "two_level_short");
+    env.fill_q(j, 0.0);
+    fill_v_const(j, 16'h3F81);
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  // Three bulk jobs streaming, then an urgent job
+  task automatic start_bulk_stream(int pages, ref aw_tb_job bulk[$]);
+    for (int i = 0; i < 3; i++)
+      bulk.push_back(window_job(pages * 64, pages - 1, 1'b0, $sformatf("bulk_stream_%0d", i)));
+    submit(bulk, 1'b0);
+    foreach (bulk[i])
+      while (bulk[i].first_kv_cycle < 0) begin
+        repeat (20) @(posedge clk);
+        env.drain_log();
+      end
+    repeat (600) @(posedge clk);
+  endtask
+
+  // DR-09
+  task automatic test_urgent_start();
+    aw_tb_job bulk[$];
+    aw_tb_job urgent;
+    aw_tb_seq s;
+    aw_maskd m = new();
+    tb_mem_cfg.set_measure();
+    start_bulk_stream(6, bulk);
+    s = env.new_seq(40);
+    m.bitmap = 1'b1;
+    m.summary[0] = 1'b1;
+    m.leaves.push_back(64'h0000_0100_0000_0003);
+    urgent = env.make_job(s, 40 * 64, 1'b0, m, 1'b1, "urgent_bitmap");
+    submit_one(urgent, 1'b1);
+    while (urgent.first_kv_cycle < 0 && !urgent.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    if (urgent.first_kv_cycle < 0) env.error("urgent job finished without a KV read");
+    else begin
+      $display("URGENT_START cycles=%0d budget=1000",
+               urgent.first_kv_cycle - urgent.doorbell_cycle);
+      if (urgent.first_kv_cycle - urgent.doorbell_cycle > 1000)
+        env.error("urgent start above 1000 cycles");
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_urgent_no_pages();
+    aw_tb_job bulk[$];
+    aw_tb_seq s;
+    tb_mem_cfg.set_measure();
+    start_bulk_stream(5, bulk);
+    s = env.new_seq(4);
+    submit_one(env.make_job(s, 200, 1'b0, empty_mask(), 1'b1, "urgent_no_pages"), 1'b1);
+    repeat (300) @(posedge clk);
+    s = env.new_seq(4);
+    s.invalid[3] = 1'b1;
+    submit_one(env.make_job(s, 200, 1'b0, env.window_mask(0), 1'b1, "urgent_first_page_fault"),
+               1'b1);
+    wait_idle();
+  endtask
+
+  // DR-10
+  task automatic test_latency();
+    int pages[3] = '{1, 2, 16};
+    tb_mem_cfg.set_measure();
+    foreach (pages[i]) begin
+      aw_tb_job j = window_job(
+          64 * pages[i], pages[i] - 1, 1'b0, $sformatf("latency_p%0d", pages[i])
+      );
+      submit_one(j);
+      wait_idle();
+      check_budget("LATENCY", pages[i], j.record_cycle - j.doorbell_cycle, 520 * pages[i] + 1500);
+    end
+  endtask
+
+  task automatic test_result_write_error();
+    aw_tb_job j = window_job(128, 1, 1'b0, "result_write_error");
+    tb_mem.wr_err[(j.job.outaddr[47:0]+64*10)>>6] = 1'b1;
+    submit_one(j);
+    wait_idle();
+    j = window_job(64, 0, 1'b0, "lse_write_error");
+    tb_mem.wr_err[(j.job.outaddr[47:0]+4096)>>6] = 1'b1;
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  // DR-11
+  task automatic test_len_zero();
+    aw_tb_job j = window_job(0, 0, 1'b0, "len_zero");
+    submit_one(j);
+    wait_idle();
+    if (j.mask_reads != 0)
+      env.error($sformatf("LEN 0 job read its mask descriptor %0d times", j.mask_reads));
+    submit_one(window_job(64, 0, 1'b0, "after_len_zero"));
+    wait_idle();
+  endtask
+
+  task automatic test_len_zero_append();
+    aw_tb_job j = window_job(0, 0, 1'b1, "len_zero_append");
+    j.bad_fields = 1'b1;
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  // DR-12: an urgent job on the pair of a bulk append job waits for its record
+  task automatic test_same_pair_urgent();
+    aw_tb_seq s = env.new_seq(4);
+    aw_tb_job bulk = env.make_job(s, 150, 1'b1, env.window_mask(2), 1'b0, "bulk_append");
+    aw_tb_job urgent = env.make_job(s, 151, 1'b1, env.window_mask(2), 1'b1, "urgent_same_pair");
+    submit_one(bulk, 1'b0);
+    repeat (50) @(posedge clk);
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    if (urgent.record_cycle < bulk.record_cycle)
+      env.error("urgent record before the bulk record it depends on");
+  endtask
+
+  // R2-01
+  task automatic test_urgent_slot_pressure();
+    aw_tb_job bulk = window_job(8 * 64, 7, 1'b0, "bulk_eight_pages");
+    aw_tb_job urgent = window_job(128, 1, 1'b0, "urgent_under_pressure");
+    submit_one(bulk, 1'b0);
+    while (bulk.kv_reads < 40 && !bulk.done) begin
+      repeat (10) @(posedge clk);
+      env.drain_log();
+    end
+    submit_one(urgent, 1'b1);
+    wait_idle();
+  endtask
+
+  // R2-02
+  task automatic test_append_unvisited_tail();
+    aw_tb_seq    s = env.new_seq(4);
+    int unsigned globals[$] = '{0};
+    s.invalid[2] = 1'b1;
+    submit_one(env.make_job(s, 150, 1'b1, env.global_mask(globals), 1'b0, "unvisited_tail_fault"));
+    wait_idle();
+    s = env.new_seq(4);
+    submit_one(env.make_job(s, 150, 1'b1, env.global_mask(globals), 1'b0, "unvisited_tail_append"));
+    wait_idle();
+  endtask
+
+  task automatic test_append_no_visit();
+    aw_tb_seq s = env.new_seq(4);
+    submit_one(env.make_job(s, 70, 1'b1, empty_mask(), 1'b0, "append_no_visit"));
+    wait_idle();
+  endtask
+
+  // R2-04: read-only jobs on one pair are independent
+  task automatic test_urgent_same_pair_readonly();
+    aw_tb_seq s = env.new_seq(16);
+    aw_tb_job bulk = env.make_job(s, 12 * 64, 1'b0, env.window_mask(11), 1'b0, "bulk_readonly");
+    aw_tb_job urgent = env.make_job(s, 12 * 64, 1'b0, env.window_mask(0), 1'b1, "urgent_readonly");
+    submit_one(bulk, 1'b0);
+    repeat (300) @(posedge clk);
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    if (urgent.record_cycle > bulk.record_cycle)
+      env.error("urgent read-only job waited for the bulk job on its pair");
+  endtask
+
+  // R2-05
+  task automatic test_q_error_append();
+    aw_tb_job j = window_job(10, 0, 1'b1, "q_error_append");
+    tb_mem.rd_err[(j.job.qaddr[47:0]+4096-64)>>6] = 1'b1;
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  // Reset during traffic, an access in the first cycle after, then a job
+  task automatic test_reset_mid_traffic();
+    aw_tb_job batch[$];
+    bit [31:0] id_value;
+    for (int i = 0; i < 3; i++)
+      batch.push_back(window_job(4 * 64, 3, i == 0, $sformatf("abandoned_%0d", i)));
+    submit(batch, 1'b0);
+    submit_one(window_job(3 * 64, 2, 1'b0, "abandoned_urgent"), 1'b1);
+    repeat ($urandom_range(800, 3000)) @(posedge clk);
+
+    service_on   = 1'b0;
+    u_axil.abort = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    u_axil.drop();
+    wait (service_idle);
+    env.abandon();
+    accepted = 0;
+    env.records = 0;
+    env.failed_records = 0;
+    env.page_sum = 0;
+    env.saturation_sum = 0;
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    u_axil.abort = 1'b0;
+    u_axil.delay_max = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      u_axil.read32(AW_REG_ID, id_value);
+      u_axil.write32(AW_REG_INT_ENABLE, 32'h5);
+    join
+    u_axil.delay_max = 3;
+    if (id_value !== AW_ID_RST)
+      env.error($sformatf("ID reads %h in the first access after reset", id_value));
+    expect_reg(AW_REG_INT_ENABLE, 32'h5, "INT_ENABLE written in the first cycle after reset");
+    expect_reg(AW_REG_CTRL, AW_CTRL_RST, "CTRL after reset");
+    expect_reg(AW_REG_CRING_PROD, 32'h0, "CRING_PROD after reset");
+    expect_reg(AW_REG_CNT_ACCEPTED, 32'h0, "CNT_ACCEPTED after reset");
+    expect_reg(AW_REG_STATUS, 32'h0, "STATUS after reset");
+
+    init_block();
+    service_on = 1'b1;
+    batch.delete();
+    batch.push_back(window_job(2 * 64, 1, 1'b1, "after_reset_append"));
+    batch.push_back(window_job(64 + 5, 1, 1'b0, "after_reset_read"));
+    submit(batch, 1'b0);
+    wait_idle();
+  endtask
+
+  // Constrained random mix
+  task automatic test_random();
+    int       jobs = 20;
+    aw_tb_job last_append;
+    for (int n = 0; n < jobs; n++) begin
+      aw_tb_job j;
+      aw_tb_seq s;
+      bit       urgent = $urandom_range(0, 3) == 0;
+      // One job in five has a long context with a sparse mask
+      int       qp = $urandom_range(0, 4) == 0 ? $urandom_range(64, 16383) : $urandom_range(0, 5);
+      int       len = 64 * qp + $urandom_range(1, 64);
+      bit       append = $urandom_range(0, 2) == 0;
+      int       fault = $urandom_range(0, 27);
+      aw_tb_seq last_append_seq = last_append == null ? null : last_append.seq;
+      if (last_append != null && !last_append.done && $urandom_range(0, 3) == 0) begin
+        // Dependent job on the pair of an earlier append job
+        s = last_append.seq;
+        len = last_append.job.len + 1;
+        j = env.make_job(
+            s,
+            len,
+            $urandom_range(
+                0, 1
+            ),
+            env.random_mask(
+                (len - 1) / 64, 4
+            ),
+            urgent,
+            $sformatf(
+                "random_%0d_dependent", n)
+        );
+      end else begin
+        s = env.new_seq(qp + 2);
+        if (fault == 0) s.invalid[$urandom_range(0, qp)] = 1'b1;
+        j = env.make_job(
+            s,
+            len,
+            append,
+            env.random_mask(
+                qp, 5
+            ),
+            urgent,
+            $sformatf(
+                "random_%0d_fault%0d", n, fault < 7 ? fault : 7)
+        );
+        case (fault)
+          1:
+          if (j.visited.size() != 0)
+            kv_error(j, j.visited[$urandom_range(0, j.visited.size()-1)], 64 * $urandom_range(
+                     0, env.page_bytes() / 64 - 1));
+          2: begin
+            j.job.rsvd   = 2'b01;
+            j.bad_fields = 1'b1;
+          end
+          3: j.desc_err = 1'b1;
+          4: tb_mem.wr_err[(j.job.outaddr[47:0]+64*$urandom_range(0, 64))>>6] = 1'b1;
+          5: tb_mem.rd_err[(j.job.qaddr[47:0]+64*$urandom_range(0, 63))>>6] = 1'b1;
+          6: begin
+            // Without append, since the slot address of a head out of range
+            // aliases another sequence's page
+            j.job.head   = 8'(KV_HEADS);
+            j.job.append = 1'b0;
+            j.bad_fields = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+      // An invalid entry on a page the job neither visits nor appends to. Only on
+      // a sequence of its own, whose entries no other job in flight reads.
+      if (j.seq != last_append_seq && j.qp > 0 && $urandom_range(0, 2) == 0) begin
+        int page = $urandom_range(0, j.qp - 1);
+        bit used = 1'b0;
+        foreach (j.visited[i]) if (j.visited[i] == page) used = 1'b1;
+        if (!used) tb_mem.write32(s.btaddr + 4 * page, {1'b0, s.ppn[page]});
+      end
+      if (append && j.job.append) last_append = j;
+      submit_one(j, urgent);
+      repeat ($urandom_range(0, 1500)) @(posedge clk);
+    end
+    wait_idle();
+  endtask
+
+  // DR-06: one bitmap bit at the last page of a full context
+  task automatic test_bitmap_last_page();
+    aw_tb_seq s = env.new_seq(16384);
+    aw_maskd  m = new();
+    aw_tb_job j;
+    tb_mem_cfg.set_measure();
+    m.bitmap = 1'b1;
+    m.summary[255] = 1'b1;
+    m.leaves.push_back(64'h8000_0000_0000_0000);
+    j = env.make_job(s, 1048576, 1'b0, m, 1'b0, "bitmap_last_page");
+    if (j.visited.size() != 1 || j.visited[0] != 16383)
+      env.error($sformatf("bitmap_last_page visits %p", j.visited));
+    submit_one(j);
+    wait_idle();
+    check_budget("LATENCY", 1, j.record_cycle - j.doorbell_cycle, 520 + 1500);
+  endtask
+
+  // R2-03, -I8: a page whose V scale is zero
+  task automatic test_i8_zero_vscale();
+    aw_tb_job j = window_job(128, 1, 1'b0, "i8_zero_vscale");
+    bit [47:0] page = env.page_addr(j.seq, 1);
+    for (int offset = 8192; offset < 16384; offset += 64) tb_mem.write_line(page + offset, '0, '1);
+    tb_mem.write32(j.seq.scaddr + 8 * (1 * env.cfg.kv_heads + j.seq.head) + 4, 32'h0);
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int cycles_arg;
+    tb_cycle   = 0;
+    tb_mem     = new();
+    tb_mem_cfg = new();
+    tb_log     = new();
+    env        = new(VARIANT, KV_HEADS);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_page";
+    // Cycle bounds: a few times what each test needs at 520 cycles a page
+    max_cycles = 60000;
+    case (test_name)
+      "fault_order", "random", "two_level_short", "urgent_no_pages", "urgent_start", "latency",
+          "urgent_same_pair_readonly", "reset_mid_traffic", "back_to_back":
+      max_cycles = 150000;
+      default: ;
+    endcase
+    if ($value$plusargs("max_cycles=%d", cycles_arg)) max_cycles = cycles_arg;
+    if (!$value$plusargs("dump_cases=%s", env.dump_dir)) env.dump_dir = "";
+    env.verbose = $test$plusargs("verbose");
+    $display("test %s on %s, watchdog at %0d cycles", test_name, VARIANT ? "-I8" : "-B16",
+             max_cycles);
+
+    // A small completion ring fills up under the random mix
+    if (test_name == "random") begin
+      env.cring_log2 = 2;
+      env.uring_log2 = 2;
+    end
+    start_reset($urandom_range(4, 12));
+    init_block();
+    service_on = 1'b1;
+    fork
+      service();
+    join_none
+
+    case (test_name)
+      "one_page":                  test_one_page();
+      "multi_page":                test_multi_page();
+      "back_to_back":              test_back_to_back();
+      "append":                    test_append();
+      "append_new_page":           test_append_new_page();
+      "tail_stale":                test_tail_stale();
+      "append_order":              test_append_order();
+      "fault_below_tail_append":   test_fault_below_tail_append();
+      "bad_mask_append":           test_bad_mask_append();
+      "fault_order":               test_fault_order();
+      "cache_stale":               test_cache_stale();
+      "accuracy_dr07":             test_accuracy_dr07();
+      "accuracy_random":           test_accuracy_random();
+      "two_level_short":           test_two_level_short();
+      "urgent_start":              test_urgent_start();
+      "urgent_no_pages":           test_urgent_no_pages();
+      "latency":                   test_latency();
+      "result_write_error":        test_result_write_error();
+      "len_zero":                  test_len_zero();
+      "len_zero_append":           test_len_zero_append();
+      "same_pair_urgent":          test_same_pair_urgent();
+      "urgent_slot_pressure":      test_urgent_slot_pressure();
+      "append_unvisited_tail":     test_append_unvisited_tail();
+      "append_no_visit":           test_append_no_visit();
+      "urgent_same_pair_readonly": test_urgent_same_pair_readonly();
+      "q_error_append":            test_q_error_append();
+      "reset_mid_traffic":         test_reset_mid_traffic();
+      "random":                    test_random();
+      "bitmap_last_page":          test_bitmap_last_page();
+      "i8_zero_vscale":            test_i8_zero_vscale();
+      default:                     env.error($sformatf("no test named %s", test_name));
+    endcase
+
+    repeat (50) @(posedge clk);
+    service_on = 1'b0;
+    wait (service_idle);
+    env.final_checks();
+    check_counters();
+    env.cov.report();
+    $display(
+        "CHECKED %0d starts, %0d page tokens, %0d slot allocations, %0d halves, %0d tickets, %0d tail reads, %0d records",
+        dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.tokens,
+        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
+        dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.tail_reads_checked, env.records);
+    if (env.errors == 0 && u_axil.errors == 0 && dut.u_attn.u_aw_attn_sva.failures == 0)
+      $display("TEST PASSED");
+    else
+      $display(
+          "TEST FAILED: %0d scoreboard, %0d register and %0d checker errors",
+          env.errors,
+          u_axil.errors,
+          dut.u_attn.u_aw_attn_sva.failures
+      );
+    $finish;
+  end
+
+endmodule
