@@ -23,7 +23,7 @@ PYTHON       ?= python3
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal synth synth-unit clean regs FORCE
+.PHONY: all lint test elab model formal synth synth-unit mutants clean regs FORCE
 all: lint test elab
 
 # ---- Test list ----
@@ -160,6 +160,32 @@ $(BUILD)/vl/%/sim: FORCE
 judge = if [ "$(2)" = 0 ] && grep -q 'TEST PASSED' $(1)/log && \
     ! grep -Eq '$(SIM_FAIL_PATTERN)' $(1)/log; then echo PASS > $(1)/result; \
     else echo FAIL > $(1)/result; fi
+
+# ---- Mutants ----
+# Every row of the mutant table whose unit is enabled runs its test on a
+# copy of rtl/ that holds the row's change. The copy stands in a root of
+# its own beside links to the rest of the tree, so the file lists and the
+# test rules above serve unchanged. A kill is a failure by the test's own
+# checks, never a build error or a run stopped by MUTANT_TIMEOUT.
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_UNITS   := dv/mutants/enabled.txt
+MUTANT_OUT     := $(abspath $(BUILD))/mutants/run
+MUTANT_TIMEOUT ?= 600
+
+mutants: FORCE
+	@rm -rf $(MUTANT_OUT)
+	@$(PYTHON) dv/mutants/run.py prepare $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_OUT)
+	@runs=$$(cat $(MUTANT_OUT)/runs); [ -z "$$runs" ] || \
+	  $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O $$runs || true
+	@$(PYTHON) dv/mutants/run.py report $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_OUT)
+
+# One row: its test on the copy, then the verdict
+$(MUTANT_OUT)/%/verdict: FORCE
+	@echo "mutant $*"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(@D)/root BUILD=$(@D)/build TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
+	    $(@D)/build/test/$$(cat $(@D)/run)/result > $(@D)/make.log 2>&1 || true; \
+	$(PYTHON) dv/mutants/run.py judge $(@D) $$(( $$(date +%s) - start )) $(MUTANT_TIMEOUT)
 
 # ---- Murphi models ----
 model:
