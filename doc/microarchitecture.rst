@@ -33,7 +33,7 @@ The units and the storage they hold are listed below.
      - Q store, accumulator store, four page queues, slot queue
    * - aw_mask
      - Mask header read and check, leaf reads, page generator
-     - Leaf store (256 x 256 bits), four generator states
+     - Leaf store (two banks of 512 x 64 bits), four generator states
    * - aw_ptw
      - Block-table and scale line reads, entry cache, translation, faults
      - 16-line entry cache tagged by context
@@ -59,7 +59,7 @@ The units and the storage they hold are listed below.
      - Write tracking for 8 outstanding bursts
    * - aw_append
      - Append source read, tail-page write, -I8 quantization
-     - Four append source buffers
+     - Append source buffer (512 x 64 bits, 32 words used)
 
 2. Conventions
 ==============
@@ -423,3 +423,21 @@ whose hold page meets an append failure reports both halves done with error
 without reading (section 6.3), reads already allocated before an error is
 recorded are still issued, and the arrays process every slot in order even
 when it carries an error, so later slots never wait on it.
+
+11. Units
+=========
+
+The sections below describe each unit: its operation, pipeline, storage
+and the assertions of its bound checker.
+
+.. include:: units/aw_csr.rst
+.. include:: units/aw_sched.rst
+.. include:: units/aw_mask.rst
+.. include:: units/aw_ptw.rst
+.. include:: units/aw_fetch.rst
+.. include:: units/aw_kvbuf.rst
+.. include:: units/aw_qk.rst
+.. include:: units/aw_smax.rst
+.. include:: units/aw_pv.rst
+.. include:: units/aw_out.rst
+.. include:: units/aw_append.rst
