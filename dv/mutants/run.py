@@ -235,7 +235,7 @@ def report(args):
             word = "FAIL"
             detail = f"{verdict}, {detail}"
             failed = True
-        counts[verdict] = counts.get(verdict, 0) + 1
+        counts[word.lower()] = counts.get(word.lower(), 0) + 1
         place = f"{row['file']}:{row['line']}"
         note = os.path.join(args.out, row["id"], "note")
         if os.path.exists(note):
