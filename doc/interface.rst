@@ -505,7 +505,10 @@ over an invalid entry of that page.
 
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
-visit. It caches lines only for the job that read them, so every write that
+visit. At the start of every job with LEN above 0 it also reads the query
+page's block-table line (and, in -I8, its scale line) ahead of the mask. An
+error on such an early read counts only when a page that the job translates
+uses the line. It caches lines only for the job that read them, so every write that
 software makes before a doorbell is seen by the job it rings for.
 
 6.5 KV page

@@ -424,7 +424,124 @@ without reading (section 6.3), reads already allocated before an error is
 recorded are still issued, and the arrays process every slot in order even
 when it carries an error, so later slots never wait on it.
 
-11. Units
+11. Latency chain
+=================
+
+11.1 Measured chain
+-------------------
+
+The chain below was measured in -B16 with the memory of the interface
+specification (section 12) on jobs of one and two pages with a window mask.
+Each cycle counts from the doorbell's W handshake and names the inter-unit
+signal that marks the step. Runs differ by a cycle or two with the phase of
+the doorbell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 12 12
+
+   * - Step
+     - Signal
+     - P = 1
+     - P = 2
+   * - Descriptor returned, job started
+     - ``csr_start_valid``
+     - 209
+     - 208
+   * - First page token
+     - ``mask_pg_valid``
+     - 435
+     - 434
+   * - First page translated
+     - ``ptw_pg_valid``
+     - 445
+     - 444
+   * - Q stored, first slot allocated
+     - ``sched_alloc``
+     - 482
+     - 481
+   * - First KV burst
+     - ``m_axi_arvalid``
+     - 484
+     - 483
+   * - K half of the last page complete
+     - ``fetch_half_done``
+     - 942
+     - 1,453
+   * - Last KV beat (V half of the last page)
+     - ``fetch_half_done``
+     - 1,198
+     - 1,709
+   * - Scores of the last page
+     - ``qk_page_valid``
+     - 1,230
+     - 1,741
+   * - Weights of token 63
+     - ``smax_p_valid``
+     - 1,513
+     - 2,023
+   * - V half released
+     - ``pv_v_release``
+     - 1,519
+     - 2,029
+   * - First word of the final stream
+     - ``pv_out_valid``
+     - 1,536
+     - 2,118
+   * - Record's last write beat
+     - ``m_axi_wlast``
+     - 1,645
+     - 2,227
+   * - Record's write response
+     - ``m_axi_bvalid``
+     - 1,845
+     - 2,427
+
+The first KV burst waits for the whole Q array, because a Q read error must
+stop every later read of the job. Between the descriptor and that burst the
+read data channel carries 67 beats (mask lines, the query page's block-table
+line and Q), so the start of the chain is set by the memory. From the first
+KV burst the pages stream at one beat per cycle, 512 cycles a page.
+
+After the last KV beat aw_qk needs 32 cycles to drain its adder trees, aw_smax
+18 cycles for the page header and 260 for the weights, and aw_pv releases the
+V half 6 cycles after the last weight. The final stream then starts 17 cycles
+later on a job's first page, and 89 cycles later on any later page, because
+the merge pass (section 7.3) runs before the stream. This pass is the extra
+cost of a job with two pages or more. aw_out takes the 64 words in 84 cycles
+instead of 64, since it requests a result burst only when all 16 beats wait
+in its 16-entry FIFO.
+
+11.2 Measured latency
+---------------------
+
+The latencies measured by the top-level test ``latency`` are listed below,
+with the budget ``520 P + 1,500``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Pages
+     - -B16
+     - -I8
+     - Budget
+   * - 1
+     - 1,843
+     - 1,724
+     - 2,020
+   * - 2
+     - 2,426
+     - 2,063
+     - 2,540
+   * - 16
+     - 9,595
+     - 6,542
+     - 9,820
+
+The urgent start measured by ``urgent_start`` is 750 cycles against 1,000.
+
+12. Units
 =========
 
 The sections below describe each unit: its operation, pipeline, storage

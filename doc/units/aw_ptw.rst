@@ -60,9 +60,12 @@ reads are one beat, with the entry number in the user field, through a
 
 Two kinds of prefetch use the lookup port when no token waits in R. After a
 token's block-table line is found, the next line is prefetched if it holds
-entries up to the query page. A job with APPEND prefetches the query page's
-block-table line at its start, and in -I8 its scale line one cycle later. A
-prefetch never reports an error. A token whose line is FAILED leaves with
+entries up to the query page. Every job with LEN above 0 prefetches the query
+page's block-table line at its start, and in -I8 its scale line one cycle
+later. These win arbitration over the Q read, so the line has returned by the
+time the first page token arrives, and the first translation waits on no
+memory read (section 11). A prefetch never reports
+an error. A token whose line is FAILED leaves with
 fault BUSERR, so an error is only reported by a token that needs the line.
 
 Faults and aborts

@@ -71,7 +71,10 @@ module aw_ptw #(
   input wire csr_start_valid;
   input wire [AW_CTX_W-1:0] csr_start_ctx;
   input wire csr_start_urgent;
+  // verilator lint_off UNUSEDSIGNAL
+  // The descriptor is broadcast whole, and this unit reads its own fields
   input wire [AW_DATA_W-1:0] csr_start_desc;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ADDR_W-1:0] csr_kv_base;
   input wire [AW_KV_HEADS_W-1:0] csr_kv_heads;
   output wire ptw_rd_valid;
@@ -157,7 +160,7 @@ module aw_ptw #(
   // ---- Job records ----
   // ============================================================================
   wire [AW_HEAD_W-1:0] start_head = csr_start_desc[AW_DESC_HEAD_LSB+:AW_HEAD_W];
-  wire start_append = csr_start_desc[AW_DESC_APPEND_BIT];
+  wire start_pages = |csr_start_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W];
   wire [AW_CTX_LEN_W-2:0] start_len_less = csr_start_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W-1] - 1'b1;
   wire [AW_PAGE_W-1:0] start_qp = start_len_less[AW_TOKEN_W+:AW_PAGE_W];
 
@@ -193,10 +196,10 @@ module aw_ptw #(
     end
   end
 
-  // ---- Query page scale line for an append job (one cycle after start) ----
+  // ---- Query page scale line (one cycle after start) ----
   reg start_s1;
   reg [AW_CTX_W-1:0] start_ctx_s1;
-  reg start_append_s1;
+  reg start_pages_s1;
   reg [SLOT_IDX_W-1:0] start_slot_s1;
   wire [LINE_W-1:0] start_sc_addr_s1 = sc_base[start_ctx_s1] +
       {{(LINE_W - SLOT_IDX_W + 3) {1'b0}}, start_slot_s1[SLOT_IDX_W-1:3]};
@@ -210,9 +213,9 @@ module aw_ptw #(
   end
 
   always @(posedge clk) begin
-    start_ctx_s1    <= csr_start_ctx;
-    start_append_s1 <= start_append;
-    start_slot_s1   <= start_qp * csr_kv_heads + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, start_head};
+    start_ctx_s1   <= csr_start_ctx;
+    start_pages_s1 <= start_pages;
+    start_slot_s1  <= start_qp * csr_kv_heads + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, start_head};
   end
 
   // ============================================================================
@@ -477,8 +480,12 @@ module aw_ptw #(
       pf_sc_valid <= {CTX{1'b0}};
     end else begin
       for (c = 0; c < CTX; c = c + 1) begin
+        // The query page's lines are read at start, ahead of the mask, so
+        // the first translation rarely waits on memory. Every append job
+        // needs them, and for other jobs an error on them counts only when a
+        // visited page uses the line.
         if (start_hit[c]) begin
-          pf_bt_valid[c] <= start_append;
+          pf_bt_valid[c] <= start_pages;
           pf_sc_valid[c] <= 1'b0;
         end else if (dead[c] || sched_abort[c] || (r_valid && r_end && (r_ctx == c[AW_CTX_W-1:0]))) begin
           pf_bt_valid[c] <= 1'b0;
@@ -491,7 +498,7 @@ module aw_ptw #(
             pf_bt_valid[c] <= 1'b0;
           end
           if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
-            pf_sc_valid[c] <= start_append_s1 && IS_I8;
+            pf_sc_valid[c] <= start_pages_s1 && IS_I8;
           end else if (pf_lookup && pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
                        (lookup_hit || can_allocate)) begin
             pf_sc_valid[c] <= 1'b0;
