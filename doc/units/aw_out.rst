@@ -45,7 +45,9 @@ at bits ``32r`` and is written last, at result address + 4,096.
 
 Result beats enter a 16-beat FIFO. A word is accepted only when the FIFO has
 room for it and for every word still in the multipliers, because the
-arithmetic cannot stall.
+arithmetic cannot stall. The FIFO is built as two 256-bit halves that push
+and pop together, because synthesis builds no single flop memory over 4,096
+bits.
 
 Write bursts
 ------------

@@ -107,7 +107,8 @@ written before it is read.
      - One chunk sum per lane, three more in the adder stages
    * - Snapshot
      - 65,536
-     - Page sums, then merged output words
+     - Page sums, then merged output words. Flops, because a capture writes
+       16 words in one cycle
    * - Page and merge information
      - 3,072
      - Alpha, maxima and sums of the page in the array and of the page in

@@ -140,6 +140,7 @@ module aw_out #(
   localparam [1:0] KIND_REWRITE = 2'd2;
   localparam RES_FIFO_DEPTH = 16;
   localparam RES_FIFO_ADDR_W = 4;
+  localparam RES_HALF_W = AW_DATA_W / 2;
   localparam [6:0] RESULT_WORDS = 7'd64;
   localparam [6:0] RESULT_BEATS = AW_OUT_BEATS;
   localparam [6:0] BURST_MAX = AW_BURST_BEATS;
@@ -335,7 +336,10 @@ module aw_out #(
   // for every word still in the multipliers, because they cannot stall.
   wire fifo_room = ({1'b0, fifo_count} + {2'd0, inflight_q}) < RES_FIFO_DEPTH[RES_FIFO_ADDR_W+1:0];
   wire stream_open = (taken_q < RESULT_WORDS);
-  wire norm_ready = mode_pv && stream_open && fifo_room && ({1'b0, pv_out_row} < recip_rows_q);
+  // The row field is unreset in the merge stage, so it is compared only while
+  // valid is asserted.
+  wire row_ready = pv_out_valid && ({1'b0, pv_out_row} < recip_rows_q);
+  wire norm_ready = mode_pv && stream_open && fifo_room && row_ready;
   wire drop_ready = mode_drop && stream_open;
   wire word_take = pv_out_valid && out_pv_ready;
 
@@ -427,23 +431,49 @@ module aw_out #(
     end
   end
 
-  wire                 res_wd_valid;
-  wire                 res_wd_ready;
-  wire [AW_DATA_W-1:0] res_wd_data;
+  wire                     res_wd_valid;
+  wire                     res_wd_ready;
+  wire [    AW_DATA_W-1:0] res_wd_data;
+
+  // ---- Result FIFO ----
+  // Built as two halves that move together, because synthesis builds no
+  // single flop memory over 4,096 bits. The low half gives valid and count.
+  wire [              1:0] half_push_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  wire                     high_pop_valid;
+  wire [RES_FIFO_ADDR_W:0] high_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign fifo_push_ready = &half_push_ready;
 
   aw_lib_fifo #(
-      .WIDTH(AW_DATA_W),
+      .WIDTH(RES_HALF_W),
       .DEPTH(RES_FIFO_DEPTH)
-  ) u_result_fifo (
+  ) u_result_fifo_low (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(fifo_push),
-      .push_ready(fifo_push_ready),
-      .push_data (fifo_push_data),
+      .push_ready(half_push_ready[0]),
+      .push_data (fifo_push_data[RES_HALF_W-1:0]),
       .pop_valid (res_wd_valid),
       .pop_ready (res_wd_ready),
-      .pop_data  (res_wd_data),
+      .pop_data  (res_wd_data[RES_HALF_W-1:0]),
       .count     (fifo_count)
+  );
+
+  aw_lib_fifo #(
+      .WIDTH(RES_HALF_W),
+      .DEPTH(RES_FIFO_DEPTH)
+  ) u_result_fifo_high (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push),
+      .push_ready(half_push_ready[1]),
+      .push_data (fifo_push_data[AW_DATA_W-1:RES_HALF_W]),
+      .pop_valid (high_pop_valid),
+      .pop_ready (res_wd_ready),
+      .pop_data  (res_wd_data[AW_DATA_W-1:RES_HALF_W]),
+      .count     (high_count)
   );
 
   // ==========================================================================

@@ -103,30 +103,33 @@ module aw_pv_merge (
   // ==========================================================================
   // Snapshot of the page sums
   // ==========================================================================
-  reg     [AW_ACC_W-1:0] snap_q         [0:WORDS-1];
-  reg     [AW_ACC_W-1:0] word_q;
-  wire    [  WORD_W-1:0] snap_rd_addr;
-  wire                   word_load;
-  wire                   writeback;
-  wire    [  WORD_W-1:0] writeback_word;
-  wire    [AW_ACC_W-1:0] merged;
+  // Flops, not a RAM, because a capture writes 16 words in one cycle. They
+  // form one flat vector, because synthesis builds no memory over 4,096 bits.
+  reg     [WORDS*AW_ACC_W-1:0] snap_q;
+  reg     [      AW_ACC_W-1:0] word_q;
+  wire    [        WORD_W-1:0] snap_rd_addr;
+  wire                         word_load;
+  wire                         writeback;
+  wire    [        WORD_W-1:0] writeback_word;
+  wire    [      AW_ACC_W-1:0] merged;
 
-  integer                row;
+  integer                      row;
 
   always @(posedge clk) begin
     if (capture_valid) begin
       for (row = 0; row < AW_ROWS; row = row + 1) begin
-        snap_q[{row[AW_ROW_W-1:0], capture_chunk}] <= capture_data[row*AW_ACC_W+:AW_ACC_W];
+        snap_q[{row[AW_ROW_W-1:0], capture_chunk}*AW_ACC_W+:AW_ACC_W] <=
+            capture_data[row*AW_ACC_W+:AW_ACC_W];
       end
     end
     if (writeback) begin
-      snap_q[writeback_word] <= merged;
+      snap_q[writeback_word*AW_ACC_W+:AW_ACC_W] <= merged;
     end
   end
 
   always @(posedge clk) begin
     if (word_load) begin
-      word_q <= snap_q[snap_rd_addr];
+      word_q <= snap_q[snap_rd_addr*AW_ACC_W+:AW_ACC_W];
     end
   end
 
