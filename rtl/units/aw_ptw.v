@@ -467,8 +467,8 @@ module aw_ptw #(
       r_sc_line <= i2_sc_line;
       r_sc_slot <= i2_sc_slot;
       r_second  <= 1'b0;
-    end else if (r_first_done && IS_I8) begin
-      r_second <= 1'b1;
+    end else if (r_first_done) begin
+      r_second <= IS_I8;
       r_bt_idx <= r_entry;
     end
   end
@@ -677,8 +677,12 @@ module aw_ptw #(
       entry_ctx[victim_idx]  <= lookup_ctx;
       entry_line[victim_idx] <= lookup_line;
     end
-    if (fetch_rd_valid) begin
-      entry_data[return_idx] <= fetch_rd_data;
+    // Each line has its own write decode, so synthesis builds the 8 Kbit
+    // array as flops instead of taking it for a memory over its size limit.
+    for (i = 0; i < LINES; i = i + 1) begin
+      if (fetch_rd_valid && (return_idx == i[LINE_IDX_W-1:0])) begin
+        entry_data[i] <= fetch_rd_data;
+      end
     end
   end
 
