@@ -18,11 +18,17 @@ beats that never cross 4 KiB, and no other line is read. A request carries
 the line number of its first beat in the user field. A start with LEN 0
 reads nothing and raises ``mask_setup_done`` at once.
 
-When every needed line is in, a scan builds the effective summary, which
-keeps a summary bit only if its leaf word has a page up to qp. It visits
-only the summary bytes that have a set bit, one per cycle, so it takes at
-most 32 cycles. It also records the rank of each byte's first leaf.
-``mask_setup_done`` rises when the scan ends.
+A scan builds the effective summary, which keeps a summary bit only if its
+leaf word has a page up to qp. It starts when the header has passed its
+check and line 1 is in, and visits only the summary bytes that have a set
+bit, at most one per cycle. A byte whose first leaf has rank r waits until
+leaf lines ``r / 8`` and ``r / 8 + 1`` are in, because its leaves lie in
+those two lines at most. Line ``r / 8`` alone is enough when r is a
+multiple of 8 or the line is the last needed one. The scan therefore keeps
+pace with the arriving lines and ends one or two cycles after the last
+one. It also records the rank of each byte's first leaf.
+``mask_setup_done`` rises when the scan has ended and every needed line is
+in.
 
 The errors that setup reports are listed below. Each context reports at
 most one, and nothing after it.

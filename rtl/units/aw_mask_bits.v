@@ -55,11 +55,13 @@ module aw_mask_bits (
   reg [7:0] line0_masked;
   reg [255:0] effective;
   reg [7:0] rank_base[0:GROUPS-1];
+  reg [GROUPS-1:0] line_in;
 
   // ---- Scan state ----
   reg scan_on;
   reg [5:0] scan_group;
   reg [8:0] scan_rank;
+  reg [4:0] scan_last_line;
 
   // ---- Next summary group with a set bit ----
   reg [GROUPS-1:0] group_any;
@@ -101,7 +103,28 @@ module aw_mask_bits (
     end
   end
 
+  // ---- Leaf lines of the group in ----
+  // A group's leaves span the line of its first rank and at most the next
+  // one. The next line is checked whatever the group's size, unless the
+  // first rank starts a line, because this keeps the check off the path
+  // through the group search.
+  wire [4:0] rank_line = scan_rank[7:3];
+  wire [4:0] rank_line_next = rank_line + 5'd1;
+  wire lines_ready = line_in[rank_line] && ((rank_line == scan_last_line) ||
+      (scan_rank[2:0] == 3'd0) || line_in[rank_line_next]);
+  wire scan_step = scan_on && group_found && lines_ready;
+
   // ---- Control ----
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_in <= {GROUPS{1'b0}};
+    end else if (start_valid) begin
+      line_in <= {GROUPS{1'b0}};
+    end else if (flag_valid) begin
+      line_in[flag_line] <= 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_on   <= 1'b0;
@@ -123,7 +146,7 @@ module aw_mask_bits (
   always @(posedge clk) begin
     if (start_valid) begin
       effective <= 256'd0;
-    end else if (scan_on && group_found) begin
+    end else if (scan_step) begin
       effective[group_next*8+:8] <= group_effective;
     end else if (clear_valid) begin
       effective[clear_index] <= 1'b0;
@@ -143,12 +166,13 @@ module aw_mask_bits (
     // The query page's leaf is the last one. Its flag from the header burst
     // was taken before the leaf count was known, so it is replaced here.
     if (scan_valid) begin
-      scan_group <= 6'd0;
-      scan_rank  <= 9'd0;
+      scan_group     <= 6'd0;
+      scan_rank      <= 9'd0;
+      scan_last_line <= last_rank[7:3];
       if (scan_qbit && (scan_leaves != 9'd0) && (scan_leaves <= 9'd8)) begin
         leaf_nonzero[last_rank] <= line0_masked[last_rank[2:0]];
       end
-    end else if (scan_on && group_found) begin
+    end else if (scan_step) begin
       rank_base[group_next] <= scan_rank[7:0];
       scan_rank             <= scan_rank + {5'd0, group_count};
       scan_group            <= {1'b0, group_next} + 6'd1;

@@ -436,7 +436,11 @@ module aw_mask_setup (
   // ============================================================================
   // ---- Context state ----
   // ============================================================================
+  // The scan starts once line 1 is in and follows the leaf lines as they
+  // arrive, so it ends a few cycles after the last one.
   reg [CTX-1:0] leaves_in;
+  reg [CTX-1:0] scan_ready;
+  reg [CTX-1:0] scan_sent;
   reg scan_pick;
   reg [AW_CTX_W-1:0] scan_pick_ctx;
 
@@ -447,7 +451,9 @@ module aw_mask_setup (
       leaves_in[c] = (state[c] == ST_LEAVES) && !cancel[c] && (next_line[c] > lines[c]) &&
           ((lines[c] == {LINE_W{1'b0}}) ||
            (line1_seen[c] && (lines_seen[c] == lines[c] - 6'd1)));
-      if (leaves_in[c]) begin
+      scan_ready[c] = (state[c] == ST_LEAVES) && !cancel[c] && !scan_sent[c] &&
+          ((lines[c] == {LINE_W{1'b0}}) || line1_seen[c]);
+      if (scan_ready[c]) begin
         scan_pick = 1'b1;
         scan_pick_ctx = c[AW_CTX_W-1:0];
       end
@@ -463,6 +469,7 @@ module aw_mask_setup (
       end
       header_sent <= {CTX{1'b0}};
       line1_seen  <= {CTX{1'b0}};
+      scan_sent   <= {CTX{1'b0}};
       urgent      <= {CTX{1'b0}};
       query_bit   <= {CTX{1'b0}};
     end else begin
@@ -478,6 +485,7 @@ module aw_mask_setup (
           urgent[c]      <= start_urgent;
           header_sent[c] <= 1'b0;
           line1_seen[c]  <= 1'b0;
+          scan_sent[c]   <= 1'b0;
         end else if (cancel[c] && (state[c] != ST_DONE) && (state[c] != ST_IDLE)) begin
           state[c] <= ST_FAIL;
         end else begin
@@ -487,13 +495,16 @@ module aw_mask_setup (
           if (h2_valid && (h2_ctx == c[AW_CTX_W-1:0]) && (h2_line == 8'd1)) begin
             line1_seen[c] <= 1'b1;
           end
+          if (scan_pick && (scan_pick_ctx == c[AW_CTX_W-1:0])) begin
+            scan_sent[c] <= 1'b1;
+          end
           if ((h2_header_bad || h2_leaf_bad) && (h2_ctx == c[AW_CTX_W-1:0])) begin
             state[c] <= ST_FAIL;
           end else if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
             state[c]     <= ST_LEAVES;
             query_bit[c] <= h2_summary[query_group[c]];
-          end else if (scan_pick && (scan_pick_ctx == c[AW_CTX_W-1:0])) begin
-            state[c] <= ST_SCAN;
+          end else if (leaves_in[c] && scan_sent[c]) begin
+            state[c] <= scan_done[c] ? ST_DONE : ST_SCAN;
           end else if ((state[c] == ST_SCAN) && scan_done[c]) begin
             state[c] <= ST_DONE;
           end
