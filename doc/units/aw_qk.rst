@@ -10,19 +10,22 @@ every four cycles, so a page takes 256 array cycles in both variants.
 Operation
 ---------
 
-aw_qk pops a slot queue entry when its front end is idle and the score bank
-for the page is free. It reloads the 64 Q words of the entry's context when
-the context differs from the loaded one or the entry has ``first`` set. The
-reload waits until the previous page's last products have left the
-multipliers, because each returned word overwrites its row at once. A request
-stays on ``qk_q_rd_en`` until a cycle with ``sched_q_rd_gnt``, and the data
-returns in request order on ``sched_q_rd_valid``.
+aw_qk pops a slot queue entry when its front end is idle, or in the last
+run cycle of the current page, and the score bank for the page is free. It
+reloads the 64 Q words of the entry's context when the context differs from
+the loaded one or the entry has ``first`` set. The reload waits until the
+previous page's last products have left the multipliers, because each
+returned word overwrites its row at once. A request stays on
+``qk_q_rd_en`` until a cycle with ``sched_q_rd_gnt``, and the data returns
+in request order on ``sched_q_rd_valid``.
 
 The page then waits for ``kvbuf_k_ready`` of its slot and reads the K half
-without a break. -B16 reads one beat per cycle (beats 4t to 4t + 3 for token
-t). -I8 reads one beat every two cycles (beats 2t and 2t + 1) and converts
-each half beat of 32 INT8 values exactly to BF16. ``qk_k_release`` is pulsed
-when the last beat's data arrives.
+without a break. An entry that needs no reload and whose K half is ready
+starts its run in the cycle after the pop, so the pages of one context
+follow each other without a gap. -B16 reads one beat per cycle (beats 4t to
+4t + 3 for token t). -I8 reads one beat every two cycles (beats 2t and
+2t + 1) and converts each half beat of 32 INT8 values exactly to BF16.
+``qk_k_release`` is pulsed when the last beat's data arrives.
 
 The page constant ``c = scale x log2(e)`` (times the K scale in -I8) is
 formed once per page after the pop, long before the first token needs it.
@@ -94,10 +97,13 @@ listed below.
      - aw_smax
      - ``smax_bank_free`` for this bank
 
-Because aw_smax holds a bank for about 260 cycles after the hand-over, which
-itself comes 31 cycles after the last K read, a page starts every 290 cycles
-in steady state when aw_smax is never stalled. A change of context adds the
-64-cycle Q reload.
+When banks are returned soon after the hand-over, the pages of one job
+start every 256 cycles. aw_smax holds a bank for 257 cycles after the
+hand-over, which itself comes 31 cycles after the last K read, so every
+second page waits for its bank. Pages then start 256 and about 290 cycles
+apart in turn, 272 cycles on average. A period of 256 cycles in steady
+state needs a third score bank. A change of context adds the 64-cycle Q
+reload.
 
 Storage
 -------

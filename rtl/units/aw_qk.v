@@ -200,7 +200,9 @@ module aw_qk #(
   wire run = (fe_state_q == FE_RUN);
   wire last_cycle = run & (cycle_q == LAST_CYCLE);
 
-  assign qk_slot_ready = alive_q & (fe_state_q == FE_IDLE) &
+  // The next entry is taken in the last run cycle, so pages of one context
+  // run back to back without a bubble.
+  assign qk_slot_ready = alive_q & ((fe_state_q == FE_IDLE) | last_cycle) &
       (bank_state_q[next_bank_q] == BANK_FREE);
 
   always @(posedge clk or negedge rst_n) begin
@@ -221,52 +223,56 @@ module aw_qk #(
       alive_q      <= 1'b1;
       scale_wait_q <= {scale_wait_q[SCALE_LAT-1:0], slot_pop};
 
-      case (fe_state_q)
-        FE_IDLE: begin
-          if (slot_pop) begin
-            cur_slot_q  <= sched_slot_id;
-            cur_ctx_q   <= sched_slot_ctx;
-            cur_bank_q  <= next_bank_q;
-            next_bank_q <= ~next_bank_q;
-            q_req_q     <= 7'd0;
-            q_ret_q     <= 6'd0;
-            if (reload) begin
-              q_loaded_q <= 1'b0;
-              fe_state_q <= FE_LOAD;
-            end else begin
+      if (slot_pop) begin
+        cur_slot_q  <= sched_slot_id;
+        cur_ctx_q   <= sched_slot_ctx;
+        cur_bank_q  <= next_bank_q;
+        next_bank_q <= ~next_bank_q;
+        q_req_q     <= 7'd0;
+        q_ret_q     <= 6'd0;
+        cycle_q     <= 8'd0;
+        if (reload) begin
+          q_loaded_q <= 1'b0;
+          fe_state_q <= FE_LOAD;
+        end else if (kvbuf_k_ready[sched_slot_id]) begin
+          fe_state_q <= FE_RUN;
+        end else begin
+          fe_state_q <= FE_WAIT;
+        end
+      end else begin
+        case (fe_state_q)
+          FE_LOAD: begin
+            if (q_take) begin
+              q_req_q <= q_req_q + 7'd1;
+            end
+            if (sched_q_rd_valid) begin
+              q_ret_q <= q_ret_q + 6'd1;
+            end
+            if (q_loaded_now) begin
+              q_loaded_q <= 1'b1;
+              q_ctx_q    <= cur_ctx_q;
               fe_state_q <= FE_WAIT;
             end
           end
-        end
 
-        FE_LOAD: begin
-          if (q_take) begin
-            q_req_q <= q_req_q + 7'd1;
+          FE_WAIT: begin
+            if (kvbuf_k_ready[cur_slot_q]) begin
+              cycle_q    <= 8'd0;
+              fe_state_q <= FE_RUN;
+            end
           end
-          if (sched_q_rd_valid) begin
-            q_ret_q <= q_ret_q + 6'd1;
-          end
-          if (q_loaded_now) begin
-            q_loaded_q <= 1'b1;
-            q_ctx_q    <= cur_ctx_q;
-            fe_state_q <= FE_WAIT;
-          end
-        end
 
-        FE_WAIT: begin
-          if (kvbuf_k_ready[cur_slot_q]) begin
-            cycle_q    <= 8'd0;
-            fe_state_q <= FE_RUN;
+          FE_RUN: begin
+            cycle_q <= cycle_q + 8'd1;
+            if (last_cycle) begin
+              fe_state_q <= FE_IDLE;
+            end
           end
-        end
 
-        default: begin
-          cycle_q <= cycle_q + 8'd1;
-          if (last_cycle) begin
-            fe_state_q <= FE_IDLE;
+          default: begin
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
