@@ -2,6 +2,13 @@
 // aw_model_core.svh : Job prediction in program order
 // ============================================================================
 
+// Sums of one page relative to its own row maxima
+class aw_page_sum;
+  real peak [16];
+  real total[16];
+  real acc  [16][128];
+endclass
+
 class aw_model;
   // A job with LEN 0 still reads its Q array, as every job that passes the
   // descriptor check does in program order.
@@ -24,6 +31,10 @@ class aw_model;
   local real          page_kscale     [        $];
   local real          page_vscale     [        $];
 
+  // Query rows and softmax scale of the job being computed
+  local real          walk_q          [ 16] [128];
+  local real          walk_scale;
+
   function new();
     for (int i = 0; i < 65536; i++) bf16_value[i] = bf16_to_real(16'(i));
   endfunction
@@ -41,17 +52,22 @@ class aw_model;
     return addr[63:48] != 0 || (addr & ((64'd1 << align_bits) - 1)) != 0;
   endfunction
 
+  // First failing check, 1 to 8 as the interface numbers them, or 0
+  static function int desc_failed_check(aw_cfg cfg, aw_job job);
+    if (job.len > AW_CTX_LEN_MAX) return 1;
+    if (job.len == 0 && job.append) return 2;
+    if (job.rsvd != 0) return 3;
+    if (32'(job.head) >= cfg.kv_heads) return 4;
+    if (job.scale[30:23] == 8'hFF) return 5;
+    if (addr_bad(job.qaddr, 6) || addr_bad(job.btaddr, 6)) return 6;
+    if (addr_bad(job.maskaddr, 7) || addr_bad(job.outaddr, 6)) return 6;
+    if (cfg.variant == AW_VARIANT_I8 && addr_bad(job.scaddr, 6)) return 7;
+    if (job.append && addr_bad(job.apaddr, 6)) return 8;
+    return 0;
+  endfunction
+
   static function bit desc_bad(aw_cfg cfg, aw_job job);
-    if (job.len > AW_CTX_LEN_MAX) return 1'b1;
-    if (job.len == 0 && job.append) return 1'b1;
-    if (job.rsvd != 0) return 1'b1;
-    if (32'(job.head) >= cfg.kv_heads) return 1'b1;
-    if (job.scale[30:23] == 8'hFF) return 1'b1;
-    if (addr_bad(job.qaddr, 6) || addr_bad(job.btaddr, 6)) return 1'b1;
-    if (addr_bad(job.maskaddr, 7) || addr_bad(job.outaddr, 6)) return 1'b1;
-    if (cfg.variant == AW_VARIANT_I8 && addr_bad(job.scaddr, 6)) return 1'b1;
-    if (job.append && addr_bad(job.apaddr, 6)) return 1'b1;
-    return 1'b0;
+    return desc_failed_check(cfg, job) != 0;
   endfunction
 
   // ---- Line reads and writes ----
@@ -122,6 +138,13 @@ class aw_model;
       vscale = fp32_to_real(scales[AW_SC_V_LSB+:32]);
     end
     return AW_ST_OK;
+  endfunction
+
+  // Operation of a failed translation, from the line that failed first
+  local function int translate_op(bit [1:0] step, int unsigned page);
+    if (step == AW_ST_FAULT) return AW_OP_INVALID;
+    if (walk_mem.line_rd_err(bt_entry_addr(page) & ~48'h3F)) return AW_OP_BT_LINE;
+    return AW_OP_SCALE_LINE;
   endfunction
 
   // ---- Append data ----
@@ -213,28 +236,102 @@ class aw_model;
   endfunction
 
   // ---- Results in FP64 ----
+  // Key and value of token t of visited page i, with the appended token in
+  // its slot when overlay is set
+  local function void load_token(aw_expect e, int i, int t, bit overlay, output real key[128],
+                                 output real value[128]);
+    if (walk_cfg.variant == AW_VARIANT_I8) begin
+      for (int d = 0; d < 128; d++) begin
+        bit [7:0] k8;
+        bit [7:0] v8;
+        if (overlay) begin
+          k8 = e.append_k[d];
+          v8 = e.append_v[d];
+        end else begin
+          k8 = walk_mem.read8(page_addr[i] + 48'(128 * t + d));
+          v8 = walk_mem.read8(page_addr[i] + 48'(8192 + 128 * t + d));
+        end
+        key[d]   = real'($signed(k8)) * page_kscale[i];
+        value[d] = real'($signed(v8)) * page_vscale[i];
+      end
+    end else begin
+      for (int l = 0; l < 4; l++) begin
+        bit [511:0] kline;
+        bit [511:0] vline;
+        if (overlay) begin
+          for (int b = 0; b < 64; b++) begin
+            kline[8*b+:8] = e.append_k[64*l+b];
+            vline[8*b+:8] = e.append_v[64*l+b];
+          end
+        end else begin
+          kline = walk_mem.read_line(page_addr[i] + 48'(256 * t + 64 * l));
+          vline = walk_mem.read_line(page_addr[i] + 48'(16384 + 256 * t + 64 * l));
+        end
+        for (int j = 0; j < 32; j++) begin
+          key[32*l+j]   = bf16_value[kline[16*j+:16]];
+          value[32*l+j] = bf16_value[vline[16*j+:16]];
+        end
+      end
+    end
+  endfunction
+
+  local function real token_score(int r, const ref real key[128]);
+    real score;
+    score = 0.0;
+    for (int d = 0; d < 128; d++) score += walk_q[r][d] * key[d];
+    return score * walk_scale;
+  endfunction
+
+  // One page on its own, for a physical page that the job visits again
+  local function aw_page_sum page_sum(aw_expect e, int i, int unsigned valid);
+    aw_page_sum sum;
+    real        key  [128];
+    real        value[128];
+    real        score[16][64];
+    sum = new();
+    for (int r = 0; r < 16; r++) begin
+      sum.peak[r]  = fp_inf(1'b1);
+      sum.total[r] = 0.0;
+      for (int d = 0; d < 128; d++) sum.acc[r][d] = 0.0;
+    end
+    for (int t = 0; t < valid; t++) begin
+      load_token(e, i, t, 1'b0, key, value);
+      for (int r = 0; r < 16; r++) begin
+        score[r][t] = token_score(r, key);
+        if (score[r][t] > sum.peak[r]) sum.peak[r] = score[r][t];
+      end
+    end
+    for (int t = 0; t < valid; t++) begin
+      load_token(e, i, t, 1'b0, key, value);
+      for (int r = 0; r < 16; r++) begin
+        real weight;
+        weight = $exp(score[r][t] - sum.peak[r]);
+        sum.total[r] += weight;
+        for (int d = 0; d < 128; d++) sum.acc[r][d] += weight * value[d];
+      end
+    end
+    return sum;
+  endfunction
+
   local function void compute(aw_expect e);
-    real         q             [ 16] [128];
     real         key           [128];
     real         value         [128];
     real         running_max   [ 16];
     real         row_sum       [ 16];
     real         acc           [ 16] [128];
-    real         softmax_scale;
+    aw_page_sum  repeats       [bit [182:0]];
     int unsigned qp;
     int unsigned slot;
-    bit          i8;
-    i8            = walk_cfg.variant == AW_VARIANT_I8;
-    qp            = walk_job.query_page();
-    slot          = (walk_job.len - 1) % AW_PAGE_TOKENS;
-    softmax_scale = fp32_to_real(walk_job.scale);
-    e.tokens      = 0;
+    qp         = walk_job.query_page();
+    slot       = (walk_job.len - 1) % AW_PAGE_TOKENS;
+    walk_scale = fp32_to_real(walk_job.scale);
+    e.tokens   = 0;
 
     for (int r = 0; r < 16; r++) begin
       for (int l = 0; l < 4; l++) begin
         bit [511:0] line;
         line = walk_mem.read_line(walk_job.qaddr[47:0] + 48'(256 * r + 64 * l));
-        for (int j = 0; j < 32; j++) q[r][32*l+j] = bf16_value[line[16*j+:16]];
+        for (int j = 0; j < 32; j++) walk_q[r][32*l+j] = bf16_value[line[16*j+:16]];
       end
       running_max[r] = fp_inf(1'b1);
       row_sum[r]     = 0.0;
@@ -243,53 +340,44 @@ class aw_model;
 
     foreach (e.visited[i]) begin
       int unsigned valid;
-      valid = e.visited[i] == qp ? walk_job.len - AW_PAGE_TOKENS * qp : AW_PAGE_TOKENS;
-      for (int t = 0; t < valid; t++) begin
-        bit overlay;
-        overlay = walk_job.append && e.visited[i] == qp && t == slot;
+      bit          tail_append;
+      bit [182:0]  key_of_page;
+      valid       = e.visited[i] == qp ? walk_job.len - AW_PAGE_TOKENS * qp : AW_PAGE_TOKENS;
+      tail_append = walk_job.append && e.visited[i] == qp;
+      key_of_page = {
+        page_addr[i], 7'(valid), $realtobits(page_kscale[i]), $realtobits(page_vscale[i])
+      };
 
-        // Key and value rows
-        if (i8) begin
-          for (int d = 0; d < 128; d++) begin
-            bit [7:0] k8;
-            bit [7:0] v8;
-            if (overlay) begin
-              k8 = e.append_k[d];
-              v8 = e.append_v[d];
-            end else begin
-              k8 = walk_mem.read8(page_addr[i] + 48'(128 * t + d));
-              v8 = walk_mem.read8(page_addr[i] + 48'(8192 + 128 * t + d));
-            end
-            key[d]   = real'($signed(k8)) * page_kscale[i];
-            value[d] = real'($signed(v8)) * page_vscale[i];
-          end
-        end else begin
-          for (int l = 0; l < 4; l++) begin
-            bit [511:0] kline;
-            bit [511:0] vline;
-            if (overlay) begin
-              for (int b = 0; b < 64; b++) begin
-                kline[8*b+:8] = e.append_k[64*l+b];
-                vline[8*b+:8] = e.append_v[64*l+b];
-              end
-            end else begin
-              kline = walk_mem.read_line(page_addr[i] + 48'(256 * t + 64 * l));
-              vline = walk_mem.read_line(page_addr[i] + 48'(16384 + 256 * t + 64 * l));
-            end
-            for (int j = 0; j < 32; j++) begin
-              key[32*l+j]   = bf16_value[kline[16*j+:16]];
-              value[32*l+j] = bf16_value[vline[16*j+:16]];
-            end
-          end
+      // A physical page seen before with the same scales is summed once on its
+      // own, then merged
+      if (!tail_append && repeats.exists(key_of_page)) begin
+        aw_page_sum sum;
+        if (repeats[key_of_page] == null) repeats[key_of_page] = page_sum(e, i, valid);
+        sum = repeats[key_of_page];
+        for (int r = 0; r < 16; r++) begin
+          real peak;
+          real old_part;
+          real new_part;
+          peak     = sum.peak[r] > running_max[r] ? sum.peak[r] : running_max[r];
+          old_part = row_sum[r] == 0.0 ? 0.0 : $exp(running_max[r] - peak);
+          new_part = sum.total[r] == 0.0 ? 0.0 : $exp(sum.peak[r] - peak);
+          row_sum[r] = row_sum[r] * old_part + sum.total[r] * new_part;
+          for (int d = 0; d < 128; d++) acc[r][d] = acc[r][d] * old_part + sum.acc[r][d] * new_part;
+          running_max[r] = peak;
         end
+        e.tokens += valid;
+        continue;
+      end
+      if (!tail_append) repeats[key_of_page] = null;
+
+      for (int t = 0; t < valid; t++) begin
+        load_token(e, i, t, tail_append && t == slot, key, value);
 
         // Online softmax, exact enough in FP64
         for (int r = 0; r < 16; r++) begin
           real score;
           real weight;
-          score = 0.0;
-          for (int d = 0; d < 128; d++) score += q[r][d] * key[d];
-          score = score * softmax_scale;
+          score = token_score(r, key);
           if (score > running_max[r]) begin
             real alpha;
             alpha = row_sum[r] == 0.0 ? 0.0 : $exp(running_max[r] - score);

@@ -146,15 +146,36 @@ class aw_maskd;
   endfunction
 
   // Failed check of the mask descriptor
+  // First failing check, 1 to 5 in the order of the interface, or 0
+  function int failed_check();
+    if (rsvd0 != 0 || rsvd1 != 0 || rsvd2 != 0) return 1;
+    if (n > AW_MH_N_MAX) return 2;
+    if (n > 0 && (d == 0 || d > AW_MH_D_MAX)) return 3;
+    if (g > AW_MH_G_MAX) return 4;
+    for (int i = 0; i < g && i < AW_MH_GLOBALS; i++) if (globals[i] > AW_PAGE_MAX) return 5;
+    return 0;
+  endfunction
+
   function bit bad();
-    if (rsvd0 != 0 || rsvd1 != 0 || rsvd2 != 0) return 1'b1;
-    if (n > AW_MH_N_MAX) return 1'b1;
-    if (n > 0 && (d == 0 || d > AW_MH_D_MAX)) return 1'b1;
-    if (g > AW_MH_G_MAX) return 1'b1;
-    for (int i = 0; i < g && i < AW_MH_GLOBALS; i++) if (globals[i] > AW_PAGE_MAX) return 1'b1;
-    return 1'b0;
+    return failed_check() != 0;
   endfunction
 endclass
+
+// ---- Failing operation of a job, in program order ----
+localparam int AW_OP_NONE         = 0;
+localparam int AW_OP_DESC_READ    = 1;
+localparam int AW_OP_DESC_CHECK   = 2;
+localparam int AW_OP_MASK_READ    = 3;
+localparam int AW_OP_MASK_CHECK   = 4;
+localparam int AW_OP_LEAF_READ    = 5;
+localparam int AW_OP_APPEND_SRC   = 6;
+localparam int AW_OP_Q_READ       = 7;
+localparam int AW_OP_BT_LINE      = 8;
+localparam int AW_OP_SCALE_LINE   = 9;
+localparam int AW_OP_INVALID      = 10;
+localparam int AW_OP_APPEND_WRITE = 11;
+localparam int AW_OP_KV_READ      = 12;
+localparam int AW_OP_RESULT_WRITE = 13;
 
 // ---- Prediction of one job ----
 class aw_expect;
@@ -193,4 +214,9 @@ class aw_expect;
   bit          [ 15:0] ring_index;
   bit                  saturations_optional;
   int unsigned         tokens;
+
+  // Failing operation, and the number of the failing descriptor or mask check
+  int                  fail_op;
+  int                  desc_check;
+  int                  mask_check;
 endclass

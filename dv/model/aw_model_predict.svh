@@ -81,13 +81,16 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
 
   // Descriptor read and check
   if (desc_read_err) begin
+    e.fail_op = AW_OP_DESC_READ;
     e.status = AW_ST_BUSERR;
     e.record = make_record(32'd0, AW_ST_BUSERR, ring_urgent, ring_index, 0, 0);
     return e;
   end
   if (desc_bad(cfg, job)) begin
-    status = AW_ST_BADDESC;
-    done   = 1'b1;
+    status       = AW_ST_BADDESC;
+    done         = 1'b1;
+    e.fail_op    = AW_OP_DESC_CHECK;
+    e.desc_check = desc_failed_check(cfg, job);
   end
   e.out_addr = job.outaddr[47:0];
   for (int i = 0; i < AW_OUT_BEATS; i++) e.out_old[i] = mem.read_line(e.out_addr + 48'(64 * i));
@@ -95,14 +98,17 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   // Mask header, check and leaf lines
   if (!done && job.len > 0) begin
     if (read_lines(job.maskaddr[47:0], 1)) begin
-      status = AW_ST_BUSERR;
-      done   = 1'b1;
+      status    = AW_ST_BUSERR;
+      done      = 1'b1;
+      e.fail_op = AW_OP_MASK_READ;
     end else begin
       mask = new();
       mask.load(mem, job.maskaddr[47:0]);
       if (mask.bad()) begin
-        status = AW_ST_BADDESC;
-        done   = 1'b1;
+        status       = AW_ST_BADDESC;
+        done         = 1'b1;
+        e.fail_op    = AW_OP_MASK_CHECK;
+        e.mask_check = mask.failed_check();
       end else begin
         visited_pages(job, mask, e.visited);
         if (mask.bitmap) begin
@@ -111,13 +117,15 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
           // The second line comes with the header, and its error counts
           // only when a leaf word of it is needed.
           if (leaves > 0 && read_lines(job.maskaddr[47:0] + 48'(AW_BEAT_BYTES), 1)) begin
-            status = AW_ST_BUSERR;
-            done   = 1'b1;
+            status    = AW_ST_BUSERR;
+            done      = 1'b1;
+            e.fail_op = AW_OP_LEAF_READ;
           end else if (leaves > AW_MH_LEAVES_PER_BEAT && read_lines(
                   job.maskaddr[47:0] + 48'(2 * AW_BEAT_BYTES), (leaves - 1) / AW_MH_LEAVES_PER_BEAT
               )) begin
-            status = AW_ST_BUSERR;
-            done   = 1'b1;
+            status    = AW_ST_BUSERR;
+            done      = 1'b1;
+            e.fail_op = AW_OP_LEAF_READ;
           end
         end
       end
@@ -126,12 +134,14 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
 
   // Append source and Q
   if (!done && job.append && read_lines(job.apaddr[47:0], AW_APSRC_BEATS)) begin
-    status = AW_ST_BUSERR;
-    done   = 1'b1;
+    status    = AW_ST_BUSERR;
+    done      = 1'b1;
+    e.fail_op = AW_OP_APPEND_SRC;
   end
   if (!done && (job.len > 0 || len_zero_reads_q) && read_lines(job.qaddr[47:0], 64)) begin
-    status = AW_ST_BUSERR;
-    done   = 1'b1;
+    status    = AW_ST_BUSERR;
+    done      = 1'b1;
+    e.fail_op = AW_OP_Q_READ;
   end
 
   // Visited pages in ascending order
@@ -143,9 +153,10 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
       page_kscale.push_back(kscale);
       page_vscale.push_back(vscale);
       if (step != AW_ST_OK) begin
-        status = step;
-        pages  = i;
-        done   = 1'b1;
+        status    = step;
+        pages     = i;
+        done      = 1'b1;
+        e.fail_op = translate_op(step, e.visited[i]);
         break;
       end
       if (job.append && e.visited[i] == qp) begin
@@ -155,12 +166,14 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
           status                 = AW_ST_BUSERR;
           pages                  = i;
           done                   = 1'b1;
+          e.fail_op              = AW_OP_APPEND_WRITE;
           e.saturations_optional = cfg.variant == AW_VARIANT_I8;
           break;
         end
         e.append_written = 1'b1;
       end
       if (read_lines(addr, kv_lines())) begin
+        e.fail_op          = AW_OP_KV_READ;
         status             = AW_ST_BUSERR;
         pages              = i;
         done               = 1'b1;
@@ -175,13 +188,15 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
     bit [1:0] step;
     step = translate(qp, addr, kscale, vscale);
     if (step != AW_ST_OK) begin
-      status = step;
-      pages  = e.visited.size();
-      done   = 1'b1;
+      status    = step;
+      pages     = e.visited.size();
+      done      = 1'b1;
+      e.fail_op = translate_op(step, qp);
     end else begin
       append_data(e, addr, kscale, vscale);
       tail_saturations = e.saturations;
       if (append_write(e)) begin
+        e.fail_op              = AW_OP_APPEND_WRITE;
         status                 = AW_ST_BUSERR;
         pages                  = e.visited.size();
         done                   = 1'b1;
@@ -196,7 +211,8 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   if (!done) begin
     pages = e.visited.size();
     if (write_lines(e.out_addr, AW_OUT_BEATS * AW_BEAT_BYTES)) begin
-      status = AW_ST_BUSERR;
+      status    = AW_ST_BUSERR;
+      e.fail_op = AW_OP_RESULT_WRITE;
     end else if (e.visited.size() == 0) begin
       e.zero_results = 1'b1;
     end else begin
@@ -230,12 +246,10 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   end
 
   // Untouched append slot of a job that stopped before its append. A
-  // descriptor with a bad length or table address names no slot to watch.
-  if (job.append && job.len > 0 && job.len <= AW_CTX_LEN_MAX && !addr_bad(
-          job.btaddr, 6
-      ) && !(cfg.variant == AW_VARIANT_I8 && addr_bad(
-          job.scaddr, 6
-      )) && !e.append_written && !e.append_optional) begin
+  // descriptor that fails its check names no slot to watch, because its slot
+  // address can land on a page of another sequence (HEAD at or above
+  // KV_HEADS, for example).
+  if (job.append && !desc_bad(cfg, job) && !e.append_written && !e.append_optional) begin
     bit save_collect;
     save_collect = collect;
     collect      = 1'b0;

@@ -308,6 +308,7 @@ module tb_model_selftest;
     aw_maskd  mask;
     aw_expect e;
     string    names[$];
+    int       check_number[13] = '{1, 2, 3, 4, 5, 5, 6, 6, 6, 6, 7, 8, 8};
     mem    = new();
     cfg    = make_cfg(0);
     cfg_i8 = make_cfg(1);
@@ -338,6 +339,10 @@ module tb_model_selftest;
       expect_outcome(e, AW_ST_BADDESC, 0, $sformatf("descriptor check %0d", kind));
       expect_true(!e.append_written && !e.writes_results && e.visited.size() == 0, $sformatf(
                   "descriptor check %0d writes nothing", kind));
+      expect_true(!e.append_unchanged, $sformatf(
+                  "descriptor check %0d watches no append slot", kind));
+      expect_true(e.fail_op == AW_OP_DESC_CHECK && e.desc_check == check_number[kind], $sformatf(
+                  "descriptor check %0d reported as check %0d", kind, e.desc_check));
     end
 
     // Fields that the variant or the flags do not use
