@@ -1,3 +1,7 @@
+.. ============================================================================
+.. design_review.rst : Plan review findings and their tests
+.. ============================================================================
+
 ======================
 Awasa-ATTN Plan Review
 ======================
@@ -8,19 +12,24 @@ Awasa-ATTN Plan Review
 The plan was reviewed before design by readers who took no part in it. They
 worked concrete cases through it and reported only faults they could show.
 A second reading of the plan and the requirements added the cases R2-01 to
-R2-05. Each finding below gives the failing case, its severity, the fix in
-this design, and the test or run that covers it. A test marked planned is
-named in the verification plan but has not yet passed in the regression.
+R2-05.
+
+The findings are listed below with the failing case, its severity, the fix
+in this design, the tests or runs that cover it and their result. Each test
+is named with the make target that runs it. The bound checkers of the
+verification plan run in every test, so a checker assertion named in a row
+fails any test that breaks it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 38 8 27 20
+   :widths: 6 27 7 24 26 10
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Test or run
+     - Result
    * - DR-01
      - An append opens page 1 of a 65-token context. Slots 1 to 63 of the
        new page hold stale data, some of it Inf or NaN. The masked score
@@ -29,7 +38,8 @@ named in the verification plan but has not yet passed in the regression.
      - High
      - aw_pv forces the product of a masked token to zero, and aw_qk
        replaces masked scores with negative infinity after the adder tree.
-     - Planned: tail_stale
+     - tail_stale (make test), with Inf and NaN in the masked K and V slots
+     - Passed
    * - DR-02
      - A one-page append job with 100-cycle reads and 400-cycle write
        responses reads its tail page before the append has landed and sees
@@ -37,7 +47,10 @@ named in the verification plan but has not yet passed in the regression.
      - High
      - aw_fetch holds the tail page's KV bursts until both append write
        responses are back.
-     - Planned: append_order, with the bound checker on the tail read
+     - append_order (make test), which fails unless the checker assertion
+       a_tail_read_after_append has seen a tail page read. The aw_slots
+       model (make model).
+     - Passed. Model without error.
    * - DR-03
      - An append job whose window holds an invalid entry below the tail page,
        or whose mask descriptor is bad, has already written its token when
@@ -45,7 +58,8 @@ named in the verification plan but has not yet passed in the regression.
      - High
      - The append waits for the mask check and the translation of every
        visited page up to and including the tail page.
-     - Planned: fault_below_tail_append, bad_mask_append
+     - fault_below_tail_append, bad_mask_append (make test)
+     - Passed
    * - DR-04
      - A job with an invalid entry at page 115 and SLVERR on page 104
        reports page fault or bus error, with a page count from 0 to about
@@ -54,7 +68,9 @@ named in the verification plan but has not yet passed in the regression.
      - Status and page count follow program order through the error rank of
        the microarchitecture (section 3.3). Work before the failing
        operation still completes.
-     - Planned: fault_order under several seeds and latencies
+     - fault_order (make test), two such jobs in flight under three latency
+       ranges
+     - Passed. Records equal in every range.
    * - DR-05
      - A cached block-table line holding an invalid entry survives into a
        later job after software has filled the entry, giving a false fault
@@ -62,7 +78,8 @@ named in the verification plan but has not yet passed in the regression.
      - High
      - Entry-cache lines are tagged with their context and dropped when a
        new job starts in it.
-     - Planned: cache_stale
+     - cache_stale, and cache_stale_i8 for the scale line (make test)
+     - Passed
    * - DR-06
      - A bitmap mask with one bit at page 16,383 of a 1,048,576-token context
        reads its first leaf only after the header, so one page takes about
@@ -71,7 +88,10 @@ named in the verification plan but has not yet passed in the regression.
      - The mask descriptor is 128-byte aligned and its first two lines are
        read as one burst. The needed leaf lines are read into the leaf store
        at setup.
-     - Planned: bitmap_last_page latency, and the aw_mask testbench case
+     - bitmap_last_page, bitmap_last_page_i8 and the directed cases of
+       mask_random (make test). single_bit_full and single_bit_full_i8, with
+       all 256 summary bits set (make long).
+     - Passed, except single_bit_full (section 2)
    * - DR-07
      - A score just below an integer with V = 1.0078125 leaves the top
        weight near 0.502, rounded to 0.5 for the values but kept at 0.502 in
@@ -79,15 +99,17 @@ named in the verification plan but has not yet passed in the regression.
      - High
      - The row maximum is the exact FP32 maximum, so the top weight is 1.
        The row sum adds exactly the BF16 weights that aw_pv uses.
-     - Planned: accuracy_dr07, accuracy_random
+     - accuracy_dr07, accuracy_random and their -I8 runs (make test)
+     - Passed (section 2)
    * - DR-08
      - With q = 0 over 16,384 pages and V = 1.0078125, one FP32 accumulator
        over 2^20 terms has an error of 2^-7.2.
      - Medium
      - Each page is accumulated from zero and merged into the job's
        accumulators, and the row sums are merged the same way.
-     - Planned: two_level_short in the regression, make long for the full
-       length
+     - two_level_short (make test). two_level_full and two_level_full_i8
+       at full length (make long).
+     - Passed (section 2)
    * - DR-09
      - With three bulk jobs streaming, an urgent job's control reads queue
        behind bulk Q reads and up to 32 KV bursts, giving 975 to 1,280 cycles
@@ -96,7 +118,8 @@ named in the verification plan but has not yet passed in the regression.
      - The measurement memory is defined. Urgent control reads go first,
        KV_INFLIGHT resets to 16 and bulk KV issue pauses until the urgent
        job's first KV burst.
-     - Planned: urgent_start, urgent_no_pages
+     - urgent_start, urgent_start_loaded, urgent_no_pages (make test)
+     - Passed (section 2)
    * - DR-10
      - Latency measured at the record's write data misses its visibility,
        and measured at its response a one-page job takes about 2,115 cycles.
@@ -104,14 +127,17 @@ named in the verification plan but has not yet passed in the regression.
      - The end point is the record's write response. The record follows the
        last result beat on the same ID, and a result write error rewrites it
        before the producer index moves.
-     - Planned: latency (P = 1, 2, 16), result_write_error
+     - latency, latency_i8 (P = 1, 2 and 16) and result_write_error
+       (make test)
+     - Passed (section 2)
    * - DR-11
      - Context length 0 gives a query page of (0 - 1) / 64, which underflows,
        and with append it writes outside the block table.
      - Medium
      - Length 0 visits no page and writes zero results with negative
        infinity. With the append flag it is a bad descriptor.
-     - Planned: len_zero, len_zero_append
+     - len_zero, len_zero_append (make test)
+     - Passed
    * - DR-12
      - A later urgent job with the same sequence and head waits at its KV
        read for an earlier bulk job's append while holding the slot that the
@@ -120,7 +146,8 @@ named in the verification plan but has not yet passed in the regression.
      - A dependent job is parked with nothing read beyond its descriptor
        until the earlier job's record is posted, and takes no part in slot
        reservation or throttling.
-     - Planned: same_pair_urgent
+     - same_pair_urgent (make test)
+     - Passed
    * - R2-01
      - A bulk job's four pages take all four slots before an urgent job
        arrives. The bulk pause stops the first page's V bursts, so no slot
@@ -128,30 +155,113 @@ named in the verification plan but has not yet passed in the regression.
      - High
      - Bulk pages hold at most three slots at all times, and the bulk pause
        applies only while a slot is free.
-     - Planned: urgent_slot_pressure
+     - urgent_slot_pressure, urgent_slot_sweep and urgent_slot_sweep_i8
+       (make test), with the checker assertions a_bulk_limit and
+       a_pause_slot_free. The aw_sched_tables model (make model).
+     - Passed. Model without error.
    * - R2-02
      - An append job whose mask skips the query page neither faults on an
        invalid tail entry nor, when nothing is visited, writes its token.
      - High
      - The query page of an append job is always translated (an invalid
        entry is a page fault) and the append is written whatever the mask.
-     - Planned: append_unvisited_tail, append_no_visit
+     - append_unvisited_tail, append_no_visit (make test)
+     - Passed
    * - R2-03
      - An -I8 page with all-zero V data has a V scale of 0, and the row sum
        multiplies zero weights by an infinite reciprocal.
      - Medium
      - Where the V scale is zero the row sum adds the rounded weights
        directly.
-     - Planned: i8_zero_vscale (with the -I8 datapath)
+     - i8_zero_vscale (make test)
+     - Passed
    * - R2-04
      - An urgent read-only job on the same sequence and head as a long bulk
        read-only job is parked for millions of cycles.
      - Medium
      - Jobs are dependent only when at least one of the two appends.
-     - Planned: urgent_same_pair_readonly
+     - urgent_same_pair_readonly (make test)
+     - Passed
    * - R2-05
      - The append of a one-page job is written before its last Q beat
        returns SLVERR, so a job in error has written memory.
      - High
      - The append also waits until Q has returned without error.
-     - Planned: q_error_append
+     - q_error_append (make test)
+     - Passed
+
+2. Runs
+=======
+
+Each test above was run in the simulator with the seed of its line in the
+test list. The long runs two_level_full and single_bit_full were started one
+by one in both variants rather than through ``make long``, and max_rise_1000
+was not run. Of the Verilator runs in ``make test``, only urgent_slot_sweep
+and cache_stale_i8 were repeated for this table, and both passed. Both
+protocol models ran to completion with no error (aw_sched_tables in 2,189
+states, aw_slots in 771,244 states). The formal proofs were not run for this
+table.
+
+The figures that the tests measure are listed below. The memory is the
+measurement memory of the interface specification (section 12), and the
+accuracy runs use the random memory of the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - -B16
+     - -I8
+     - Limit
+   * - Latency, P = 1 (latency)
+     - 1,845
+     - 1,722
+     - 2,020
+   * - Latency, P = 2 (latency)
+     - 2,426
+     - 2,062
+     - 2,540
+   * - Latency, P = 16 (latency)
+     - 9,597
+     - 6,542
+     - 9,820
+   * - Latency, bit at page 16,383 (bitmap_last_page)
+     - 1,845
+     - 1,724
+     - 2,020
+   * - Latency, 256 summary bits, bit at page 16,383 (single_bit_full)
+     - 2,036
+     - 1,916
+     - 2,020
+   * - Latency, P = 16,384 (two_level_full)
+     - 8,391,430
+     - 5,005,833
+     - 8,521,180
+   * - Urgent start, one bulk job left (urgent_start)
+     - 753
+     - no test
+     - 1,000
+   * - Urgent start, three bulk jobs in flight (urgent_start_loaded)
+     - 683, 748, 753
+     - no test
+     - 1,000
+   * - Worst row error in units of 2^-8 (accuracy_random)
+     - 0.644
+     - 0.849
+     - 1
+   * - Worst row error in units of 2^-8 (two_level_full)
+     - 0.000
+     - 0.000
+     - 1
+
+Latencies and urgent starts are in cycles from the doorbell. urgent_start
+rings its urgent job after every bulk job has issued a KV read, and by then
+two of the three bulk jobs have finished, because pages are given to the
+oldest bulk job first. urgent_start_loaded rings three urgent jobs in turn
+while all three bulk jobs are in flight, at the bulk jobs' Q reads, after 16
+KV bursts and after 200.
+
+The -B16 run of single_bit_full fails and is in the known-failing list. Its
+second job sets all 256 summary bits with only the last leaf word nonzero,
+so 32 leaf lines are read at setup before the one page.

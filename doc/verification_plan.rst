@@ -43,7 +43,12 @@ The memory model has the properties listed below.
        shared memory); DECERR on a random share of them
    * - Protocol checks
      - Burst type, size, length, 4 KiB crossing, ID use and outstanding
-       limits of section 11, checked on every request
+       limits of section 11, checked on every request, and KV bursts
+       outstanding against the KV_INFLIGHT value the test last wrote (a KV
+       burst is one at or above KV_BASE)
+   * - Write log
+     - Address, ID, response, cycle and first beat of every write burst, so
+       that a record whose write failed can still be compared with the model
 
 A job runs through these steps in the testbench: software writes its
 descriptor, mask, block table, scales, Q, KV pages and append source, takes
@@ -66,7 +71,11 @@ job and a memory snapshot it predicts the status, the page count, the
 visited pages, the append bytes and saturations, the record and the results.
 Visited pages, addresses, appends and records are exact, and results are
 computed in FP64 from the BF16 inputs (in -I8 from the dequantized cache) as
-section 8.1 defines. The model is not a bit model of the datapath.
+section 8.1 defines. The model is not a bit model of the datapath. A
+physical page that a job visits again with the same scales is summed once on
+its own and merged by its row maxima, which keeps a 16,384-page context with
+one physical page tractable. The prediction also names the failing operation
+and the number of the failing descriptor or mask check, for coverage.
 
 The classes of the package are listed below.
 
@@ -193,7 +202,11 @@ below. It returns the worst row error in units of 2^-8.
      - Results exactly 0x0000 and log-sum-exp exactly 0xFF800000
    * - Append
      - Exact bytes at the tail slot when written. A job that stops before its
-       append leaves the slot as it was.
+       append leaves the slot as it was. The slot is not watched for a job
+       whose descriptor fails its check, because an address formed from such
+       a descriptor (HEAD at or above KV_HEADS, for example) can fall on
+       another sequence's page. The bus log covers that job instead, since
+       any write it made would match no job in flight.
    * - Job in error
      - Its result area is unchanged, except after a result write error
 
@@ -252,10 +265,256 @@ The case kinds are listed below.
 4. Top-level tests
 ==================
 
-Each test runs in both variants unless stated, on a fixed seed, from a
-random initial state, and passes only when every record matches the model
-and no assertion fires. The tests are listed below, with the review findings
-of the design review document that each covers.
+Each top-level test runs on its own fixed seed and passes only when every
+record matches the model and no assertion fires. The tests are listed below,
+with the builds in which each runs and the findings of the design review
+document that each covers. The -I8 run of a test has its own line in the
+test list, named with the suffix _i8 (one_page_i8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 10 14
+
+   * - Test
+     - Intent
+     - Variant
+     - Covers
+   * - one_page
+     - One job, one page, pattern-only mask. The first end to end check of
+       results, log-sum-exp and record.
+     - Both
+     -
+   * - multi_page
+     - A window of five pages, then window, dilated and global pages
+       together over eight pages. Visited order and page count.
+     - -B16
+     -
+   * - back_to_back
+     - Four independent jobs rung together and one more rung for each
+       record, eight in all. Every context in use, records in any order.
+     - -B16
+     -
+   * - append
+     - Append into a partly filled tail page with a dependent job that reads
+       the token, then an append into slot 63.
+     - Both
+     -
+   * - append_new_page
+     - LEN 64k + 1, so the token opens a new page at slot 0.
+     - -B16
+     - Corner case
+   * - tail_stale
+     - Inf and NaN in K and V of the masked slots of the tail page, with an
+       append opening page 1 of a 65-token context, then a read of 81
+       tokens. No NaN in any result.
+     - -B16
+     - DR-01
+   * - append_order
+     - One-page append jobs (slots 19 and 0) with 100-cycle reads and
+       400-cycle write responses. The tail page must be read after both
+       append responses, and the test fails unless the checker saw such a
+       read.
+     - -B16
+     - DR-02
+   * - fault_below_tail_append
+     - Invalid entry below the tail page in an append job. Memory holds only
+       the record.
+     - -B16
+     - DR-03
+   * - bad_mask_append
+     - A mask descriptor with a reserved bit set, and one with N = 2 and
+       D = 0, each in an append job. Memory holds only the record.
+     - -B16
+     - DR-03
+   * - fault_order
+     - Two jobs in flight, one with an invalid entry at page 115 and SLVERR
+       on page 104, the other with an invalid entry at page 105 and SLVERR
+       on page 110, under three latency ranges. Every record equal to the
+       model's and the same in every range.
+     - -B16
+     - DR-04, corner case
+   * - cache_stale
+     - Job J1 reads a block-table line with an invalid entry, software then
+       fills the entry (and in -I8 its scales, on the cached scale line),
+       and J2 on the same line must see it.
+     - Both
+     - DR-05
+   * - accuracy_dr07
+     - The directed token of DR-07 (score just below an integer,
+       V = 1.0078125), then a row maximum that rises by 60 on the last of
+       four pages.
+     - Both
+     - DR-07
+   * - accuracy_random
+     - Three jobs of 65 to 192 tokens with Q, K and V uniform in [-2, 2)
+       and three softmax scales. Reports the worst row error.
+     - Both
+     - DR-07
+   * - two_level_short
+     - q = 0 and V = 1.0078125 over 16 pages. two_level_full is the long
+       version.
+     - -B16
+     - DR-08
+   * - urgent_start
+     - Three bulk jobs of six pages are rung, and an urgent job with a
+       bitmap mask follows 600 cycles after each has issued a KV read. Its
+       first KV read within 1,000 cycles of the doorbell in the measurement
+       mode. Because pages go to the oldest bulk job first, only the last
+       bulk job is still in flight at the urgent doorbell.
+     - -B16
+     - DR-06, DR-09
+   * - urgent_start_loaded
+     - Three bulk jobs of 16 pages, and three urgent jobs with a bitmap mask
+       rung in turn at the bulk jobs' Q reads, after 16 KV bursts and after
+       200. All three bulk jobs must be in flight at each urgent doorbell,
+       and each first KV read within 1,000 cycles in the measurement mode.
+     - -B16
+     - DR-09
+   * - urgent_no_pages
+     - Urgent job with no visited page, and one that faults before its
+       first page, while bulk jobs stream. Bulk KV reads resume.
+     - -B16
+     - DR-09
+   * - latency
+     - P = 1, 2 and 16 in the measurement mode. At most 520 P + 1,500 cycles
+       from the doorbell's W handshake to the record's B handshake.
+     - Both
+     - DR-10
+   * - result_write_error
+     - SLVERR on a result line, and on the log-sum-exp line of another job.
+       Record rewritten with bus error and the full page count before the
+       producer index moves.
+     - -B16
+     - DR-10
+   * - len_zero
+     - LEN 0: zero results, log-sum-exp negative infinity, no mask read.
+     - -B16
+     - DR-11, corner case
+   * - len_zero_append
+     - LEN 0 with APPEND: bad descriptor, nothing written.
+     - -B16
+     - DR-11
+   * - same_pair_urgent
+     - Bulk job with append, then an urgent job with the same sequence and
+       head. The urgent job is parked and both complete in order.
+     - -B16
+     - DR-12
+   * - ptw_round_robin
+     - Four jobs whose first tokens wait on the same block-table line of
+       their own tables, in the measurement mode, so that several contexts
+       have ready heads at once. The test fails unless a translation pick
+       came while a passed context waited.
+     - -B16
+     -
+   * - urgent_slot_pressure
+     - An urgent job arrives after an eight-page bulk job has issued 40 KV
+       bursts. No hang.
+     - -B16
+     - R2-01
+   * - urgent_slot_sweep
+     - An urgent job rung at four points in the first page of an eight-page
+       bulk job (after 1/16, 5/16, 9/16 and 13/16 of its KV bursts), each
+       with a fresh pair of jobs. No hang, and the test fails if a doorbell
+       comes after the first page.
+     - Both
+     - R2-01
+   * - append_unvisited_tail
+     - Append job whose mask skips the query page. An invalid tail entry is
+       a page fault with the full page count, and a valid one takes the
+       token.
+     - -B16
+     - R2-02
+   * - append_no_visit
+     - Append job whose mask selects nothing. The token is written and the
+       results are zero.
+     - -B16
+     - R2-02, corner case
+   * - i8_zero_vscale
+     - Two-page job whose query page has all-zero V data and a V scale of 0.
+     - -I8
+     - R2-03
+   * - urgent_same_pair_readonly
+     - Urgent read-only job on the same pair as a 12-page bulk read-only
+       job. Not parked, so its record comes first.
+     - -B16
+     - R2-04
+   * - q_error_append
+     - SLVERR on the last Q line of a one-page append job. Bus error and no
+       append.
+     - -B16
+     - R2-05
+   * - reset_mid_traffic
+     - Reset asserted with four jobs in flight, then a register access in
+       the first cycle after release and a fresh set of jobs. No AXI valid
+       in reset and for two cycles after.
+     - -B16
+     -
+   * - random
+     - Random jobs, masks, block tables, faults, SLVERR and DECERR,
+       latencies 100 to 400 and backpressure, over both rings and all four
+       contexts, with ring wrap and a full completion ring. random_seed2
+       repeats it on a second seed in -B16.
+     - Both
+     -
+   * - bitmap_last_page
+     - One set bitmap bit at the last page of a 1,048,576-token context, in
+       the measurement mode with the latency budget for one page.
+     - Both
+     - DR-06, corner case
+   * - record_write_error
+     - SLVERR on completion record writes of an ok, a faulting and an append
+       job, with the completion service stopped. INT_STATUS.RECERR and
+       ERR_STATUS.RECERR set, INDEX of the first failure kept until RECERR is
+       cleared, irq only when RECERR is enabled, CRING_PROD moved, DONE and
+       the counters updated, and the record the block tried to write equal
+       to the model's. Four jobs then complete normally.
+     - Both
+     -
+   * - cring_full
+     - A completion ring of two entries and five small ok jobs, with the
+       completion service stopped. Exactly two records are posted
+       (CRING_PROD 2, INT_STATUS.DONE) and CRING_PROD stays at 2 for 20,000
+       cycles. Entries are then handed back one at a time and every job
+       completes with its record and results. Every write that reaches the
+       ring is checked against the CRING_CONS value written on the register
+       port, so a write outside the two entries, or a record written into an
+       entry that has not been handed back, fails the test.
+     - Both
+     -
+   * - registers
+     - From reset: every reset value, RO and unused offsets ignoring writes
+       and reading 0, every RW register with four patterns and all 16
+       strobe values, the range rules of KV_HEADS, KV_INFLIGHT and the three
+       ring sizes, W1C with zero writes and unstrobed bytes, a read and a
+       write of one register presented in one cycle (both accepted in that
+       cycle, the read returning the old value), jobs under KV_INFLIGHT 1,
+       32 and 16, the W1C sweep below, and a reset during jobs and register
+       traffic followed by a read and a write in the first cycle after the
+       release.
+     - Both
+     -
+
+The W1C sweep presents a write of 1 to INT_STATUS.DONE at 20 successive
+cycles around the write response of a record, with DONE already set and
+enabled, in the measurement mode. irq shows the order of the two events: it
+dips when the clear comes first, falls when the set comes first, and stays
+high only when the two meet and the set wins. The test requires the outcomes
+in that order over contiguous offsets, with exactly one offset at which the
+bit stays set.
+
+Most runs use both simulators. The runs below use the simulator only:
+fault_order, two_level_short, urgent_start, urgent_start_loaded, latency,
+bitmap_last_page and random_seed2, and the -I8 runs of latency,
+bitmap_last_page, cring_full and urgent_slot_sweep. Verilator starts every
+register from random values. In the simulator the -B16 runs of one_page,
+random and registers start the top level from random values as well.
+
+4.1 Long runs
+-------------
+
+The runs listed below take from minutes to hours and are left out of
+``make test``. ``make long`` runs them in both variants in the simulator,
+under a build folder of their own and a timeout of four hours.
 
 .. list-table::
    :header-rows: 1
@@ -264,167 +523,376 @@ of the design review document that each covers.
    * - Test
      - Intent
      - Covers
-   * - one_page
-     - One job, one page, pattern-only mask, no backpressure. The first end
-       to end check of results, log-sum-exp and record.
-     -
-   * - multi_page
-     - One job with window, dilated and global pages over a few hundred
-       pages; visited order and page count.
-     -
-   * - back_to_back
-     - Four independent jobs rung together and refilled as records arrive;
-       every context in use, records in any order.
-     -
-   * - append
-     - Append into a partly filled tail page, then a later dependent job
-       that reads the token.
-     -
-   * - append_new_page
-     - LEN 64k + 1, so the token opens a new page at slot 0.
-     - Corner case
-   * - tail_stale
-     - Inf and NaN in K and V of the masked slots of the tail page, with an
-       append opening page 1 of a 65-token context; no NaN in any result.
-     - DR-01
-   * - append_order
-     - One-page append job with 100-cycle reads and 400-cycle write
-       responses; the tail page must be read after both append responses.
-     - DR-02
-   * - fault_below_tail_append
-     - Invalid entry below the tail page in an append job; memory holds only
-       the record.
-     - DR-03
-   * - bad_mask_append
-     - Bad mask descriptor in an append job; memory holds only the record.
-     - DR-03
-   * - fault_order
-     - Invalid entry at page 115 and SLVERR on page 104, and the reverse,
-       under several seeds and latency ranges while another job streams;
-       every record identical and equal to the model's.
-     - DR-04, corner case
-   * - cache_stale
-     - Job J1 reads a block-table line with an invalid entry, software then
-       fills the entry and its scale, and J2 on the same line must see it.
-     - DR-05
-   * - accuracy_dr07
-     - The directed tokens of DR-07 (score just below an integer,
-       V = 1.0078125) in both variants.
-     - DR-07
-   * - accuracy_random
-     - Random N(0, 1) Q, K and V rows over many jobs, reporting the worst
-       row error; includes a row maximum rising by 60 on the last of 1,000
-       pages.
-     - DR-07, corner case
-   * - two_level_short
-     - q = 0 and V = 1.0078125 over a shortened long context; the long
-       version runs outside CI.
-     - DR-08
-   * - urgent_start
-     - Three bulk jobs stream, an urgent job with a bitmap mask is rung;
-       its first KV read within 1,000 cycles of the doorbell in the
+   * - max_rise_1000
+     - 1,000 bitmap pages, Q in dimension 0 only and a scale of ln 2, so the
+       row maximum is 2 (about 1 in -I8) until token 10 of page 999 lifts it
+       to 62. Results, log-sum-exp and the latency budget in the
        measurement mode.
-     - DR-06, DR-09
-   * - urgent_no_pages
-     - Urgent job with no visited page, and one that faults before its
-       first page; bulk KV reads resume.
-     - DR-09
-   * - latency
-     - P = 1, 2 and 16, and the bitmap bit at page 16,383, in the
-       measurement mode; at most 520 P + 1,500 cycles from the doorbell's W
-       handshake to the record's B handshake.
-     - DR-06, DR-10
-   * - result_write_error
-     - SLVERR on a result write; record rewritten with bus error and the
-       full page count before the producer index moves.
-     - DR-10
-   * - len_zero
-     - LEN 0: zero results, log-sum-exp negative infinity, no mask read.
-     - DR-11, corner case
-   * - len_zero_append
-     - LEN 0 with APPEND: bad descriptor, nothing written.
-     - DR-11
-   * - same_pair_urgent
-     - Bulk job with append, then an urgent job with the same sequence and
-       head; the urgent job is parked and both complete in order.
-     - DR-12
-   * - urgent_slot_pressure
-     - A bulk job holds three slots when an urgent job arrives; no hang.
-     - R2-01
-   * - append_unvisited_tail
-     - Append job whose mask skips the query page; an invalid tail entry
-       is a page fault with the full page count.
-     - R2-02
-   * - append_no_visit
-     - Append job whose mask selects nothing; the token is written and the
-       results are zero.
-     - R2-02, corner case
-   * - urgent_same_pair_readonly
-     - Urgent read-only job on the same pair as a long bulk read-only job;
-       not parked.
-     - R2-04
-   * - q_error_append
-     - SLVERR on the last Q beat of a one-page append job; no append.
-     - R2-05
-   * - reset_mid_traffic
-     - Reset asserted with four jobs in flight, then a register access in
-       the first cycle after release and a fresh set of jobs; no AXI valid
-       in reset and for two cycles after.
-     -
-   * - random
-     - Random jobs, masks, block tables, faults, SLVERR and DECERR,
-       latencies 100 to 400 and backpressure, over both rings and all four
-       contexts, with ring wrap and a full completion ring.
-     -
-   * - bitmap_last_page
-     - One set bitmap bit at the last page of a 1,048,576-token context.
+     - DR-07, corner case
+   * - two_level_full
+     - q = 0 over all 16,384 pages of a 1,048,576-token context with V =
+       1.0078125, every entry pointing at one physical page. Error against
+       FP64 within 2^-8, and the latency budget.
+     - DR-08
+   * - single_bit_full
+     - The bitmap_last_page job under random latency and backpressure, then
+       the same leaf bit behind a summary with all 256 bits set and every
+       other leaf word empty, in the measurement mode with the latency
+       budget for one page.
      - DR-06, corner case
 
-The -I8 zero V scale case of R2-03 runs in accuracy_random and random, with
-a page whose V data are all zero.
+4.2 Unit tests
+--------------
 
-5. Functional coverage
-======================
-
-Covergroups sample at each record and at each doorbell. Verilator writes
-their hits into its coverage file, from which the coverage target reads
-them. The covergroups are listed below.
+The unit tests below run in ``make test``, in both simulators except
+lib_two_state, qk_random and qk_random_i8. Each testbench drives one unit or library block and checks it
+against a reference of its own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 22 78
+
+   * - Test
+     - Intent
+   * - lib_random
+     - FIFO, single-port RAM wrapper and reset synchronizer under random
+       traffic for 20,000 cycles, with a reset every 1,500 cycles
+   * - lib_two_state
+     - The same blocks for 5,000 cycles, started from random two-state
+       values in the simulator
+   * - fp_exp2_sweep
+     - exp2 over a 2^20-point sweep of [-126, 0], special values and random
+       inputs, against double-precision exp2 within 2^-14
+   * - fp_arith
+     - BF16 multiplier, FP32 adder, multiplier, maximum, BF16 rounding,
+       log2 and reciprocal on 576 corner pairs and 24,000 random inputs
+   * - fetch_random, fetch_random_i8
+     - aw_fetch read issue, client routing and KV fill with -B16 and -I8
+       page halves, random for 40,000 cycles
+   * - qk_random, qk_random_i8
+     - aw_qk scores, tail mask and page period in -B16 and -I8. Back-to-back
+       pages within the page period, the same with each score bank held 257
+       cycles, then random contexts, counts, grants, delays and stalls
+   * - mask_random
+     - aw_mask on random masks in four contexts, and directed cases (the
+       last-page bitmap bit with one and with 256 summary bits, windows of 0
+       and 255, 64 dilated pages, duplicated globals, empty masks, header
+       checks and leaf read errors)
+   * - model_selftest, model_cases
+     - The model's own checks of section 3
+
+The NumPy cross-check of section 3 (model_crosscheck.py) is also part of
+``make test``.
+
+5. Coverage
+===========
+
+The covergroups are members of one class of the testbench package and are
+sampled from the testbench, the memory model and the register driver in
+both simulators. Each covergroup that gathers points of several events
+guards each point with the event that samples it. Verilator writes the hits
+into its coverage file (its get_coverage() returns 0), from which the
+coverage target reads them, and the simulator's own figures are printed at
+the end of every run. The covergroups are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
 
    * - Covergroup
+     - Sampled at
      - Cover points and crosses
    * - cg_mask
-     - WIN_EN; BITMAP; W (0, 1 to 3, 4 to 254, 255); N (0, 1, 2 to 63, 64);
-       D (1, 2 to 63, 64); G (0, 1 to 7, 8); set summary bits up to the
-       query page (0, 1, 2 to 8, 9 or more); visited pages (0, 1, 2 to 4,
-       5 to 16, 17 to 255, 256 or more); query page visited; cross of the
-       four sources (window, dilated, global, bitmap) present
+     - Doorbell
+     - WIN_EN, BITMAP, dilated and global pages present, and their cross;
+       W (0, 1 to 3, 4 to 254, 255); N (0, 1, 2 to 63, 64); D (1, 2 to 63,
+       64); G (0, 1 to 7, 8); set summary bits up to the query page (0, 1,
+       2 to 8, 9 or more); visited pages (0, 1, 2 to 4, 5 to 16, 17 to 255,
+       256 or more); query page visited
    * - cg_status
-     - Status x variant x ring; failing operation (descriptor read, each
-       descriptor check, each mask check, mask read, leaf read, append
-       source, Q, block-table line, scale line, invalid entry, append
-       write, KV read, result write); page count at the error (0, middle,
-       last visited page); optional append written or not
+     - Record
+     - Status x variant x ring; failing operation from the model
+       (descriptor read, descriptor check, mask read, mask check, leaf read,
+       append source, Q, block-table line, scale line, invalid entry, append
+       write, KV read, result write); which of the eight descriptor checks
+       and five mask checks failed; position of a page fault or bus error
+       (before the first page, middle, last visited page); append of a
+       failed job written, not written or either
    * - cg_append
-     - Slot (0, 1 to 62, 63); query page visited; saturations (0, 1 to 255,
-       256); NaN element; zero scale; record of a dependent job parked
+     - Record
+     - Slot (0, 1 to 62, 63) x query page visited; saturations (0, 1 to
+       255, 256); NaN element in the source; zero K or V scale (-I8); job
+       parked behind a dependent one
    * - cg_tail
-     - Valid tokens on the query page (1, 2 to 63, 64); Inf or NaN in a
-       masked slot; K and V scales (-I8) zero, subnormal, normal
+     - Record
+     - Valid tokens on the query page (1, 2 to 63, 64); Inf or NaN in the
+       masked slots; K and V scale of the query page (-I8) zero, subnormal,
+       normal
    * - cg_occupancy
-     - Contexts busy (0 to 4) x urgent contexts x parked contexts; bulk
-       jobs streaming at an urgent doorbell (0 to 3); KV bursts outstanding
-       (1, 2 to 15, 16, 17 to 31, 32); write bursts outstanding (0 to 8)
+     - STATUS read, urgent doorbell, burst issue
+     - Contexts busy (0 to 4); contexts busy while an urgent job is present
+       (1 to 4); urgent and parked contexts (0, 1, 2 or more); bulk jobs
+       streaming at an urgent doorbell (0 to 3); read and KV bursts
+       outstanding (1, 2 to 15, 16, 17 to 31, 32); write bursts outstanding
+       (1 to 8)
    * - cg_memory
-     - Read latency (100, 101 to 399, 400); backpressure on AR, R, AW, W
-       and B; SLVERR and DECERR on reads and writes; completion ring full
+     - Read issue, stall, response, completion ring read
+     - Read latency (100, 101 to 399, 400); stalls on AR, R, AW, W and B;
+       OKAY, SLVERR and DECERR on reads and on writes; completion ring full
    * - cg_csr
-     - KV_HEADS (1, 2 to 255, 256); KV_INFLIGHT (1, 16, 32); ring sizes (0,
-       1 to 11, 12); ring index wrap at 2^16; W1C write meeting a set of
-       the same INT_STATUS bit; read and write of one register in one cycle
+     - Register access, checked field write, provoked case
+     - Every register and the unused offsets, read and written; write
+       strobes (none, one byte, several, all); KV_HEADS (0, 1, 2 to 255,
+       256, above); KV_INFLIGHT (0, 1, 2 to 15, 16, 17 to 31, 32, above);
+       ring sizes (0, 1 to 11, 12, above); producer index crossing a
+       multiple of the ring size; W1C meeting a set of INT_STATUS.DONE; read
+       and write of one register in one cycle; access in the first cycle
+       after a reset
+
+Two points of the plan's first draft are not covered. A ring index that
+wraps at 2^16 needs 65,536 jobs on one ring and is left to a long run that
+does not exist yet. Subnormal K and V scales have bins but no generator,
+because section 8.2 leaves the arithmetic of a subnormal scale open.
+
+5.1 Coverage target
+-------------------
+
+``make coverage`` builds every Verilator run of the test list again with
+line and user coverage, runs it with the seed and arguments of its test and
+merges the coverage files of the runs that pass. A failed run fails the target unless it is on
+the known-issues list. The coverage builds are compiled without C++
+optimization. At the default level the counters make each top-level build
+compile for more than an hour, while the runs are no slower at -O0.
+
+Verilator places line and branch points only in procedural blocks and
+functions, so a continuous assignment is measured only through its ``?:``
+operators. The figures count the points listed below, in files under rtl/
+only. A point is covered when any instance of its module reaches it in any
+run, whatever the parameters of the instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - Points
+   * - Lines
+     - Every source line of a statement block, if arm or case item
+   * - Branches
+     - Both arms of every if (an else that is not written is still an arm),
+       every else-if arm, every case item and default, both arms of every
+       ``?:``
+   * - Cover points
+     - Every bin of the coverpoints and crosses above, as Verilator records
+       them. Verilator numbers the bins of an array from 0 (check[0] of
+       cp_desc_check holds the value 1).
+
+The target requires 90% of lines and 90% of branches, each on its own, and
+every bin of every cover point hit. A missing or unreadable coverage file,
+exclusion or cover point list fails the target, and so does an exclusion
+that matches no point.
+
+Code is excluded only when no input can reach it, never because the tests
+miss it. The exclusions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Code
+     - Reason
+   * - rtl/lib/macros/
+     - Behavioral models of the SRAM macros, replaced by the hard macros in
+       layout
+   * - Default arm of state_q in aw_pv
+     - Three of the eight encodings are unused and never entered after
+       reset
+   * - Default arm of state_q in aw_pv_merge
+     - One of the four encodings is unused and never entered after reset
+   * - Default arm of dv_state_q in aw_append_quant
+     - Three of the eight encodings are unused and never entered after
+       reset
+
+5.2 Coverage results
+--------------------
+
+The figures below come from ``make coverage`` over the 46 Verilator runs of
+the test list, unit and top-level runs of both variants. The
+simulator-only runs of section 4 and the long runs do not count, because
+the simulator writes no file that Verilator can merge. Two runs of the
+whole target took 9 minutes 10 seconds and 9 minutes 32 seconds of wall
+time with ``JOBS=4`` and ``VL_BUILD_JOBS=2`` on a shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+     - Uncovered
+   * - aw_append
+     - 180 / 195 (92.3%)
+     - 181 / 206 (87.9%)
+     - See below
+   * - aw_csr
+     - 168 / 168 (100%)
+     - 171 / 171 (100%)
+     -
+   * - aw_fetch
+     - 99 / 99 (100%)
+     - 83 / 83 (100%)
+     -
+   * - aw_kvbuf
+     - 11 / 11 (100%)
+     - 20 / 20 (100%)
+     -
+   * - aw_mask
+     - 273 / 273 (100%)
+     - 255 / 256 (99.6%)
+     - 1 arm
+   * - aw_out
+     - 80 / 80 (100%)
+     - 115 / 116 (99.1%)
+     - 1 arm
+   * - aw_ptw
+     - 135 / 135 (100%)
+     - 117 / 120 (97.5%)
+     - 3 arms
+   * - aw_pv
+     - 74 / 74 (100%)
+     - 90 / 90 (100%)
+     -
+   * - aw_qk
+     - 53 / 53 (100%)
+     - 61 / 61 (100%)
+     -
+   * - aw_sched
+     - 109 / 109 (100%)
+     - 112 / 113 (99.1%)
+     - 1 arm
+   * - aw_smax
+     - 43 / 43 (100%)
+     - 57 / 57 (100%)
+     -
+   * - aw_fp_*, aw_lib_*
+     - 233 / 233 (100%)
+     - 99 / 99 (100%)
+     -
+   * - Constant tables
+     - 201 / 201 (100%)
+     - 192 / 192 (100%)
+     -
+   * - Total
+     - 1,659 / 1,674 (99.1%)
+     - 1,553 / 1,584 (98.0%)
+     -
+
+Lines and branches meet the target. 33 of the 54 cover points have every
+bin hit, so the target stands on the known-issues list with these figures.
+The uncovered code and the stimulus that reaches it are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Uncovered code
+     - Stimulus
+   * - aw_append_quant: special, subnormal, very large and very small
+       scales (NaN, Inf and zero path, normalization, subnormal and
+       overflowing reciprocal)
+     - -I8 appends with K and V page scales of zero, Inf, NaN, 2^-130 and
+       2^120. The subnormal cases wait for section 8.2, which leaves their
+       arithmetic open.
+   * - aw_append_quant: divider abort
+     - A new tail translation or start on a context while its scale
+       division runs (back-to-back -I8 appends on one context)
+   * - aw_append: append error report, source read error, write response
+       error
+     - SLVERR on the append source line, and SLVERR on the write to the
+       tail page, in both variants
+   * - aw_append: abort while queued for the write engine
+     - Two append jobs whose writes queue, the second faulting on a
+       block-table entry
+   * - aw_append: split source
+     - An append source in the last 448 bytes of a 4 KiB page
+   * - aw_ptw: read error on a block-table or scale line
+     - SLVERR on a block-table line and on a scale line (fault_order
+       covers them in the simulator only)
+   * - aw_ptw, aw_ptw_xlate: translation output held
+     - Four jobs with every page slot held (long R latency and R
+       backpressure) while translations wait
+   * - aw_mask_setup: leaf words after the summary scan
+     - A bitmap job whose leaf line returns after 400 cycles while its
+       summary holds one set bit
+   * - aw_out: row sum with a zero exponent in a job with visited tokens
+     - Scores that are all negative infinity, or -I8 weights that flush to
+       zero. Section 8.2 must first settle whether any input gives l = 0
+       here. If none does, the arm is excluded.
+   * - aw_sched_ctx: end event held by the completion writer
+     - Completion ring full while a job ends. cring_full passes but its
+       cp_cring_full bin stays empty in Verilator, so the test must be
+       checked to fill the ring.
+
+The cover points that miss bins are listed below with the stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Cover point
+     - Empty bins
+     - Stimulus
+   * - cg_mask.cp_sources
+     - Window, global and bitmap without dilated; window, dilated and
+       bitmap without global
+     - Random masks that add the bitmap to every source mix
+   * - cg_mask.cp_window, cp_dilated, cp_stride
+     - W = 255, N = 64, D = 64
+     - Masks at the field maxima
+   * - cg_mask.cp_summary
+     - No set bit, 9 or more set bits up to the query page
+     - Bitmap jobs with an empty and a dense summary
+   * - cg_mask.cp_pages
+     - 17 to 255 and 256 or more pages
+     - Long contexts in Verilator (two_level_short and the long runs are
+       simulator-only)
+   * - cg_status.cp_status_ring
+     - Urgent page fault and bus error in -I8, urgent bad descriptor in
+       both variants
+     - Faults and descriptor errors on the urgent ring
+   * - cg_status.cp_fail_op
+     - Append source, append write, leaf read, mask read, scale line,
+       block-table line
+     - SLVERR on each of these lines
+   * - cg_status.cp_desc_check, cp_mask_check
+     - Descriptor checks 1, 5, 6, 7 and 8, mask checks 2, 4 and 5
+     - One bad descriptor or mask per check
+   * - cg_status.cp_append_outcome
+     - Written
+     - A failed job whose append is written before the fault
+   * - cg_append.cp_new_page_visited
+     - Slot 0 with the query page not visited
+     - An append that opens a page that the mask leaves out
+   * - cg_append.cp_saturations, cp_nan, cp_zero_scale
+     - 256 saturations, NaN element, zero scale
+     - -I8 appends with a tiny scale, a NaN element and a zero scale
+   * - cg_tail.cp_kscale, cp_vscale
+     - Zero and subnormal K scale, subnormal V scale
+     - Zero K scale on the query page. Subnormal scales wait for
+       section 8.2.
+   * - cg_occupancy.cp_bulk_streaming
+     - Three bulk jobs streaming
+     - urgent_start in Verilator
+   * - cg_occupancy.cp_writes
+     - 7 and 8 write bursts outstanding
+     - Result writes of several jobs under long B latency
+   * - cg_memory.cp_cring_full
+     - Ring full
+     - See aw_sched_ctx above
+   * - cg_csr.cp_kv_inflight
+     - 2 to 15
+     - A KV_INFLIGHT write between 2 and 15
 
 6. Bound checkers
 =================
@@ -485,6 +953,8 @@ of the test list and run with every ``make test``.
      - Action
    * - ``make test``
      - Includes model_selftest and model_cases in both simulators
+   * - ``make long``
+     - Runs the long runs of section 4.1
    * - ``python3 dv/scripts/crosscheck.py``
      - Recomputes every case in dv/tests/cases (needs ml-dtypes)
    * - model_cases with ``+write``

@@ -12,6 +12,8 @@ $(call test, fetch_random_i8, dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch_i8, 2, bo
 $(call test, model_selftest, dv/model/tb_model_selftest.f, tb_model_selftest, 1, both,    )
 $(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1, both,    +cases=dv/tests/cases)
 $(call test, mask_random,     dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, )
+$(call test, qk_random,       dv/unit/qk/tb_aw_qk.f,       tb_aw_qk,       1, sim,  )
+$(call test, qk_random_i8,    dv/unit/qk/tb_aw_qk.f,       tb_aw_qk_i8,    2, sim,  )
 
 # ---- Top level, -B16 ----
 #       name                       file list                  top         seed  simulator  plusargs                            random start
@@ -37,6 +39,8 @@ $(call test, len_zero,                  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 19, 
 $(call test, len_zero_append,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 20,   both,      +TEST=len_zero_append)
 $(call test, same_pair_urgent,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 21,   both,      +TEST=same_pair_urgent)
 $(call test, urgent_slot_pressure,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 22,   both,      +TEST=urgent_slot_pressure)
+$(call test, urgent_slot_sweep,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 49,   both,      +TEST=urgent_slot_sweep +max_cycles=150000)
+$(call test, urgent_start_loaded,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 50,   sim,       +TEST=urgent_start_loaded +max_cycles=150000)
 $(call test, append_unvisited_tail,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 23,   both,      +TEST=append_unvisited_tail)
 $(call test, append_no_visit,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 24,   both,      +TEST=append_no_visit)
 $(call test, urgent_same_pair_readonly, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 25,   both,      +TEST=urgent_same_pair_readonly)
@@ -45,6 +49,10 @@ $(call test, reset_mid_traffic,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 27, 
 $(call test, random,                    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 1,    both,      +TEST=random,                       aw_attn)
 $(call test, random_seed2,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 2,    sim,       +TEST=random)
 $(call test, bitmap_last_page,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 28,   sim,       +TEST=bitmap_last_page)
+$(call test, record_write_error,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 29,   both,      +TEST=record_write_error)
+$(call test, registers,                 dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 30,   both,      +TEST=registers,                    aw_attn)
+$(call test, cring_full,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 47,   both,      +TEST=cring_full)
+$(call test, ptw_round_robin,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 51,   both,      +TEST=ptw_round_robin)
 
 # ---- Top level, -I8 ----
 $(call test, one_page_i8,               dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 31,   both,      +TEST=one_page)
@@ -52,6 +60,20 @@ $(call test, append_i8,                 dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 32, 
 $(call test, accuracy_dr07_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 38,   both,      +TEST=accuracy_dr07)
 $(call test, accuracy_random_i8,        dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 33,   both,      +TEST=accuracy_random)
 $(call test, i8_zero_vscale,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 34,   both,      +TEST=i8_zero_vscale)
+$(call test, cache_stale_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 51,   both,      +TEST=cache_stale)
+$(call test, urgent_slot_sweep_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 52,   sim,       +TEST=urgent_slot_sweep +max_cycles=150000)
 $(call test, latency_i8,                dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 35,   sim,       +TEST=latency)
 $(call test, bitmap_last_page_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 36,   sim,       +TEST=bitmap_last_page)
 $(call test, random_i8,                 dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 37,   both,      +TEST=random)
+$(call test, record_write_error_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 39,   both,      +TEST=record_write_error)
+$(call test, registers_i8,              dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 40,   both,      +TEST=registers)
+$(call test, cring_full_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 48,   sim,       +TEST=cring_full)
+
+# ---- Long runs, make long only ----
+#            name                  file list                  top         seed  simulator  plusargs
+$(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   sim,       +TEST=max_rise_1000)
+$(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   sim,       +TEST=two_level_full)
+$(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   sim,       +TEST=single_bit_full)
+$(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   sim,       +TEST=max_rise_1000)
+$(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
+$(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   sim,       +TEST=single_bit_full)

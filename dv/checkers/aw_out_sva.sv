@@ -76,6 +76,13 @@ module aw_out_sva (
   ))
   else $error("aw_out: unknown control");
 
+  // ---- Ticket handshake ----
+  // The unit holds a ticket only when the port shows the transfer, so aw_csr
+  // and aw_out never disagree about which ticket is taken.
+  a_ticket_on_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ticket_q) |-> $past(tkt_fire))
+  else $error("aw_out: ticket taken without a handshake on the ticket port");
+
   // ---- Reset ----
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;

@@ -37,7 +37,13 @@ module aw_ptw_sva #(
     input logic [ 1:0] ptw_tail_ctx,
     input logic [14:0] ptw_tail_idx,
     input logic [47:0] ptw_tail_addr,
-    input logic [ 3:0] ptw_ctx_busy
+    input logic [ 3:0] ptw_ctx_busy,
+
+    // T0 pick inside the unit, bound by name
+    input logic [ 3:0] head_ready,
+    input logic        pick,
+    input logic        pick_urgent,
+    input logic [ 1:0] pick_ctx
 );
 
   localparam CTX = 4;
@@ -140,6 +146,38 @@ module aw_ptw_sva #(
   a_in_busy :
   assert property (@(posedge clk) disable iff (!rst_n) in_fire |=> ptw_ctx_busy[$past(mask_pg_ctx)])
   else $error("aw_ptw: token taken in but context not busy");
+
+  // ---- Round robin at T0 ----
+  // A context whose head waits ready may be passed by each other context at
+  // most once. Urgent picks are left out, because they do not move the round
+  // robin.
+  wire bulk_pick = pick && !pick_urgent;
+  logic [CTX-1:0] passed[CTX];
+  logic [CTX-1:0] passed_waiting;
+  int picks_after_pass = 0;
+
+  always_comb
+    for (int c = 0; c < CTX; c++) passed_waiting[c] = head_ready[c] && passed[c] != '0;
+
+  // Picks that the property can judge, counted for the tests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) passed[c] <= '0;
+    end else begin
+      if (bulk_pick && passed_waiting != '0) picks_after_pass <= picks_after_pass + 1;
+      for (int c = 0; c < CTX; c++) begin
+        if (!head_ready[c] || (pick && pick_ctx == c)) passed[c] <= '0;
+        else if (bulk_pick) passed[c][pick_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CTX; c++) begin : round_robin
+    a_pick_fair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bulk_pick && head_ready[c] && pick_ctx != c |-> !passed[c][pick_ctx])
+    else $error("aw_ptw: ctx %0d picked again while ctx %0d waited ready", pick_ctx, c);
+  end
 
   // ---- Tail handover ----
   a_tail_pulse :

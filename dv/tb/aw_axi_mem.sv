@@ -56,6 +56,7 @@ module aw_axi_mem (
     int         beats;
     int         sent;
     longint     ready;
+    bit         kv;
     bit [511:0] data[16];
     bit [1:0]   resp[16];
   } rd_burst_t;
@@ -121,8 +122,15 @@ module aw_axi_mem (
   endfunction
 
   // ---- Read address ----
+  function automatic int kv_open();
+    int count = 0;
+    foreach (reads[i]) count += reads[i].kv;
+    return count;
+  endfunction
+
   function automatic void take_read();
     rd_burst_t b;
+    int        delay;
     check_burst("read", araddr, arlen, arsize, arburst, arcache);
     if (arlock || arprot != 0 || arqos != 0)
       protocol_error($sformatf("read lock %0d prot %0d qos %0d", arlock, arprot, arqos));
@@ -135,8 +143,9 @@ module aw_axi_mem (
     b.beats = arlen + 1;
     b.sent = 0;
     // The beat is driven one edge before the master samples it
-    b.ready = tb_cycle - 1 +
-        (tb_mem_cfg.measure ? 200 : $urandom_range(tb_mem_cfg.lat_min, tb_mem_cfg.lat_max));
+    b.kv = b.addr >= tb_kv_base;
+    delay = tb_mem_cfg.measure ? 200 : $urandom_range(tb_mem_cfg.lat_min, tb_mem_cfg.lat_max);
+    b.ready = tb_cycle - 1 + delay;
     // Data is taken at the address handshake, so a read issued before a
     // write response cannot see that write.
     for (int k = 0; k < b.beats; k++) begin
@@ -145,6 +154,16 @@ module aw_axi_mem (
       b.resp[k] = !tb_mem.rd_err.exists(line >> 6) ? 2'b00 : percent(25) ? 2'b11 : 2'b10;
     end
     reads.push_back(b);
+    // A burst whose last beat moves at this edge no longer counts
+    if (b.kv && kv_open() - (rvalid && rready && rlast && reads[current].kv) > tb_kv_limit)
+      protocol_error($sformatf("%0d KV reads outstanding above KV_INFLIGHT %0d", kv_open(),
+                               tb_kv_limit));
+    if (tb_cov != null) begin
+      bit [1:0] worst = 2'b00;
+      for (int k = 0; k < b.beats; k++) if (b.resp[k] != 2'b00) worst = b.resp[k];
+      tb_cov.sample_read_issue(reads.size(), kv_open(), b.kv, delay, tb_mem_cfg.measure);
+      tb_cov.sample_read_resp(worst);
+    end
     tb_log.reads.push_back('{b.addr, b.beats, arid, tb_cycle});
     tb_log.reads_total++;
     tb_log.last_read_cycle = tb_cycle;
@@ -175,6 +194,7 @@ module aw_axi_mem (
     if (awid > 1) protocol_error($sformatf("write ID %0d, neither result nor append", awid));
     if (writes_open >= MAX_WRITES) protocol_error("more than 8 writes outstanding");
     writes_open++;
+    if (tb_cov != null) tb_cov.sample_write_issue(writes_open);
     b.id = awid;
     b.addr = awaddr;
     b.beats = awlen + 1;
@@ -204,6 +224,10 @@ module aw_axi_mem (
         if (tb_mem.wr_err.exists((r.burst.addr >> 6) + n)) r.resp = percent(25) ? 2'b11 : 2'b10;
         r.ready = tb_cycle - 1 + (tb_mem_cfg.measure ? 200 :
                                   $urandom_range(tb_mem_cfg.b_delay_min, tb_mem_cfg.b_delay_max));
+        if (tb_cov != null) begin
+          tb_cov.sample_write_resp(r.resp);
+          if (r.ready > tb_cycle) tb_cov.sample_stall(4);
+        end
         r.applied = 1'b0;
         b_queue.push_back(r);
       end
@@ -271,6 +295,11 @@ module aw_axi_mem (
         protocol_error("write address withdrawn or changed before ready");
       if (w_wait_q && (!wvalid || w_payload !== w_payload_q))
         protocol_error("write data withdrawn or changed before ready");
+      if (tb_cov != null) begin
+        if (arvalid && !arready) tb_cov.sample_stall(0);
+        if (awvalid && !awready) tb_cov.sample_stall(2);
+        if (wvalid && !wready) tb_cov.sample_stall(3);
+      end
       ar_wait_q <= arvalid && !arready;
       aw_wait_q <= awvalid && !awready;
       w_wait_q <= wvalid && !wready;
@@ -294,7 +323,7 @@ module aw_axi_mem (
       if (bvalid && bready) begin
         automatic wr_resp_t r = b_queue[b_current];
         tb_log.writes.push_back('{r.burst.addr, r.burst.beats, r.burst.id, r.resp, tb_cycle,
-                                first_strobed(r.burst)});
+                                first_strobed(r.burst), r.burst.data[0], r.burst.strb[0]});
         tb_log.writes_total++;
         tb_log.last_write_cycle = tb_cycle;
         b_queue.delete(b_current);
@@ -305,7 +334,10 @@ module aw_axi_mem (
       // Read data, held while refused
       if (!(rvalid && !rready)) begin
         if (current < 0 || (tb_mem_cfg.interleave && !tb_mem_cfg.measure)) current = pick_read();
-        if (current >= 0 && !percent(tb_mem_cfg.r_gap)) begin
+        if (current >= 0 && percent(tb_mem_cfg.r_gap)) begin
+          if (tb_cov != null) tb_cov.sample_stall(1);
+          rvalid <= 1'b0;
+        end else if (current >= 0) begin
           automatic int k = reads[current].sent;
           rvalid <= 1'b1;
           rid <= reads[current].id;

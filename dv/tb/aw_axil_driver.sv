@@ -31,6 +31,8 @@ module aw_axil_driver (
   int     delay_max = 3;
   int     errors = 0;
   longint last_w_cycle;
+  longint last_aw_cycle;
+  longint last_ar_cycle;
   bit     write_busy = 1'b0;
   bit     read_busy = 1'b0;
   bit     abort = 1'b0;
@@ -66,6 +68,7 @@ module aw_axil_driver (
         awaddr  <= addr;
         awprot  <= 3'($urandom_range(0, 7));
         do @(posedge clk); while (!awready && !abort);
+        last_aw_cycle = tb_cycle;
         awvalid <= 1'b0;
       end
       begin
@@ -86,6 +89,7 @@ module aw_axil_driver (
       errors++;
       $error("register write %h: response %0d", addr, bresp);
     end
+    if (!abort && tb_cov != null) tb_cov.sample_csr(addr, 1'b1, strb);
     write_busy = 1'b0;
   endtask
 
@@ -102,6 +106,7 @@ module aw_axil_driver (
     araddr  <= addr;
     arprot  <= 3'($urandom_range(0, 7));
     do @(posedge clk); while (!arready && !abort);
+    last_ar_cycle = tb_cycle;
     arvalid <= 1'b0;
     pause();
     rready <= 1'b1;
@@ -112,6 +117,7 @@ module aw_axil_driver (
       errors++;
       $error("register read %h: response %0d", addr, rresp);
     end
+    if (!abort && tb_cov != null) tb_cov.sample_csr(addr, 1'b0, 4'h0);
     read_busy = 1'b0;
   endtask
 

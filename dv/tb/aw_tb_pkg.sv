@@ -24,6 +24,8 @@ package aw_tb_pkg;
     bit [1:0]  resp;
     longint    cycle;
     bit [47:0] first_byte;
+    bit [511:0] first_beat;
+    bit [63:0] first_strobe;
   } aw_wr_entry_t;
 
   class aw_bus_log;
@@ -84,6 +86,8 @@ package aw_tb_pkg;
   aw_mem_cfg tb_mem_cfg;
   aw_bus_log tb_log;
   longint tb_cycle;
+  bit [47:0] tb_kv_base;
+  int tb_kv_limit = 16;
 
   // ---------------------------------------------------------------------------
   // Number helpers
@@ -222,6 +226,16 @@ package aw_tb_pkg;
     aw_tb_job            partners       [$];
     string               name;
 
+    // Taken at the doorbell for coverage
+    bit                  append_nan;
+    bit                  poisoned;
+    int                  kscale_class        = 2;
+    int                  vscale_class        = 2;
+
+    // Visited page addresses, built at the first bus log entry
+    bit                  kv_page        [bit [47:0]];
+    bit                  kv_page_built;
+
     // Header and the leaf lines of the summary bits up to the query page's
     function int unsigned mask_bytes();
       int leaves = 0;
@@ -236,6 +250,8 @@ package aw_tb_pkg;
 
   class aw_tb_cov;
     int                variant;
+
+    // ---- Mask ----
     bit                win_en;
     bit                dilated;
     bit                global_on;
@@ -247,14 +263,66 @@ package aw_tb_pkg;
     int unsigned       globals;
     int unsigned       summary_bits;
     bit                query_visited;
+
+    // ---- Record ----
     bit          [1:0] status;
     bit                urgent;
+    int                fail_op;
+    int                desc_check;
+    int                mask_check;
+    int                error_position;
     bit                append;
+    int                append_outcome;
     int unsigned       slot;
     int unsigned       saturations;
+    bit                append_nan;
+    bit                zero_scale;
+    bit                parked;
+    int unsigned       tail_tokens;
+    bit                poisoned;
+    int                kscale_class;
+    int                vscale_class;
+
+    // ---- Sampling events of the shared covergroups ----
+    localparam int EV_STATUS = 0;
+    localparam int EV_URGENT = 1;
+    localparam int EV_READ = 2;
+    localparam int EV_WRITE = 3;
+    localparam int EV_STALL = 4;
+    localparam int EV_READ_RESP = 5;
+    localparam int EV_WRITE_RESP = 6;
+    localparam int EV_CRING = 7;
+    localparam int EV_ACCESS = 8;
+    localparam int EV_VALUE = 9;
+    localparam int EV_SPECIAL = 10;
+    int                event_kind;
+    bit                measure;
+    bit                kv_read;
+
+    // ---- Occupancy ----
     int unsigned       busy;
-    bit                urgent_busy;
-    bit                parked_busy;
+    int unsigned       urgent_busy;
+    int unsigned       parked_busy;
+    int unsigned       bulk_streaming;
+    int unsigned       reads_open;
+    int unsigned       kv_reads_open;
+    int unsigned       writes_open;
+
+    // ---- Memory ----
+    int unsigned       latency;
+    int                stall_channel;
+    bit          [1:0] read_resp;
+    bit          [1:0] write_resp;
+    bit                cring_full;
+
+    // ---- Registers ----
+    int                reg_index;
+    bit                reg_write;
+    int                strobe_kind;
+    int unsigned       field_value;
+    int                range_register;
+    bit                index_wrap;
+    int                special_access;
 
     covergroup cg_mask;
       cp_win: coverpoint win_en;
@@ -289,18 +357,40 @@ package aw_tb_pkg;
       cp_query_visited: coverpoint query_visited;
     endgroup
 
+    // Failing operations follow the program order of the model
     covergroup cg_status;
       cp_status: coverpoint status;
       cp_variant: coverpoint variant {bins b16 = {0}; bins i8 = {1};}
       cp_urgent: coverpoint urgent;
       cp_status_ring: cross cp_status, cp_variant, cp_urgent;
-    endgroup
-
-    covergroup cg_occupancy;
-      cp_busy: coverpoint busy {bins level[] = {[0 : 4]};}
-      cp_urgent: coverpoint urgent_busy;
-      cp_parked: coverpoint parked_busy;
-      cp_busy_urgent: cross cp_busy, cp_urgent;
+      cp_fail_op: coverpoint fail_op {
+        bins none = {AW_OP_NONE};
+        bins desc_read = {AW_OP_DESC_READ};
+        bins desc_check = {AW_OP_DESC_CHECK};
+        bins mask_read = {AW_OP_MASK_READ};
+        bins mask_check = {AW_OP_MASK_CHECK};
+        bins leaf_read = {AW_OP_LEAF_READ};
+        bins append_source = {AW_OP_APPEND_SRC};
+        bins q_read = {AW_OP_Q_READ};
+        bins table_line = {AW_OP_BT_LINE};
+        bins scale_line = {AW_OP_SCALE_LINE};
+        bins invalid_entry = {AW_OP_INVALID};
+        bins append_write = {AW_OP_APPEND_WRITE};
+        bins kv_read = {AW_OP_KV_READ};
+        bins result_write = {AW_OP_RESULT_WRITE};
+      }
+      cp_desc_check: coverpoint desc_check iff (fail_op == AW_OP_DESC_CHECK) {
+        bins check[] = {[1 : 8]};
+      }
+      cp_mask_check: coverpoint mask_check iff (fail_op == AW_OP_MASK_CHECK) {
+        bins check[] = {[1 : 5]};
+      }
+      cp_error_position: coverpoint error_position iff (status == 1 || status == 2) {
+        bins first = {0}; bins middle = {1}; bins last = {2};
+      }
+      cp_append_outcome: coverpoint append_outcome iff (append && status != 0) {
+        bins not_written = {0}; bins written = {1}; bins either = {2};
+      }
     endgroup
 
     covergroup cg_append;
@@ -308,8 +398,99 @@ package aw_tb_pkg;
         bins new_page = {0}; bins middle = {[1 : 62]}; bins last = {63};
       }
       cp_query_visited: coverpoint query_visited iff (append);
+      cp_new_page_visited: cross cp_slot, cp_query_visited;
       cp_saturations: coverpoint saturations iff (append && variant == 1) {
         bins none = {0}; bins some = {[1 : 255]}; bins all = {256};
+      }
+      cp_nan: coverpoint append_nan iff (append);
+      cp_zero_scale: coverpoint zero_scale iff (append && variant == 1);
+      cp_parked: coverpoint parked iff (append);
+    endgroup
+
+    covergroup cg_tail;
+      cp_tokens: coverpoint tail_tokens iff (status == 0 && query_visited) {
+        bins one = {1}; bins some = {[2 : 63]}; bins full = {64};
+      }
+      cp_poisoned: coverpoint poisoned iff (status == 0 && query_visited);
+      cp_kscale: coverpoint kscale_class iff (variant == 1 && query_visited) {
+        bins zero = {0}; bins subnormal = {1}; bins normal = {2};
+      }
+      cp_vscale: coverpoint vscale_class iff (variant == 1 && query_visited) {
+        bins zero = {0}; bins subnormal = {1}; bins normal = {2};
+      }
+    endgroup
+
+    // Sampled at each STATUS read, urgent doorbell and burst issue
+    covergroup cg_occupancy;
+      cp_busy: coverpoint busy iff (event_kind == EV_STATUS) {bins level[] = {[0 : 4]};}
+      cp_busy_urgent: coverpoint busy iff (event_kind == EV_STATUS && urgent_busy != 0) {
+        bins level[] = {[1 : 4]};
+      }
+      cp_urgent: coverpoint urgent_busy iff (event_kind == EV_STATUS) {
+        bins none = {0}; bins one = {1}; bins more = {[2 : 4]};
+      }
+      cp_parked: coverpoint parked_busy iff (event_kind == EV_STATUS) {
+        bins none = {0}; bins one = {1}; bins more = {[2 : 4]};
+      }
+      cp_bulk_streaming: coverpoint bulk_streaming iff (event_kind == EV_URGENT) {
+        bins level[] = {[0 : 3]};
+      }
+      cp_kv_reads: coverpoint kv_reads_open iff (event_kind == EV_READ && kv_read) {
+        bins one = {1}; bins some = {[2 : 15]}; bins half = {16}; bins many = {[17 : 31]};
+        bins full = {32};
+      }
+      cp_reads: coverpoint reads_open iff (event_kind == EV_READ) {
+        bins one = {1}; bins some = {[2 : 15]}; bins half = {16}; bins many = {[17 : 31]};
+        bins full = {32};
+      }
+      cp_writes: coverpoint writes_open iff (event_kind == EV_WRITE) {bins level[] = {[1 : 8]};}
+    endgroup
+
+    // Sampled at each read issue, stall, response and completion ring read
+    covergroup cg_memory;
+      cp_latency: coverpoint latency iff (event_kind == EV_READ && !measure) {
+        bins low = {100}; bins mid = {[101 : 399]}; bins high = {400};
+      }
+      cp_stall: coverpoint stall_channel iff (event_kind == EV_STALL) {
+        bins ar = {0}; bins r = {1}; bins aw = {2}; bins w = {3}; bins b = {4};
+      }
+      cp_read_resp: coverpoint read_resp iff (event_kind == EV_READ_RESP) {
+        bins okay = {0}; bins slverr = {2}; bins decerr = {3};
+      }
+      cp_write_resp: coverpoint write_resp iff (event_kind == EV_WRITE_RESP) {
+        bins okay = {0}; bins slverr = {2}; bins decerr = {3};
+      }
+      cp_cring_full: coverpoint cring_full iff (event_kind == EV_CRING);
+    endgroup
+
+    // Sampled at each register access, each value written to a checked
+    // field, and each case that the registers test provokes. Register index
+    // 31 stands for every unused offset.
+    covergroup cg_csr;
+      cp_reg: coverpoint reg_index iff (event_kind == EV_ACCESS) {bins offset[] = {[0 : 31]};}
+      cp_dir: coverpoint reg_write iff (event_kind == EV_ACCESS);
+      cp_reg_dir: cross cp_reg, cp_dir;
+      cp_strobe: coverpoint strobe_kind iff (event_kind == EV_ACCESS && reg_write) {
+        bins none = {0}; bins single = {1}; bins partial = {2}; bins full = {3};
+      }
+      cp_kv_heads: coverpoint field_value iff (event_kind == EV_VALUE && range_register == 0) {
+        bins zero = {0}; bins one = {1}; bins mid = {[2 : 255]}; bins top = {256};
+        bins above = {[257 : 511]};
+      }
+      cp_kv_inflight: coverpoint field_value iff (event_kind == EV_VALUE && range_register == 1) {
+        bins zero = {0}; bins one = {1}; bins mid = {[2 : 15]}; bins reset = {16};
+        bins high = {[17 : 31]}; bins top = {32}; bins above = {[33 : 63]};
+      }
+      cp_ring_size: coverpoint field_value iff (event_kind == EV_VALUE && range_register == 2) {
+        bins zero = {0}; bins mid = {[1 : 11]}; bins top = {12}; bins above = {[13 : 15]};
+      }
+      cp_wrap: coverpoint index_wrap iff (event_kind == EV_VALUE && range_register == 3) {
+        bins wrapped = {1};
+      }
+      cp_special: coverpoint special_access iff (event_kind == EV_SPECIAL) {
+        bins w1c_meets_set = {0};
+        bins read_write_same_cycle = {1};
+        bins access_after_reset = {2};
       }
     endgroup
 
@@ -317,8 +498,17 @@ package aw_tb_pkg;
       variant = variant_code;
       cg_mask = new();
       cg_status = new();
-      cg_occupancy = new();
       cg_append = new();
+      cg_tail = new();
+      cg_occupancy = new();
+      cg_memory = new();
+      cg_csr = new();
+    endfunction
+
+    static function int scale_class(bit [31:0] value);
+      if (value[30:0] == 0) return 0;
+      if (value[30:23] == 0) return 1;
+      return 2;
     endfunction
 
     // At the doorbell
@@ -339,32 +529,135 @@ package aw_tb_pkg;
       cg_mask.sample();
     endfunction
 
-    // At the record
+    // At the record, with the model's prediction
     function void sample_record(aw_tb_job j, bit [127:0] record);
       status = record[33:32];
       urgent = j.urgent;
-      cg_status.sample();
+      fail_op = j.exp.fail_op;
+      desc_check = j.exp.desc_check;
+      mask_check = j.exp.mask_check;
+      error_position = record[79:64] == 0 ? 0 : record[79:64] + 1 >= j.visited.size() ? 2 : 1;
       append = j.job.append && j.job.len != 0;
+      append_outcome = j.exp.append_optional ? 2 : j.exp.append_written ? 1 : 0;
       slot = (j.job.len - 1) % 64;
       saturations = record[95:80];
+      append_nan = j.append_nan;
+      zero_scale = j.kscale_class == 0 || j.vscale_class == 0;
+      parked = j.was_parked;
       query_visited = 1'b0;
       foreach (j.visited[i]) if (j.visited[i] == j.qp) query_visited = 1'b1;
+      tail_tokens = j.job.len - 64 * j.qp;
+      poisoned = j.poisoned;
+      kscale_class = j.kscale_class;
+      vscale_class = j.vscale_class;
+      cg_status.sample();
       cg_append.sample();
+      cg_tail.sample();
     endfunction
 
     function void sample_occupancy(bit [31:0] status_reg);
+      event_kind = EV_STATUS;
       busy = $countones(status_reg[3:0]);
-      urgent_busy = |status_reg[7:4];
-      parked_busy = |status_reg[11:8];
+      urgent_busy = $countones(status_reg[7:4]);
+      parked_busy = $countones(status_reg[11:8]);
       cg_occupancy.sample();
     endfunction
 
+    function void sample_urgent_doorbell(int unsigned streaming);
+      event_kind = EV_URGENT;
+      bulk_streaming = streaming > 3 ? 3 : streaming;
+      cg_occupancy.sample();
+    endfunction
+
+    function void sample_read_issue(int unsigned open, int unsigned kv_open, bit kv,
+                                    int unsigned delay, bit measure_mode);
+      event_kind = EV_READ;
+      reads_open = open;
+      kv_reads_open = kv_open;
+      kv_read = kv;
+      latency = delay;
+      measure = measure_mode;
+      cg_occupancy.sample();
+      cg_memory.sample();
+    endfunction
+
+    function void sample_write_issue(int unsigned open);
+      event_kind = EV_WRITE;
+      writes_open = open;
+      cg_occupancy.sample();
+    endfunction
+
+    function void sample_stall(int channel);
+      event_kind = EV_STALL;
+      stall_channel = channel;
+      cg_memory.sample();
+    endfunction
+
+    function void sample_read_resp(bit [1:0] resp);
+      event_kind = EV_READ_RESP;
+      read_resp = resp;
+      cg_memory.sample();
+    endfunction
+
+    function void sample_write_resp(bit [1:0] resp);
+      event_kind = EV_WRITE_RESP;
+      write_resp = resp;
+      cg_memory.sample();
+    endfunction
+
+    function void sample_cring(bit full);
+      event_kind = EV_CRING;
+      cring_full = full;
+      cg_memory.sample();
+    endfunction
+
+    function void sample_csr(bit [11:0] addr, bit write, bit [3:0] strobe);
+      event_kind = EV_ACCESS;
+      reg_index = csr_index(addr);
+      reg_write = write;
+      strobe_kind = strobe == 0 ? 0 : strobe == 4'hF ? 3 : $countones(strobe) == 1 ? 1 : 2;
+      cg_csr.sample();
+    endfunction
+
+    // Field 0 KV_HEADS, 1 KV_INFLIGHT, 2 a ring size, 3 a producer index
+    // write, wrapped when it crosses a multiple of the ring size
+    function void sample_csr_value(int field, int unsigned value, bit wrapped = 1'b0);
+      event_kind = EV_VALUE;
+      range_register = field;
+      field_value = value;
+      index_wrap = wrapped;
+      cg_csr.sample();
+    endfunction
+
+    // 0 W1C meeting a set, 1 read and write in one cycle, 2 access right
+    // after a reset
+    function void sample_special(int kind);
+      event_kind = EV_SPECIAL;
+      special_access = kind;
+      cg_csr.sample();
+    endfunction
+
+    static function int csr_index(bit [11:0] addr);
+      bit [11:0] mapped[31] = '{
+          12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h020, 12'h024,
+          12'h028, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h060, 12'h064,
+          12'h068, 12'h06C, 12'h070, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h0A0,
+          12'h0A4, 12'h0A8, 12'h0AC, 12'h0B0
+      };
+      foreach (mapped[i]) if (mapped[i] == {addr[11:2], 2'b00}) return i;
+      return 31;
+    endfunction
+
     function void report();
-      $display("COVERAGE mask=%0.1f status=%0.1f occupancy=%0.1f append=%0.1f",
-               cg_mask.get_coverage(), cg_status.get_coverage(), cg_occupancy.get_coverage(),
-               cg_append.get_coverage());
+      $display(
+          "COVERAGE mask=%0.1f status=%0.1f append=%0.1f tail=%0.1f occupancy=%0.1f memory=%0.1f csr=%0.1f",
+          cg_mask.get_coverage(), cg_status.get_coverage(), cg_append.get_coverage(),
+          cg_tail.get_coverage(), cg_occupancy.get_coverage(), cg_memory.get_coverage(),
+          cg_csr.get_coverage());
     endfunction
   endclass
+
+  aw_tb_cov tb_cov;
 
   // ---------------------------------------------------------------------------
   // Environment: layout, generators and scoreboard
@@ -390,6 +683,8 @@ package aw_tb_pkg;
     string              dump_dir;
     bit                 verbose;
     longint             record_write_cycle[bit     [47:0]];
+    bit          [127:0] record_attempt    [bit     [47:0]];
+    bit          [  1:0] record_resp       [bit     [47:0]];
 
     // ---- Rings ----
     bit          [47:0] uring_base                          = 48'h0000_0010_0000;
@@ -407,6 +702,7 @@ package aw_tb_pkg;
       cfg.variant = variant;
       cfg.kv_heads = kv_heads;
       cfg.kv_base = 48'h0040_0000_0000;
+      tb_kv_base = cfg.kv_base;
       model = new();
       cov = new(variant);
       next_addr = 48'h0000_0100_0000;
@@ -601,9 +897,29 @@ package aw_tb_pkg;
     endfunction
 
     function bit is_kv_read(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
-      foreach (j.visited[i])
-      if (inside_range(addr, bytes, page_addr(j.seq, j.visited[i]), page_bytes())) return 1;
-      return 0;
+      bit [47:0] page;
+      if (!j.kv_page_built) begin
+        foreach (j.visited[i]) j.kv_page[page_addr(j.seq, j.visited[i])] = 1'b1;
+        j.kv_page_built = 1'b1;
+      end
+      if (addr < cfg.kv_base) return 0;
+      page = cfg.kv_base + (addr - cfg.kv_base) / page_bytes() * page_bytes();
+      return j.kv_page.exists(page) && inside_range(addr, bytes, page, page_bytes());
+    endfunction
+
+    // Coverage facts of a job at its doorbell
+    function void describe(aw_tb_job j);
+      j.poisoned = poison_tail;
+      if (j.job.append)
+        for (int d = 0; d < 256; d++) begin
+          bit [15:0] element = tb_mem.read16(j.job.apaddr[47:0] + 2 * d);
+          if (element[14:7] == 8'hFF && element[6:0] != 0) j.append_nan = 1'b1;
+        end
+      if (cfg.variant && j.qp >= 0) begin
+        bit [47:0] entry = j.seq.scaddr + 8 * (j.qp * cfg.kv_heads + j.seq.head);
+        j.kscale_class = aw_tb_cov::scale_class(tb_mem.read32(entry));
+        j.vscale_class = aw_tb_cov::scale_class(tb_mem.read32(entry + 4));
+      end
     endfunction
 
     function bit is_control_read(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
@@ -675,9 +991,16 @@ package aw_tb_pkg;
         aw_wr_entry_t w = tb_log.writes.pop_front();
         int unsigned  bytes = 64 * w.beats;
         bit           known = 0;
-        if (inside_range(w.addr, bytes, cring_base, 16 << cring_log2)) begin
+        // A ring of one to three entries is smaller than the line that
+        // carries its record, so a record beat is also known by its strobes.
+        bit record_beat = w.beats == 1 && w.first_byte[3:0] == 0 &&
+                          w.first_strobe == 64'hFFFF << w.first_byte[5:0] &&
+                          inside_range(w.first_byte, 16, cring_base, 16 << cring_log2);
+        if (inside_range(w.addr, bytes, cring_base, 16 << cring_log2) || record_beat) begin
           known = 1;
           record_write_cycle[w.first_byte] = w.cycle;
+          record_attempt[w.first_byte] = w.first_beat[8*w.first_byte[5:0]+:128];
+          record_resp[w.first_byte] = w.resp;
           if (w.id != 0) error($sformatf("record write at %h on ID %0d", w.addr, w.id));
         end
         foreach (pending[i]) begin

@@ -318,6 +318,17 @@ module tb_aw_attn;
     int unsigned size = 1 << (urgent ? env.uring_log2 : env.bring_log2);
     bit [47:0] base = urgent ? env.uring_base : env.bring_base;
     while (ring_load(urgent) + batch.size() > size) @(posedge clk);
+
+    // Bulk jobs streaming, counted before the batch joins the jobs in flight
+    // because the log drain predicts every job it finds without a snapshot
+    if (urgent) begin
+      int streaming = 0;
+      env.drain_log();
+      foreach (env.pending[i])
+        if (!env.pending[i].urgent && env.pending[i].first_kv_cycle >= 0) streaming++;
+      env.cov.sample_urgent_doorbell(streaming);
+    end
+
     foreach (batch[i]) begin
       aw_tb_job j = batch[i];
       bit [15:0] index = urgent ? env.uring_prod : env.bring_prod;
@@ -331,11 +342,17 @@ module tb_aw_attn;
       else env.bring_prod++;
       env.pending.push_back(j);
       env.jobs.push_back(j);
+      env.describe(j);
       env.cov.sample_job(j);
       accepted++;
     end
     env.take_snapshots(batch);
     env.predict_ready();
+    begin
+      bit [15:0] prod = urgent ? env.uring_prod : env.bring_prod;
+      int unsigned log2_size = urgent ? env.uring_log2 : env.bring_log2;
+      env.cov.sample_csr_value(3, log2_size, ((prod ^ (prod - 16'(batch.size()))) >> log2_size) != 0);
+    end
     u_axil.write32(urgent ? AW_REG_URING_PROD : AW_REG_BRING_PROD,
                    urgent ? env.uring_prod : env.bring_prod);
     foreach (batch[i]) batch[i].doorbell_cycle = u_axil.last_w_cycle;
@@ -367,6 +384,7 @@ module tb_aw_attn;
       u_axil.read32(AW_REG_CRING_PROD, data);
       if (u_axil.abort) continue;
       last_cring_prod = data[15:0];
+      env.cov.sample_cring(data[15:0] - env.cring_cons == 16'(1 << env.cring_log2));
       while (env.cring_cons != data[15:0]) begin
         env.retire(env.cring_cons);
         env.cring_cons++;
@@ -819,6 +837,26 @@ module tb_aw_attn;
       env.error("urgent record before the bulk record it depends on");
   endtask
 
+  // Jobs rung together whose first tokens all wait on one block-table line of
+  // their own table. The lines return close together, so several contexts
+  // have ready heads at once.
+  task automatic test_ptw_round_robin();
+    aw_tb_job batch[$];
+    tb_mem_cfg.set_measure();
+    for (int i = 0; i < 4; i++) begin
+      aw_tb_seq s = env.new_seq(42);
+      aw_maskd  m = env.global_mask('{0, 1, 2, 3, 4, 5, 6, 7});
+      m.win_en = 1'b1;
+      batch.push_back(env.make_job(s, 40 * 64 + 9, 1'b0, m, 1'b0, $sformatf("shared_line_%0d", i)));
+    end
+    submit(batch, 1'b0);
+    wait_idle();
+    $display("ptw_round_robin: %0d picks while a passed context waited",
+             dut.u_attn.u_ptw.u_aw_ptw_sva.picks_after_pass);
+    if (dut.u_attn.u_ptw.u_aw_ptw_sva.picks_after_pass == 0)
+      env.error("no translation pick came while a passed context waited");
+  endtask
+
   // R2-01
   task automatic test_urgent_slot_pressure();
     aw_tb_job bulk = window_job(8 * 64, 7, 1'b0, "bulk_eight_pages");
@@ -829,6 +867,75 @@ module tb_aw_attn;
       env.drain_log();
     end
     submit_one(urgent, 1'b1);
+    wait_idle();
+  endtask
+
+  // R2-01, swept over the first page. The urgent doorbell comes while the
+  // bulk job's first page is still being read, because only then can the bulk
+  // pause hold back the bursts that would free a slot.
+  task automatic test_urgent_slot_sweep();
+    int bursts = env.page_bytes() / 1024;
+    int points[4] = '{bursts / 16, 5 * bursts / 16, 9 * bursts / 16, 13 * bursts / 16};
+    foreach (points[i]) begin
+      aw_tb_job bulk = window_job(8 * 64, 7, 1'b0, $sformatf("bulk_sweep_%0d", points[i]));
+      aw_tb_job urgent = window_job(128, 1, 1'b0, $sformatf("urgent_after_%0d", points[i]));
+      submit_one(bulk, 1'b0);
+      while (bulk.kv_reads < points[i] && !bulk.done) begin
+        @(posedge clk);
+        env.drain_log();
+      end
+      if (bulk.done || bulk.kv_reads >= bursts)
+        env.error($sformatf("urgent doorbell after the first bulk page (%0d KV bursts issued)",
+                            bulk.kv_reads));
+      submit_one(urgent, 1'b1);
+      wait_idle();
+    end
+  endtask
+
+  // DR-09 with all three bulk jobs in flight at every urgent doorbell
+  task automatic test_urgent_start_loaded();
+    aw_tb_job bulk[$];
+    int       points[3] = '{0, 16, 200};
+    tb_mem_cfg.set_measure();
+    for (int i = 0; i < 3; i++)
+      bulk.push_back(window_job(16 * 64, 15, 1'b0, $sformatf("bulk_loaded_%0d", i)));
+    submit(bulk, 1'b0);
+    while (bulk[2].accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+
+    foreach (points[n]) begin
+      aw_tb_seq s = env.new_seq(40);
+      aw_maskd  m = new();
+      aw_tb_job urgent;
+      int       in_flight = 0;
+      while (bulk[0].kv_reads < points[n] && !bulk[0].done) begin
+        @(posedge clk);
+        env.drain_log();
+      end
+      foreach (bulk[i]) if (!bulk[i].done) in_flight++;
+      if (in_flight != 3)
+        env.error($sformatf("%0d bulk jobs in flight at urgent doorbell %0d", in_flight, n));
+
+      m.bitmap = 1'b1;
+      m.summary[0] = 1'b1;
+      m.leaves.push_back(64'h0000_0100_0000_0003);
+      urgent = env.make_job(s, 40 * 64, 1'b0, m, 1'b1, $sformatf("urgent_loaded_%0d", n));
+      submit_one(urgent, 1'b1);
+      while (urgent.first_kv_cycle < 0 && !urgent.done) begin
+        @(posedge clk);
+        env.drain_log();
+      end
+      if (urgent.first_kv_cycle < 0) env.error("urgent job finished without a KV read");
+      else begin
+        $display("URGENT_START bulk_bursts=%0d cycles=%0d budget=1000", bulk[0].kv_reads,
+                 urgent.first_kv_cycle - urgent.doorbell_cycle);
+        if (urgent.first_kv_cycle - urgent.doorbell_cycle > 1000)
+          env.error("urgent start above 1000 cycles");
+      end
+      wait_job(urgent);
+    end
     wait_idle();
   endtask
 
@@ -979,10 +1086,7 @@ module tb_aw_attn;
           4: tb_mem.wr_err[(j.job.outaddr[47:0]+64*$urandom_range(0, 64))>>6] = 1'b1;
           5: tb_mem.rd_err[(j.job.qaddr[47:0]+64*$urandom_range(0, 63))>>6] = 1'b1;
           6: begin
-            // Without append, since the slot address of a head out of range
-            // aliases another sequence's page
             j.job.head   = 8'(KV_HEADS);
-            j.job.append = 1'b0;
             j.bad_fields = 1'b1;
           end
           default: ;
@@ -996,7 +1100,7 @@ module tb_aw_attn;
         foreach (j.visited[i]) if (j.visited[i] == page) used = 1'b1;
         if (!used) tb_mem.write32(s.btaddr + 4 * page, {1'b0, s.ppn[page]});
       end
-      if (append && j.job.append) last_append = j;
+      if (append && j.job.append && !j.bad_fields) last_append = j;
       submit_one(j, urgent);
       repeat ($urandom_range(0, 1500)) @(posedge clk);
     end
@@ -1031,6 +1135,811 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Records handled by the test itself
+  // ---------------------------------------------------------------------------
+
+  // Cycle of the last record address handshake on the master port
+  longint record_aw_cycle = -1;
+  always @(posedge clk)
+    if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= env.cring_base &&
+        m_axi_awaddr < env.cring_base + (16 << env.cring_log2))
+      record_aw_cycle <= tb_cycle;
+
+  function automatic bit [47:0] record_addr(bit [15:0] index);
+    return env.cring_base + 16 * (index % (1 << env.cring_log2));
+  endfunction
+
+  // Waits for CRING_PROD to pass index, with the completion service off
+  task automatic wait_record(bit [15:0] index);
+    bit [31:0] data;
+    do begin
+      repeat (20) @(posedge clk);
+      u_axil.read32(AW_REG_CRING_PROD, data);
+      env.drain_log();
+    end while (data[15:0] == index);
+  endtask
+
+  // Retires the next record and hands its entry back. A record whose write
+  // failed is not in memory, so the bytes the block tried to write are put
+  // there first and checked like any other record.
+  task automatic retire_next(bit expect_fail = 1'b0);
+    bit [47:0] addr = record_addr(env.cring_cons);
+    env.drain_log();
+    if (!env.record_resp.exists(addr)) begin
+      env.error($sformatf("record %0d at %h: no write seen", env.cring_cons, addr));
+      return;
+    end
+    if ((env.record_resp[addr] != 2'b00) != expect_fail)
+      env.error($sformatf("record %0d at %h: write response %0d", env.cring_cons, addr,
+                          env.record_resp[addr]));
+    if (expect_fail) begin
+      bit [511:0] line = '0;
+      line[8*addr[5:0]+:128] = env.record_attempt[addr];
+      tb_mem.write_line({addr[47:6], 6'h00}, line, 64'hFFFF << addr[5:0]);
+    end
+    env.record_resp.delete(addr);
+    env.retire(env.cring_cons);
+    env.cring_cons++;
+    u_axil.write32(AW_REG_CRING_CONS, env.cring_cons);
+  endtask
+
+  // One job from doorbell to retired record, its record write failing when
+  // asked to
+  task automatic run_manual(aw_tb_job j, bit record_fails = 1'b0);
+    bit [15:0] index = env.cring_cons;
+    bit [47:0] line = record_addr(index) >> 6;
+    if (record_fails) tb_mem.wr_err[line] = 1'b1;
+    submit_one(j);
+    wait_record(index);
+    tb_mem.wr_err.delete(line);
+    retire_next(record_fails);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record write errors
+  // ---------------------------------------------------------------------------
+
+  task automatic test_record_write_error();
+    aw_tb_job  batch[$];
+    aw_tb_seq  s;
+    bit [15:0] first_index;
+    service_on = 1'b0;
+    wait (service_idle);
+    u_axil.write32(AW_REG_INT_ENABLE, 32'h4);
+
+    // A good record sets DONE only, which is not enabled
+    run_manual(window_job(64, 0, 1'b0, "before_record_error"));
+    expect_reg(AW_REG_INT_STATUS, 32'h1, "INT_STATUS after a good record");
+    expect_reg(AW_REG_ERR_STATUS, 32'h0, "ERR_STATUS after a good record");
+    if (irq !== 1'b0) env.error("irq high with only DONE set and enabled RECERR");
+
+    // First failed record: RECERR in both registers, INDEX, irq, ring moves
+    first_index = env.cring_cons;
+    run_manual(window_job(100, 1, 1'b0, "record_error_ok_job"), 1'b1);
+    expect_reg(AW_REG_CRING_PROD, 32'(env.cring_cons), "CRING_PROD after a failed record");
+    expect_reg(AW_REG_INT_STATUS, 32'h5, "INT_STATUS after a failed record");
+    expect_reg(AW_REG_ERR_STATUS, {first_index, 16'h0001}, "ERR_STATUS after a failed record");
+    if (irq !== 1'b1) env.error("irq low with RECERR set and enabled");
+
+    // Second failure keeps the first INDEX; this job also fails by itself
+    s = env.new_seq(4);
+    s.invalid[1] = 1'b1;
+    run_manual(env.make_job(s, 130, 1'b0, env.window_mask(2), 1'b0, "record_error_fault_job"),
+               1'b1);
+    expect_reg(AW_REG_INT_STATUS, 32'h7, "INT_STATUS after a failed record of a failed job");
+    expect_reg(AW_REG_ERR_STATUS, {first_index, 16'h0001}, "ERR_STATUS keeps the first INDEX");
+
+    // W1C: a zero write keeps both, a one clears RECERR with its INDEX
+    u_axil.write32(AW_REG_ERR_STATUS, 32'h0);
+    expect_reg(AW_REG_ERR_STATUS, {first_index, 16'h0001}, "ERR_STATUS after writing 0");
+    u_axil.write32(AW_REG_ERR_STATUS, 32'h1);
+    expect_reg(AW_REG_ERR_STATUS, 32'h0, "ERR_STATUS after clearing RECERR");
+    if (irq !== 1'b1) env.error("irq dropped although INT_STATUS.RECERR is still set");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h4);
+    expect_reg(AW_REG_INT_STATUS, 32'h3, "INT_STATUS after clearing RECERR");
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) env.error("irq high after RECERR was cleared");
+
+    // A later failure records its own index; with the enable off irq stays low
+    u_axil.write32(AW_REG_INT_ENABLE, 32'h0);
+    run_manual(window_job(30, 0, 1'b1, "record_error_append_job"), 1'b1);
+    expect_reg(AW_REG_ERR_STATUS, {env.cring_cons - 16'd1, 16'h0001},
+               "ERR_STATUS INDEX of a failure after clearing");
+    if (irq !== 1'b0) env.error("irq high with every enable clear");
+    u_axil.write32(AW_REG_INT_ENABLE, 32'h7);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) env.error("irq low after enabling a set RECERR");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h7);
+    u_axil.write32(AW_REG_ERR_STATUS, 32'h1);
+
+    // Later jobs complete normally
+    service_on = 1'b1;
+    for (int i = 0; i < 4; i++)
+      batch.push_back(window_job($urandom_range(1, 3 * 64), $urandom_range(0, 2), i == 0,
+                                 $sformatf("after_record_error_%0d", i)));
+    submit(batch, 1'b0);
+    wait_idle();
+    expect_reg(AW_REG_ERR_STATUS, 32'h0, "ERR_STATUS after good records");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Full completion ring
+  // ---------------------------------------------------------------------------
+
+  // Every write to the completion ring is checked against the consumer index
+  // that the block holds, taken from CRING_CONS writes on the AXI4-Lite port.
+  // A record takes the index seen at the first of its address and data
+  // handshakes. A CRING_CONS write accepted at that same edge does not count,
+  // because the block cannot have seen it yet.
+  localparam int RING_GUARD_BYTES = 4096;
+
+  typedef struct {
+    bit [47:0] addr;
+    int        beats;
+    longint    cycle;
+    bit [15:0] cons;
+  } ring_aw_t;
+
+  typedef struct {
+    bit [63:0] strb;
+    longint    cycle;
+    bit [15:0] cons;
+  } ring_w_t;
+
+  bit              ring_watch;
+  int              ring_writes;
+  bit       [15:0] ring_cons_seen;
+  ring_aw_t        ring_aw       [$];
+  ring_w_t         ring_w        [$];
+  int              ring_beats_taken;
+  bit              lite_aw_seen;
+  bit              lite_w_seen;
+  bit       [11:0] lite_addr;
+  bit       [31:0] lite_data;
+  bit       [ 3:0] lite_strb;
+
+  function automatic void check_ring_write(ring_aw_t aw, ring_w_t w);
+    bit [47:0] line = {aw.addr[47:6], 6'h00};
+    int        entries = 1 << env.cring_log2;
+    bit [15:0] index = 16'(ring_writes);
+    bit [15:0] cons = aw.cycle <= w.cycle ? aw.cons : w.cons;
+    bit [47:0] first = line;
+    int        entry;
+    if (line + 64 * aw.beats <= env.cring_base || line >= env.cring_base + RING_GUARD_BYTES) return;
+    for (int byte_index = 63; byte_index >= 0; byte_index--)
+      if (w.strb[byte_index]) first = line + byte_index;
+    if (aw.beats != 1 || first[3:0] != 0 || w.strb != 64'hFFFF << first[5:0] ||
+        first < env.cring_base || first >= env.cring_base + 16 * entries) begin
+      env.error($sformatf(
+                "write of %0d beats at %h, strobes %h (cycle %0d), touches the completion ring outside its %0d entries",
+                aw.beats,
+                aw.addr,
+                w.strb,
+                aw.cycle,
+                entries
+                ));
+      return;
+    end
+    entry = (first - env.cring_base) / 16;
+    if (entry != index % entries)
+      env.error($sformatf("record %0d written to entry %0d, expected entry %0d", index, entry,
+                          index % entries));
+    if (16'(index - cons) >= entries)
+      env.error($sformatf(
+                "record %0d written at cycle %0d into entry %0d, which holds unconsumed record %0d (CRING_CONS %0d)",
+                index,
+                aw.cycle < w.cycle ? aw.cycle : w.cycle,
+                entry,
+                index - 16'(entries),
+                cons
+                ));
+    ring_writes++;
+  endfunction
+
+  // Write data follows the order of the write addresses
+  function automatic void match_ring_writes();
+    while (ring_aw.size() != 0 && ring_w.size() != 0) begin
+      ring_w_t w = ring_w.pop_front();
+      if (ring_beats_taken == 0) check_ring_write(ring_aw[0], w);
+      ring_beats_taken++;
+      if (ring_beats_taken == ring_aw[0].beats) begin
+        void'(ring_aw.pop_front());
+        ring_beats_taken = 0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_cons_seen   = '0;
+      ring_beats_taken = 0;
+      lite_aw_seen     = 1'b0;
+      lite_w_seen      = 1'b0;
+      ring_aw.delete();
+      ring_w.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready)
+        ring_aw.push_back('{m_axi_awaddr, m_axi_awlen + 1, tb_cycle, ring_cons_seen});
+      if (m_axi_wvalid && m_axi_wready) ring_w.push_back('{m_axi_wstrb, tb_cycle, ring_cons_seen});
+      if (ring_watch) match_ring_writes();
+      else begin
+        ring_aw.delete();
+        ring_w.delete();
+      end
+
+      // CRING_CONS as written on the register port
+      if (s_axil_awvalid && s_axil_awready) begin
+        lite_aw_seen = 1'b1;
+        lite_addr = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        lite_w_seen = 1'b1;
+        lite_data = s_axil_wdata;
+        lite_strb = s_axil_wstrb;
+      end
+      if (lite_aw_seen && lite_w_seen) begin
+        if ({lite_addr[11:2], 2'b00} == AW_REG_CRING_CONS) begin
+          if (lite_strb[0]) ring_cons_seen[7:0] = lite_data[7:0];
+          if (lite_strb[1]) ring_cons_seen[15:8] = lite_data[15:8];
+        end
+        lite_aw_seen = 1'b0;
+        lite_w_seen  = 1'b0;
+      end
+    end
+  end
+
+  // Polls CRING_PROD until it passes index, and never lets it run more than
+  // the ring's size ahead of the entries handed back
+  task automatic wait_ring_past(bit [15:0] index);
+    int        entries = 1 << env.cring_log2;
+    bit [31:0] data;
+    do begin
+      repeat (20) @(posedge clk);
+      u_axil.read32(AW_REG_CRING_PROD, data);
+      env.drain_log();
+      if (16'(data[15:0] - env.cring_cons) > entries)
+        env.error($sformatf("CRING_PROD %0d is more than %0d entries ahead of CRING_CONS %0d",
+                            data[15:0], entries, env.cring_cons));
+    end while (16'(data[15:0] - env.cring_cons) <= 16'(index - env.cring_cons));
+  endtask
+
+  task automatic test_cring_full();
+    localparam int JOBS = 5;
+    localparam int HOLD_CYCLES = 20000;
+    int        entries = 1 << env.cring_log2;
+    aw_tb_job  batch[$];
+    bit [31:0] data;
+    longint    start;
+    service_on = 1'b0;
+    wait (service_idle);
+    ring_watch = 1'b1;
+
+    for (int n = 0; n < JOBS; n++)
+      batch.push_back(window_job($urandom_range(1, 128), $urandom_range(0, 1), 1'b0,
+                                 $sformatf("cring_full_%0d", n)));
+    submit(batch, 1'b0);
+
+    // Ring fills
+    wait_ring_past(16'(entries - 1));
+    expect_reg(AW_REG_INT_STATUS, 32'h1, "INT_STATUS with the completion ring full");
+    if (irq !== 1'b1) env.error("irq low with DONE set and enabled");
+
+    // Held full
+    start = tb_cycle;
+    while (tb_cycle - start < HOLD_CYCLES) begin
+      repeat (500) @(posedge clk);
+      u_axil.read32(AW_REG_CRING_PROD, data);
+      env.drain_log();
+      if (data[15:0] != entries)
+        env.error($sformatf("CRING_PROD %0d with the ring full and CRING_CONS 0, expected %0d",
+                            data[15:0], entries));
+    end
+    if (ring_writes != entries)
+      env.error($sformatf("%0d record writes with the ring full, expected %0d", ring_writes,
+                          entries));
+    expect_reg(AW_REG_CNT_COMPLETED, entries, "CNT_COMPLETED with the ring full");
+    expect_reg(AW_REG_CRING_PROD, entries, "CRING_PROD at the end of the hold");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h1);
+    expect_reg(AW_REG_INT_STATUS, 32'h0, "INT_STATUS cleared with the ring full");
+
+    // Entries handed back one at a time
+    for (int n = 0; n < JOBS; n++) begin
+      wait_ring_past(16'(n));
+      retire_next();
+    end
+    expect_reg(AW_REG_CRING_PROD, JOBS, "CRING_PROD after every entry was handed back");
+    expect_reg(AW_REG_INT_STATUS, 32'h1, "INT_STATUS after the later records");
+    if (ring_writes != JOBS)
+      env.error($sformatf("%0d record writes for %0d jobs", ring_writes, JOBS));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit [11:0] offset;
+    bit [31:0] reset;
+    bit [31:0] mask;
+    int        kind;
+  } aw_reg_t;
+
+  localparam int REG_RO = 0;
+  localparam int REG_RW = 1;
+  localparam int REG_W1C = 2;
+  localparam int REG_RANGE = 3;
+
+  function automatic void register_map(output aw_reg_t map[$]);
+    bit [31:0] version = VARIANT ? AW_VERSION_I8_RST : AW_VERSION_B16_RST;
+    map = '{
+        '{AW_REG_ID, AW_ID_RST, 32'h0, REG_RO},
+        '{AW_REG_VERSION, version, 32'h0, REG_RO},
+        '{AW_REG_CTRL, AW_CTRL_RST, 32'h1, REG_RW},
+        '{AW_REG_STATUS, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_INT_STATUS, 32'h0, 32'h7, REG_W1C},
+        '{AW_REG_INT_ENABLE, AW_INT_ENABLE_RST, 32'h7, REG_RW},
+        '{AW_REG_ERR_STATUS, 32'h0, 32'hFFFF_0001, REG_W1C},
+        '{AW_REG_KV_BASE_LO, 32'h0, 32'hFFFF_8000, REG_RW},
+        '{AW_REG_KV_BASE_HI, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_KV_HEADS, AW_KV_HEADS_RST, 32'h1FF, REG_RANGE},
+        '{AW_REG_KV_INFLIGHT, AW_KV_INFLIGHT_RST, 32'h3F, REG_RANGE},
+        '{AW_REG_URING_BASE_LO, 32'h0, 32'hFFFF_FFC0, REG_RW},
+        '{AW_REG_URING_BASE_HI, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_URING_SIZE, AW_RING_SIZE_RST, 32'hF, REG_RANGE},
+        '{AW_REG_URING_PROD, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_URING_CONS, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_BRING_BASE_LO, 32'h0, 32'hFFFF_FFC0, REG_RW},
+        '{AW_REG_BRING_BASE_HI, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_BRING_SIZE, AW_RING_SIZE_RST, 32'hF, REG_RANGE},
+        '{AW_REG_BRING_PROD, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_BRING_CONS, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_CRING_BASE_LO, 32'h0, 32'hFFFF_FFF0, REG_RW},
+        '{AW_REG_CRING_BASE_HI, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_CRING_SIZE, AW_RING_SIZE_RST, 32'hF, REG_RANGE},
+        '{AW_REG_CRING_PROD, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_CRING_CONS, 32'h0, 32'h0000_FFFF, REG_RW},
+        '{AW_REG_CNT_ACCEPTED, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_CNT_COMPLETED, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_CNT_FAILED, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_CNT_PAGES, 32'h0, 32'h0, REG_RO},
+        '{AW_REG_CNT_SATURATIONS, 32'h0, 32'h0, REG_RO}
+    };
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  // Every word of the window that the map leaves unused, in the first 256
+  // bytes, and a few above
+  function automatic void unused_offsets(output bit [11:0] offsets[$]);
+    aw_reg_t map[$];
+    register_map(map);
+    offsets.delete();
+    for (int offset = 0; offset < 256; offset += 4) begin
+      bit used = 1'b0;
+      foreach (map[i]) if (map[i].offset == offset) used = 1'b1;
+      if (!used) offsets.push_back(12'(offset));
+    end
+    offsets.push_back(12'h100);
+    offsets.push_back(12'h400);
+    offsets.push_back(12'h7FC);
+    offsets.push_back(12'hFFC);
+    offsets.push_back(12'(4 * $urandom_range(64, 1023)));
+  endfunction
+
+  task automatic expect_map(string when);
+    aw_reg_t map[$];
+    register_map(map);
+    foreach (map[i]) expect_reg(map[i].offset, map[i].reset, when);
+  endtask
+
+  // A range register write, sampled for coverage, then its expected value
+  task automatic range_write(bit [11:0] offset, int register, bit [31:0] value,
+                             bit [31:0] expected, string what);
+    u_axil.write32(offset, value);
+    env.cov.sample_csr_value(register, value);
+    expect_reg(offset, expected, what);
+  endtask
+
+  // Read and write of one register presented in one cycle. The read must
+  // return the value before the write.
+  task automatic same_cycle(bit [11:0] offset, bit [31:0] value, bit [31:0] old_value,
+                            bit [31:0] new_value, string what);
+    bit [31:0] data;
+    u_axil.delay_max = 0;
+    @(posedge clk);
+    fork
+      u_axil.read32(offset, data);
+      u_axil.write32(offset, value);
+    join
+    u_axil.delay_max = 3;
+    if (u_axil.last_ar_cycle != u_axil.last_w_cycle || u_axil.last_aw_cycle != u_axil.last_w_cycle)
+      env.error($sformatf(
+                "%s: read and write presented together were accepted at cycles %0d (AR), %0d (AW) and %0d (W)",
+                what, u_axil.last_ar_cycle, u_axil.last_aw_cycle, u_axil.last_w_cycle));
+    else env.cov.sample_special(1);
+    if (data !== old_value)
+      env.error($sformatf("%s: read in the write's cycle returns %h, expected %h", what, data,
+                          old_value));
+    expect_reg(offset, new_value, {what, ", after the write"});
+  endtask
+
+  // W1C of INT_STATUS.DONE swept across the cycle in which a record sets it.
+  // DONE is set before each try, so irq shows the order: a dip when the
+  // clear comes first, no dip when clear and set meet and the set wins, and
+  // a fall when the set comes first.
+  task automatic w1c_sweep();
+    int        outcome  [int];
+    int        offsets         = 20;
+    longint    record_delay;
+    aw_tb_job  j;
+    int        low;
+    int        high;
+    bit [31:0] data;
+
+    // Record address to B handshake, fixed in the measurement mode
+    tb_mem_cfg.set_measure();
+    u_axil.write32(AW_REG_INT_ENABLE, 32'h1);
+    run_manual(window_job(10, 0, 1'b0, "w1c_calibration"));
+    record_delay = env.record_write_cycle[record_addr(env.cring_cons - 1)] - record_aw_cycle;
+
+    for (int attempt = 0; attempt < offsets; attempt++) begin
+      bit [47:0] addr;
+      longint    launch;
+      longint    delta;
+      bit        fell;
+      bit        rose;
+      int        result;
+      u_axil.read32(AW_REG_INT_STATUS, data);
+      if (!data[0]) run_manual(window_job(10, 0, 1'b0, "w1c_set_done"));
+      if (irq !== 1'b1) env.error("irq low with DONE set and enabled");
+      j = window_job(10, 0, 1'b0, $sformatf("w1c_meets_set_%0d", attempt));
+      addr = record_addr(env.cring_cons);
+      record_aw_cycle = -1;
+      submit_one(j);
+      while (record_aw_cycle < 0) @(posedge clk);
+      launch = record_aw_cycle + record_delay - offsets / 2 + attempt - 2;
+      while (tb_cycle < launch) @(posedge clk);
+      fell = 1'b0;
+      rose = 1'b0;
+      u_axil.delay_max = 0;
+      fork
+        u_axil.write32(AW_REG_INT_STATUS, 32'h1);
+        repeat (40) begin
+          @(posedge clk);
+          if (irq !== 1'b1) fell = 1'b1;
+          else if (fell) rose = 1'b1;
+        end
+      join
+      u_axil.delay_max = 3;
+      wait_record(env.cring_cons);
+      env.drain_log();
+      delta = u_axil.last_w_cycle - env.record_write_cycle[addr];
+      result = !fell ? 1 : rose ? 0 : 2;
+      if (outcome.exists(int'(delta)) && outcome[int'(delta)] != result)
+        env.error($sformatf("W1C at %0d cycles from the record gave two outcomes", delta));
+      outcome[int'(delta)] = result;
+      $display("W1C_SWEEP delta=%0d %s", delta, result == 0 ? "clear then set" :
+               result == 1 ? "set wins" : "set then clear");
+      retire_next();
+    end
+
+    // Clear before set, then exactly one meeting where the set wins, then set
+    // before clear
+    low  = 1 << 30;
+    high = -(1 << 30);
+    foreach (outcome[delta]) begin
+      if (delta < low) low = delta;
+      if (delta > high) high = delta;
+    end
+    if (outcome[low] != 0 || outcome[high] != 2)
+      env.error("W1C sweep did not reach from clear-first to set-first");
+    else begin
+      int wins = 0;
+      for (int delta = low; delta <= high; delta++) begin
+        if (!outcome.exists(delta)) begin
+          env.error($sformatf("W1C sweep skipped %0d cycles from the record", delta));
+          continue;
+        end
+        if (outcome[delta] == 1) wins++;
+        if (delta > low && outcome.exists(delta - 1) && outcome[delta] < outcome[delta-1])
+          env.error($sformatf("W1C outcomes out of order at %0d", delta));
+      end
+      if (wins != 1)
+        env.error($sformatf(
+                  "W1C meeting a set of INT_STATUS.DONE: %0d cycles where the bit stays set, expected 1",
+                  wins));
+      else env.cov.sample_special(0);
+    end
+    tb_mem_cfg.set_random(100, 400, 20);
+  endtask
+
+  // Reset while jobs and register accesses are under way, then a read and a
+  // write presented in the first cycle after the release
+  task automatic reset_with_access();
+    bit [31:0] heads;
+    bit [31:0] base;
+    aw_tb_job  batch[$];
+    for (int i = 0; i < 3; i++)
+      batch.push_back(window_job(3 * 64, 2, i == 1, $sformatf("abandoned_%0d", i)));
+    submit(batch, 1'b0);
+    fork
+      repeat (400) begin
+        bit [31:0] data;
+        if (u_axil.abort) break;
+        u_axil.write32(AW_REG_KV_BASE_HI, {16'h0, env.cfg.kv_base[47:32]});
+        if (u_axil.abort) break;
+        u_axil.read32(AW_REG_CNT_ACCEPTED, data);
+      end
+    join_none
+    repeat ($urandom_range(300, 1500)) @(posedge clk);
+
+    service_on   = 1'b0;
+    u_axil.abort = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    u_axil.drop();
+    wait (service_idle);
+    env.abandon();
+    accepted = 0;
+    env.records = 0;
+    env.failed_records = 0;
+    env.page_sum = 0;
+    env.saturation_sum = 0;
+    env.record_resp.delete();
+    tb_kv_limit = 16;
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    u_axil.abort = 1'b0;
+    u_axil.delay_max = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      u_axil.read32(AW_REG_KV_HEADS, heads);
+      u_axil.write32(AW_REG_KV_BASE_LO, 32'h1234_8000);
+    join
+    u_axil.delay_max = 3;
+    env.cov.sample_special(2);
+    if (heads !== AW_KV_HEADS_RST)
+      env.error($sformatf("KV_HEADS reads %h in the first access after reset", heads));
+    expect_reg(AW_REG_KV_BASE_LO, 32'h1234_8000, "KV_BASE_LO written in the first cycle after reset");
+    u_axil.write32(AW_REG_KV_BASE_LO, 32'h0);
+  endtask
+
+  task automatic test_registers();
+    aw_reg_t   map[$];
+    bit [11:0] unused[$];
+    bit [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
+    int        limits  [3] = '{1, 32, 16};
+    register_map(map);
+    unused_offsets(unused);
+    service_on = 1'b0;
+    wait (service_idle);
+
+    // ---- Reset values and unused offsets ----
+    expect_map("reset value");
+    foreach (unused[i]) expect_reg(unused[i], 32'h0, "unused offset");
+
+    // ---- Writes that must change nothing ----
+    foreach (map[i])
+      if (map[i].kind == REG_RO) u_axil.write32(map[i].offset, 32'hFFFF_FFFF);
+    foreach (unused[i]) u_axil.write32(unused[i], 32'hFFFF_FFFF);
+    u_axil.write32(AW_REG_INT_STATUS, 32'hFFFF_FFFF);
+    u_axil.write32(AW_REG_ERR_STATUS, 32'hFFFF_FFFF);
+    expect_map("after writes to RO, W1C and unused offsets");
+    foreach (unused[i]) expect_reg(unused[i], 32'h0, "unused offset after a write");
+
+    // ---- Read and write registers, full words ----
+    foreach (map[i]) begin
+      if (map[i].kind != REG_RW) continue;
+      foreach (patterns[p]) begin
+        u_axil.write32(map[i].offset, patterns[p]);
+        expect_reg(map[i].offset, patterns[p] & map[i].mask, "full-word write");
+      end
+      u_axil.write32(map[i].offset, map[i].reset);
+    end
+
+    // ---- Byte strobes ----
+    foreach (map[i]) begin
+      bit [31:0] value;
+      if (map[i].kind != REG_RW) continue;
+      value = 32'h1357_9BDF & map[i].mask;
+      u_axil.write32(map[i].offset, 32'h1357_9BDF);
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        bit [31:0] data_word = $urandom();
+        u_axil.write_strb(map[i].offset, data_word, 4'(strobe));
+        value = ((value & ~strobe_mask(4'(strobe))) | (data_word & strobe_mask(4'(strobe)))) &
+            map[i].mask;
+        expect_reg(map[i].offset, value, $sformatf("write with strobe %b", 4'(strobe)));
+      end
+      u_axil.write32(map[i].offset, map[i].reset);
+    end
+    expect_map("after the read and write registers were restored");
+
+    // ---- Range rules ----
+    range_write(AW_REG_KV_HEADS, 0, 256, 256, "KV_HEADS 256");
+    range_write(AW_REG_KV_HEADS, 0, 0, 256, "KV_HEADS 0 ignored");
+    range_write(AW_REG_KV_HEADS, 0, 257, 256, "KV_HEADS 257 ignored");
+    range_write(AW_REG_KV_HEADS, 0, 511, 256, "KV_HEADS 511 ignored");
+    range_write(AW_REG_KV_HEADS, 0, 1, 1, "KV_HEADS 1");
+    range_write(AW_REG_KV_HEADS, 0, 37, 37, "KV_HEADS 37");
+    range_write(AW_REG_KV_INFLIGHT, 1, 32, 32, "KV_INFLIGHT 32");
+    range_write(AW_REG_KV_INFLIGHT, 1, 0, 32, "KV_INFLIGHT 0 ignored");
+    range_write(AW_REG_KV_INFLIGHT, 1, 33, 32, "KV_INFLIGHT 33 ignored");
+    range_write(AW_REG_KV_INFLIGHT, 1, 63, 32, "KV_INFLIGHT 63 ignored");
+    range_write(AW_REG_KV_INFLIGHT, 1, 1, 1, "KV_INFLIGHT 1");
+    range_write(AW_REG_KV_INFLIGHT, 1, 20, 20, "KV_INFLIGHT 20");
+    range_write(AW_REG_KV_INFLIGHT, 1, 16, 16, "KV_INFLIGHT 16");
+    foreach (map[i]) begin
+      if (map[i].kind != REG_RANGE || map[i].mask != 32'hF) continue;
+      range_write(map[i].offset, 2, 12, 12, "ring size 12");
+      range_write(map[i].offset, 2, 13, 12, "ring size 13 stored as 12");
+      range_write(map[i].offset, 2, 15, 12, "ring size 15 stored as 12");
+      range_write(map[i].offset, 2, 0, 0, "ring size 0");
+      range_write(map[i].offset, 2, 5, 5, "ring size 5");
+    end
+
+    // ---- Read and write of one register in one cycle ----
+    same_cycle(AW_REG_INT_ENABLE, 32'h5, 32'h0, 32'h5, "INT_ENABLE");
+    same_cycle(AW_REG_KV_BASE_HI, 32'h00AB, 32'h0, 32'h00AB, "KV_BASE_HI");
+    same_cycle(AW_REG_KV_HEADS, 32'h2, 32'h25, 32'h2, "KV_HEADS");
+    same_cycle(AW_REG_KV_HEADS, 32'h0, 32'h2, 32'h2, "KV_HEADS with an ignored value");
+    u_axil.write32(AW_REG_INT_ENABLE, 32'h0);
+    u_axil.write32(AW_REG_KV_BASE_HI, 32'h0);
+
+    // ---- Blocks set up; W1C, KV_INFLIGHT at its limits ----
+    init_block();
+    run_manual(window_job(64, 0, 1'b0, "registers_done"));
+    expect_reg(AW_REG_INT_STATUS, 32'h1, "INT_STATUS after an ok record");
+    begin
+      aw_tb_job bad = window_job(64, 0, 1'b0, "registers_failed");
+      bad.job.rsvd   = 2'b10;
+      bad.bad_fields = 1'b1;
+      run_manual(bad);
+    end
+    expect_reg(AW_REG_INT_STATUS, 32'h3, "INT_STATUS after a failed record");
+    expect_reg(AW_REG_STATUS, 32'h0, "STATUS when idle");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h0);
+    expect_reg(AW_REG_INT_STATUS, 32'h3, "INT_STATUS after writing 0");
+    u_axil.write_strb(AW_REG_INT_STATUS, 32'h0000_0003, 4'b0010);
+    expect_reg(AW_REG_INT_STATUS, 32'h3, "INT_STATUS after a 1 in a byte without strobe");
+    same_cycle(AW_REG_INT_STATUS, 32'h1, 32'h3, 32'h2, "INT_STATUS");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h2);
+    expect_reg(AW_REG_INT_STATUS, 32'h0, "INT_STATUS after clearing FAILED");
+    run_manual(window_job(64, 0, 1'b0, "registers_recerr"), 1'b1);
+    expect_reg(AW_REG_ERR_STATUS, {env.cring_cons - 16'd1, 16'h0001}, "ERR_STATUS after RECERR");
+    u_axil.write_strb(AW_REG_ERR_STATUS, 32'hFFFF_FFFF, 4'b1100);
+    expect_reg(AW_REG_ERR_STATUS, {env.cring_cons - 16'd1, 16'h0001},
+               "ERR_STATUS after ones in the INDEX bytes alone");
+    u_axil.write32(AW_REG_ERR_STATUS, 32'h1);
+    expect_reg(AW_REG_ERR_STATUS, 32'h0, "ERR_STATUS after clearing RECERR");
+    u_axil.write32(AW_REG_INT_STATUS, 32'h7);
+
+    foreach (limits[i]) begin
+      int limit = limits[i];
+      u_axil.write32(AW_REG_KV_INFLIGHT, limit);
+      tb_kv_limit = limit;
+      tb_mem_cfg.set_random(100, 400, 0);
+      run_manual(window_job(6 * 64, 5, 1'b0, $sformatf("kv_inflight_%0d", limit)));
+    end
+
+    // ---- W1C meeting a set ----
+    w1c_sweep();
+
+    // ---- Reset in mid-traffic ----
+    reset_with_access();
+    expect_map("after a reset in mid-traffic");
+    init_block();
+    service_on = 1'b1;
+    submit_one(window_job(2 * 64, 1, 1'b1, "after_reset_append"));
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Long runs
+  // ---------------------------------------------------------------------------
+
+  // A row maximum that rises by 60 on the last of 1,000 pages. Q holds only
+  // dimension 0 and the scale is ln 2, so a score is K's dimension 0 in the
+  // log2 domain. Page 0 sets the maximum to 2 (about 1 in -I8), and token 10
+  // of page 999 lifts it to 62.
+  task automatic test_max_rise_1000();
+    aw_tb_seq s = env.new_seq(1001);
+    aw_maskd  m = new();
+    aw_tb_job j;
+    m.bitmap = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(i == 15 ? 64'h0000_00FF_FFFF_FFFF : '1);
+    end
+    j = env.make_job(s, 1000 * 64, 1'b0, m, 1'b0, "max_rise_1000");
+    if (j.visited.size() != 1000 || j.visited[$] != 999)
+      env.error($sformatf("max_rise_1000 visits %0d pages", j.visited.size()));
+    j.job.scale = to_fp32($ln(2.0));
+    q_first_dim(j, 1.0, 0.0);
+    for (int t = 0; t < 64; t++) k_first_dim(j, 999, t, t == 10 ? 62.0 : 0.0, t == 10 ? 127 : 0);
+    if (VARIANT) begin
+      bit [47:0] entry = j.seq.scaddr + 8 * (999 * env.cfg.kv_heads + j.seq.head);
+      tb_mem.write32(entry, to_fp32(62.0 / 127.0));
+    end else k_first_dim(j, 0, 0, 2.0, 0);
+    tb_mem_cfg.set_measure();
+    submit_one(j);
+    wait_idle();
+    check_budget("LATENCY", 1000, j.record_cycle - j.doorbell_cycle, 520 * 1000 + 1500);
+  endtask
+
+  // DR-08 at full length: q = 0 over all 16,384 pages of a 1,048,576-token
+  // context, so every weight is 1 and each result is V = 1.0078125. Every
+  // block-table entry points at one physical page to keep memory small.
+  task automatic test_two_level_full();
+    aw_tb_seq   s = env.new_seq(16384);
+    aw_maskd    m = new();
+    aw_tb_job   j;
+    bit [ 30:0] ppn = env.next_ppn++;
+    bit [ 47:0] page;
+    bit [511:0] line;
+    m.bitmap = 1'b1;
+    for (int i = 0; i < 256; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back('1);
+    end
+    for (int p = 0; p < 16384; p++) begin
+      s.ppn[p]    = ppn;
+      s.filled[p] = 1'b1;
+    end
+    j = env.make_job(s, 1048576, 1'b0, m, 1'b0, "two_level_full");
+    if (j.visited.size() != 16384)
+      env.error($sformatf("two_level_full visits %0d pages", j.visited.size()));
+    env.fill_q(j, 0.0);
+    env.fill_kv(s, 0, 64);
+    page = env.page_addr(s, 0);
+    if (VARIANT) begin
+      line = {64{8'd127}};
+      for (int offset = 8192; offset < 16384; offset += 64) tb_mem.write_line(page + offset, line, '1);
+      for (int p = 0; p < 16384; p++) set_scales(j, p, 0.01, 1.0078125 / 127.0);
+    end else begin
+      for (int e = 0; e < 32; e++) line[16*e+:16] = 16'h3F81;
+      for (int offset = 16384; offset < 32768; offset += 64) tb_mem.write_line(page + offset, line, '1);
+    end
+    tb_mem_cfg.set_measure();
+    submit_one(j);
+    wait_idle();
+    $display("ACCURACY worst row error %0.3f x 2^-8", env.worst_err);
+    check_budget("LATENCY", 16384, j.record_cycle - j.doorbell_cycle, 520 * 16384 + 1500);
+  endtask
+
+  // The bitmap_last_page job under random latency and backpressure, then the
+  // same single leaf bit behind a summary with every bit set and every other
+  // leaf word empty, which makes the decoder walk all 256 leaf words
+  task automatic test_single_bit_full();
+    aw_tb_seq s = env.new_seq(16384);
+    aw_maskd  m = new();
+    aw_tb_job j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    m.bitmap = 1'b1;
+    m.summary[255] = 1'b1;
+    m.leaves.push_back(64'h8000_0000_0000_0000);
+    j = env.make_job(s, 1048576, 1'b0, m, 1'b0, "single_bit_random_memory");
+    submit_one(j);
+    wait_idle();
+
+    m = new();
+    m.bitmap = 1'b1;
+    for (int i = 0; i < 256; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(i == 255 ? 64'h8000_0000_0000_0000 : 64'h0);
+    end
+    tb_mem_cfg.set_measure();
+    j = env.make_job(s, 1048576, 1'b0, m, 1'b0, "single_bit_full_summary");
+    if (j.visited.size() != 1 || j.visited[0] != 16383)
+      env.error($sformatf("single_bit_full_summary visits %p", j.visited));
+    submit_one(j);
+    wait_idle();
+    check_budget("LATENCY", 1, j.record_cycle - j.doorbell_cycle, 520 + 1500);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -1041,13 +1950,17 @@ module tb_aw_attn;
     tb_mem_cfg = new();
     tb_log     = new();
     env        = new(VARIANT, KV_HEADS);
+    tb_cov     = env.cov;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_page";
     // Cycle bounds: a few times what each test needs at 520 cycles a page
     max_cycles = 60000;
     case (test_name)
       "fault_order", "random", "two_level_short", "urgent_no_pages", "urgent_start", "latency",
-          "urgent_same_pair_readonly", "reset_mid_traffic", "back_to_back":
+          "urgent_same_pair_readonly", "reset_mid_traffic", "back_to_back", "registers",
+          "record_write_error", "single_bit_full", "cring_full":
       max_cycles = 150000;
+      "max_rise_1000": max_cycles = 2000000;
+      "two_level_full": max_cycles = 20000000;
       default: ;
     endcase
     if ($value$plusargs("max_cycles=%d", cycles_arg)) max_cycles = cycles_arg;
@@ -1061,8 +1974,10 @@ module tb_aw_attn;
       env.cring_log2 = 2;
       env.uring_log2 = 2;
     end
+    if (test_name == "cring_full") env.cring_log2 = 1;
     start_reset($urandom_range(4, 12));
-    init_block();
+    // The registers test starts from reset values
+    if (test_name != "registers") init_block();
     service_on = 1'b1;
     fork
       service();
@@ -1091,6 +2006,9 @@ module tb_aw_attn;
       "len_zero_append":           test_len_zero_append();
       "same_pair_urgent":          test_same_pair_urgent();
       "urgent_slot_pressure":      test_urgent_slot_pressure();
+      "ptw_round_robin":           test_ptw_round_robin();
+      "urgent_slot_sweep":         test_urgent_slot_sweep();
+      "urgent_start_loaded":       test_urgent_start_loaded();
       "append_unvisited_tail":     test_append_unvisited_tail();
       "append_no_visit":           test_append_no_visit();
       "urgent_same_pair_readonly": test_urgent_same_pair_readonly();
@@ -1099,6 +2017,12 @@ module tb_aw_attn;
       "random":                    test_random();
       "bitmap_last_page":          test_bitmap_last_page();
       "i8_zero_vscale":            test_i8_zero_vscale();
+      "record_write_error":        test_record_write_error();
+      "cring_full":                test_cring_full();
+      "registers":                 test_registers();
+      "max_rise_1000":             test_max_rise_1000();
+      "two_level_full":            test_two_level_full();
+      "single_bit_full":           test_single_bit_full();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

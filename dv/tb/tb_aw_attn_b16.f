@@ -25,9 +25,11 @@ dv/checkers/aw_attn_bind.sv
 dv/checkers/aw_csr_bind.sv
 dv/checkers/aw_fetch_bind.sv
 dv/checkers/aw_kvbuf_bind.sv
+dv/checkers/aw_mask_bind.sv
 dv/checkers/aw_out_bind.sv
 dv/checkers/aw_pv_bind.sv
 dv/checkers/aw_qk_bind.sv
 dv/checkers/aw_sched_bind.sv
 dv/checkers/aw_smax_bind.sv
+dv/checkers/aw_ptw_bind.sv
 dv/tb/tb_aw_attn.sv
