@@ -113,7 +113,8 @@ module aw_mask_gen (
   reg [3:0] div_step;
   reg [6:0] div_rem;
   reg [12:0] dil_span;
-  wire [7:0] div_trial = {div_rem, qp[div_step]};
+  wire [15:0] qp_bits = {{(16 - AW_PAGE_W){1'b0}}, qp};
+  wire [7:0] div_trial = {div_rem, qp_bits[div_step]};
   wire div_sub = div_trial >= {1'b0, dil_d};
   wire [7:0] div_next = div_sub ? div_trial - {1'b0, dil_d} : div_trial;
   wire [AW_PAGE_W:0] span_wide = {2'b00, dil_span};
