@@ -118,13 +118,21 @@ module aw_fp_add (
   wire guard = carry ? sum_s2[3] : normalized[2];
   wire sticky = carry ? (|sum_s2[2:0]) : (|normalized[1:0]);
   wire round_up = guard & (sticky | mantissa[0]);
-  wire [MANT_W:0] rounded = {1'b0, mantissa} + {{MANT_W{1'b0}}, round_up};
+  wire [MANT_W-1:0] rounded = mantissa + {{(MANT_W - 1) {1'b0}}, round_up};
+  wire round_carry = round_up & (&mantissa);
 
-  // Biased exponent as a 10-bit two's complement value
-  wire [9:0] exponent = {2'd0, exponent_s2} + {9'd0, carry} - {5'd0, carry ? 5'd0 : lead} +
-                        {9'd0, rounded[MANT_W]};
-  wire overflow = ~exponent[9] & (exponent[8] | (&exponent[7:0]));
-  wire underflow = exponent[9] | ~|exponent;
+  // Biased exponent as a 10-bit two's complement value, formed with and
+  // without the rounding carry while the mantissa rounds, because the carry
+  // arrives last.
+  wire [9:0] exponent = {2'd0, exponent_s2} + {9'd0, carry} - {5'd0, carry ? 5'd0 : lead};
+  wire [9:0] exponent_up = exponent + 10'd1;
+  wire overflow_plain = ~exponent[9] & (exponent[8] | (&exponent[7:0]));
+  wire overflow_up = ~exponent_up[9] & (exponent_up[8] | (&exponent_up[7:0]));
+  wire underflow_plain = exponent[9] | ~|exponent;
+  wire underflow_up = exponent_up[9] | ~|exponent_up;
+  wire overflow = round_carry ? overflow_up : overflow_plain;
+  wire underflow = round_carry ? underflow_up : underflow_plain;
+  wire [7:0] exponent_out = round_carry ? exponent_up[7:0] : exponent[7:0];
   wire exact_zero = ~|sum_s2;
 
   always @(posedge clk) begin
@@ -133,7 +141,7 @@ module aw_fp_add (
     else if (exact_zero) sum <= {zero_sign_s2, 31'd0};
     else if (overflow) sum <= {sign_s2, AW_FP32_POS_INF[30:0]};
     else if (underflow) sum <= {sign_s2, 31'd0};
-    else sum <= {sign_s2, exponent[7:0], rounded[AW_FP32_FRAC_W-1:0]};
+    else sum <= {sign_s2, exponent_out, rounded[AW_FP32_FRAC_W-1:0]};
   end
 
 endmodule
