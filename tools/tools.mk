@@ -13,12 +13,15 @@ sim_run = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
 
 # ---- Verilator simulation ----
 # Every Verilator run starts from random register and memory values, drawn
-# from the test's seed.
+# from the test's seed. The C++ is compiled at -O0: a top-level build then
+# takes about 3 minutes instead of 15 to 25, and the runs, about three
+# times slower, take a few minutes in all.
 VERILATOR      ?= verilator
 VL_BUILD_JOBS  ?= 4
 VL_COVERAGE    ?= 0
 VL_BUILD_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps \
-    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+    -CFLAGS -O0
 VL_COVER_FLAGS := --coverage-line --coverage-user
 
 # list, top, build folder
@@ -62,14 +65,14 @@ SYN_CELL_LIBS  = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
     SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYN_MACRO_LIBS = $(foreach cell,$(MACRO_CELLS),$(SYN_LIB_DIR)/$(cell).lib)
 SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYN_THREADS   ?= 8
+SYN_THREADS   ?= 4
+SYN_PATHS     ?= 20
+SYN_RESET     := rst_n
 
 # list (without macro models), top, constraints, output folder
-synth_run = $(GATESYN) --run-record $(4)/run.json --top $(2) \
-    $(foreach lib,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(lib)) \
-    $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') \
-    --sdc $(3) --reset rst_n --same-polarity --threads $(SYN_THREADS) \
-    --stat $(4)/cells.txt -o $(4)/$(2).v -f $(1)
+synth_run = $(GATESYN) --run-record $(4)/run.json tools/synth.tcl \
+    $(1) $(2) $(3) $(4) $(SYN_RESET) $(SYN_THREADS) $(SYN_PATHS) \
+    '$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' '$(SYN_DONT_USE)'
 
 # A clock out of reach (FLOW-042) or an SDC line that could not run
 # (SDC-002) fails the run, because either one leaves the timing unchecked.
@@ -77,8 +80,8 @@ SYN_FAIL_PATTERN := FLOW-042|SDC-002
 SYN_SUMMARY      := FLOW-040
 
 # ---- Unit synthesis ----
-# The same libraries and settings as synth_run, built from Tcl commands so
-# that the unit's parameter is set and the worst paths are reported.
+# The same libraries and settings as synth_run, with the unit's parameter
+# set from the command line.
 SYN_UNIT_PATHS ?= 4
 SYN_PATH_LINE  := ^Path from
 
