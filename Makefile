@@ -16,6 +16,7 @@ REGS_VH      := rtl/include/aw_regs.vh
 REGS_HEADER  := sw/aw_attn_regs.h
 SDC          := syn/aw_attn.sdc
 KNOWN_FAIL   := dv/tests/known_failing.txt
+KNOWN_CHECKS := coverage
 MODELS       ?= $(wildcard dv/murphi/*.m)
 JOBS         ?= $(shell nproc)
 TEST_TIMEOUT ?= 1200
@@ -23,7 +24,7 @@ PYTHON       ?= python3
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model formal synth synth-unit mutants clean regs FORCE
+.PHONY: all lint test long elab model formal synth synth-unit mutants coverage clean regs FORCE
 all: lint test elab
 
 # ---- Test list ----
@@ -31,7 +32,8 @@ all: lint test elab
 #   $(call test, name, file list, top, seed, simulator, plusargs, random start)
 # The simulator is sim, verilator or both. Random start names the modules
 # that the simulator starts from random two-state values (Verilator always
-# does).
+# does). A line that calls long_test instead of test takes the same fields
+# and runs only with make long.
 define test_template
 ifneq ($$(findstring .,$(1)),)
   $$(error test $(1): a name holds no dot)
@@ -43,7 +45,7 @@ ifeq ($$(filter $(5),sim verilator both),)
   $$(error test $(1): simulator '$(5)' is not sim, verilator or both)
 endif
 TEST_NAMES   += $(1)
-TEST_RUNS    += $(if $(filter sim both,$(5)),$(1).sim) $(if $(filter verilator both,$(5)),$(1).vl)
+$(8)         += $(if $(filter sim both,$(5)),$(1).sim) $(if $(filter verilator both,$(5)),$(1).vl)
 $(1).list    := $(2)
 $(1).top     := $(3)
 $(1).seed    := $(4)
@@ -55,10 +57,12 @@ vl.$$($(1).vl_key).list := $(2)
 vl.$$($(1).vl_key).top  := $(3)
 endef
 
-test = $(eval $(call test_template,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6)),$(strip $(7))))
+test = $(eval $(call test_template,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6)),$(strip $(7)),TEST_RUNS))
+long_test = $(eval $(call test_template,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5)),$(strip $(6)),$(strip $(7)),LONG_TESTS))
 
 TEST_NAMES :=
 TEST_RUNS  :=
+LONG_TESTS :=
 VL_KEYS    :=
 include dv/tests.mk
 
@@ -113,7 +117,7 @@ test:
 	while read -r name reason; do \
 	  [ -z "$$name" ] && continue; \
 	  if [ -z "$$reason" ]; then echo "$(KNOWN_FAIL): $$name has no reason"; blocking=1; fi; \
-	  case " $(TEST_NAMES) $(TEST_RUNS) " in *" $$name "*) ;; \
+	  case " $(TEST_NAMES) $(TEST_RUNS) $(KNOWN_CHECKS) " in *" $$name "*) ;; \
 	    *) echo "$(KNOWN_FAIL): $$name is no test"; blocking=1;; esac; \
 	done <<< "$$known"; \
 	for run in $(TEST_RUNS); do \
@@ -131,6 +135,14 @@ test:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$blocking
+
+# Long runs, in a build folder of their own with a longer timeout
+LONG_TIMEOUT ?= 14400
+
+long:
+	@test -n "$(strip $(LONG_TESTS))" || { echo "dv/tests.mk defines no long test"; exit 1; }
+	@$(MAKE) --no-print-directory BUILD=$(BUILD)/long TEST_TIMEOUT=$(LONG_TIMEOUT) \
+	    TEST_RUNS='$(LONG_TESTS)' test
 
 # Simulator runs
 $(BUILD)/test/%.sim/result: FORCE
@@ -160,6 +172,52 @@ $(BUILD)/vl/%/sim: FORCE
 judge = if [ "$(2)" = 0 ] && grep -q 'TEST PASSED' $(1)/log && \
     ! grep -Eq '$(SIM_FAIL_PATTERN)' $(1)/log; then echo PASS > $(1)/result; \
     else echo FAIL > $(1)/result; fi
+
+# ---- Coverage ----
+# Every Verilator run of dv/tests.mk again, from builds of their own with
+# coverage on. The top-level builds take longest, so they start first.
+# Only runs that pass are merged, and each must leave a coverage file. A
+# failed run fails the target unless it is known failing. A shortfall
+# passes only while the known failing list holds a coverage line.
+COVER_BUILD      = $(BUILD)/coverage
+COVER_RUNS       = $(filter %.vl,$(TEST_RUNS))
+COVER_TOP        := tb_aw_attn
+COVER_FIRST      = $(sort $(foreach run,$(COVER_RUNS:%.vl=%),$(if $(filter $(COVER_TOP),$($(run).top)),$($(run).vl_key))))
+COVER_EXCLUSIONS := dv/coverage/exclusions.txt
+COVER_POINTS     := dv/coverage/cover_points.txt
+VL_COVER_TOOL    ?= verilator_coverage
+
+coverage: FORCE
+	@test -n "$(strip $(COVER_RUNS))" || { echo "dv/tests.mk defines no Verilator test"; exit 1; }
+	@rm -rf $(COVER_BUILD)/test $(COVER_BUILD)/merged.dat $(COVER_BUILD)/report.txt
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
+	    BUILD=$(COVER_BUILD) VL_COVERAGE=1 \
+	    $(COVER_FIRST:%=$(COVER_BUILD)/vl/%/sim) $(COVER_RUNS:%=$(COVER_BUILD)/test/%/result) || true
+	@known=$$(sed -e 's/#.*//' $(KNOWN_FAIL) | awk 'NF { print $$1 }'); \
+	files=(); failed=(); broken=0; \
+	for run in $(COVER_RUNS); do \
+	  folder=$(COVER_BUILD)/test/$$run; \
+	  if [ "$$(cat $$folder/result 2>/dev/null)" != PASS ]; then \
+	    failed+=($$run); \
+	    grep -qxF -e "$$run" -e "$${run%.vl}" <<< "$$known" || \
+	      { echo "coverage: $$run failed and is not known failing, see $$folder/log"; broken=1; }; \
+	    continue; \
+	  fi; \
+	  if [ ! -s $$folder/coverage.dat ]; then echo "coverage: $$run left no coverage file"; broken=1; fi; \
+	  files+=($$folder/coverage.dat); \
+	done; \
+	[ $${#failed[@]} = 0 ] || echo "coverage: not merged, because the run failed: $${failed[*]}"; \
+	[ $$broken = 0 ] && [ $${#files[@]} -gt 0 ] || { echo "FAIL   coverage"; exit 1; }; \
+	$(VL_COVER_TOOL) --write $(COVER_BUILD)/merged.dat "$${files[@]}" > $(COVER_BUILD)/merge.log 2>&1 || \
+	    { cat $(COVER_BUILD)/merge.log; echo "FAIL   coverage, the merge did not run"; exit 1; }; \
+	rc=0; $(PYTHON) dv/coverage/report.py $(COVER_BUILD)/merged.dat --exclusions $(COVER_EXCLUSIONS) \
+	    --points $(COVER_POINTS) --report $(COVER_BUILD)/report.txt \
+	    --runs $$(for file in "$${files[@]}"; do basename $$(dirname $$file); done) || rc=$$?; \
+	reason=$$(sed -e 's/#.*//' $(KNOWN_FAIL) | awk '$$1 == "coverage" { $$1 = ""; sub(/^ /, ""); print; exit }'); \
+	echo "report $(COVER_BUILD)/report.txt"; \
+	if [ $$rc = 0 ]; then echo "PASS   coverage$${reason:+ (listed as known failing)}"; \
+	elif [ $$rc = 1 ] && [ -n "$$reason" ]; then echo "KNOWN  coverage: $$reason"; \
+	else echo "FAIL   coverage"; exit 1; fi
 
 # ---- Mutants ----
 # Every row of the mutant table whose unit is enabled runs its test on a
@@ -245,6 +303,8 @@ synth-%: FORCE
 	$(call synth_run,$(BUILD)/synth/$*/sources.f,$*,$(SDC),$(BUILD)/synth/$*) \
 	    2>&1 | tee $(BUILD)/synth/$*/log
 	@grep '$(SYN_SUMMARY)' $(BUILD)/synth/$*/log
+	@echo "$$(wc -l < $(BUILD)/synth/$*/failing.txt) endpoints with negative slack, the worst below"
+	@cat $(BUILD)/synth/$*/endpoints.txt
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(BUILD)/synth/$*/log
 
 # ---- Unit synthesis ----
