@@ -39,8 +39,14 @@ module aw_fp_add (
   wire [             30:0] larger = a_larger ? magnitude_a : magnitude_b;
   wire [             30:0] smaller = a_larger ? magnitude_b : magnitude_a;
 
-  wire [AW_FP32_EXP_W-1:0] exponent_gap = larger[30:23] - smaller[30:23];
-  wire [              4:0] shift = (|exponent_gap[7:5]) ? 5'd31 : exponent_gap[4:0];
+  // Both exponent gaps are formed beside the magnitude compare, which only
+  // selects one, to keep the subtraction off the compare's path. A zero
+  // operand already has a zero exponent field.
+  wire [AW_FP32_EXP_W-1:0] gap_a_over_b = exponent_a - exponent_b;
+  wire [AW_FP32_EXP_W-1:0] gap_b_over_a = exponent_b - exponent_a;
+  wire [              4:0] shift_a_over_b = (|gap_a_over_b[7:5]) ? 5'd31 : gap_a_over_b[4:0];
+  wire [              4:0] shift_b_over_a = (|gap_b_over_a[7:5]) ? 5'd31 : gap_b_over_a[4:0];
+  wire [              4:0] shift = a_larger ? shift_a_over_b : shift_b_over_a;
 
   reg  [AW_FP32_EXP_W-1:0] exponent_s1;
   reg  [       MANT_W-1:0] larger_s1;
