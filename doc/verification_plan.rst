@@ -481,6 +481,43 @@ test list, named with the suffix _i8 (one_page_i8).
        entry that has not been handed back, fails the test.
      - Both
      -
+   * - mask_field_maxima
+     - A mask with W = 255, N = 64 and D = 64 over 257 pages that share one
+       physical page, with BITMAP set and no summary bit up to the query
+       page, in the measurement mode. Then a window, eight globals and ten
+       summary bits up to the query page, under random latency.
+     - -B16
+     -
+   * - error_ops
+     - One urgent job for each failing operation: SLVERR on the mask
+       header, a leaf line, the append source, a block-table line and (-I8)
+       a scale line, a KV read error on the query page after its append,
+       and an invalid entry. Then descriptor checks 1, 5, 6, 7 (-I8) and 8
+       and mask checks 2, 4 and 5. The model must name the operation that
+       each job was built to fail.
+     - Both
+     -
+   * - append_write_error
+     - SLVERR on the K row of the tail slot of an urgent append job.
+     - Both
+     -
+   * - append_special
+     - An append that opens a page the mask skips, with a NaN source
+       element. In -I8, appends whose query page has K and V scales of
+       2^-20 (256 saturations) and a K scale of 0.
+     - Both
+     -
+   * - write_backlog
+     - Four one-page jobs, two of them appending, with every write response
+       held for 1,500 cycles, so that write bursts of several jobs are
+       outstanding together.
+     - -B16
+     -
+   * - kv_inflight_mid
+     - Two four-page jobs under KV_INFLIGHT 6, with the memory model holding
+       KV bursts outstanding to 6.
+     - -B16
+     -
    * - registers
      - From reset: every reset value, RO and unused offsets ignoring writes
        and reading 0, every RW register with four patterns and all 16
@@ -502,10 +539,7 @@ high only when the two meet and the set wins. The test requires the outcomes
 in that order over contiguous offsets, with exactly one offset at which the
 bit stays set.
 
-Most runs use both simulators. The runs below use the simulator only:
-fault_order, two_level_short, urgent_start, urgent_start_loaded, latency,
-bitmap_last_page and random_seed2, and the -I8 runs of latency,
-bitmap_last_page, cring_full and urgent_slot_sweep. Verilator starts every
+Every top-level run uses both simulators. Verilator starts every
 register from random values. In the simulator the -B16 runs of one_page,
 random and registers start the top level from random values as well.
 
@@ -716,12 +750,13 @@ miss it. The exclusions are listed below.
 5.2 Coverage results
 --------------------
 
-The figures below come from ``make coverage`` over the 46 Verilator runs of
-the test list, unit and top-level runs of both variants. The
-simulator-only runs of section 4 and the long runs do not count, because
-the simulator writes no file that Verilator can merge. Two runs of the
-whole target took 9 minutes 10 seconds and 9 minutes 32 seconds of wall
-time with ``JOBS=4`` and ``VL_BUILD_JOBS=2`` on a shared 8-core machine.
+The figures below come from ``make coverage`` over the 66 Verilator runs of
+the test list, unit and top-level runs of both variants. The 64 runs that
+pass are merged. append_write_error and append_write_error_i8 fail
+(section 4) and are left out. The simulator-only unit runs and the long
+runs do not count, because the simulator writes no file that Verilator can
+merge. The run of the whole target took 13 minutes 46 seconds of wall time
+with ``JOBS=6`` and ``VL_BUILD_JOBS=2`` on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -732,8 +767,8 @@ time with ``JOBS=4`` and ``VL_BUILD_JOBS=2`` on a shared 8-core machine.
      - Branches
      - Uncovered
    * - aw_append
-     - 180 / 195 (92.3%)
-     - 181 / 206 (87.9%)
+     - 185 / 195 (94.9%)
+     - 187 / 206 (90.8%)
      - See below
    * - aw_csr
      - 168 / 168 (100%)
@@ -757,8 +792,8 @@ time with ``JOBS=4`` and ``VL_BUILD_JOBS=2`` on a shared 8-core machine.
      - 1 arm
    * - aw_ptw
      - 135 / 135 (100%)
-     - 117 / 120 (97.5%)
-     - 3 arms
+     - 118 / 120 (98.3%)
+     - 2 arms
    * - aw_pv
      - 74 / 74 (100%)
      - 90 / 90 (100%)
@@ -777,18 +812,18 @@ time with ``JOBS=4`` and ``VL_BUILD_JOBS=2`` on a shared 8-core machine.
      -
    * - aw_fp_*, aw_lib_*
      - 233 / 233 (100%)
-     - 99 / 99 (100%)
+     - 105 / 105 (100%)
      -
    * - Constant tables
      - 201 / 201 (100%)
      - 192 / 192 (100%)
      -
    * - Total
-     - 1,659 / 1,674 (99.1%)
-     - 1,553 / 1,584 (98.0%)
+     - 1,664 / 1,674 (99.4%)
+     - 1,566 / 1,590 (98.5%)
      -
 
-Lines and branches meet the target. 33 of the 54 cover points have every
+Lines and branches meet the target. 51 of the 54 cover points have every
 bin hit, so the target stands on the known-issues list with these figures.
 The uncovered code and the stimulus that reaches it are listed below.
 
@@ -807,18 +842,14 @@ The uncovered code and the stimulus that reaches it are listed below.
    * - aw_append_quant: divider abort
      - A new tail translation or start on a context while its scale
        division runs (back-to-back -I8 appends on one context)
-   * - aw_append: append error report, source read error, write response
-       error
-     - SLVERR on the append source line, and SLVERR on the write to the
-       tail page, in both variants
+   * - aw_append: append error report and write response error
+     - SLVERR on the write to the tail page, in both variants.
+       append_write_error drives it but fails, so its runs are not merged.
    * - aw_append: abort while queued for the write engine
      - Two append jobs whose writes queue, the second faulting on a
        block-table entry
    * - aw_append: split source
      - An append source in the last 448 bytes of a 4 KiB page
-   * - aw_ptw: read error on a block-table or scale line
-     - SLVERR on a block-table line and on a scale line (fault_order
-       covers them in the simulator only)
    * - aw_ptw, aw_ptw_xlate: translation output held
      - Four jobs with every page slot held (long R latency and R
        backpressure) while translations wait
@@ -830,9 +861,8 @@ The uncovered code and the stimulus that reaches it are listed below.
        zero. Section 8.2 must first settle whether any input gives l = 0
        here. If none does, the arm is excluded.
    * - aw_sched_ctx: end event held by the completion writer
-     - Completion ring full while a job ends. cring_full passes but its
-       cp_cring_full bin stays empty in Verilator, so the test must be
-       checked to fill the ring.
+     - Completion ring full while a job ends. cring_full fills the ring
+       and hits cp_cring_full, yet no run reaches this arm.
 
 The cover points that miss bins are listed below with the stimulus.
 
@@ -843,56 +873,12 @@ The cover points that miss bins are listed below with the stimulus.
    * - Cover point
      - Empty bins
      - Stimulus
-   * - cg_mask.cp_sources
-     - Window, global and bitmap without dilated; window, dilated and
-       bitmap without global
-     - Random masks that add the bitmap to every source mix
-   * - cg_mask.cp_window, cp_dilated, cp_stride
-     - W = 255, N = 64, D = 64
-     - Masks at the field maxima
-   * - cg_mask.cp_summary
-     - No set bit, 9 or more set bits up to the query page
-     - Bitmap jobs with an empty and a dense summary
-   * - cg_mask.cp_pages
-     - 17 to 255 and 256 or more pages
-     - Long contexts in Verilator (two_level_short and the long runs are
-       simulator-only)
-   * - cg_status.cp_status_ring
-     - Urgent page fault and bus error in -I8, urgent bad descriptor in
-       both variants
-     - Faults and descriptor errors on the urgent ring
    * - cg_status.cp_fail_op
-     - Append source, append write, leaf read, mask read, scale line,
-       block-table line
-     - SLVERR on each of these lines
-   * - cg_status.cp_desc_check, cp_mask_check
-     - Descriptor checks 1, 5, 6, 7 and 8, mask checks 2, 4 and 5
-     - One bad descriptor or mask per check
-   * - cg_status.cp_append_outcome
-     - Written
-     - A failed job whose append is written before the fault
-   * - cg_append.cp_new_page_visited
-     - Slot 0 with the query page not visited
-     - An append that opens a page that the mask leaves out
-   * - cg_append.cp_saturations, cp_nan, cp_zero_scale
-     - 256 saturations, NaN element, zero scale
-     - -I8 appends with a tiny scale, a NaN element and a zero scale
+     - Append write
+     - append_write_error, once it passes
    * - cg_tail.cp_kscale, cp_vscale
-     - Zero and subnormal K scale, subnormal V scale
-     - Zero K scale on the query page. Subnormal scales wait for
-       section 8.2.
-   * - cg_occupancy.cp_bulk_streaming
-     - Three bulk jobs streaming
-     - urgent_start in Verilator
-   * - cg_occupancy.cp_writes
-     - 7 and 8 write bursts outstanding
-     - Result writes of several jobs under long B latency
-   * - cg_memory.cp_cring_full
-     - Ring full
-     - See aw_sched_ctx above
-   * - cg_csr.cp_kv_inflight
-     - 2 to 15
-     - A KV_INFLIGHT write between 2 and 15
+     - Subnormal K and V scale
+     - Subnormal scales on the query page. They wait for section 8.2.
 
 6. Bound checkers
 =================

@@ -1171,11 +1171,12 @@ package aw_tb_pkg;
       if (status != 0 && j.result_writes != 0 && !(status == 2 && out_has_write_error(j)))
         error($sformatf(
               "%s: status %0d, yet %0d result bursts written", j.name, status, j.result_writes));
-      // A KV read error on a page below the tail page may come after the append
+      // A KV read error on a page below the tail page may come after the
+      // append, and a failed append write was itself issued
       if (!j.exp.append_written && j.append_writes != 0 &&
           !(status == 2 && j.exp.pages < tail_ordinal(
               j
-          )))
+          )) && !(status == 2 && j.exp.fail_op == AW_OP_APPEND_WRITE))
         error($sformatf("%s: append written although the job failed before it", j.name));
       if (j.exp.append_written && j.append_writes == 0)
         error($sformatf("%s: append expected but not written", j.name));

@@ -1135,6 +1135,238 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Cover point tests
+  // ---------------------------------------------------------------------------
+
+  // The model must name the operation that the stimulus was built to fail
+  function automatic void expect_fail_op(aw_tb_job j, int op);
+    if (!j.predicted) env.error($sformatf("%s was never predicted", j.name));
+    else if (j.exp.fail_op != op)
+      env.error($sformatf("%s fails at operation %0d, built for %0d", j.name, j.exp.fail_op, op));
+  endfunction
+
+  // Summary bits 0 to groups - 1, each with one leaf bit
+  function automatic aw_maskd dense_bitmap(int groups);
+    aw_maskd m = new();
+    m.bitmap = 1'b1;
+    for (int i = 0; i < groups; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(64'h1 << ((7 * i) % 32));
+    end
+    return m;
+  endfunction
+
+  // Every logical page of the sequence on one physical page, so that a long
+  // job costs one page of memory
+  function automatic void share_page(aw_tb_seq s, int pages);
+    bit [30:0] ppn = env.next_ppn++;
+    for (int p = 0; p < pages; p++) begin
+      s.ppn[p]    = ppn;
+      s.filled[p] = 1'b1;
+    end
+  endfunction
+
+  task automatic test_mask_field_maxima();
+    aw_tb_seq    s = env.new_seq(302);
+    aw_maskd     m = env.window_mask(255);
+    aw_tb_job    j;
+    int unsigned globals[$] = '{3, 100, 200, 300, 400, 500, 550, 590};
+
+    // W = 255, N = 64, D = 64 and a bitmap whose set bits lie above the query page
+    tb_mem_cfg.set_measure();
+    m.n = 8'd64;
+    m.d = 8'd64;
+    m.bitmap = 1'b1;
+    m.summary[200] = 1'b1;
+    m.leaves.push_back('1);
+    share_page(s, 302);
+    j = env.make_job(s, 300 * 64 + 10, 1'b0, m, 1'b0, "window_255_dilated_64");
+    env.fill_kv(s, 0, 64);
+    if (j.visited.size() != 257)
+      env.error($sformatf("%s visits %0d pages, built for 257", j.name, j.visited.size()));
+    submit_one(j);
+    wait_idle();
+
+    // Window, globals and ten summary bits up to the query page
+    tb_mem_cfg.set_random(100, 400, 20);
+    s = env.new_seq(602);
+    m = dense_bitmap(10);
+    m.win_en = 1'b1;
+    m.w = 8'd2;
+    m.g = 4'd8;
+    foreach (globals[i]) m.globals[i] = 16'(globals[i]);
+    j = env.make_job(s, 600 * 64 + 33, 1'b0, m, 1'b0, "dense_summary_globals");
+    if (j.visited.size() < 17)
+      env.error($sformatf("%s visits %0d pages, built for 17 or more", j.name, j.visited.size()));
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  // Failing operations and checks, all on the urgent ring
+  task automatic test_error_ops();
+    aw_tb_job    jobs[$];
+    int          ops [$];
+    aw_tb_job    j;
+    aw_tb_seq    s;
+    aw_maskd     m;
+    bit   [47:0] entry;
+
+    // Mask header and leaf line
+    j = window_job(200, 2, 1'b0, "mask_read_error");
+    tb_mem.rd_err[j.job.maskaddr[47:6]] = 1'b1;
+    jobs.push_back(j);
+    ops.push_back(AW_OP_MASK_READ);
+    s = env.new_seq(602);
+    j = env.make_job(s, 600 * 64 + 1, 1'b0, dense_bitmap(10), 1'b1, "leaf_line_error");
+    tb_mem.rd_err[(j.job.maskaddr[47:0]+128)>>6] = 1'b1;
+    jobs.push_back(j);
+    ops.push_back(AW_OP_LEAF_READ);
+
+    // Append source, and a KV read error after the append
+    j = window_job(70, 1, 1'b1, "append_source_error");
+    tb_mem.rd_err[(j.job.apaddr[47:0]+192)>>6] = 1'b1;
+    jobs.push_back(j);
+    ops.push_back(AW_OP_APPEND_SRC);
+    j = window_job(70, 1, 1'b1, "query_page_read_error_after_append");
+    kv_error(j, 1, 64 * 40);
+    jobs.push_back(j);
+    ops.push_back(AW_OP_KV_READ);
+
+    // Block-table line and scale line of page 16, and an invalid entry
+    j = window_job(20 * 64 + 7, 5, 1'b0, "table_line_error");
+    tb_mem.rd_err[(j.job.btaddr[47:0]+64)>>6] = 1'b1;
+    jobs.push_back(j);
+    ops.push_back(AW_OP_BT_LINE);
+    if (VARIANT) begin
+      j = window_job(20 * 64 + 7, 5, 1'b0, "scale_line_error");
+      entry = j.seq.scaddr + 8 * (16 * env.cfg.kv_heads + j.seq.head);
+      if (entry[47:6] == (j.seq.scaddr + 8 * (20 * env.cfg.kv_heads + j.seq.head)) >> 6)
+        env.error("scale lines of pages 16 and 20 coincide");
+      tb_mem.rd_err[entry[47:6]] = 1'b1;
+      jobs.push_back(j);
+      ops.push_back(AW_OP_SCALE_LINE);
+    end
+    s = env.new_seq(4);
+    s.invalid[1] = 1'b1;
+    jobs.push_back(env.make_job(s, 3 * 64, 1'b0, env.window_mask(2), 1'b1, "urgent_page_fault"));
+    ops.push_back(AW_OP_INVALID);
+
+    // Descriptor checks 1, 5, 6, 7 and 8
+    j = window_job(64, 0, 1'b0, "len_above_max");
+    j.job.len = 1048577;
+    jobs.push_back(j);
+    j = window_job(64, 0, 1'b0, "scale_nan");
+    j.job.scale = 32'h7FC0_0000;
+    jobs.push_back(j);
+    j = window_job(64, 0, 1'b0, "qaddr_above_48_bits");
+    j.job.qaddr[52] = 1'b1;
+    jobs.push_back(j);
+    if (VARIANT) begin
+      j = window_job(64, 0, 1'b0, "scaddr_unaligned");
+      j.job.scaddr += 8;
+      jobs.push_back(j);
+    end
+    j = window_job(64, 0, 1'b1, "apaddr_unaligned");
+    j.job.apaddr += 32;
+    jobs.push_back(j);
+    while (ops.size() < jobs.size()) begin
+      jobs[ops.size()].bad_fields = 1'b1;
+      ops.push_back(AW_OP_DESC_CHECK);
+    end
+
+    // Mask checks 2, 4 and 5
+    m = env.window_mask(1);
+    m.n = 8'd65;
+    m.d = 8'd1;
+    jobs.push_back(env.make_job(env.new_seq(4), 130, 1'b0, m, 1'b1, "mask_n_65"));
+    m = env.window_mask(1);
+    m.g = 4'd9;
+    jobs.push_back(env.make_job(env.new_seq(4), 130, 1'b0, m, 1'b1, "mask_g_9"));
+    m = env.global_mask('{0, 16384});
+    jobs.push_back(env.make_job(env.new_seq(4), 130, 1'b0, m, 1'b1, "mask_global_16384"));
+    repeat (3) ops.push_back(AW_OP_MASK_CHECK);
+
+    foreach (jobs[i]) submit_one(jobs[i], 1'b1);
+    wait_idle();
+    foreach (jobs[i]) expect_fail_op(jobs[i], ops[i]);
+  endtask
+
+  // SLVERR on the K row of the tail slot
+  task automatic test_append_write_error();
+    aw_tb_job j = window_job(70, 1, 1'b1, "append_write_error");
+    int       row = VARIANT ? 128 : 256;
+    tb_mem.wr_err[(env.page_addr(j.seq, 1)+row*5)>>6] = 1'b1;
+    submit_one(j, 1'b1);
+    wait_idle();
+    expect_fail_op(j, AW_OP_APPEND_WRITE);
+  endtask
+
+  // Slot 0 of a page that the mask skips, with a NaN source element, then in
+  // -I8 saturating and zero scales on the query page
+  task automatic test_append_special();
+    aw_tb_job    j;
+    aw_tb_seq    s = env.new_seq(4);
+    int unsigned globals[$] = '{0};
+    bit [511:0]  line;
+
+    // The NaN token is never read back, because in -B16 it would reach the results
+    j = env.make_job(s, 2 * 64 + 1, 1'b1, env.global_mask(globals), 1'b0, "new_page_nan");
+    line = tb_mem.read_line(j.job.apaddr[47:0] + 64);
+    line[16*5+:16] = BF16_NAN;
+    tb_mem.write_line(j.job.apaddr[47:0] + 64, line, '1);
+    submit_one(j);
+    wait_idle();
+    if (VARIANT && j.exp.saturations == 0) env.error("NaN element counted no saturation");
+
+    if (VARIANT) begin
+      j = window_job(70, 1, 1'b1, "append_all_saturate");
+      for (int offset = 0; offset < 512; offset += 64) begin
+        for (int e = 0; e < 32; e++) line[16*e+:16] = to_bf16(e % 2 ? 0.75 : -1.5);
+        tb_mem.write_line(j.job.apaddr[47:0] + offset, line, '1);
+      end
+      set_scales(j, 1, 1.0 / 1048576.0, 1.0 / 1048576.0);
+      submit_one(j);
+      wait_idle();
+      if (j.exp.saturations != 256)
+        env.error($sformatf("%s: %0d saturations predicted, built for 256", j.name,
+                            j.exp.saturations));
+
+      j = window_job(70, 1, 1'b1, "append_zero_kscale");
+      set_scales(j, 1, 0.0, 0.005);
+      submit_one(j);
+      wait_idle();
+    end
+  endtask
+
+  // Result writes of several jobs held by a 1,500-cycle write response
+  task automatic test_write_backlog();
+    aw_tb_job batch[$];
+    int       peak = 0;
+    tb_mem_cfg.set_random(100, 200, 0);
+    tb_mem_cfg.b_delay_min = 1500;
+    tb_mem_cfg.b_delay_max = 1500;
+    for (int i = 0; i < 4; i++)
+      batch.push_back(window_job(64, 0, i % 2, $sformatf("held_writes_%0d", i)));
+    submit(batch, 1'b0);
+    while (env.pending.size() != 0) begin
+      @(posedge clk);
+      if (u_mem.writes_open > peak) peak = u_mem.writes_open;
+    end
+    $display("write_backlog: at most %0d write bursts outstanding", peak);
+  endtask
+
+  // KV bursts limited to a KV_INFLIGHT value below its reset value
+  task automatic test_kv_inflight_mid();
+    aw_tb_job batch[$];
+    range_write(AW_REG_KV_INFLIGHT, 1, 6, 6, "KV_INFLIGHT 6");
+    tb_kv_limit = 6;
+    for (int i = 0; i < 2; i++)
+      batch.push_back(window_job(4 * 64, 3, 1'b0, $sformatf("kv_inflight_6_%0d", i)));
+    submit(batch, 1'b0);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Records handled by the test itself
   // ---------------------------------------------------------------------------
 
@@ -1430,6 +1662,7 @@ module tb_aw_attn;
       repeat (500) @(posedge clk);
       u_axil.read32(AW_REG_CRING_PROD, data);
       env.drain_log();
+      env.cov.sample_cring(data[15:0] == entries);
       if (data[15:0] != entries)
         env.error($sformatf("CRING_PROD %0d with the ring full and CRING_CONS 0, expected %0d",
                             data[15:0], entries));
@@ -2017,6 +2250,12 @@ module tb_aw_attn;
       "random":                    test_random();
       "bitmap_last_page":          test_bitmap_last_page();
       "i8_zero_vscale":            test_i8_zero_vscale();
+      "mask_field_maxima":         test_mask_field_maxima();
+      "error_ops":                 test_error_ops();
+      "append_write_error":        test_append_write_error();
+      "append_special":            test_append_special();
+      "write_backlog":             test_write_backlog();
+      "kv_inflight_mid":           test_kv_inflight_mid();
       "record_write_error":        test_record_write_error();
       "cring_full":                test_cring_full();
       "registers":                 test_registers();
