@@ -76,10 +76,23 @@ module aw_fp_add (
   // ==========================================================================
   // Stage 2 : align and add
   // ==========================================================================
-  // The shifted operand keeps every bit it loses in a wide field, so the
-  // sticky bit is exact for all shifts up to 31.
-  wire [MANT_W+25:0] smaller_wide = {smaller_s1, 26'd0} >> shift_s1;
-  wire [SUM_W-1:0] aligned = {smaller_wide[MANT_W+25:24], |smaller_wide[23:0]};
+  // Only the bits that stay at or above the round bit go through the
+  // shifter. The sticky bit collects the others, those with index up to
+  // shift - 3, straight from the unshifted operand by a mask, because it
+  // feeds the carry-in end of the adder and must not wait for the shifter.
+  wire [MANT_W+1:0] smaller_top = {smaller_s1, 2'b00} >> shift_s1;
+  wire [MANT_W-1:0] sticky_mask;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < MANT_W; bit_index = bit_index + 1) begin : g_sticky
+      localparam [5:0] FIRST_SHIFT = bit_index + 3;
+      assign sticky_mask[bit_index] = {1'b0, shift_s1} >= FIRST_SHIFT;
+    end
+  endgenerate
+
+  wire sticky_in = |(smaller_s1 & sticky_mask);
+  wire [SUM_W-1:0] aligned = {smaller_top, sticky_in};
   wire [SUM_W-1:0] larger_ext = {larger_s1, 3'd0};
   wire [SUM_W:0] raw_sum = subtract_s1 ? {1'b0, larger_ext} - {1'b0, aligned} :
                                          {1'b0, larger_ext} + {1'b0, aligned};
@@ -124,7 +137,8 @@ module aw_fp_add (
   wire guard = carry ? sum_s2[3] : normalized[2];
   wire sticky = carry ? (|sum_s2[2:0]) : (|normalized[1:0]);
   wire round_up = guard & (sticky | mantissa[0]);
-  wire [MANT_W-1:0] rounded = mantissa + {{(MANT_W - 1) {1'b0}}, round_up};
+  wire [AW_FP32_FRAC_W-1:0] rounded = mantissa[AW_FP32_FRAC_W-1:0] +
+      {{(AW_FP32_FRAC_W - 1) {1'b0}}, round_up};
   wire round_carry = round_up & (&mantissa);
 
   // Biased exponent as a 10-bit two's complement value, formed with and
@@ -147,7 +161,7 @@ module aw_fp_add (
     else if (exact_zero) sum <= {zero_sign_s2, 31'd0};
     else if (overflow) sum <= {sign_s2, AW_FP32_POS_INF[30:0]};
     else if (underflow) sum <= {sign_s2, 31'd0};
-    else sum <= {sign_s2, exponent_out, rounded[AW_FP32_FRAC_W-1:0]};
+    else sum <= {sign_s2, exponent_out, rounded};
   end
 
 endmodule
