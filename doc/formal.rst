@@ -22,7 +22,7 @@ because no property depends on buffer contents.
 ``make formal`` runs every task of every .sby file in dv/formal with
 SymbiYosys, up to eight at a time, and fails unless every task ends with
 PASS. A run that fails, ends unknown, errors or passes its time limit
-(540 s) fails the target. Every proof has a cover task that reaches a full
+(900 s) fails the target. Every proof has a cover task that reaches a full
 cycle of the unit under the same assumptions, so the assumptions cannot hide
 a property by excluding all traffic.
 
