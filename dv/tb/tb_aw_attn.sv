@@ -978,16 +978,9 @@ module tb_aw_attn;
     wait_idle();
   endtask
 
-  // Reset during traffic, an access in the first cycle after, then a job
-  task automatic test_reset_mid_traffic();
-    aw_tb_job batch[$];
-    bit [31:0] id_value;
-    for (int i = 0; i < 3; i++)
-      batch.push_back(window_job(4 * 64, 3, i == 0, $sformatf("abandoned_%0d", i)));
-    submit(batch, 1'b0);
-    submit_one(window_job(3 * 64, 2, 1'b0, "abandoned_urgent"), 1'b1);
-    repeat ($urandom_range(800, 3000)) @(posedge clk);
-
+  // Reset asserted under traffic, with the register driver and the
+  // service loop stopped and the jobs in flight abandoned
+  task automatic pull_reset();
     service_on   = 1'b0;
     u_axil.abort = 1'b1;
     @(negedge clk);
@@ -1001,6 +994,19 @@ module tb_aw_attn;
     env.failed_records = 0;
     env.page_sum = 0;
     env.saturation_sum = 0;
+  endtask
+
+  // Reset during traffic, an access in the first cycle after, then a job
+  task automatic test_reset_mid_traffic();
+    aw_tb_job batch[$];
+    bit [31:0] id_value;
+    for (int i = 0; i < 3; i++)
+      batch.push_back(window_job(4 * 64, 3, i == 0, $sformatf("abandoned_%0d", i)));
+    submit(batch, 1'b0);
+    submit_one(window_job(3 * 64, 2, 1'b0, "abandoned_urgent"), 1'b1);
+    repeat ($urandom_range(800, 3000)) @(posedge clk);
+
+    pull_reset();
     repeat ($urandom_range(2, 10)) @(posedge clk);
     u_axil.abort = 1'b0;
     u_axil.delay_max = 0;
@@ -1908,19 +1914,7 @@ module tb_aw_attn;
     join_none
     repeat ($urandom_range(300, 1500)) @(posedge clk);
 
-    service_on   = 1'b0;
-    u_axil.abort = 1'b1;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    u_axil.drop();
-    wait (service_idle);
-    env.abandon();
-    accepted = 0;
-    env.records = 0;
-    env.failed_records = 0;
-    env.page_sum = 0;
-    env.saturation_sum = 0;
+    pull_reset();
     env.record_resp.delete();
     tb_kv_limit = 16;
     repeat ($urandom_range(2, 10)) @(posedge clk);
