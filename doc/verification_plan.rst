@@ -905,6 +905,9 @@ The checkers and what they assert are listed below.
    * - aw_mask_sva
      - Pages of a job strictly ascending, none above the query page; one
        end token per job; credits never negative; next page within 4 cycles
+   * - aw_ptw_sva
+     - Tokens leave in order and only once; only translated tokens carry a
+       fault; round robin of the translation pick among ready contexts
    * - aw_sched_sva
      - Bulk pages hold at most three slots; the lowest error rank is kept;
        no slot allocated to a page ranked above the recorded error

@@ -91,3 +91,5 @@ not come in, that a context's tokens leave in ``idx`` order and none after
 its end or fault token, that only translated tokens carry a fault, that
 scales are 1.0 in -B16, that the tail pulse matches a clean tail token
 leaving, and that the context is busy while its tokens or reads are inside.
+It also asserts the round robin of the translation pick: while one
+context's head waits ready, no other context takes two normal picks.
