@@ -41,15 +41,13 @@ missed figures.
        computed one.
    * - Cover points
      - make coverage
-     - Lines (99.4%) and branches (98.5%) of the RTL meet the 90% target,
-       and 51 of the 54 cover points of the verification plan have every
-       bin hit. The failing append write is reached only by
-       append_write_error, whose runs are not merged while it fails, and
-       no test gives a subnormal K or V scale, because the specification
-       leaves the arithmetic of a subnormal scale open. Verilator counts
-       only statements inside procedural blocks and the arms of
-       conditional operators, so continuous assignments without one are
-       not counted.
+     - Lines (99.4%) and branches (98.7%) of the RTL meet the 90% target,
+       and 52 of the 54 cover points of the verification plan have every
+       bin hit. No test gives a subnormal K or V scale, because the
+       specification leaves the arithmetic of a subnormal scale open.
+       Verilator counts only statements inside procedural blocks and the
+       arms of conditional operators, so continuous assignments without
+       one are not counted.
 
 2. Limits of the design
 =======================
