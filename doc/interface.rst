@@ -427,10 +427,7 @@ Fields that a variant or the flags do not use are not checked (SCADDR in
 -------------------
 
 The mask descriptor is 128-byte aligned. Its first 64-byte line is the
-header. Leaf words follow from the second line on. The first two lines are
-always read together as one burst, even when BITMAP is clear. A read error
-on the second line counts only when the job needs a leaf word from it, as one
-of the leaf line reads of section 10.2. The header's fields are
+header. Leaf words follow from the second line on. The header's fields are
 listed below.
 
 .. list-table::
@@ -480,6 +477,17 @@ order and sits in line ``1 + k / 8`` at bits ``[64(k mod 8) + 63 :
 ``64i + j``. Only the header, the summary bits up to the query page's and
 their leaf words are read. The SUMMARY and leaf words are ignored when BITMAP
 is clear, and GLOBAL entries at or above G are ignored.
+
+At the start of a job with LEN above 0 the block reads lines 0 to
+``1 + qp / 512`` of the mask descriptor, with qp the query page, before the
+header is known and whether or not BITMAP is set. These are the header and
+every leaf line that the summary bits up to the query page's can need (lines
+0 and 1 for qp below 512, lines 0 to 32 for qp = 16,383). They are read as
+bursts of at most 16 beats that never cross a 4 KiB boundary. A read error on
+the header line is the mask header read's error. A read error on a leaf line
+counts only when the job needs a leaf word from it, as one of the leaf line
+reads of section 10.2, and is ignored otherwise, whatever the order in which
+the data returns.
 
 The mask descriptor fails its check, with status bad descriptor, when a
 reserved bit is set, N is above 64, N is above 0 and D is 0 or above 64, G is
@@ -634,8 +642,10 @@ exact FP32 maximum of the scores. Weights ``P = 2^(score - max)`` are rounded
 to BF16 before they multiply V, and the row sum adds exactly the weights that
 multiply V. In -I8 the weight that multiplies V is ``P x V scale`` rounded
 once to BF16, and the row sum adds that weight times the reciprocal of the V
-scale, or the rounded P where the V scale is zero. Each page is summed from
-zero and merged into the job's running sums.
+scale, or the rounded P where the V scale is zero. A K or V scale that is
+subnormal is read as zero, here and in the append of section 9, so it acts
+exactly as a zero scale of the same kind. Each page is summed from zero and merged
+into the job's running sums.
 
 8.3 Accuracy
 ------------
