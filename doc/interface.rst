@@ -475,19 +475,32 @@ Leaf word k (k = 0, 1, ...) belongs to the k-th set summary bit in ascending
 order and sits in line ``1 + k / 8`` at bits ``[64(k mod 8) + 63 :
 64(k mod 8)]``. Bit j of the leaf word of summary bit i selects page
 ``64i + j``. Only the header, the summary bits up to the query page's and
-their leaf words are read. The SUMMARY and leaf words are ignored when BITMAP
+their leaf words are used. The SUMMARY and leaf words are ignored when BITMAP
 is clear, and GLOBAL entries at or above G are ignored.
 
-At the start of a job with LEN above 0 the block reads lines 0 to
-``1 + qp / 512`` of the mask descriptor, with qp the query page, before the
-header is known and whether or not BITMAP is set. These are the header and
-every leaf line that the summary bits up to the query page's can need (lines
-0 and 1 for qp below 512, lines 0 to 32 for qp = 16,383). They are read as
-bursts of at most 16 beats that never cross a 4 KiB boundary. A read error on
-the header line is the mask header read's error. A read error on a leaf line
-counts only when the job needs a leaf word from it, as one of the leaf line
-reads of section 10.2, and is ignored otherwise, whatever the order in which
-the data returns.
+The descriptor occupies lines 0 to ``L = 1 + qp / 512``, with qp the query
+page, so at most 2,112 bytes, and line k is at ``(MASKADDR + 64k) mod 2^48``.
+These are the header and every leaf line that the summary bits up to the
+query page's can need (lines 0 and 1 for qp below 512, lines 0 to 32 for qp =
+16,383). The whole extent must be memory that can be read without side
+effects.
+
+A job with LEN above 0 starts its mask reads after its descriptor check (a
+parked job when it is released). It reads every line from 0 to L exactly once,
+whether or not BITMAP is set, as bursts issued in ascending address order
+without waiting for any data. Line 0 starts a burst, and a burst ends after 16
+lines, before a 4 KiB boundary, or at line L, so a job issues one to three
+mask bursts. Their order against the job's block-table and Q reads is free.
+
+With BITMAP set and a header that passes its check, let c be the number of
+set SUMMARY bits from 0 to ``qp / 64``. Leaf line k (k from 1 to L) is needed
+when ``c > 8(k - 1)``. No leaf line is needed otherwise. A read error on the
+header line is the mask header read's error. A read error on a needed leaf
+line is the error of that leaf line read of section 10.2. A read error on a
+line that is not needed is ignored, whatever the order in which the data
+returns. The data of lines that are not needed is discarded, so these reads
+may meet any write of any job in any order, and section 5.3 does not apply to
+them.
 
 The mask descriptor fails its check, with status bad descriptor, when a
 reserved bit is set, N is above 64, N is above 0 and D is 0 or above 64, G is
@@ -514,7 +527,7 @@ over an invalid entry of that page.
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
-page's block-table line (and, in -I8, its scale line) ahead of the mask. An
+page's block-table line (and, in -I8, its scale line), in any order with its mask reads. An
 error on such an early read counts only when a page that the job translates
 uses the line. It caches lines only for the job that read them, so every write that
 software makes before a doorbell is seen by the job it rings for.
@@ -685,8 +698,8 @@ infinite scale), gives 0 and counts as a saturation, as does every element
 whose rounded product lies outside -127 to 127 or is infinite. A zero scale
 gives an infinite r, so every nonzero element saturates.
 
-The append is written only after the mask descriptor, its leaf lines, the
-append source and Q have been read without error and every visited page up to
+The append is written only after the mask header, the leaf lines that the
+job needs (section 6.3), the append source and Q have been read without error and every visited page up to
 the query page and the query page itself have been translated without fault.
 The query page's KV read is issued only after both append write responses
 have returned. The write responses of the append are awaited before the
@@ -726,7 +739,7 @@ Every accepted job ends with one of four statuses.
 
 The status and the page count never depend on timing. The operations of a
 job are ordered as follows: the descriptor read, the descriptor check, the
-mask header read and check, the leaf line reads, the append source read, the
+mask header read and check, the reads of the needed leaf lines, the append source read, the
 Q read, then for each visited page in ascending order its block-table (and
 scale) line read and translation, for the query page of an append job the
 append write, and the page's KV read, then the result writes. An append
