@@ -59,6 +59,16 @@ localparam AW_USER_W          = 8;
 localparam AW_CSR_ADDR_W      = 12;
 localparam AW_CSR_DATA_W      = 32;
 
+// ---- AXI side-band fields ----
+localparam AW_AXI_SIZE_W      = 3;
+localparam AW_AXI_BURST_W     = 2;
+localparam AW_AXI_CACHE_W     = 4;
+localparam AW_AXI_PROT_W      = 3;
+localparam AW_AXI_QOS_W       = 4;
+localparam AW_AXI_RESP_W      = 2;
+localparam AW_CSR_STRB_W      = 4;
+localparam AW_CSR_BYTE_W      = 2;
+
 // ---- Storage ----
 localparam AW_SLOTS           = 4;
 localparam AW_SLOT_W          = 2;

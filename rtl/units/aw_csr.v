@@ -78,22 +78,22 @@ module aw_csr #(
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [AW_CSR_ADDR_W-1:0] s_axil_awaddr;
-  input wire [2:0] s_axil_awprot;
+  input wire [AW_AXI_PROT_W-1:0] s_axil_awprot;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
   input wire [AW_CSR_DATA_W-1:0] s_axil_wdata;
-  input wire [3:0] s_axil_wstrb;
+  input wire [AW_CSR_STRB_W-1:0] s_axil_wstrb;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
-  output wire [1:0] s_axil_bresp;
+  output wire [AW_AXI_RESP_W-1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   input wire [AW_CSR_ADDR_W-1:0] s_axil_araddr;
-  input wire [2:0] s_axil_arprot;
+  input wire [AW_AXI_PROT_W-1:0] s_axil_arprot;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   output wire [AW_CSR_DATA_W-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [AW_AXI_RESP_W-1:0] s_axil_rresp;
   output wire irq;
   output wire csr_rd_valid;
   input wire fetch_rd_ready;
@@ -176,7 +176,7 @@ module aw_csr #(
 
   // Byte offsets, awprot and arprot are ignored, and a descriptor read is
   // one beat. The reserved index is read only by the bound checker.
-  wire unused_inputs = &{1'b0, s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot,
+  wire unused_inputs = &{1'b0, s_axil_awaddr[AW_CSR_BYTE_W-1:0], s_axil_araddr[AW_CSR_BYTE_W-1:0], s_axil_awprot,
       s_axil_arprot, fetch_rd_last, fetch_rd_user, fetch_rd_beat};
   wire unused_checker = &{1'b0, cring_reserved};
 
@@ -188,7 +188,7 @@ module aw_csr #(
       .rst_n(rst_n),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr(s_axil_awaddr[AW_CSR_ADDR_W-1:2]),
+      .s_axil_awaddr(s_axil_awaddr[AW_CSR_ADDR_W-1:AW_CSR_BYTE_W]),
       .s_axil_wvalid(s_axil_wvalid),
       .s_axil_wready(s_axil_wready),
       .s_axil_wdata(s_axil_wdata),
@@ -198,7 +198,7 @@ module aw_csr #(
       .s_axil_bresp(s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
       .s_axil_arready(s_axil_arready),
-      .s_axil_araddr(s_axil_araddr[AW_CSR_ADDR_W-1:2]),
+      .s_axil_araddr(s_axil_araddr[AW_CSR_ADDR_W-1:AW_CSR_BYTE_W]),
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
       .s_axil_rdata(s_axil_rdata),

@@ -97,7 +97,8 @@ module aw_csr_cring #(
   output wire [AW_REC_SAT_W-1:0] cring_post_sat;
   output wire [AW_RING_IDX_W-1:0] cring_post_index;
 
-  localparam REC_OFFSET_W = AW_RING_IDX_W + 4;
+  localparam REC_SHIFT = $clog2(AW_REC_BYTES);
+  localparam REC_OFFSET_W = AW_RING_IDX_W + REC_SHIFT;
   localparam QUEUE_W = AW_CTX_W + 1;
 
   // ---- Record slot offset ----
@@ -110,7 +111,7 @@ module aw_csr_cring #(
       for (i = 0; i < AW_RING_IDX_W; i = i + 1) begin
         wrapped[i] = index[i] & (i < size);
       end
-      rec_offset = {wrapped, 4'd0};
+      rec_offset = {wrapped, {REC_SHIFT{1'b0}}};
     end
   endfunction
 

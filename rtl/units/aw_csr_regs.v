@@ -63,21 +63,21 @@ module aw_csr_regs #(
   input wire rst_n;
   input wire s_axil_awvalid;
   output wire s_axil_awready;
-  input wire [AW_CSR_ADDR_W-1:2] s_axil_awaddr;
+  input wire [AW_CSR_ADDR_W-1:AW_CSR_BYTE_W] s_axil_awaddr;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
   input wire [AW_CSR_DATA_W-1:0] s_axil_wdata;
-  input wire [3:0] s_axil_wstrb;
+  input wire [AW_CSR_STRB_W-1:0] s_axil_wstrb;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
-  output wire [1:0] s_axil_bresp;
+  output wire [AW_AXI_RESP_W-1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
-  input wire [AW_CSR_ADDR_W-1:2] s_axil_araddr;
+  input wire [AW_CSR_ADDR_W-1:AW_CSR_BYTE_W] s_axil_araddr;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   output wire [AW_CSR_DATA_W-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [AW_AXI_RESP_W-1:0] s_axil_rresp;
   output wire irq;
   output wire regs_enable;
   output wire [AW_ADDR_W-1:0] regs_kv_base;
@@ -108,9 +108,9 @@ module aw_csr_regs #(
 
   localparam INT_W = 3;
   localparam [AW_RING_SIZE_W-1:0] SIZE_MAX = AW_RING_SIZE_MAX[AW_RING_SIZE_W-1:0];
-  localparam [AW_KV_HEADS_W-1:0] KV_HEADS_MAX = 9'd256;
+  localparam [AW_KV_HEADS_W-1:0] KV_HEADS_MAX = 1 << AW_HEAD_W;
   localparam [AW_KV_INFLIGHT_W-1:0] KV_INFLIGHT_MAX = AW_RD_TAGS[AW_KV_INFLIGHT_W-1:0];
-  localparam [31:0] VERSION_VALUE = (VARIANT == AW_VARIANT_I8) ? AW_VERSION_I8_RST :
+  localparam [AW_CSR_DATA_W-1:0] VERSION_VALUE = (VARIANT == AW_VARIANT_I8) ? AW_VERSION_I8_RST :
       AW_VERSION_B16_RST;
 
   function [AW_RING_SIZE_W-1:0] clamp_size;
@@ -143,11 +143,11 @@ module aw_csr_regs #(
   reg [AW_RING_BASE_HI_ADDR_W-1:0] cring_base_hi_q;
   reg [AW_RING_SIZE_W-1:0] cring_size_q;
   reg [AW_RING_IDX_W-1:0] cring_cons_q;
-  reg [31:0] cnt_accepted_q;
-  reg [31:0] cnt_completed_q;
-  reg [31:0] cnt_failed_q;
-  reg [31:0] cnt_pages_q;
-  reg [31:0] cnt_saturations_q;
+  reg [AW_CSR_DATA_W-1:0] cnt_accepted_q;
+  reg [AW_CSR_DATA_W-1:0] cnt_completed_q;
+  reg [AW_CSR_DATA_W-1:0] cnt_failed_q;
+  reg [AW_CSR_DATA_W-1:0] cnt_pages_q;
+  reg [AW_CSR_DATA_W-1:0] cnt_saturations_q;
   reg irq_q;
 
   // ---- Register view ----
@@ -216,10 +216,10 @@ module aw_csr_regs #(
   // write takes effect one edge after the later of the two. A read accepted
   // in the same cycle samples at that same edge, so it returns the old value.
   reg aw_full_q;
-  reg [AW_CSR_ADDR_W-1:2] aw_addr_q;
+  reg [AW_CSR_ADDR_W-1:AW_CSR_BYTE_W] aw_addr_q;
   reg w_full_q;
   reg [AW_CSR_DATA_W-1:0] w_data_q;
-  reg [3:0] w_strb_q;
+  reg [AW_CSR_STRB_W-1:0] w_strb_q;
   reg b_valid_q;
 
   wire aw_fire = s_axil_awvalid & s_axil_awready;
@@ -268,7 +268,7 @@ module aw_csr_regs #(
   end
 
   // ---- Write decode ----
-  wire [AW_CSR_ADDR_W-1:0] wr_word = {aw_addr_q, 2'b00};
+  wire [AW_CSR_ADDR_W-1:0] wr_word = {aw_addr_q, {AW_CSR_BYTE_W{1'b0}}};
 
   wire wr_ctrl = wr_fire & (wr_word == AW_REG_CTRL);
   wire wr_int_status = wr_fire & (wr_word == AW_REG_INT_STATUS);
@@ -294,13 +294,13 @@ module aw_csr_regs #(
   // ---- Byte strobes ----
   // Each register keeps the bytes whose strobe is clear and takes the rest
   // from the write data.
-  wire [31:0] strobe_mask = {
+  wire [AW_CSR_DATA_W-1:0] strobe_mask = {
     {8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}
   };
-  wire [31:0] wr_bits = w_data_q & strobe_mask;
+  wire [AW_CSR_DATA_W-1:0] wr_bits = w_data_q & strobe_mask;
   wire wr_hit = ~|aw_addr_q[AW_CSR_ADDR_W-1:MAP_LSB+MAP_W];
-  wire [31:0] wr_old = wr_hit ? register_map[aw_addr_q[MAP_LSB+:MAP_W]] : 32'd0;
-  wire [31:0] wr_merged = (wr_old & ~strobe_mask) | wr_bits;
+  wire [AW_CSR_DATA_W-1:0] wr_old = wr_hit ? register_map[aw_addr_q[MAP_LSB+:MAP_W]] : {AW_CSR_DATA_W{1'b0}};
+  wire [AW_CSR_DATA_W-1:0] wr_merged = (wr_old & ~strobe_mask) | wr_bits;
 
   // ---- Range rules ----
   wire [AW_KV_HEADS_W-1:0] kv_heads_value = wr_merged[AW_KV_HEADS_COUNT_LSB+:AW_KV_HEADS_W];
@@ -424,20 +424,20 @@ module aw_csr_regs #(
   // ---- Counters ----
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_accepted_q    <= 32'd0;
-      cnt_completed_q   <= 32'd0;
-      cnt_failed_q      <= 32'd0;
-      cnt_pages_q       <= 32'd0;
-      cnt_saturations_q <= 32'd0;
+      cnt_accepted_q    <= {AW_CSR_DATA_W{1'b0}};
+      cnt_completed_q   <= {AW_CSR_DATA_W{1'b0}};
+      cnt_failed_q      <= {AW_CSR_DATA_W{1'b0}};
+      cnt_pages_q       <= {AW_CSR_DATA_W{1'b0}};
+      cnt_saturations_q <= {AW_CSR_DATA_W{1'b0}};
     end else begin
       if (ring_accept) begin
-        cnt_accepted_q <= cnt_accepted_q + 32'd1;
+        cnt_accepted_q <= cnt_accepted_q + 1'b1;
       end
       if (cring_post) begin
-        cnt_completed_q   <= cnt_completed_q + 32'd1;
-        cnt_failed_q      <= cnt_failed_q + {31'd0, cring_post_failed};
-        cnt_pages_q       <= cnt_pages_q + {16'd0, cring_post_pages};
-        cnt_saturations_q <= cnt_saturations_q + {16'd0, cring_post_sat};
+        cnt_completed_q <= cnt_completed_q + 1'b1;
+        cnt_failed_q <= cnt_failed_q + {{(AW_CSR_DATA_W - 1) {1'b0}}, cring_post_failed};
+        cnt_pages_q <= cnt_pages_q + {{(AW_CSR_DATA_W - AW_REC_PAGES_W) {1'b0}}, cring_post_pages};
+        cnt_saturations_q <= cnt_saturations_q + {{(AW_CSR_DATA_W - AW_REC_SAT_W) {1'b0}}, cring_post_sat};
       end
     end
   end
@@ -446,7 +446,7 @@ module aw_csr_regs #(
   // The address is held one cycle and the selected value registered in the
   // next, so the decode and the wide select take a stage of their own.
   reg ar_full_q;
-  reg [AW_CSR_ADDR_W-1:2] ar_addr_q;
+  reg [AW_CSR_ADDR_W-1:AW_CSR_BYTE_W] ar_addr_q;
   reg r_valid_q;
   reg [AW_CSR_DATA_W-1:0] r_data_q;
 
@@ -482,7 +482,7 @@ module aw_csr_regs #(
       ar_addr_q <= s_axil_araddr;
     end
     if (ar_full_q) begin
-      r_data_q <= rd_hit ? register_map[ar_addr_q[MAP_LSB+:MAP_W]] : 32'd0;
+      r_data_q <= rd_hit ? register_map[ar_addr_q[MAP_LSB+:MAP_W]] : {AW_CSR_DATA_W{1'b0}};
     end
   end
 

@@ -51,6 +51,7 @@ module aw_csr_ring #(
   `include "aw_params.vh"
   `include "aw_codes.vh"
   `include "aw_formats.vh"
+  `include "aw_arith.vh"
 
   // ---- Ports ----
   input wire clk;
@@ -103,8 +104,16 @@ module aw_csr_ring #(
   localparam [STATE_W-1:0] CTX_WAIT = 3'd3;  // good descriptor, not started
   localparam [STATE_W-1:0] CTX_RUN = 3'd4;  // started or ended, until the record posts
 
-  localparam DESC_OFFSET_W = AW_RING_IDX_W + 6;
+  localparam DESC_SHIFT = $clog2(AW_DESC_BYTES);
+  localparam DESC_OFFSET_W = AW_RING_IDX_W + DESC_SHIFT;
+  localparam BULK_COUNT_W = AW_CTX_W + 1;
+
+  // ---- Address alignment ----
   localparam HIGH_W = AW_DESC_ADDR_FIELD_W - AW_ADDR_W;
+  localparam LOW_W = 7;
+  localparam ALIGN_W = 3;
+  localparam [ALIGN_W-1:0] LINE_ALIGN = 6;
+  localparam [ALIGN_W-1:0] MASK_ALIGN = 7;
   localparam [AW_BEATS_W-1:0] ONE_BEAT = 1;
   localparam [AW_CTX_LEN_W-1:0] LEN_ZERO = {AW_CTX_LEN_W{1'b0}};
 
@@ -118,17 +127,17 @@ module aw_csr_ring #(
       for (i = 0; i < AW_RING_IDX_W; i = i + 1) begin
         wrapped[i] = index[i] & (i < size);
       end
-      desc_offset = {wrapped, 6'd0};
+      desc_offset = {wrapped, {DESC_SHIFT{1'b0}}};
     end
   endfunction
 
   // ---- Address field legality ----
   function addr_bad;
     input [HIGH_W-1:0] high;
-    input [6:0] low;
-    input [2:0] align;
+    input [LOW_W-1:0] low;
+    input [ALIGN_W-1:0] align;
     begin
-      addr_bad = (|high) | (|(low & ((7'd1 << align) - 7'd1)));
+      addr_bad = (|high) | (|(low & (({{(LOW_W - 1) {1'b0}}, 1'b1} << align) - 1'b1)));
     end
   endfunction
 
@@ -147,18 +156,18 @@ module aw_csr_ring #(
   reg [AW_CTX_NUM-1:0] ctx_unknown;
   reg [AW_CTX_NUM-1:0] ctx_known;
   reg [AW_CTX_NUM-1:0] ctx_wait;
-  reg [2:0] bulk_count;
+  reg [BULK_COUNT_W-1:0] bulk_count;
   integer c;
   integer k;
 
   always @(*) begin
-    bulk_count = 3'd0;
+    bulk_count = {BULK_COUNT_W{1'b0}};
     for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
       ctx_idle[c]    = (state_q[c] == CTX_IDLE);
       ctx_unknown[c] = (state_q[c] == CTX_FETCH) | (state_q[c] == CTX_CHECK);
       ctx_known[c]   = ((state_q[c] == CTX_WAIT) | (state_q[c] == CTX_RUN)) & desc_ok_q[c];
       ctx_wait[c]    = (state_q[c] == CTX_WAIT);
-      bulk_count     = bulk_count + {2'd0, ~ctx_idle[c] & ~urgent_q[c]};
+      bulk_count     = bulk_count + {{(BULK_COUNT_W - 1) {1'b0}}, ~ctx_idle[c] & ~urgent_q[c]};
     end
   end
 
@@ -184,7 +193,7 @@ module aw_csr_ring #(
   wire any_free = |ctx_idle;
   wire urgent_work = (regs_uring_prod != uring_cons_q);
   wire bulk_work = (regs_bring_prod != bring_cons_q);
-  wire bulk_room = (bulk_count < AW_BULK_CTX_MAX[2:0]);
+  wire bulk_room = (bulk_count < AW_BULK_CTX_MAX[BULK_COUNT_W-1:0]);
   wire take_urgent = regs_enable & any_free & urgent_work;
   wire take_bulk = regs_enable & any_free & ~urgent_work & bulk_work & bulk_room;
   wire req_load = ~req_valid_q & (take_urgent | take_bulk);
@@ -241,7 +250,7 @@ module aw_csr_ring #(
   wire [AW_CTX_LEN_W-1:0] chk_len = chk_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W];
   wire chk_append = chk_desc[AW_DESC_APPEND_BIT];
   wire [AW_HEAD_W-1:0] chk_head = chk_desc[AW_DESC_HEAD_LSB+:AW_HEAD_W];
-  wire [7:0] chk_scale_exp = chk_desc[AW_DESC_SCALE_LSB+23+:8];
+  wire [AW_FP32_EXP_W-1:0] chk_scale_exp = chk_desc[AW_DESC_SCALE_LSB+AW_FP32_FRAC_W+:AW_FP32_EXP_W];
 
   wire bad_len = chk_len[AW_CTX_LEN_W-1] & (|chk_len[AW_CTX_LEN_W-2:0]);
   wire bad_empty_append = (chk_len == LEN_ZERO) & chk_append;
@@ -249,22 +258,32 @@ module aw_csr_ring #(
   wire bad_head = ({1'b0, chk_head} >= regs_kv_heads);
   wire bad_scale = &chk_scale_exp;
   wire bad_qaddr = addr_bad(
-      chk_desc[AW_DESC_QADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_QADDR_LSB+:7], 3'd6
+      chk_desc[AW_DESC_QADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_QADDR_LSB+:LOW_W], LINE_ALIGN
   );
   wire bad_btaddr = addr_bad(
-      chk_desc[AW_DESC_BTADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_BTADDR_LSB+:7], 3'd6
+      chk_desc[AW_DESC_BTADDR_LSB+AW_ADDR_W+:HIGH_W],
+      chk_desc[AW_DESC_BTADDR_LSB+:LOW_W],
+      LINE_ALIGN
   );
   wire bad_maskaddr = addr_bad(
-      chk_desc[AW_DESC_MASKADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_MASKADDR_LSB+:7], 3'd7
+      chk_desc[AW_DESC_MASKADDR_LSB+AW_ADDR_W+:HIGH_W],
+      chk_desc[AW_DESC_MASKADDR_LSB+:LOW_W],
+      MASK_ALIGN
   );
   wire bad_outaddr = addr_bad(
-      chk_desc[AW_DESC_OUTADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_OUTADDR_LSB+:7], 3'd6
+      chk_desc[AW_DESC_OUTADDR_LSB+AW_ADDR_W+:HIGH_W],
+      chk_desc[AW_DESC_OUTADDR_LSB+:LOW_W],
+      LINE_ALIGN
   );
   wire bad_scaddr = (VARIANT == AW_VARIANT_I8) & addr_bad(
-      chk_desc[AW_DESC_SCADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_SCADDR_LSB+:7], 3'd6
+      chk_desc[AW_DESC_SCADDR_LSB+AW_ADDR_W+:HIGH_W],
+      chk_desc[AW_DESC_SCADDR_LSB+:LOW_W],
+      LINE_ALIGN
   );
   wire bad_apaddr = chk_append & addr_bad(
-      chk_desc[AW_DESC_APADDR_LSB+AW_ADDR_W+:HIGH_W], chk_desc[AW_DESC_APADDR_LSB+:7], 3'd6
+      chk_desc[AW_DESC_APADDR_LSB+AW_ADDR_W+:HIGH_W],
+      chk_desc[AW_DESC_APADDR_LSB+:LOW_W],
+      LINE_ALIGN
   );
   wire chk_bad = bad_len | bad_empty_append | bad_reserved | bad_head | bad_scale | bad_qaddr |
       bad_btaddr | bad_maskaddr | bad_outaddr | bad_scaddr | bad_apaddr;
