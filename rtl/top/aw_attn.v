@@ -70,56 +70,58 @@ module aw_attn #(
   `include "aw_codes.vh"
   `include "aw_formats.vh"
 
+  localparam CHUNK_W = $clog2(AW_HEAD_DIM * AW_FP_W / AW_ACC_W);
+
   // ---- Ports ----
   input wire clk;
   input wire rst_n;
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [AW_CSR_ADDR_W-1:0] s_axil_awaddr;
-  input wire [2:0] s_axil_awprot;
+  input wire [AW_AXI_PROT_W-1:0] s_axil_awprot;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
   input wire [AW_CSR_DATA_W-1:0] s_axil_wdata;
-  input wire [3:0] s_axil_wstrb;
+  input wire [AW_CSR_STRB_W-1:0] s_axil_wstrb;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
-  output wire [1:0] s_axil_bresp;
+  output wire [AW_AXI_RESP_W-1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   input wire [AW_CSR_ADDR_W-1:0] s_axil_araddr;
-  input wire [2:0] s_axil_arprot;
+  input wire [AW_AXI_PROT_W-1:0] s_axil_arprot;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   output wire [AW_CSR_DATA_W-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [AW_AXI_RESP_W-1:0] s_axil_rresp;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
   output wire [AW_ID_W-1:0] m_axi_arid;
   output wire [AW_ADDR_W-1:0] m_axi_araddr;
   output wire [AW_LEN_W-1:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
+  output wire [AW_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AW_AXI_BURST_W-1:0] m_axi_arburst;
   output wire m_axi_arlock;
-  output wire [3:0] m_axi_arcache;
-  output wire [2:0] m_axi_arprot;
-  output wire [3:0] m_axi_arqos;
+  output wire [AW_AXI_CACHE_W-1:0] m_axi_arcache;
+  output wire [AW_AXI_PROT_W-1:0] m_axi_arprot;
+  output wire [AW_AXI_QOS_W-1:0] m_axi_arqos;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
   input wire [AW_ID_W-1:0] m_axi_rid;
   input wire [AW_DATA_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [AW_AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [AW_ID_W-1:0] m_axi_awid;
   output wire [AW_ADDR_W-1:0] m_axi_awaddr;
   output wire [AW_LEN_W-1:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AW_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AW_AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awlock;
-  output wire [3:0] m_axi_awcache;
-  output wire [2:0] m_axi_awprot;
-  output wire [3:0] m_axi_awqos;
+  output wire [AW_AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [AW_AXI_PROT_W-1:0] m_axi_awprot;
+  output wire [AW_AXI_QOS_W-1:0] m_axi_awqos;
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   output wire [AW_DATA_W-1:0] m_axi_wdata;
@@ -128,7 +130,7 @@ module aw_attn #(
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   input wire [AW_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AW_AXI_RESP_W-1:0] m_axi_bresp;
   output wire irq;
 
   // ---- Reset ----
@@ -323,7 +325,7 @@ module aw_attn #(
   wire pv_out_valid;
   wire [AW_CTX_W-1:0] pv_out_ctx;
   wire [AW_ROW_W-1:0] pv_out_row;
-  wire [1:0] pv_out_chunk;
+  wire [CHUNK_W-1:0] pv_out_chunk;
   wire [AW_ACC_W-1:0] pv_out_data;
   wire pv_out_last;
   wire [AW_ROW_FP_W-1:0] pv_out_m;
