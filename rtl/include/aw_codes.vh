@@ -58,6 +58,13 @@ localparam [1:0] AW_HALF_COMPUTING = 2'd2;
 localparam AW_HALF_K          = 0;
 localparam AW_HALF_V          = 1;
 
+// ---- Page token flags {visit, last, tail, end} ----
+localparam AW_TOKEN_FLAGS_W   = 4;
+localparam AW_FLAG_VISIT      = 3;
+localparam AW_FLAG_LAST       = 2;
+localparam AW_FLAG_TAIL       = 1;
+localparam AW_FLAG_END        = 0;
+
 // ---- Translation fault codes on the page stream ----
 localparam AW_FAULT_W            = 2;
 localparam [1:0] AW_FAULT_NONE   = 2'd0;

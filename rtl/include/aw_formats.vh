@@ -56,6 +56,10 @@ localparam AW_SC_ENTRY_BYTES    = 8;
 localparam AW_SC_K_LSB          = 0;
 localparam AW_SC_V_LSB          = 32;
 
+// ---- Table entry widths ----
+localparam AW_BT_ENTRY_W        = 32;
+localparam AW_SC_ENTRY_W        = 64;
+
 // ---- Completion record (16 bytes) ----
 localparam AW_REC_W             = 128;
 localparam AW_REC_BYTES         = 16;

@@ -134,12 +134,19 @@ module aw_ptw #(
   localparam QPTR_W = 2;
   localparam SLOT_IDX_W = 23;
   localparam RDQ_W = LINE_IDX_W + LINE_W + AW_CTX_W + 1;
+  localparam RDQ_DEPTH = 4;
+  localparam RDQ_COUNT_W = 3;
+
+  // ---- Entries in one 64-byte line ----
+  localparam BT_SHIFT = $clog2(AW_BEAT_BYTES / AW_BT_ENTRY_BYTES);
+  localparam SC_SHIFT = $clog2(AW_BEAT_BYTES / AW_SC_ENTRY_BYTES);
 
   // ---- Entry states ----
-  localparam [1:0] EN_INVALID = 2'd0;
-  localparam [1:0] EN_PENDING = 2'd1;
-  localparam [1:0] EN_READY = 2'd2;
-  localparam [1:0] EN_FAILED = 2'd3;
+  localparam EN_W = 2;
+  localparam [EN_W-1:0] EN_INVALID = 2'd0;
+  localparam [EN_W-1:0] EN_PENDING = 2'd1;
+  localparam [EN_W-1:0] EN_READY = 2'd2;
+  localparam [EN_W-1:0] EN_FAILED = 2'd3;
 
   integer c;
   integer i;
@@ -148,10 +155,10 @@ module aw_ptw #(
   reg [AW_PAGE_W-1:0] q_page[0:CTX*QUEUE_DEPTH-1];
   reg [AW_IDX_W-1:0] q_idx[0:CTX*QUEUE_DEPTH-1];
   reg [AW_COUNT_W-1:0] q_count[0:CTX*QUEUE_DEPTH-1];
-  reg [3:0] q_flags[0:CTX*QUEUE_DEPTH-1];
+  reg [AW_TOKEN_FLAGS_W-1:0] q_flags[0:CTX*QUEUE_DEPTH-1];
   reg [LINE_IDX_W-1:0] q_bt_idx[0:CTX*QUEUE_DEPTH-1];
   reg [LINE_IDX_W-1:0] q_sc_idx[0:CTX*QUEUE_DEPTH-1];
-  reg [2:0] q_sc_slot[0:CTX*QUEUE_DEPTH-1];
+  reg [SC_SHIFT-1:0] q_sc_slot[0:CTX*QUEUE_DEPTH-1];
   reg [QPTR_W-1:0] q_wr[0:CTX-1];
   reg [QPTR_W-1:0] q_rd[0:CTX-1];
   reg [QPTR_W:0] q_fill[0:CTX-1];
@@ -168,7 +175,7 @@ module aw_ptw #(
   // address's low six bits.
   wire [LINE_W-1:0] start_bt_line = csr_start_desc[AW_DESC_BTADDR_LSB+AW_BEAT_SHIFT+:LINE_W];
   wire [LINE_W-1:0] start_sc_line = csr_start_desc[AW_DESC_SCADDR_LSB+AW_BEAT_SHIFT+:LINE_W];
-  wire [LINE_W-1:0] start_qp_bt = start_bt_line + {{(LINE_W - AW_PAGE_W + 4) {1'b0}}, start_qp[AW_PAGE_W-1:4]};
+  wire [LINE_W-1:0] start_qp_bt = start_bt_line + {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, start_qp[AW_PAGE_W-1:BT_SHIFT]};
 
   reg [LINE_W-1:0] bt_base[0:CTX-1];
   reg [LINE_W-1:0] sc_base[0:CTX-1];
@@ -202,7 +209,7 @@ module aw_ptw #(
   reg start_pages_s1;
   reg [SLOT_IDX_W-1:0] start_slot_s1;
   wire [LINE_W-1:0] start_sc_addr_s1 = sc_base[start_ctx_s1] +
-      {{(LINE_W - SLOT_IDX_W + 3) {1'b0}}, start_slot_s1[SLOT_IDX_W-1:3]};
+      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, start_slot_s1[SLOT_IDX_W-1:SC_SHIFT]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,7 +228,7 @@ module aw_ptw #(
   // ============================================================================
   // ---- Entry cache ----
   // ============================================================================
-  reg [1:0] entry_state[0:LINES-1];
+  reg [EN_W-1:0] entry_state[0:LINES-1];
   reg [AW_CTX_W-1:0] entry_ctx[0:LINES-1];
   reg [LINE_W-1:0] entry_line[0:LINES-1];
   reg [PIN_W-1:0] entry_pins[0:LINES-1];
@@ -273,7 +280,7 @@ module aw_ptw #(
   wire rdq_ready;
   wire rdq_valid;
   wire [RDQ_W-1:0] rdq_head;
-  wire [2:0] rdq_count;
+  wire [RDQ_COUNT_W-1:0] rdq_count;
   wire can_allocate = victim_found && rdq_ready;
 
   // ============================================================================
@@ -302,7 +309,7 @@ module aw_ptw #(
   reg i2_end;
   reg [LINE_W-1:0] i2_bt_line;
   reg [LINE_W-1:0] i2_sc_line;
-  reg [2:0] i2_sc_slot;
+  reg [SC_SHIFT-1:0] i2_sc_slot;
 
   reg r_valid;
   wire r_done;
@@ -312,9 +319,9 @@ module aw_ptw #(
   wire accept = mask_pg_valid && ptw_pg_ready;
 
   wire [LINE_W-1:0] in_bt_addr = bt_base[mask_pg_ctx] +
-      {{(LINE_W - AW_PAGE_W + 4) {1'b0}}, mask_pg_page[AW_PAGE_W-1:4]};
+      {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, mask_pg_page[AW_PAGE_W-1:BT_SHIFT]};
   wire [LINE_W-1:0] i1_sc_addr = sc_base[i1_ctx] +
-      {{(LINE_W - SLOT_IDX_W + 3) {1'b0}}, i1_slot[SLOT_IDX_W-1:3]};
+      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, i1_slot[SLOT_IDX_W-1:SC_SHIFT]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,7 +365,7 @@ module aw_ptw #(
       i2_end     <= i1_end;
       i2_bt_line <= i1_bt_line;
       i2_sc_line <= i1_sc_addr;
-      i2_sc_slot <= i1_slot[2:0];
+      i2_sc_slot <= i1_slot[SC_SHIFT-1:0];
     end
   end
 
@@ -375,7 +382,7 @@ module aw_ptw #(
   reg r_end;
   reg [LINE_W-1:0] r_bt_line;
   reg [LINE_W-1:0] r_sc_line;
-  reg [2:0] r_sc_slot;
+  reg [SC_SHIFT-1:0] r_sc_slot;
   reg r_second;
   reg [LINE_IDX_W-1:0] r_bt_idx;
 
@@ -536,7 +543,7 @@ module aw_ptw #(
   always @(*) begin
     for (c = 0; c < CTX; c = c + 1) begin
       head_slot[c] = {c[AW_CTX_W-1:0], q_rd[c]};
-      head_need = q_flags[head_slot[c]][3] || q_flags[head_slot[c]][1];
+      head_need = q_flags[head_slot[c]][AW_FLAG_VISIT] || q_flags[head_slot[c]][AW_FLAG_TAIL];
       head_ready[c] = (q_fill[c] != {(QPTR_W + 1) {1'b0}}) &&
           (dead[c] || sched_abort[c] || !head_need ||
            ((entry_state[q_bt_idx[head_slot[c]]] != EN_PENDING) &&
@@ -574,7 +581,7 @@ module aw_ptw #(
   end
 
   wire [AW_CTX_W+QPTR_W-1:0] pick_slot = head_slot[pick_ctx];
-  wire pick_need = q_flags[pick_slot][3] || q_flags[pick_slot][1];
+  wire pick_need = q_flags[pick_slot][AW_FLAG_VISIT] || q_flags[pick_slot][AW_FLAG_TAIL];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -689,7 +696,7 @@ module aw_ptw #(
   // ---- Line reads ----
   aw_lib_fifo #(
       .WIDTH(RDQ_W),
-      .DEPTH(4)
+      .DEPTH(RDQ_DEPTH)
   ) u_rdq (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -704,7 +711,7 @@ module aw_ptw #(
 
   assign ptw_rd_valid  = rdq_valid;
   assign ptw_rd_addr   = {rdq_head[AW_CTX_W+1+:LINE_W], {(AW_BEAT_SHIFT) {1'b0}}};
-  assign ptw_rd_beats  = 5'd1;
+  assign ptw_rd_beats  = {{(AW_BEATS_W - 1) {1'b0}}, 1'b1};
   assign ptw_rd_ctx    = rdq_head[1+:AW_CTX_W];
   assign ptw_rd_urgent = rdq_head[0];
   assign ptw_rd_user   = {{(AW_USER_W - LINE_IDX_W) {1'b0}}, rdq_head[RDQ_W-1-:LINE_IDX_W]};
@@ -717,10 +724,10 @@ module aw_ptw #(
   reg [AW_PAGE_W-1:0] t1_page;
   reg [AW_IDX_W-1:0] t1_idx;
   reg [AW_COUNT_W-1:0] t1_count;
-  reg [3:0] t1_flags;
+  reg [AW_TOKEN_FLAGS_W-1:0] t1_flags;
   reg [LINE_IDX_W-1:0] t1_bt_idx;
   reg [LINE_IDX_W-1:0] t1_sc_idx;
-  reg [2:0] t1_sc_slot;
+  reg [SC_SHIFT-1:0] t1_sc_slot;
   reg t1_bt_failed;
   reg t1_sc_failed;
 
@@ -749,8 +756,8 @@ module aw_ptw #(
 
   wire [AW_DATA_W-1:0] t1_bt_line = entry_data[t1_bt_idx];
   wire [AW_DATA_W-1:0] t1_sc_line = entry_data[t1_sc_idx];
-  wire [31:0] t1_bt_entry = t1_bt_line[t1_page[3:0]*32+:32];
-  wire [63:0] t1_scales = t1_sc_line[t1_sc_slot*64+:64];
+  wire [AW_BT_ENTRY_W-1:0] t1_bt_entry = t1_bt_line[t1_page[BT_SHIFT-1:0]*AW_BT_ENTRY_W+:AW_BT_ENTRY_W];
+  wire [AW_SC_ENTRY_W-1:0] t1_scales = t1_sc_line[t1_sc_slot*AW_SC_ENTRY_W+:AW_SC_ENTRY_W];
 
   // ---- Back end ----
   wire fault_valid;
@@ -770,11 +777,11 @@ module aw_ptw #(
       .in_page        (t1_page),
       .in_idx         (t1_idx),
       .in_count       (t1_count),
-      .in_visit       (t1_flags[3]),
-      .in_last        (t1_flags[2]),
-      .in_tail        (t1_flags[1]),
-      .in_end         (t1_flags[0]),
-      .in_need        (t1_flags[3] || t1_flags[1]),
+      .in_visit       (t1_flags[AW_FLAG_VISIT]),
+      .in_last        (t1_flags[AW_FLAG_LAST]),
+      .in_tail        (t1_flags[AW_FLAG_TAIL]),
+      .in_end         (t1_flags[AW_FLAG_END]),
+      .in_need        (t1_flags[AW_FLAG_VISIT] || t1_flags[AW_FLAG_TAIL]),
       .in_head        (head[t1_ctx]),
       .in_bt_entry    (t1_bt_entry),
       .in_bt_failed   (t1_bt_failed),
@@ -841,6 +848,6 @@ module aw_ptw #(
   // Every line read is one beat, so the beat number and last flag carry
   // nothing here. The read queue depth is checked by the bound checker.
   wire ignored_unused = &{1'b0, fetch_rd_last, fetch_rd_beat, fetch_rd_user[AW_USER_W-1:LINE_IDX_W],
-      rdq_count, start_len_less[AW_TOKEN_W-1:0], start_slot_s1[2:0]};
+      rdq_count, start_len_less[AW_TOKEN_W-1:0], start_slot_s1[SC_SHIFT-1:0]};
 
 endmodule

@@ -59,7 +59,9 @@ module aw_ptw_xlate #(
   localparam CTX = AW_CTX_NUM;
   localparam PROD_W = AW_PPN_W + AW_KV_HEADS_W;
   localparam STAGES = 4;
-  localparam TOKEN_W = AW_CTX_W + AW_PAGE_W + AW_IDX_W + AW_COUNT_W + 4;
+  localparam TOKEN_W = AW_CTX_W + AW_PAGE_W + AW_IDX_W + AW_COUNT_W + AW_TOKEN_FLAGS_W;
+  localparam HEADS_LOW_W = 5;
+  localparam HEADS_HIGH_W = AW_KV_HEADS_W - HEADS_LOW_W;
 
   // ---- Ports ----
   input wire clk;
@@ -78,9 +80,9 @@ module aw_ptw_xlate #(
   input wire in_end;
   input wire in_need;
   input wire [AW_HEAD_W-1:0] in_head;
-  input wire [31:0] in_bt_entry;
+  input wire [AW_BT_ENTRY_W-1:0] in_bt_entry;
   input wire in_bt_failed;
-  input wire [63:0] in_scales;
+  input wire [AW_SC_ENTRY_W-1:0] in_scales;
   input wire in_sc_failed;
   output wire fault_valid;
   output wire [AW_CTX_W-1:0] fault_ctx;
@@ -120,7 +122,7 @@ module aw_ptw_xlate #(
   reg [AW_FAULT_W-1:0] fault_s1;
   reg [AW_PPN_W-1:0] ppn_s1;
   reg [AW_HEAD_W-1:0] head_s1;
-  reg [63:0] scales_s1;
+  reg [AW_SC_ENTRY_W-1:0] scales_s1;
 
   wire entry_valid = in_bt_entry[AW_BT_VALID_BIT];
   wire [AW_FAULT_W-1:0] in_fault = !in_need ? AW_FAULT_NONE :
@@ -145,17 +147,17 @@ module aw_ptw_xlate #(
   // ---- Stage 2: partial products of PPN x KV_HEADS ----
   reg [TOKEN_W-1:0] token_s2;
   reg [AW_FAULT_W-1:0] fault_s2;
-  reg [AW_PPN_W+4:0] product_low_s2;
-  reg [AW_PPN_W+3:0] product_high_s2;
+  reg [AW_PPN_W+HEADS_LOW_W-1:0] product_low_s2;
+  reg [AW_PPN_W+HEADS_HIGH_W-1:0] product_high_s2;
   reg [AW_HEAD_W-1:0] head_s2;
-  reg [63:0] scales_s2;
+  reg [AW_SC_ENTRY_W-1:0] scales_s2;
 
   always @(posedge clk) begin
     if (advance) begin
       token_s2        <= token_s1;
       fault_s2        <= fault_s1;
-      product_low_s2  <= ppn_s1 * csr_kv_heads[4:0];
-      product_high_s2 <= ppn_s1 * csr_kv_heads[8:5];
+      product_low_s2  <= ppn_s1 * csr_kv_heads[HEADS_LOW_W-1:0];
+      product_high_s2 <= ppn_s1 * csr_kv_heads[AW_KV_HEADS_W-1:HEADS_LOW_W];
       head_s2         <= head_s1;
       scales_s2       <= scales_s1;
     end
@@ -165,13 +167,13 @@ module aw_ptw_xlate #(
   reg [TOKEN_W-1:0] token_s3;
   reg [AW_FAULT_W-1:0] fault_s3;
   reg [PROD_W-1:0] index_s3;
-  reg [63:0] scales_s3;
+  reg [AW_SC_ENTRY_W-1:0] scales_s3;
 
   always @(posedge clk) begin
     if (advance) begin
       token_s3 <= token_s2;
       fault_s3 <= fault_s2;
-      index_s3  <= {4'd0, product_low_s2} + {product_high_s2, 5'd0} + {{(PROD_W - AW_HEAD_W) {1'b0}}, head_s2};
+      index_s3  <= {{HEADS_HIGH_W{1'b0}}, product_low_s2} + {product_high_s2, {HEADS_LOW_W{1'b0}}} + {{(PROD_W - AW_HEAD_W) {1'b0}}, head_s2};
       scales_s3 <= scales_s2;
     end
   end
@@ -201,7 +203,7 @@ module aw_ptw_xlate #(
   reg [TOKEN_W-1:0] token_s4;
   reg [AW_FAULT_W-1:0] fault_s4;
   reg [AW_ADDR_W-1:0] addr_s4;
-  reg [63:0] scales_s4;
+  reg [AW_SC_ENTRY_W-1:0] scales_s4;
 
   always @(posedge clk) begin
     if (advance) begin
@@ -212,8 +214,8 @@ module aw_ptw_xlate #(
       {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last, ptw_pg_tail,
        ptw_pg_end} <= token_s4;
       ptw_pg_fault <= fault_s4;
-      ptw_pg_addr <= ((fault_s4 == AW_FAULT_NONE) && (token_s4[3] || token_s4[1])) ? addr_s4 : {AW_ADDR_W{1'b0}};
-      if ((VARIANT == AW_VARIANT_I8) && (token_s4[3] || token_s4[1])) begin
+      ptw_pg_addr <= ((fault_s4 == AW_FAULT_NONE) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) ? addr_s4 : {AW_ADDR_W{1'b0}};
+      if ((VARIANT == AW_VARIANT_I8) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) begin
         ptw_pg_kscale <= scales_s4[AW_SC_K_LSB+:AW_FP_W];
         ptw_pg_vscale <= scales_s4[AW_SC_V_LSB+:AW_FP_W];
       end else begin
