@@ -113,15 +113,29 @@ module aw_append #(
   output wire [AW_CTX_NUM-1:0] append_ctx_busy;
   output wire [AW_CTX_NUM*AW_SAT_W-1:0] append_sat_count;
 
+  // ---- Source and counter widths ----
+  localparam SRC_BEAT_W = 3;
+  localparam SRC_COUNT_W = 4;
+  localparam PARTS_W = 2;
+  localparam WR_COUNT_W = 2;
+  localparam WD_DEPTH = 2;
+  localparam WD_COUNT_W = 2;
+  localparam [WD_COUNT_W:0] WD_ROOM = WD_DEPTH;
+  localparam BUF_ADDR_W = AW_CTX_W + SRC_BEAT_W + 1;
+  localparam BUF_DEPTH = 1 << BUF_ADDR_W;
+
+  // ---- 4 KiB boundary ----
+  localparam BOUNDARY_SHIFT = 12;
+  localparam LINE_W = BOUNDARY_SHIFT - AW_BEAT_SHIFT;
+  localparam [LINE_W-1:0] SPLIT_LINE = (1 << LINE_W) - AW_APSRC_BEATS;
+
   // ---- Variant shape ----
   localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
   localparam [AW_BEATS_W-1:0] ROW_BEATS = IS_I8 ? 2 : 4;
-  localparam [3:0] SRC_BEATS = AW_APSRC_BEATS;
-  localparam [3:0] WR_BEATS = IS_I8 ? 4'd4 : 4'd8;
-  localparam [AW_ADDR_W-1:0] V_OFFSET = IS_I8 ? 48'd8192 : 48'd16384;
+  localparam [SRC_COUNT_W-1:0] SRC_BEATS = AW_APSRC_BEATS;
+  localparam [SRC_COUNT_W-1:0] WR_BEATS = IS_I8 ? 4 : 8;
+  localparam [AW_ADDR_W-1:0] V_OFFSET = IS_I8 ? AW_HALF_BEATS_I8 * AW_BEAT_BYTES : AW_HALF_BEATS_B16 * AW_BEAT_BYTES;
   localparam ROW_SHIFT = IS_I8 ? 7 : 8;
-  localparam BUF_ADDR_W = 6;
-  localparam BUF_DEPTH = 64;
 
   // ---- Context states ----
   localparam ST_W = 3;
@@ -164,12 +178,12 @@ module aw_append #(
   reg [AW_CTX_NUM-1:0] tail_seen_q;
   reg [AW_CTX_NUM-1:0] err_src_pend_q;
   reg [AW_CTX_NUM-1:0] err_wr_pend_q;
-  reg [1:0] parts_left_q[0:AW_CTX_NUM-1];
-  reg [1:0] parts_out_q[0:AW_CTX_NUM-1];
-  reg [3:0] beats_got_q[0:AW_CTX_NUM-1];
+  reg [PARTS_W-1:0] parts_left_q[0:AW_CTX_NUM-1];
+  reg [PARTS_W-1:0] parts_out_q[0:AW_CTX_NUM-1];
+  reg [SRC_COUNT_W-1:0] beats_got_q[0:AW_CTX_NUM-1];
   reg [AW_ADDR_W-1:0] part_addr_q[0:AW_CTX_NUM-1];
-  reg [3:0] part_beats_q[0:AW_CTX_NUM-1];
-  reg [2:0] part_start_q[0:AW_CTX_NUM-1];
+  reg [SRC_COUNT_W-1:0] part_beats_q[0:AW_CTX_NUM-1];
+  reg [SRC_BEAT_W-1:0] part_start_q[0:AW_CTX_NUM-1];
   reg [AW_TOKEN_W-1:0] token_q[0:AW_CTX_NUM-1];
   reg [AW_ADDR_W-1:0] tail_addr_q[0:AW_CTX_NUM-1];
   reg [AW_IDX_W-1:0] tail_idx_q[0:AW_CTX_NUM-1];
@@ -181,9 +195,9 @@ module aw_append #(
   wire [AW_TOKEN_W-1:0] start_token = start_len_low - 1'b1;
 
   // The source is split where it meets a 4 KiB boundary.
-  wire [5:0] start_line = start_src[11:6];
-  wire start_split = (start_line > 6'd56);
-  wire [3:0] start_first = start_split ? (4'd0 - start_line[3:0]) : SRC_BEATS;
+  wire [LINE_W-1:0] start_line = start_src[BOUNDARY_SHIFT-1:AW_BEAT_SHIFT];
+  wire start_split = (start_line > SPLIT_LINE);
+  wire [SRC_COUNT_W-1:0] start_first = start_split ? ({SRC_COUNT_W{1'b0}} - start_line[SRC_COUNT_W-1:0]) : SRC_BEATS;
 
   // ==========================================================================
   // ---- Source read ----
@@ -193,7 +207,7 @@ module aw_append #(
   reg [AW_BEATS_W-1:0] rd_beats_q;
   reg [AW_CTX_W-1:0] rd_ctx_q;
   reg rd_urgent_q;
-  reg [2:0] rd_start_q;
+  reg [SRC_BEAT_W-1:0] rd_start_q;
 
   reg [AW_CTX_NUM-1:0] part_want;
   reg [AW_CTX_W-1:0] part_ctx;
@@ -236,11 +250,11 @@ module aw_append #(
   assign append_rd_beats  = rd_beats_q;
   assign append_rd_ctx    = rd_ctx_q;
   assign append_rd_urgent = rd_urgent_q;
-  assign append_rd_user   = {{(AW_USER_W - 3) {1'b0}}, rd_start_q};
+  assign append_rd_user   = {{(AW_USER_W - SRC_BEAT_W) {1'b0}}, rd_start_q};
 
   // ---- Returned beats ----
   wire beat_in = fetch_rd_valid;
-  wire [2:0] beat_line = fetch_rd_user[2:0] + fetch_rd_beat[2:0];
+  wire [SRC_BEAT_W-1:0] beat_line = fetch_rd_user[SRC_BEAT_W-1:0] + fetch_rd_beat[SRC_BEAT_W-1:0];
   wire [BUF_ADDR_W-1:0] beat_addr = {1'b0, fetch_rd_ctx, beat_line};
 
   // ==========================================================================
@@ -251,13 +265,13 @@ module aw_append #(
   // port over the write-data reads.
   reg eng_active_q;
   reg [AW_CTX_W-1:0] eng_ctx_q;
-  reg [3:0] eng_rd_q;
-  reg [1:0] eng_wr_q;
-  reg [3:0] eng_wd_q;
+  reg [SRC_COUNT_W-1:0] eng_rd_q;
+  reg [WR_COUNT_W-1:0] eng_wr_q;
+  reg [SRC_COUNT_W-1:0] eng_wd_q;
   reg buf_rd_pend_q;
   reg buf_rd_last_q;
 
-  wire [1:0] wd_count;
+  wire [WD_COUNT_W-1:0] wd_count;
   wire wd_push_ready;
   wire wd_pop_valid;
   wire [AW_DATA_W:0] wd_pop_data;
@@ -265,10 +279,10 @@ module aw_append #(
 
   wire quant_src_ready;
   wire read_room = IS_I8 ? (quant_src_ready && !buf_rd_pend_q) :
-      (({1'b0, wd_count} + {2'b00, buf_rd_pend_q}) < 3'd2);
+      (({1'b0, wd_count} + {{WD_COUNT_W{1'b0}}, buf_rd_pend_q}) < WD_ROOM);
   wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != SRC_BEATS) && read_room;
-  wire buf_rd_last = (eng_rd_q == ROW_BEATS[3:0] - 1'b1) || (eng_rd_q == WR_BEATS - 1'b1);
-  wire [BUF_ADDR_W-1:0] buf_rd_addr = {1'b0, eng_ctx_q, eng_rd_q[2:0]};
+  wire buf_rd_last = (eng_rd_q == ROW_BEATS[SRC_COUNT_W-1:0] - 1'b1) || (eng_rd_q == WR_BEATS - 1'b1);
+  wire [BUF_ADDR_W-1:0] buf_rd_addr = {1'b0, eng_ctx_q, eng_rd_q[SRC_BEAT_W-1:0]};
 
   aw_lib_ram_sp #(
       .WIDTH(AW_DATA_W),
@@ -297,7 +311,8 @@ module aw_append #(
   // ---- Write data queue ----
   // A row's data is offered only after its address has been taken, so the
   // write arbiter never sees data ahead of its burst.
-  wire [3:0] wd_allowed = (eng_wr_q == 2'd0) ? 4'd0 : (eng_wr_q == 2'd1) ? {1'b0, ROW_BEATS[2:0]} : WR_BEATS;
+  wire [SRC_COUNT_W-1:0] wd_allowed = (eng_wr_q == 2'd0) ? {SRC_COUNT_W{1'b0}} :
+      (eng_wr_q == 2'd1) ? ROW_BEATS[SRC_COUNT_W-1:0] : WR_BEATS;
   wire wd_open = eng_active_q && (eng_wd_q < wd_allowed);
 
   // In -I8 the quantizer takes the source beats and pushes the rows.
@@ -309,7 +324,7 @@ module aw_append #(
 
   aw_lib_fifo #(
       .WIDTH(AW_DATA_W + 1),
-      .DEPTH(2)
+      .DEPTH(WD_DEPTH)
   ) u_write_data (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -364,17 +379,17 @@ module aw_append #(
     if (!rst_n) begin
       eng_active_q <= 1'b0;
       eng_ctx_q    <= {AW_CTX_W{1'b0}};
-      eng_rd_q     <= 4'd0;
-      eng_wr_q     <= 2'd0;
-      eng_wd_q     <= 4'd0;
+      eng_rd_q     <= {SRC_COUNT_W{1'b0}};
+      eng_wr_q     <= {WR_COUNT_W{1'b0}};
+      eng_wd_q     <= {SRC_COUNT_W{1'b0}};
       wr_valid_q   <= 1'b0;
     end else begin
       if (eng_start) begin
         eng_active_q <= 1'b1;
         eng_ctx_q    <= queued_ctx;
-        eng_rd_q     <= 4'd0;
-        eng_wr_q     <= 2'd0;
-        eng_wd_q     <= 4'd0;
+        eng_rd_q     <= {SRC_COUNT_W{1'b0}};
+        eng_wr_q     <= {WR_COUNT_W{1'b0}};
+        eng_wd_q     <= {SRC_COUNT_W{1'b0}};
         wr_valid_q   <= 1'b1;
       end else begin
         if (buf_rd) begin
@@ -448,7 +463,7 @@ module aw_append #(
   // ---- Response order ----
   wire resp_pop_valid;
   wire [AW_CTX_W-1:0] resp_ctx;
-  wire [2:0] resp_count;
+  wire [AW_CTX_W:0] resp_count;
   reg resp_second_q;
   reg resp_err_q;
   wire resp_done = out_append_bresp_valid && resp_second_q;
@@ -542,9 +557,9 @@ module aw_append #(
       err_wr_pend_q  <= {AW_CTX_NUM{1'b0}};
       for (si = 0; si < AW_CTX_NUM; si = si + 1) begin
         state_q[si]      <= ST_IDLE;
-        parts_left_q[si] <= 2'd0;
-        parts_out_q[si]  <= 2'd0;
-        beats_got_q[si]  <= 4'd0;
+        parts_left_q[si] <= {PARTS_W{1'b0}};
+        parts_out_q[si]  <= {PARTS_W{1'b0}};
+        beats_got_q[si]  <= {SRC_COUNT_W{1'b0}};
       end
     end else begin
       for (si = 0; si < AW_CTX_NUM; si = si + 1) begin
@@ -621,7 +636,7 @@ module aw_append #(
           tail_seen_q[si]    <= 1'b0;
           err_src_pend_q[si] <= 1'b0;
           err_wr_pend_q[si]  <= 1'b0;
-          beats_got_q[si]    <= 4'd0;
+          beats_got_q[si]    <= {SRC_COUNT_W{1'b0}};
           if (start_append) begin
             state_q[si]      <= ST_READ;
             src_done_q[si]   <= 1'b0;
@@ -642,12 +657,14 @@ module aw_append #(
       if (csr_start_valid && (csr_start_ctx == fi[AW_CTX_W-1:0])) begin
         part_addr_q[fi]  <= start_src;
         part_beats_q[fi] <= start_first;
-        part_start_q[fi] <= 3'd0;
+        part_start_q[fi] <= {SRC_BEAT_W{1'b0}};
         token_q[fi]      <= start_token;
       end else if (part_load && (part_ctx == fi[AW_CTX_W-1:0])) begin
-        part_addr_q[fi]  <= {part_addr_q[fi][AW_ADDR_W-1:12] + 1'b1, 12'h000};
+        part_addr_q[fi] <= {
+          part_addr_q[fi][AW_ADDR_W-1:BOUNDARY_SHIFT] + 1'b1, {BOUNDARY_SHIFT{1'b0}}
+        };
         part_beats_q[fi] <= SRC_BEATS - part_beats_q[fi];
-        part_start_q[fi] <= part_beats_q[fi][2:0];
+        part_start_q[fi] <= part_beats_q[fi][SRC_BEAT_W-1:0];
       end
       if (ptw_tail_valid && (ptw_tail_ctx == fi[AW_CTX_W-1:0])) begin
         tail_addr_q[fi] <= ptw_tail_addr;
@@ -681,7 +698,7 @@ module aw_append #(
 
   // ---- Unused inputs ----
   // Only the -I8 quantizer reads the scales.
-  wire unused_inputs = &{1'b0, ptw_tail_kscale, ptw_tail_vscale, fetch_rd_user[AW_USER_W-1:3],
-                         fetch_rd_beat[AW_BEAT_IDX_W-1:3], resp_pop_valid, resp_count, wd_push_ready};
+  wire unused_inputs = &{1'b0, ptw_tail_kscale, ptw_tail_vscale, fetch_rd_user[AW_USER_W-1:SRC_BEAT_W],
+                         fetch_rd_beat[AW_BEAT_IDX_W-1:SRC_BEAT_W], resp_pop_valid, resp_count, wd_push_ready};
 
 endmodule

@@ -25,6 +25,7 @@ module aw_append_quant (
 );
 
   `include "aw_params.vh"
+  `include "aw_arith.vh"
 
   // ---- Ports ----
   input wire clk;
@@ -48,19 +49,30 @@ module aw_append_quant (
   output wire [AW_CTX_NUM*AW_SAT_W-1:0] sat_count;
 
   localparam LANES = 8;
-  localparam SIG_W = 24;
-  localparam REM_W = 25;
-  localparam QUOT_W = 26;
+  localparam LANE_COUNT_W = 4;
+  localparam GROUP_W = 2;
+  localparam GROUP_BITS = LANES * AW_BF16_W;
+  localparam SLOT_W = GROUP_W + 1;
+  localparam OUT_BEAT_W = 2;
+  localparam QUANT_W = 8;
+  localparam SIG_W = AW_FP32_FRAC_W + 1;
+  localparam REM_W = SIG_W + 1;
+  localparam QUOT_W = SIG_W + 2;
+  localparam COUNT_W = 5;
   localparam EXP_W = 10;
   localparam PROD_W = 32;
-  localparam ESUM_W = 9;
+  localparam SHIFT_W = 4;
+  localparam ESUM_W = AW_FP32_EXP_W + 1;
+
+  // ---- FP32 and BF16 sign bits ----
+  localparam FP_SIGN = AW_FP32_W - 1;
+  localparam BF_SIGN = AW_BF16_W - 1;
 
   // Exponent sums x_exp + r_exp that decide the element result
   localparam [ESUM_W-1:0] ESUM_ROUND_LO = 9'd252;
   localparam [ESUM_W-1:0] ESUM_SAT = 9'd261;
 
-  localparam [AW_FP_W-1:0] FP_QNAN = 32'h7FC0_0000;
-  localparam [7:0] QMAX = 8'd127;
+  localparam [QUANT_W-1:0] QMAX = 127;
 
   // ---- Divider states ----
   localparam DV_W = 3;
@@ -161,11 +173,11 @@ module aw_append_quant (
   reg [SIG_W-1:0] dv_sig_q;
   reg [REM_W-1:0] dv_rem_q;
   reg [QUOT_W-1:0] dv_quot_q;
-  reg [4:0] dv_count_q;
+  reg [COUNT_W-1:0] dv_count_q;
 
   wire [AW_FP_W-1:0] dv_operand = dv_half_q ? vvalue_q[dv_ctx_q] : kvalue_q[dv_ctx_q];
-  wire [7:0] op_exp = dv_operand[30:23];
-  wire [22:0] op_frac = dv_operand[22:0];
+  wire [AW_FP32_EXP_W-1:0] op_exp = dv_operand[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+  wire [AW_FP32_FRAC_W-1:0] op_frac = dv_operand[AW_FP32_FRAC_W-1:0];
   wire op_nan = (&op_exp) && (|op_frac);
   wire op_inf = (&op_exp) && !(|op_frac);
   wire op_zero = !(|op_exp) && !(|op_frac);
@@ -179,7 +191,7 @@ module aw_append_quant (
       dv_state_q <= DV_IDLE;
       dv_ctx_q   <= {AW_CTX_W{1'b0}};
       dv_half_q  <= 1'b0;
-      dv_count_q <= 5'd0;
+      dv_count_q <= {COUNT_W{1'b0}};
     end else if (dv_abort) begin
       dv_state_q <= DV_IDLE;
     end else begin
@@ -192,7 +204,7 @@ module aw_append_quant (
           end
         end
         DV_LOAD: begin
-          dv_count_q <= 5'd0;
+          dv_count_q <= {COUNT_W{1'b0}};
           if (op_nan || op_inf || op_zero) begin
             dv_state_q <= DV_ROUND;
           end else if (op_subnormal) begin
@@ -208,7 +220,7 @@ module aw_append_quant (
         end
         DV_DIV: begin
           dv_count_q <= dv_count_q + 1'b1;
-          if (dv_count_q == QUOT_W[4:0] - 1'b1) begin
+          if (dv_count_q == QUOT_W[COUNT_W-1:0] - 1'b1) begin
             dv_state_q <= DV_ROUND;
           end
         end
@@ -230,13 +242,16 @@ module aw_append_quant (
   always @(posedge clk) begin
     case (dv_state_q)
       DV_LOAD: begin
-        dv_sign_q          <= dv_operand[31];
-        dv_special_q       <= op_nan || op_inf || op_zero;
-        dv_special_value_q <= op_nan ? FP_QNAN : {dv_operand[31], op_inf ? 31'd0 : {8'hFF, 23'd0}};
-        dv_sig_q           <= {!op_subnormal, op_frac};
-        dv_exp_q           <= op_subnormal ? -10'sd126 : ($signed({2'b00, op_exp}) - 10'sd127);
-        dv_rem_q           <= {2'b01, 23'd0};
-        dv_quot_q          <= {QUOT_W{1'b0}};
+        dv_sign_q <= dv_operand[FP_SIGN];
+        dv_special_q <= op_nan || op_inf || op_zero;
+        dv_special_value_q <= op_nan ? AW_FP32_QNAN :
+            {dv_operand[FP_SIGN], op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]};
+        dv_sig_q <= {!op_subnormal, op_frac};
+        dv_exp_q <= op_subnormal ? -10'sd126 : ($signed(
+            {{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}
+        ) - 10'sd127);
+        dv_rem_q <= {2'b01, {AW_FP32_FRAC_W{1'b0}}};
+        dv_quot_q <= {QUOT_W{1'b0}};
       end
       DV_NORM: begin
         if (!dv_sig_q[SIG_W-1]) begin
@@ -261,30 +276,30 @@ module aw_append_quant (
   wire quot_sticky = (quot_one && dv_quot_q[0]) || (|dv_rem_q);
   wire signed [EXP_W-1:0] result_exp = (quot_one ? 10'sd127 : 10'sd126) - dv_exp_q;
 
-  reg [30:0] result_mag;
+  reg [FP_SIGN-1:0] result_mag;
   reg result_guard;
   reg result_sticky;
 
   always @(*) begin
     if (result_exp >= 10'sd1) begin
-      result_mag    = {result_exp[7:0], quot_sig[SIG_W-2:0]};
+      result_mag    = {result_exp[AW_FP32_EXP_W-1:0], quot_sig[SIG_W-2:0]};
       result_guard  = quot_guard;
       result_sticky = quot_sticky;
     end else if (result_exp == 10'sd0) begin
-      result_mag    = {8'd0, quot_sig[SIG_W-1:1]};
+      result_mag    = {{AW_FP32_EXP_W{1'b0}}, quot_sig[SIG_W-1:1]};
       result_guard  = quot_sig[0];
       result_sticky = quot_guard || quot_sticky;
     end else begin
-      result_mag    = {9'd0, quot_sig[SIG_W-1:2]};
+      result_mag    = {{(AW_FP32_EXP_W + 1) {1'b0}}, quot_sig[SIG_W-1:2]};
       result_guard  = quot_sig[1];
       result_sticky = quot_sig[0] || quot_guard || quot_sticky;
     end
   end
 
-  wire [30:0] rounded_mag = result_mag + {30'd0, result_guard && (result_sticky || result_mag[0])};
+  wire [FP_SIGN-1:0] rounded_mag = result_mag + {{(FP_SIGN - 1) {1'b0}}, result_guard && (result_sticky || result_mag[0])};
 
   assign dv_result = dv_special_q ? dv_special_value_q :
-      (result_exp >= 10'sd255) ? {dv_sign_q, 8'hFF, 23'd0} : {dv_sign_q, rounded_mag};
+      (result_exp >= 10'sd255) ? {dv_sign_q, AW_FP32_POS_INF[FP_SIGN-1:0]} : {dv_sign_q, rounded_mag};
 
   // ==========================================================================
   // ---- Element issue ----
@@ -292,32 +307,32 @@ module aw_append_quant (
   // A source beat of 32 elements is taken in four groups of eight. Two
   // source beats make one 64-byte write beat, and beats 2 and 3 are the V row.
   reg [AW_CTX_W-1:0] run_ctx_q;
-  reg [1:0] out_beat_q;
+  reg [OUT_BEAT_W-1:0] out_beat_q;
   reg half_q;
-  reg [1:0] group_q;
+  reg [GROUP_W-1:0] group_q;
   reg src_full_q;
   reg [AW_DATA_W-1:0] src_q;
   reg out_full_q;
   reg s1_valid_q;
   reg s2_valid_q;
 
-  wire first_group = !half_q && (group_q == 2'd0);
-  wire last_group = (group_q == 2'd3);
+  wire first_group = !half_q && (group_q == {GROUP_W{1'b0}});
+  wire last_group = (group_q == {GROUP_W{1'b1}});
   wire issue = src_full_q && !(first_group && (s1_valid_q || s2_valid_q || out_full_q));
   wire wd_fire = out_full_q && wd_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_ctx_q  <= {AW_CTX_W{1'b0}};
-      out_beat_q <= 2'd0;
+      out_beat_q <= {OUT_BEAT_W{1'b0}};
       half_q     <= 1'b0;
-      group_q    <= 2'd0;
+      group_q    <= {GROUP_W{1'b0}};
       src_full_q <= 1'b0;
     end else if (run_start) begin
       run_ctx_q  <= run_ctx;
-      out_beat_q <= 2'd0;
+      out_beat_q <= {OUT_BEAT_W{1'b0}};
       half_q     <= 1'b0;
-      group_q    <= 2'd0;
+      group_q    <= {GROUP_W{1'b0}};
       src_full_q <= 1'b0;
     end else begin
       if (src_valid) begin
@@ -345,15 +360,15 @@ module aw_append_quant (
 
   assign src_ready = !src_full_q;
 
-  wire [127:0] group_data = src_q[group_q*128+:128];
+  wire [GROUP_BITS-1:0] group_data = src_q[group_q*GROUP_BITS+:GROUP_BITS];
   wire [AW_FP_W-1:0] recip = out_beat_q[1] ? vvalue_q[run_ctx_q] : kvalue_q[run_ctx_q];
 
   // ==========================================================================
   // ---- Stage 1 : operands ----
   // ==========================================================================
-  reg [127:0] group_s1;
+  reg [GROUP_BITS-1:0] group_s1;
   reg [AW_FP_W-1:0] recip_s1;
-  reg [2:0] slot_s1;
+  reg [SLOT_W-1:0] slot_s1;
   reg final_s1;
 
   always @(posedge clk) begin
@@ -361,20 +376,21 @@ module aw_append_quant (
       group_s1 <= group_data;
       recip_s1 <= recip;
       slot_s1  <= {half_q, group_q};
-      final_s1 <= half_q && last_group && (out_beat_q == 2'd3);
+      final_s1 <= half_q && last_group && (out_beat_q == {OUT_BEAT_W{1'b1}});
     end
   end
 
   // ==========================================================================
   // ---- Stage 2 : exact product ----
   // ==========================================================================
-  wire [7:0] r_exp = recip_s1[30:23];
+  wire [AW_FP32_EXP_W-1:0] r_exp = recip_s1[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+  wire [AW_FP32_FRAC_W-1:0] r_frac = recip_s1[AW_FP32_FRAC_W-1:0];
   wire r_hidden = |r_exp;
-  wire r_nan = (&r_exp) && (|recip_s1[22:0]);
-  wire r_inf = (&r_exp) && !(|recip_s1[22:0]);
-  wire r_zero = !r_hidden && !(|recip_s1[22:0]);
-  wire [SIG_W-1:0] r_sig = {r_hidden, recip_s1[22:0]};
-  wire [7:0] r_exp_eff = r_hidden ? r_exp : 8'd1;
+  wire r_nan = (&r_exp) && (|r_frac);
+  wire r_inf = (&r_exp) && !(|r_frac);
+  wire r_zero = !r_hidden && !(|r_frac);
+  wire [SIG_W-1:0] r_sig = {r_hidden, r_frac};
+  wire [AW_FP32_EXP_W-1:0] r_exp_eff = r_hidden ? r_exp : {{(AW_FP32_EXP_W - 1) {1'b0}}, 1'b1};
 
   reg [PROD_W-1:0] lane_prod[0:LANES-1];
   reg [ESUM_W-1:0] lane_esum[0:LANES-1];
@@ -382,7 +398,7 @@ module aw_append_quant (
   reg [LANES-1:0] lane_zero;
   reg [LANES-1:0] lane_nan;
   reg [LANES-1:0] lane_inf;
-  reg [15:0] x;
+  reg [AW_BF16_W-1:0] x;
   reg x_nan;
   reg x_inf;
   reg x_zero;
@@ -390,16 +406,17 @@ module aw_append_quant (
   // A zero or subnormal x wins over every r, then a NaN r, then inf x 0.
   always @(*) begin
     for (li = 0; li < LANES; li = li + 1) begin
-      x             = group_s1[li*16+:16];
-      x_nan         = (&x[14:7]) && (|x[6:0]);
-      x_inf         = (&x[14:7]) && !(|x[6:0]);
-      x_zero        = !(|x[14:7]);
-      lane_prod[li] = {24'd0, 1'b1, x[6:0]} * {8'd0, r_sig};
-      lane_esum[li] = {1'b0, x[14:7]} + {1'b0, r_exp_eff};
-      lane_sign[li] = x[15] ^ recip_s1[31];
+      x = group_s1[li*AW_BF16_W+:AW_BF16_W];
+      x_nan = (&x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]) && (|x[AW_BF16_FRAC_W-1:0]);
+      x_inf = (&x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]) && !(|x[AW_BF16_FRAC_W-1:0]);
+      x_zero = !(|x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]);
+      lane_prod[li] = {{(PROD_W - AW_BF16_FRAC_W - 1) {1'b0}}, 1'b1, x[AW_BF16_FRAC_W-1:0]} *
+          {{(PROD_W - SIG_W) {1'b0}}, r_sig};
+      lane_esum[li] = {1'b0, x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]} + {1'b0, r_exp_eff};
+      lane_sign[li] = x[BF_SIGN] ^ recip_s1[FP_SIGN];
       lane_zero[li] = !x_nan && (x_zero || (r_zero && !x_inf && !r_nan));
-      lane_nan[li]  = x_nan || (!x_zero && (r_nan || (x_inf && r_zero)));
-      lane_inf[li]  = !x_nan && !x_zero && !r_nan && (x_inf || r_inf) && !(x_inf && r_zero);
+      lane_nan[li] = x_nan || (!x_zero && (r_nan || (x_inf && r_zero)));
+      lane_inf[li] = !x_nan && !x_zero && !r_nan && (x_inf || r_inf) && !(x_inf && r_zero);
     end
   end
 
@@ -409,7 +426,7 @@ module aw_append_quant (
   reg [LANES-1:0] zero_s2;
   reg [LANES-1:0] nan_s2;
   reg [LANES-1:0] inf_s2;
-  reg [2:0] slot_s2;
+  reg [SLOT_W-1:0] slot_s2;
   reg final_s2;
 
   always @(posedge clk) begin
@@ -444,28 +461,29 @@ module aw_append_quant (
   // 261 or more is at least 128 and a sum of 251 or less is below one half.
   // The window between keeps eight integer bits after a left shift of
   // esum - 252.
-  reg [7:0] value[0:LANES-1];
+  reg [QUANT_W-1:0] value[0:LANES-1];
   reg [LANES-1:0] sat;
-  reg [PROD_W+7:0] shifted;
-  reg [8:0] rounded;
-  reg [6:0] magnitude;
-  reg [3:0] shift;
+  reg [PROD_W+QUANT_W-1:0] shifted;
+  reg [QUANT_W:0] rounded;
+  reg [QUANT_W-2:0] magnitude;
+  reg [SHIFT_W-1:0] shift;
 
   always @(*) begin
     for (li = 0; li < LANES; li = li + 1) begin
-      shift     = esum_s2[li][3:0] - ESUM_ROUND_LO[3:0];
-      shifted   = {8'd0, prod_s2[li]} << shift;
-      rounded   = {1'b0, shifted[39:32]} + {8'd0, shifted[31] && ((|shifted[30:0]) || shifted[32])};
-      magnitude = rounded[6:0];
-      sat[li]   = 1'b0;
+      shift = esum_s2[li][SHIFT_W-1:0] - ESUM_ROUND_LO[SHIFT_W-1:0];
+      shifted = {{QUANT_W{1'b0}}, prod_s2[li]} << shift;
+      rounded   = {1'b0, shifted[PROD_W+:QUANT_W]} +
+          {{QUANT_W{1'b0}}, shifted[PROD_W-1] && ((|shifted[PROD_W-2:0]) || shifted[PROD_W])};
+      magnitude = rounded[QUANT_W-2:0];
+      sat[li] = 1'b0;
       if (zero_s2[li] || nan_s2[li] || (esum_s2[li] < ESUM_ROUND_LO)) begin
-        magnitude = 7'd0;
+        magnitude = {(QUANT_W - 1) {1'b0}};
         sat[li]   = nan_s2[li];
       end else if (inf_s2[li] || (esum_s2[li] >= ESUM_SAT) || (rounded > {1'b0, QMAX})) begin
-        magnitude = QMAX[6:0];
+        magnitude = QMAX[QUANT_W-2:0];
         sat[li]   = 1'b1;
       end
-      value[li] = sign_s2[li] ? (8'd0 - {1'b0, magnitude}) : {1'b0, magnitude};
+      value[li] = sign_s2[li] ? ({QUANT_W{1'b0}} - {1'b0, magnitude}) : {1'b0, magnitude};
     end
   end
 
@@ -476,7 +494,7 @@ module aw_append_quant (
   always @(posedge clk) begin
     if (s2_valid_q) begin
       for (li = 0; li < LANES; li = li + 1) begin
-        out_q[(slot_s2*LANES+li)*8+:8] <= value[li];
+        out_q[(slot_s2*LANES+li)*QUANT_W+:QUANT_W] <= value[li];
       end
     end
   end
@@ -489,7 +507,7 @@ module aw_append_quant (
     end else begin
       sat_s3   <= s2_valid_q ? sat : {LANES{1'b0}};
       final_s3 <= s2_valid_q && final_s2;
-      if (s2_valid_q && (slot_s2 == 3'd7)) begin
+      if (s2_valid_q && (slot_s2 == {SLOT_W{1'b1}})) begin
         out_full_q <= 1'b1;
       end else if (wd_fire) begin
         out_full_q <= 1'b0;
@@ -506,16 +524,16 @@ module aw_append_quant (
   // ==========================================================================
   reg [AW_SAT_W-1:0] count_q;
   reg [AW_SAT_W-1:0] sat_q[0:AW_CTX_NUM-1];
-  reg [3:0] sat_lanes;
+  reg [LANE_COUNT_W-1:0] sat_lanes;
 
   always @(*) begin
-    sat_lanes = 4'd0;
+    sat_lanes = {LANE_COUNT_W{1'b0}};
     for (li = 0; li < LANES; li = li + 1) begin
-      sat_lanes = sat_lanes + {3'd0, sat_s3[li]};
+      sat_lanes = sat_lanes + {{(LANE_COUNT_W - 1) {1'b0}}, sat_s3[li]};
     end
   end
 
-  wire [AW_SAT_W-1:0] count_next = count_q + {{(AW_SAT_W - 4) {1'b0}}, sat_lanes};
+  wire [AW_SAT_W-1:0] count_next = count_q + {{(AW_SAT_W - LANE_COUNT_W) {1'b0}}, sat_lanes};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
