@@ -17,33 +17,39 @@ module aw_fp_bf16_mul (
   output reg [AW_FP32_W-1:0] product;
 
   // ---- Unpack ----------------------------------------------------------------
-  wire [7:0] exponent_a = a[14:7];
-  wire [7:0] exponent_b = b[14:7];
+  localparam BF_SIGN = AW_BF16_W - 1;
+  localparam PRODUCT_W = 2 * (AW_BF16_FRAC_W + 1);
+  localparam BIASED_W = AW_FP32_EXP_W + 2;
+
+  wire [AW_FP32_EXP_W-1:0] exponent_a = a[AW_BF16_FRAC_W+:AW_FP32_EXP_W];
+  wire [AW_FP32_EXP_W-1:0] exponent_b = b[AW_BF16_FRAC_W+:AW_FP32_EXP_W];
   wire zero_a = ~|exponent_a;
   wire zero_b = ~|exponent_b;
-  wire inf_a = (&exponent_a) & ~|a[6:0];
-  wire inf_b = (&exponent_b) & ~|b[6:0];
-  wire nan_a = (&exponent_a) & (|a[6:0]);
-  wire nan_b = (&exponent_b) & (|b[6:0]);
-  wire sign = a[15] ^ b[15];
+  wire inf_a = (&exponent_a) & ~|a[AW_BF16_FRAC_W-1:0];
+  wire inf_b = (&exponent_b) & ~|b[AW_BF16_FRAC_W-1:0];
+  wire nan_a = (&exponent_a) & (|a[AW_BF16_FRAC_W-1:0]);
+  wire nan_b = (&exponent_b) & (|b[AW_BF16_FRAC_W-1:0]);
+  wire sign = a[BF_SIGN] ^ b[BF_SIGN];
 
   // ---- Multiply --------------------------------------------------------------
-  wire [15:0] mantissa_product = {1'b1, a[6:0]} * {1'b1, b[6:0]};
-  wire carry = mantissa_product[15];
-  wire [AW_FP32_FRAC_W-1:0] fraction = carry ? {mantissa_product[14:0], 8'd0} :
-                                               {mantissa_product[13:0], 9'd0};
+  wire [PRODUCT_W-1:0] mantissa_product = {1'b1, a[AW_BF16_FRAC_W-1:0]} * {1'b1, b[AW_BF16_FRAC_W-1:0]};
+  wire carry = mantissa_product[PRODUCT_W-1];
+  wire [AW_FP32_FRAC_W-1:0] fraction = carry ?
+      {mantissa_product[PRODUCT_W-2:0], {(AW_FP32_FRAC_W - PRODUCT_W + 1) {1'b0}}} :
+      {mantissa_product[PRODUCT_W-3:0], {(AW_FP32_FRAC_W - PRODUCT_W + 2) {1'b0}}};
 
   // Biased exponent as a 10-bit two's complement value
-  wire [9:0] exponent = {2'd0, exponent_a} + {2'd0, exponent_b} + {9'd0, carry} - 10'd127;
-  wire overflow = ~exponent[9] & (exponent[8] | (&exponent[7:0]));
-  wire underflow = exponent[9] | ~|exponent;
+  wire [BIASED_W-1:0] exponent = {2'd0, exponent_a} + {2'd0, exponent_b} + {{(BIASED_W - 1) {1'b0}}, carry} -
+      {2'd0, AW_FP32_BIAS};
+  wire overflow = ~exponent[BIASED_W-1] & (exponent[AW_FP32_EXP_W] | (&exponent[AW_FP32_EXP_W-1:0]));
+  wire underflow = exponent[BIASED_W-1] | ~|exponent;
 
   // ---- Result ----------------------------------------------------------------
   always @(posedge clk) begin
     if (nan_a | nan_b | (inf_a & zero_b) | (zero_a & inf_b)) product <= AW_FP32_QNAN;
-    else if (inf_a | inf_b | overflow) product <= {sign, AW_FP32_POS_INF[30:0]};
-    else if (zero_a | zero_b | underflow) product <= {sign, 31'd0};
-    else product <= {sign, exponent[7:0], fraction};
+    else if (inf_a | inf_b | overflow) product <= {sign, AW_FP32_POS_INF[AW_FP32_W-2:0]};
+    else if (zero_a | zero_b | underflow) product <= {sign, {(AW_FP32_W - 1) {1'b0}}};
+    else product <= {sign, exponent[AW_FP32_EXP_W-1:0], fraction};
   end
 
 endmodule

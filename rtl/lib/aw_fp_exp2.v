@@ -16,8 +16,12 @@ module aw_fp_exp2 (
   output reg [AW_FP32_W-1:0] result;
 
   // Fixed-point argument: 8 integer bits (two's complement) and 24 fraction bits
+  localparam FIX_INT_W = 8;
   localparam FIX_FRAC_W = 24;
-  localparam FIX_W = 8 + FIX_FRAC_W;
+  localparam FIX_W = FIX_INT_W + FIX_FRAC_W;
+  localparam SHIFT_W = 5;
+  localparam BIASED_W = AW_FP32_EXP_W + 2;
+  localparam FP_SIGN = AW_FP32_W - 1;
   localparam INDEX_W = 6;
   localparam DELTA_W = FIX_FRAC_W - INDEX_W;
   localparam DELTA_HI_W = 12;
@@ -25,29 +29,29 @@ module aw_fp_exp2 (
   localparam SUM_W = AW_EXP2_A_W + 1;
 
   // Biased exponents of 64 and 128
-  localparam [7:0] EXP_64 = 8'd133;
-  localparam [7:0] EXP_128 = 8'd134;
+  localparam [AW_FP32_EXP_W-1:0] EXP_64 = 8'd133;
+  localparam [AW_FP32_EXP_W-1:0] EXP_128 = 8'd134;
 
   // ==========================================================================
   // Stage 1 : convert |x| to fixed point
   // ==========================================================================
-  wire [      7:0] exponent = x[30:23];
-  wire             nan = (&exponent) & (|x[22:0]);
-  wire             big = exponent >= EXP_128;
-  wire [      7:0] shift = EXP_64 - exponent;
+  wire [AW_FP32_EXP_W-1:0] exponent = x[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+  wire nan = (&exponent) & (|x[AW_FP32_FRAC_W-1:0]);
+  wire big = exponent >= EXP_128;
+  wire [AW_FP32_EXP_W-1:0] shift = EXP_64 - exponent;
 
   // Truncation drops bits only when |x| < 1, costing at most 2^-24 in x
-  wire [FIX_W-2:0] aligned = {1'b1, x[22:0], 7'd0} >> shift[4:0];
-  wire             in_range = (exponent != 8'd0) & ~big & ~|shift[7:5];
+  wire [FIX_W-2:0] aligned = {1'b1, x[AW_FP32_FRAC_W-1:0], {(FIX_W - 2 - AW_FP32_FRAC_W) {1'b0}}} >> shift[SHIFT_W-1:0];
+  wire in_range = (exponent != {AW_FP32_EXP_W{1'b0}}) & ~big & ~|shift[AW_FP32_EXP_W-1:SHIFT_W];
 
-  reg  [FIX_W-2:0] magnitude_s1;
-  reg              sign_s1;
-  reg              nan_s1;
-  reg              big_s1;
+  reg [FIX_W-2:0] magnitude_s1;
+  reg sign_s1;
+  reg nan_s1;
+  reg big_s1;
 
   always @(posedge clk) begin
     magnitude_s1 <= in_range ? aligned : {(FIX_W - 1) {1'b0}};
-    sign_s1      <= x[31];
+    sign_s1      <= x[FP_SIGN];
     nan_s1       <= nan;
     big_s1       <= big;
   end
@@ -76,7 +80,7 @@ module aw_fp_exp2 (
   reg  [   AW_EXP2_B_W-1:0] b_s3;
   reg  [   AW_EXP2_C_W-1:0] c_s3;
   reg  [       DELTA_W-1:0] delta_s3;
-  reg  [               7:0] integer_s3;
+  reg  [     FIX_INT_W-1:0] integer_s3;
   reg                       nan_s3;
   reg                       overflow_s3;
   reg                       underflow_s3;
@@ -88,7 +92,7 @@ module aw_fp_exp2 (
     nan_s3 <= nan_s2;
     overflow_s3 <= overflow_s2;
     // Integer part below -126 leaves 2^x under the smallest normal
-    underflow_s3 <= underflow_s2 | (fixed_s2[FIX_W-1] & (fixed_s2[FIX_W-2:FIX_FRAC_W] <= 7'h01));
+    underflow_s3 <= underflow_s2 | (fixed_s2[FIX_W-1] & (fixed_s2[FIX_W-2:FIX_FRAC_W] <= {{(FIX_INT_W - 2) {1'b0}}, 1'b1}));
   end
 
   // ==========================================================================
@@ -103,7 +107,7 @@ module aw_fp_exp2 (
   reg  [           AW_EXP2_B_W-1:0] b_s4;
   reg  [           AW_EXP2_C_W-1:0] curve_s4;
   reg  [               DELTA_W-1:0] delta_s4;
-  reg  [                       7:0] integer_s4;
+  reg  [             FIX_INT_W-1:0] integer_s4;
   reg                               nan_s4;
   reg                               overflow_s4;
   reg                               underflow_s4;
@@ -122,7 +126,7 @@ module aw_fp_exp2 (
   reg [AW_EXP2_A_W-1:0] a_s5;
   reg [    SLOPE_W-1:0] slope_s5;
   reg [    DELTA_W-1:0] delta_s5;
-  reg [            7:0] integer_s5;
+  reg [  FIX_INT_W-1:0] integer_s5;
   reg                   nan_s5;
   reg                   overflow_s5;
   reg                   underflow_s5;
@@ -144,7 +148,7 @@ module aw_fp_exp2 (
 
   reg  [    AW_EXP2_A_W-1:0] a_s6;
   reg  [        SLOPE_W-1:0] rise_s6;
-  reg  [                7:0] integer_s6;
+  reg  [      FIX_INT_W-1:0] integer_s6;
   reg                        nan_s6;
   reg                        overflow_s6;
   reg                        underflow_s6;
@@ -158,11 +162,11 @@ module aw_fp_exp2 (
     underflow_s6 <= underflow_s5;
   end
 
-  reg [SUM_W-1:0] power_s7;
-  reg [      7:0] integer_s7;
-  reg             nan_s7;
-  reg             overflow_s7;
-  reg             underflow_s7;
+  reg [    SUM_W-1:0] power_s7;
+  reg [FIX_INT_W-1:0] integer_s7;
+  reg                 nan_s7;
+  reg                 overflow_s7;
+  reg                 underflow_s7;
 
   always @(posedge clk) begin
     power_s7     <= {1'b0, a_s6} + {{(SUM_W - SLOPE_W) {1'b0}}, rise_s6};
@@ -185,16 +189,18 @@ module aw_fp_exp2 (
   wire round_up = guard & (sticky | mantissa[0]);
   wire [MANT_W:0] rounded = {1'b0, mantissa} + {{MANT_W{1'b0}}, round_up};
   wire carry = at_two | rounded[MANT_W];
-  wire [22:0] fraction = at_two ? 23'd0 : rounded[AW_FP32_FRAC_W-1:0];
+  wire [AW_FP32_FRAC_W-1:0] fraction = at_two ? {AW_FP32_FRAC_W{1'b0}} : rounded[AW_FP32_FRAC_W-1:0];
 
-  wire [9:0] biased = {{2{integer_s7[7]}}, integer_s7} + {2'd0, AW_FP32_BIAS} + {9'd0, carry};
-  wire overflow = overflow_s7 | (~biased[9] & (biased[8] | (&biased[7:0])));
+  wire [BIASED_W-1:0] biased = {{2{integer_s7[FIX_INT_W-1]}}, integer_s7} + {2'd0, AW_FP32_BIAS} +
+      {{(BIASED_W - 1) {1'b0}}, carry};
+  wire overflow = overflow_s7 |
+      (~biased[BIASED_W-1] & (biased[AW_FP32_EXP_W] | (&biased[AW_FP32_EXP_W-1:0])));
 
   always @(posedge clk) begin
     if (nan_s7) result <= AW_FP32_QNAN;
-    else if (underflow_s7) result <= 32'd0;
+    else if (underflow_s7) result <= {AW_FP32_W{1'b0}};
     else if (overflow) result <= AW_FP32_POS_INF;
-    else result <= {1'b0, biased[7:0], fraction};
+    else result <= {1'b0, biased[AW_FP32_EXP_W-1:0], fraction};
   end
 
 endmodule

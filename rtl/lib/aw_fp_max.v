@@ -15,8 +15,8 @@ module aw_fp_max (
   output wire [AW_FP32_W-1:0] result;
 
   // ---- Flush subnormals ------------------------------------------------------
-  wire [AW_FP32_W-1:0] flushed_a = (~|a[AW_FP32_W-2:AW_FP32_FRAC_W]) ? {a[AW_FP32_W-1], 31'd0} : a;
-  wire [AW_FP32_W-1:0] flushed_b = (~|b[AW_FP32_W-2:AW_FP32_FRAC_W]) ? {b[AW_FP32_W-1], 31'd0} : b;
+  wire [AW_FP32_W-1:0] flushed_a = (~|a[AW_FP32_W-2:AW_FP32_FRAC_W]) ? {a[AW_FP32_W-1], {(AW_FP32_W - 1) {1'b0}}} : a;
+  wire [AW_FP32_W-1:0] flushed_b = (~|b[AW_FP32_W-2:AW_FP32_FRAC_W]) ? {b[AW_FP32_W-1], {(AW_FP32_W - 1) {1'b0}}} : b;
 
   // ---- Compare as ordered integers -------------------------------------------
   // Negative values are inverted and positive values get the top bit set, so
