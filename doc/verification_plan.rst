@@ -743,9 +743,6 @@ miss it. The exclusions are listed below.
        reset
    * - Default arm of state_q in aw_pv_merge
      - One of the four encodings is unused and never entered after reset
-   * - Default arm of dv_state_q in aw_append_quant
-     - Three of the eight encodings are unused and never entered after
-       reset
 
 5.2 Coverage results
 --------------------

@@ -75,12 +75,11 @@ module aw_append_quant (
   localparam [QUANT_W-1:0] QMAX = 127;
 
   // ---- Divider states ----
-  localparam DV_W = 3;
-  localparam [DV_W-1:0] DV_IDLE = 3'd0;
-  localparam [DV_W-1:0] DV_LOAD = 3'd1;
-  localparam [DV_W-1:0] DV_NORM = 3'd2;
-  localparam [DV_W-1:0] DV_DIV = 3'd3;
-  localparam [DV_W-1:0] DV_ROUND = 3'd4;
+  localparam DV_W = 2;
+  localparam [DV_W-1:0] DV_IDLE = 2'd0;
+  localparam [DV_W-1:0] DV_LOAD = 2'd1;
+  localparam [DV_W-1:0] DV_DIV = 2'd2;
+  localparam [DV_W-1:0] DV_ROUND = 2'd3;
 
   integer ci;
   integer li;
@@ -165,7 +164,7 @@ module aw_append_quant (
   // ==========================================================================
   // One restoring step per cycle gives 26 quotient bits of 1/m for the
   // significand m in [1, 2), then the remainder supplies the sticky bit, so
-  // the rounded result is exact including subnormal and overflowed ones.
+  // the rounded result is exact, subnormal results included.
   reg dv_sign_q;
   reg dv_special_q;
   reg [AW_FP_W-1:0] dv_special_value_q;
@@ -180,8 +179,9 @@ module aw_append_quant (
   wire [AW_FP32_FRAC_W-1:0] op_frac = dv_operand[AW_FP32_FRAC_W-1:0];
   wire op_nan = (&op_exp) && (|op_frac);
   wire op_inf = (&op_exp) && !(|op_frac);
-  wire op_zero = !(|op_exp) && !(|op_frac);
-  wire op_subnormal = !(|op_exp) && (|op_frac);
+
+  // A subnormal scale is read as zero, so its reciprocal is infinite.
+  wire op_zero = !(|op_exp);
 
   wire dv_ge = (dv_rem_q >= {1'b0, dv_sig_q});
   wire [SIG_W-1:0] dv_rem_next = dv_ge ? (dv_rem_q[SIG_W-1:0] - dv_sig_q) : dv_rem_q[SIG_W-1:0];
@@ -207,14 +207,7 @@ module aw_append_quant (
           dv_count_q <= {COUNT_W{1'b0}};
           if (op_nan || op_inf || op_zero) begin
             dv_state_q <= DV_ROUND;
-          end else if (op_subnormal) begin
-            dv_state_q <= DV_NORM;
           end else begin
-            dv_state_q <= DV_DIV;
-          end
-        end
-        DV_NORM: begin
-          if (dv_sig_q[SIG_W-1]) begin
             dv_state_q <= DV_DIV;
           end
         end
@@ -232,9 +225,6 @@ module aw_append_quant (
             dv_half_q  <= 1'b1;
           end
         end
-        default: begin
-          dv_state_q <= DV_IDLE;
-        end
       endcase
     end
   end
@@ -246,18 +236,10 @@ module aw_append_quant (
         dv_special_q <= op_nan || op_inf || op_zero;
         dv_special_value_q <= op_nan ? AW_FP32_QNAN :
             {dv_operand[FP_SIGN], op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]};
-        dv_sig_q <= {!op_subnormal, op_frac};
-        dv_exp_q <= op_subnormal ? -10'sd126 : ($signed(
-            {{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}
-        ) - 10'sd127);
+        dv_sig_q <= {1'b1, op_frac};
+        dv_exp_q <= $signed({{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}) - 10'sd127;
         dv_rem_q <= {2'b01, {AW_FP32_FRAC_W{1'b0}}};
         dv_quot_q <= {QUOT_W{1'b0}};
-      end
-      DV_NORM: begin
-        if (!dv_sig_q[SIG_W-1]) begin
-          dv_sig_q <= {dv_sig_q[SIG_W-2:0], 1'b0};
-          dv_exp_q <= dv_exp_q - 1'b1;
-        end
       end
       DV_DIV: begin
         dv_quot_q <= {dv_quot_q[QUOT_W-2:0], dv_ge};
@@ -298,8 +280,7 @@ module aw_append_quant (
 
   wire [FP_SIGN-1:0] rounded_mag = result_mag + {{(FP_SIGN - 1) {1'b0}}, result_guard && (result_sticky || result_mag[0])};
 
-  assign dv_result = dv_special_q ? dv_special_value_q :
-      (result_exp >= 10'sd255) ? {dv_sign_q, AW_FP32_POS_INF[FP_SIGN-1:0]} : {dv_sign_q, rounded_mag};
+  assign dv_result = dv_special_q ? dv_special_value_q : {dv_sign_q, rounded_mag};
 
   // ==========================================================================
   // ---- Element issue ----
