@@ -600,6 +600,11 @@ against a reference of its own.
    * - fp_arith
      - BF16 multiplier, FP32 adder, multiplier, maximum, BF16 rounding,
        log2 and reciprocal on 576 corner pairs and 24,000 random inputs
+   * - append_quant_scales
+     - aw_append_quant on one K and one V row of edge and random elements
+       under five pairs of page scales (powers of two, zero, subnormal and
+       the smallest normal), with write stalls, against the append rules of
+       section 9
    * - fetch_random, fetch_random_i8
      - aw_fetch read issue, client routing and KV fill with -B16 and -I8
        page halves, random for 40,000 cycles

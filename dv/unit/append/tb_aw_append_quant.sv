@@ -1,0 +1,286 @@
+// ============================================================================
+// tb_aw_append_quant.sv : -I8 append quantizer against its page scales
+// ============================================================================
+
+module tb_aw_append_quant;
+
+  `include "aw_params.vh"
+  `include "aw_formats.vh"
+
+  localparam int Elements = 2 * AW_HEAD_DIM;
+  localparam int SourceBeats = AW_APSRC_BEATS;
+  localparam int ElementsPerSource = AW_DATA_W / AW_BF_W;
+  localparam int WriteBeats = 4;
+  localparam int ScaleTimeout = 200;
+  localparam int RowTimeout = 400;
+  localparam int ReportLimit = 8;
+
+  // ---- Clock and device -----------------------------------------------------
+  bit clk;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic csr_start_valid;
+  logic [AW_CTX_W-1:0] csr_start_ctx;
+  logic ptw_tail_valid;
+  logic [AW_CTX_W-1:0] ptw_tail_ctx;
+  logic [AW_FP_W-1:0] ptw_tail_kscale;
+  logic [AW_FP_W-1:0] ptw_tail_vscale;
+  logic run_start;
+  logic [AW_CTX_W-1:0] run_ctx;
+  logic src_valid;
+  logic [AW_DATA_W-1:0] src_data;
+  wire src_ready;
+  wire wd_valid;
+  logic wd_ready;
+  wire [AW_DATA_W-1:0] wd_data;
+  wire wd_last;
+  wire [AW_CTX_NUM-1:0] scale_ready;
+  wire [AW_CTX_NUM*AW_SAT_W-1:0] sat_count;
+
+  aw_append_quant u_quant (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_start_valid(csr_start_valid),
+      .csr_start_ctx  (csr_start_ctx),
+      .ptw_tail_valid (ptw_tail_valid),
+      .ptw_tail_ctx   (ptw_tail_ctx),
+      .ptw_tail_kscale(ptw_tail_kscale),
+      .ptw_tail_vscale(ptw_tail_vscale),
+      .run_start      (run_start),
+      .run_ctx        (run_ctx),
+      .src_valid      (src_valid),
+      .src_data       (src_data),
+      .src_ready      (src_ready),
+      .wd_valid       (wd_valid),
+      .wd_ready       (wd_ready),
+      .wd_data        (wd_data),
+      .wd_last        (wd_last),
+      .scale_ready    (scale_ready),
+      .sat_count      (sat_count)
+  );
+
+  // ---- Reference ------------------------------------------------------------
+  // Element results follow the append rules of the specification. Normal test
+  // scales are powers of two, so their reciprocals are exact in a real.
+  real positive_inf;
+  initial positive_inf = $bitstoreal(64'h7FF0_0000_0000_0000);
+
+  function automatic real bf16_value(bit [15:0] x);
+    int  exponent = x[14:7];
+    real magnitude = 2.0 ** (exponent - 127) * (1.0 + real'(x[6:0]) / 128.0);
+    return x[15] ? -magnitude : magnitude;
+  endfunction
+
+  // Zero and subnormal scales give an infinite reciprocal of the scale's sign.
+  function automatic real reciprocal(bit [31:0] scale);
+    int exponent = scale[30:23];
+    if (exponent == 0) return scale[31] ? -positive_inf : positive_inf;
+    if (scale[22:0] != 0 || exponent == 255)
+      $fatal(1, "scale %08h is not a finite power of two", scale);
+    return scale[31] ? -(2.0 ** (127 - exponent)) : 2.0 ** (127 - exponent);
+  endfunction
+
+  function automatic int round_even(real value);
+    real low = $floor(value);
+    real rest = value - low;
+    if (rest > 0.5 || (rest == 0.5 && $rtoi(low) % 2 != 0)) low = low + 1.0;
+    return $rtoi(low);
+  endfunction
+
+  function automatic bit [7:0] quantize(bit [15:0] x, real r, ref int saturations);
+    real product;
+    if (x[14:7] == 8'hFF && x[6:0] != 0) begin
+      saturations++;
+      return 8'd0;
+    end
+    if (x[14:7] == 8'd0) return 8'd0;
+    if (x[14:7] == 8'hFF) begin
+      saturations++;
+      return (x[15] ^ (r < 0.0)) ? -8'sd127 : 8'sd127;
+    end
+    product = bf16_value(x) * r;
+    if (product >= 127.5 || product <= -127.5) begin
+      saturations++;
+      return product > 0.0 ? 8'sd127 : -8'sd127;
+    end
+    return 8'(round_even(product));
+  endfunction
+
+  // ---- Elements -------------------------------------------------------------
+  // Each row starts with fixed edge values, then magnitudes from 2^-9 to
+  // 2^7, which the normal scales round, clamp or flush.
+  bit [15:0] element[Elements];
+  int unsigned seed = 1;
+
+  function automatic bit [15:0] edge_value(int index);
+    case (index)
+      0:       return 16'h0000;  // +0 and -0
+      1:       return 16'h8000;
+      2:       return 16'h0001;  // subnormals
+      3:       return 16'h807F;
+      4:       return 16'h7F80;  // +inf and -inf
+      5:       return 16'hFF80;
+      6:       return 16'h7FC1;  // NaN
+      7:       return 16'h3F80;  // 1
+      8:       return 16'hBF80;  // -1
+      9:       return 16'h3F00;  // 0.5
+      10:      return 16'h3FC0;  // 1.5
+      11:      return 16'h4020;  // 2.5
+      12:      return 16'h4348;  // 200
+      13:      return 16'hC2FE;  // -127
+      14:      return 16'h0080;  // smallest normal
+      default: return 16'h7F7F;  // largest finite
+    endcase
+  endfunction
+
+  task automatic fill_elements();
+    for (int i = 0; i < Elements; i++) begin
+      if (i % AW_HEAD_DIM < 16) begin
+        element[i] = edge_value(i % AW_HEAD_DIM);
+      end else begin
+        seed = seed * 1103515245 + 12345;
+        element[i] = {seed[31], 8'd118 + 8'(seed[27:24]), seed[22:16]};
+      end
+    end
+  endtask
+
+  // ---- Stimulus -------------------------------------------------------------
+  int failed;
+  int reported;
+  bit [7:0] written[Elements];
+
+  task automatic pulse_start(int ctx);
+    @(negedge clk);
+    csr_start_valid = 1'b1;
+    csr_start_ctx   = ctx[AW_CTX_W-1:0];
+    @(negedge clk);
+    csr_start_valid = 1'b0;
+  endtask
+
+  task automatic load_scales(int ctx, bit [31:0] kscale, bit [31:0] vscale);
+    int cycles = 0;
+    @(negedge clk);
+    ptw_tail_valid  = 1'b1;
+    ptw_tail_ctx    = ctx[AW_CTX_W-1:0];
+    ptw_tail_kscale = kscale;
+    ptw_tail_vscale = vscale;
+    @(negedge clk);
+    ptw_tail_valid = 1'b0;
+    while (!scale_ready[ctx] && cycles < ScaleTimeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!scale_ready[ctx])
+      $fatal(1, "scales of context %0d not ready after %0d cycles", ctx, cycles);
+  endtask
+
+  // The source is offered a beat at a time while the quantizer is ready, and
+  // the write side stalls every third cycle.
+  task automatic run_row(int ctx);
+    int fed = 0;
+    int taken = 0;
+    int cycles = 0;
+    @(negedge clk);
+    run_start = 1'b1;
+    run_ctx   = ctx[AW_CTX_W-1:0];
+    @(negedge clk);
+    run_start = 1'b0;
+    while (taken < WriteBeats && cycles < RowTimeout) begin
+      src_valid = 1'b0;
+      if (src_ready && fed < SourceBeats) begin
+        for (int e = 0; e < ElementsPerSource; e++)
+        src_data[e*AW_BF_W+:AW_BF_W] = element[fed*ElementsPerSource+e];
+        src_valid = 1'b1;
+        fed++;
+      end
+      wd_ready = (cycles % 3) != 2;
+      if (wd_valid && wd_ready) begin
+        for (int b = 0; b < AW_DATA_W / 8; b++) written[taken*(AW_DATA_W/8)+b] = wd_data[b*8+:8];
+        if (wd_last != (taken % 2 == 1)) begin
+          failed++;
+          $display("MISMATCH write beat %0d has last = %0b", taken, wd_last);
+        end
+        taken++;
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    src_valid = 1'b0;
+    wd_ready  = 1'b1;
+    if (taken < WriteBeats) $fatal(1, "context %0d wrote %0d of %0d beats", ctx, taken, WriteBeats);
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic check_case(string name, int ctx, bit [31:0] kscale, bit [31:0] vscale);
+    int saturations = 0;
+    int mismatches = 0;
+    bit [7:0] expected;
+    real r;
+    pulse_start(ctx);
+    load_scales(ctx, kscale, vscale);
+    run_row(ctx);
+    for (int i = 0; i < Elements; i++) begin
+      r = reciprocal(i < AW_HEAD_DIM ? kscale : vscale);
+      expected = quantize(element[i], r, saturations);
+      if (written[i] !== expected) begin
+        mismatches++;
+        if (reported++ < ReportLimit)
+          $display(
+              "MISMATCH %s element %0d x=%04h got %0d expected %0d",
+              name,
+              i,
+              element[i],
+              $signed(
+                  written[i]
+              ),
+              $signed(
+                  expected
+              )
+          );
+      end
+    end
+    if (sat_count[ctx*AW_SAT_W+:AW_SAT_W] != saturations[AW_SAT_W-1:0]) begin
+      mismatches++;
+      $display("MISMATCH %s saturations %0d expected %0d", name, sat_count[ctx*AW_SAT_W+:AW_SAT_W],
+               saturations);
+    end
+    failed += mismatches;
+    $display("%s, K scale %08h, V scale %08h: %0d saturations, %0d mismatches", name, kscale,
+             vscale, saturations, mismatches);
+  endtask
+
+  // ---- Sequence -------------------------------------------------------------
+  initial begin
+    rst_n = 1'b0;
+    csr_start_valid = 1'b0;
+    csr_start_ctx = '0;
+    ptw_tail_valid = 1'b0;
+    ptw_tail_ctx = '0;
+    ptw_tail_kscale = '0;
+    ptw_tail_vscale = '0;
+    run_start = 1'b0;
+    run_ctx = '0;
+    src_valid = 1'b0;
+    src_data = '0;
+    wd_ready = 1'b1;
+    fill_elements();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    check_case("normal scales", 0, 32'h3E80_0000, 32'h3F80_0000);
+    check_case("zero scales", 1, 32'h0000_0000, 32'h8000_0000);
+    check_case("subnormal scales", 2, 32'h0000_0001, 32'h807F_FFFF);
+    check_case("subnormal K, smallest normal V", 3, 32'h0040_0000, 32'h0080_0000);
+    check_case("largest power of two K, subnormal V", 0, 32'h7F00_0000, 32'h8000_0001);
+
+    if (failed == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d mismatches", failed);
+    end
+  end
+
+endmodule
