@@ -104,6 +104,24 @@ elab-%: FORCE
 	@mkdir -p $(BUILD)/elab
 	$(call elab_run,$(RTL_LISTS)/$*.f,$*,$(BUILD)/elab/$*.json)
 
+# ---- Known failing list ----
+# Shell functions shared by the test and coverage rules. known_reason prints
+# the reason listed for a run or a check and fails when none is listed. A
+# line may name the run (one_page.vl) or the test, which covers both
+# simulators. known_check reports every line that has no reason or names no
+# test or check, and then fails.
+KNOWN_FUNCTIONS = \
+  known_lines() { sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(KNOWN_FAIL); }; \
+  known_reason() { known_lines | awk -v run="$$1" '{ split(run, part, "."); \
+    if (!found && ($$1 == run || $$1 == part[1])) { found = 1; $$1 = ""; sub(/^ /, ""); print } } \
+    END { exit !found }'; }; \
+  known_check() { local bad=0 name reason; \
+    while read -r name reason; do \
+      if [ -z "$$reason" ]; then echo "$(KNOWN_FAIL): $$name has no reason"; bad=1; fi; \
+      case " $(TEST_NAMES) $(TEST_RUNS) $(KNOWN_CHECKS) " in *" $$name "*) ;; \
+        *) echo "$(KNOWN_FAIL): $$name is no test"; bad=1;; esac; \
+    done < <(known_lines); return $$bad; }
+
 # ---- Tests ----
 # Every run writes PASS or FAIL into its result file. A run that cannot
 # build or start leaves none, and counts as failed.
@@ -112,18 +130,11 @@ test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
 	    $(TEST_RUNS:%=$(BUILD)/test/%/result) || true
-	@passed=0; failed=0; blocking=0; \
-	known=$$(sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(KNOWN_FAIL)); \
-	while read -r name reason; do \
-	  [ -z "$$name" ] && continue; \
-	  if [ -z "$$reason" ]; then echo "$(KNOWN_FAIL): $$name has no reason"; blocking=1; fi; \
-	  case " $(TEST_NAMES) $(TEST_RUNS) $(KNOWN_CHECKS) " in *" $$name "*) ;; \
-	    *) echo "$(KNOWN_FAIL): $$name is no test"; blocking=1;; esac; \
-	done <<< "$$known"; \
+	@passed=0; failed=0; blocking=0; $(KNOWN_FUNCTIONS); \
+	known_check || blocking=1; \
 	for run in $(TEST_RUNS); do \
 	  result=$$(cat $(BUILD)/test/$$run/result 2>/dev/null || echo FAIL); \
-	  reason=$$(awk -v run="$$run" '{ split(run, part, "."); \
-	    if ($$1 == run || $$1 == part[1]) { $$1 = ""; sub(/^ /, ""); print; exit } }' <<< "$$known"); \
+	  reason=$$(known_reason $$run) || true; \
 	  if [ "$$result" = PASS ]; then \
 	    passed=$$((passed + 1)); \
 	    printf 'PASS   %s%s\n' "$$run" "$${reason:+ (listed as known failing)}"; \
@@ -193,13 +204,13 @@ coverage: FORCE
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
 	    BUILD=$(COVER_BUILD) VL_COVERAGE=1 \
 	    $(COVER_FIRST:%=$(COVER_BUILD)/vl/%/sim) $(COVER_RUNS:%=$(COVER_BUILD)/test/%/result) || true
-	@known=$$(sed -e 's/#.*//' $(KNOWN_FAIL) | awk 'NF { print $$1 }'); \
+	@$(KNOWN_FUNCTIONS); \
 	files=(); failed=(); broken=0; \
 	for run in $(COVER_RUNS); do \
 	  folder=$(COVER_BUILD)/test/$$run; \
 	  if [ "$$(cat $$folder/result 2>/dev/null)" != PASS ]; then \
 	    failed+=($$run); \
-	    grep -qxF -e "$$run" -e "$${run%.vl}" <<< "$$known" || \
+	    known_reason $$run > /dev/null || \
 	      { echo "coverage: $$run failed and is not known failing, see $$folder/log"; broken=1; }; \
 	    continue; \
 	  fi; \
@@ -213,7 +224,7 @@ coverage: FORCE
 	rc=0; $(PYTHON) dv/coverage/report.py $(COVER_BUILD)/merged.dat --exclusions $(COVER_EXCLUSIONS) \
 	    --points $(COVER_POINTS) --report $(COVER_BUILD)/report.txt \
 	    --runs $$(for file in "$${files[@]}"; do basename $$(dirname $$file); done) || rc=$$?; \
-	reason=$$(sed -e 's/#.*//' $(KNOWN_FAIL) | awk '$$1 == "coverage" { $$1 = ""; sub(/^ /, ""); print; exit }'); \
+	reason=$$(known_reason coverage) || true; \
 	echo "report $(COVER_BUILD)/report.txt"; \
 	if [ $$rc = 0 ]; then echo "PASS   coverage$${reason:+ (listed as known failing)}"; \
 	elif [ $$rc = 1 ] && [ -n "$$reason" ]; then echo "KNOWN  coverage: $$reason"; \
