@@ -109,3 +109,15 @@ MODEL_CC ?= cc
 model_run = $(RUMUR) --output $(2)/model.c $(1) && \
     $(MODEL_CC) -O2 -mcx16 -o $(2)/model $(2)/model.c -lpthread && \
     timeout 300 $(2)/model
+
+# ---- Gate-level simulation ----
+# The synthesized netlist runs in four states with the RVT cell models and
+# no specify blocks, so every register starts unknown.
+GLS_CELL_DIR     = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS  = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)
+GLS_THREADS     ?= 2
+GLS_FLAGS       ?= --timescale 1ns/1ps -nospecify --threads $(GLS_THREADS)
+
+# list, netlist, top, seed, plusargs
+gls_run = $(SIM) sim $(GLS_FLAGS) $(foreach model,$(GLS_CELL_MODELS),-v $(model)) \
+    $(2) -f $(1) --top $(3) --seed $(4) $(5)
