@@ -24,7 +24,7 @@ PYTHON       ?= python3
 
 include tools/tools.mk
 
-.PHONY: all lint test long elab model formal synth synth-unit mutants coverage clean regs FORCE
+.PHONY: all lint test long elab model formal synth synth-unit gls mutants coverage clean regs FORCE
 all: lint test elab
 
 # ---- Test list ----
@@ -324,6 +324,53 @@ synth-unit: FORCE
 	@grep -E '$(SYN_SUMMARY)\]' $(UNIT_OUT)/log
 	@grep -E '$(SYN_PATH_LINE)' $(UNIT_OUT)/log
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(UNIT_OUT)/log
+
+# ---- Gate-level simulation ----
+# The netlist of make synth runs one top-level test of each variant with
+# the cell and macro models, from unknown start values. The bound checkers
+# are left out of the file list, because the units they bind to are gone
+# from the flat netlist. The X check of dv/gls is bound to the top instead.
+# Each run gives two verdicts, the scoreboard's and the X check's, and the
+# target fails if either fails, known failing or not.
+GLS_OUT      = $(BUILD)/gls
+GLS_LIST    := dv/gls/tb_aw_attn_gls.f
+GLS_TIMEOUT ?= 3600
+GLS_CHECKS  := $(foreach variant,$(VARIANTS),gls-$(variant).scoreboard gls-$(variant).xcheck)
+KNOWN_CHECKS += $(GLS_CHECKS)
+
+gls.aw_attn_b16 := one_page
+gls.aw_attn_i8  := one_page_i8
+
+gls: $(VARIANTS:%=gls-%)
+
+gls-%: FORCE
+	@test -n "$(gls.$*)" || { echo "no gate-level test for $*"; exit 1; }
+	@netlist=$(BUILD)/synth/$*/$*.v; \
+	test -s $$netlist || { echo "no netlist $$netlist, run make synth-$*"; exit 1; }; \
+	newer=$$(find $$(grep -v '^+' $(RTL_LISTS)/$*.f) rtl/include -newer $$netlist | head -n 1); \
+	test -z "$$newer" || { echo "$$newer is newer than $$netlist, run make synth-$*"; exit 1; }
+	@mkdir -p $(GLS_OUT)/$*
+	@{ cat $(GLS_LIST); grep -F '$(MACRO_MODELS)' $(RTL_LISTS)/$*.f; \
+	   grep -v -e '^-f ' -e '^dv/checkers/' $($(gls.$*).list); } > $(GLS_OUT)/$*/sources.f
+	@echo "run    gls-$* $(gls.$*)"
+	@folder=$(GLS_OUT)/$*; rm -f $$folder/result; start=$$(date +%s); rc=0; \
+	timeout $(GLS_TIMEOUT) \
+	    $(call gls_run,$$folder/sources.f,$(BUILD)/synth/$*/$*.v,$($(gls.$*).top),$($(gls.$*).seed),$($(gls.$*).args)) \
+	    > $$folder/log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	scoreboard=FAIL; xcheck=FAIL; \
+	if [ $$rc = 0 ] && grep -q 'TEST PASSED' $$folder/log && \
+	    ! grep -Eq '$(SIM_FAIL_PATTERN)' $$folder/log; then scoreboard=PASS; fi; \
+	if grep -q '^X CHECK PASSED' $$folder/log && ! grep -q '^X CHECK FAILED' $$folder/log; then xcheck=PASS; fi; \
+	{ echo "gls-$*.scoreboard $$scoreboard $${seconds}s"; echo "gls-$*.xcheck $$xcheck"; } > $$folder/result; \
+	known=$$(sed -e 's/#.*//' $(KNOWN_FAIL) | awk 'NF { print $$1 }'); \
+	printf '%-6s gls-%s.scoreboard: %s on the netlist, exit code %s, %s s\n' $$scoreboard $* $(gls.$*) $$rc $$seconds; \
+	printf '%-6s gls-%s.xcheck: %s\n' $$xcheck $* "$$(grep -E '^X CHECK' $$folder/log || echo 'no verdict')"; \
+	for check in scoreboard xcheck; do \
+	  if grep -qxF "gls-$*.$$check" <<< "$$known"; then echo "       gls-$*.$$check is listed as known failing"; fi; \
+	done; \
+	echo "log    $$folder/log"; \
+	[ $$scoreboard = PASS ] && [ $$xcheck = PASS ]
 
 clean:
 	rm -rf $(BUILD)

@@ -257,12 +257,14 @@ module tb_aw_attn;
         "  last read at %0d, last write at %0d, %0d reads and %0d writes in all, CRING_PROD %0d",
         tb_log.last_read_cycle, tb_log.last_write_cycle, tb_log.reads_total, tb_log.writes_total,
         last_cring_prod);
+`ifndef AW_TB_GLS
     $display(
         "  inside: %0d starts, %0d cycles with a mask token offered, %0d mask and %0d translated page tokens, %0d slot allocations, %0d halves filled, %0d tickets, %0d records",
         dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.mask_offers,
         dut.u_attn.u_aw_attn_sva.mask_tokens, dut.u_attn.u_aw_attn_sva.tokens,
         dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
         dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.records_done);
+`endif
     $error("watchdog: %s did not finish within %0d cycles", test_name, max_cycles);
     $finish;
   end
@@ -536,8 +538,12 @@ module tb_aw_attn;
     wait_idle();
     submit_one(window_job(1, 0, 1'b1, "append_order_slot0"));
     wait_idle();
+`ifdef AW_TB_GLS
+    env.error("append_order needs the bound checkers, which a netlist does not have");
+`else
     if (dut.u_attn.u_aw_attn_sva.tail_reads_checked == 0)
       env.error("no tail page read was checked against its append responses");
+`endif
   endtask
 
   // DR-03: a fault below the tail page stops the append
@@ -851,10 +857,14 @@ module tb_aw_attn;
     end
     submit(batch, 1'b0);
     wait_idle();
+`ifdef AW_TB_GLS
+    env.error("ptw_round_robin needs the bound checkers, which a netlist does not have");
+`else
     $display("ptw_round_robin: %0d picks while a passed context waited",
              dut.u_attn.u_ptw.u_aw_ptw_sva.picks_after_pass);
     if (dut.u_attn.u_ptw.u_aw_ptw_sva.picks_after_pass == 0)
       env.error("no translation pick came while a passed context waited");
+`endif
   endtask
 
   // R2-01
@@ -2172,6 +2182,7 @@ module tb_aw_attn;
 
   initial begin
     int cycles_arg;
+    int checker_failures;
     tb_cycle   = 0;
     tb_mem     = new();
     tb_mem_cfg = new();
@@ -2265,19 +2276,26 @@ module tb_aw_attn;
     env.final_checks();
     check_counters();
     env.cov.report();
+`ifdef AW_TB_GLS
+    // A netlist has no bound checkers, so the scoreboard and driver decide
+    $display("CHECKED %0d records", env.records);
+    checker_failures = 0;
+`else
     $display(
         "CHECKED %0d starts, %0d page tokens, %0d slot allocations, %0d halves, %0d tickets, %0d tail reads, %0d records",
         dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.tokens,
         dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
         dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.tail_reads_checked, env.records);
-    if (env.errors == 0 && u_axil.errors == 0 && dut.u_attn.u_aw_attn_sva.failures == 0)
+    checker_failures = dut.u_attn.u_aw_attn_sva.failures;
+`endif
+    if (env.errors == 0 && u_axil.errors == 0 && checker_failures == 0)
       $display("TEST PASSED");
     else
       $display(
           "TEST FAILED: %0d scoreboard, %0d register and %0d checker errors",
           env.errors,
           u_axil.errors,
-          dut.u_attn.u_aw_attn_sva.failures
+          checker_failures
       );
     $finish;
   end
