@@ -39,6 +39,18 @@ missed figures.
        the arrays still compute for the dropped job. This is not yet
        confirmed, and the checkers do not yet tell a dropped page from a
        computed one.
+   * - Unknown control outputs after reset (both variants)
+     - make gls
+     - Started from unknown values, the synthesized netlist leaves reset
+       with m_axi_arid and m_axi_arlen unknown until the first read burst,
+       and m_axi_awid, m_axi_awlen and m_axi_wlast unknown until the first
+       write burst (about 1,800 cycles in the one-page test). Each of
+       them is loaded on the same clock edge as its valid, so no transfer
+       carries an unknown field. The RTL gives the same result in the
+       four-state simulator. The cause is
+       that the address registers of aw_fetch (ar_tag_q, ar_len_q) and of
+       aw_out_wr (awid_q, awlen_q, wlast_q) have no reset. With those five
+       registers reset, the RTL run passes the check.
    * - Cover points
      - make coverage
      - Lines (99.4%) and branches (98.7%) of the RTL meet the 90% target,
@@ -94,9 +106,9 @@ only in part.
    * - Check
      - Status
    * - make pnr
-     - Not built. No layout, no routed netlist, no equivalence proof of a
-       routed netlist, and no gate-level run of the synthesized netlist
-       have been made.
+     - Not built. No layout, no routed netlist and no equivalence proof of a
+       routed netlist have been made. The synthesized netlists have run
+       one top-level test each (make gls).
    * - Long runs
      - make long was not run as one command. Each of its six runs was run
        on its own: two_level_full and max_rise_1000 pass in both variants,
