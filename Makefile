@@ -341,7 +341,9 @@ KNOWN_CHECKS += $(GLS_CHECKS)
 gls.aw_attn_b16 := one_page
 gls.aw_attn_i8  := one_page_i8
 
-gls: $(VARIANTS:%=gls-%)
+# Both variants run even when the first fails
+gls:
+	@$(MAKE) --no-print-directory -k $(VARIANTS:%=gls-%)
 
 gls-%: FORCE
 	@test -n "$(gls.$*)" || { echo "no gate-level test for $*"; exit 1; }
