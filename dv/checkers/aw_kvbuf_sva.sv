@@ -25,6 +25,8 @@ module aw_kvbuf_sva #(
     input logic              fetch_half_err,
     input logic [ SLOTS-1:0] kvbuf_k_ready,
     input logic [ SLOTS-1:0] kvbuf_v_ready,
+    input logic [ SLOTS-1:0] kvbuf_k_err,
+    input logic [ SLOTS-1:0] kvbuf_v_err,
     input logic              qk_buf_rd_en,
     input logic [SLOT_W-1:0] qk_buf_rd_slot,
     input logic [ADDR_W-1:0] qk_buf_rd_addr,
@@ -296,8 +298,28 @@ module aw_kvbuf_sva #(
                    !(|kvbuf_k_ready) && !(|kvbuf_v_ready))
   else $error("aw_kvbuf: slot owned in reset");
 
-  // verilator lint_off UNUSEDSIGNAL
-  wire unused_err = fetch_half_err;
-  // verilator lint_on UNUSEDSIGNAL
+  // ---- Error flags ----
+  // A half's flag holds the error of its last done, from the done until the
+  // slot is allocated again.
+  logic [HALVES-1:0] err_shadow;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_shadow <= '0;
+    end else begin
+      if (fetch_half_done) err_shadow[done_half] <= fetch_half_err;
+      if (sched_alloc) begin
+        err_shadow[{sched_alloc_slot, 1'b0}] <= 1'b0;
+        err_shadow[{sched_alloc_slot, 1'b1}] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_err
+    a_error_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kvbuf_k_err[slot] == err_shadow[2*slot] && kvbuf_v_err[slot] == err_shadow[2*slot+1])
+    else $error("aw_kvbuf: slot %0d error flags differ from the last done", slot);
+  end
 
 endmodule

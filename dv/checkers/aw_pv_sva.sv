@@ -9,6 +9,7 @@ module aw_pv_sva #(
     input logic          rst_n,
     input logic          smax_pg_valid,
     input logic          pv_pg_ready,
+    input logic          smax_pg_skip,
     input logic [   1:0] smax_pg_slot,
     input logic [   1:0] smax_pg_ctx,
     input logic          smax_pg_last,
@@ -16,6 +17,8 @@ module aw_pv_sva #(
     input logic          pv_p_ready,
     input logic [   5:0] smax_p_token,
     input logic [   3:0] kvbuf_v_ready,
+    input logic [   3:0] kvbuf_v_err,
+    input logic          page_skip_q,
     input logic          pv_buf_rd_en,
     input logic [   1:0] pv_buf_rd_slot,
     input logic [   7:0] pv_buf_rd_addr,
@@ -68,8 +71,10 @@ module aw_pv_sva #(
   // ---- Page and token order ----
   // Tokens 0 to 63 follow each header in order, every V read hits a ready
   // half of the page's own slot, and the half is released once, after its
-  // last read.
+  // last read. A skipped page reads nothing, and a bare header (a page that
+  // aw_smax skipped) brings no tokens.
   logic       page_open;
+  logic       page_bare;
   logic [1:0] page_slot;
   logic [6:0] tokens;
   logic [8:0] reads;
@@ -84,6 +89,7 @@ module aw_pv_sva #(
     end else begin
       if (header_fire) begin
         page_open <= 1'b1;
+        page_bare <= smax_pg_skip;
         page_slot <= smax_pg_slot;
         tokens    <= '0;
         reads     <= '0;
@@ -101,13 +107,13 @@ module aw_pv_sva #(
 
   a_token_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      weight_fire |-> page_open && (tokens < 64) && (smax_p_token == tokens[5:0]))
+      weight_fire |-> page_open && !page_bare && (tokens < 64) && (smax_p_token == tokens[5:0]))
   else $error("aw_pv: token %0d taken, expected %0d", smax_p_token, tokens);
 
   a_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_buf_rd_en |-> page_open && !released && (pv_buf_rd_slot == page_slot) &&
-                       kvbuf_v_ready[pv_buf_rd_slot])
+                       kvbuf_v_ready[pv_buf_rd_slot] && !kvbuf_v_err[pv_buf_rd_slot] && !page_skip_q)
   else $error("aw_pv: V read of slot %0d not owned", pv_buf_rd_slot);
 
   a_read_range :
@@ -118,7 +124,8 @@ module aw_pv_sva #(
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_v_release |-> page_open && !released && (pv_v_release_slot == page_slot) &&
-                       (reads == READS_PER_PAGE) && (tokens == 64))
+                       (reads == (page_skip_q ? 0 : READS_PER_PAGE)) &&
+                       (tokens == (page_bare ? 0 : 64)))
   else $error("aw_pv: release of slot %0d early or repeated", pv_v_release_slot);
 
   // ---- Final stream order ----
@@ -170,6 +177,8 @@ module aw_pv_sva #(
   // ---- Coverage ----
   c_last_page :
   cover property (@(posedge clk) disable iff (!rst_n) header_fire && smax_pg_last);
+  c_bare_page :
+  cover property (@(posedge clk) disable iff (!rst_n) header_fire && smax_pg_skip);
   c_out_stall :
   cover property (@(posedge clk) disable iff (!rst_n) pv_out_valid && !out_pv_ready);
   c_store_write :

@@ -18,6 +18,8 @@ module aw_qk_sva #(
     input logic [ 31:0] sched_slot_kscale,
     input logic [ 31:0] sched_slot_vscale,
     input logic [  3:0] kvbuf_k_ready,
+    input logic [  3:0] kvbuf_k_err,
+    input logic [  3:0] sched_ctx_err,
     input logic         qk_buf_rd_en,
     input logic [  1:0] qk_buf_rd_slot,
     input logic [  7:0] qk_buf_rd_addr,
@@ -30,12 +32,13 @@ module aw_qk_sva #(
     input logic         sched_q_rd_valid,
     input logic [511:0] sched_q_rd_data,
     input logic         qk_sc_wr_en,
-    input logic         qk_sc_wr_bank,
+    input logic [  1:0] qk_sc_wr_bank,
     input logic [  5:0] qk_sc_wr_addr,
     input logic [511:0] qk_sc_wr_data,
     input logic         qk_page_valid,
     input logic         smax_page_ready,
-    input logic         qk_page_bank,
+    input logic [  1:0] qk_page_bank,
+    input logic         qk_page_skip,
     input logic [  1:0] qk_page_slot,
     input logic [  1:0] qk_page_ctx,
     input logic         qk_page_first,
@@ -44,11 +47,12 @@ module aw_qk_sva #(
     input logic [ 31:0] qk_page_vscale,
     input logic [511:0] qk_page_max,
     input logic         smax_bank_free,
-    input logic         smax_bank_free_id
+    input logic [  1:0] smax_bank_free_id
 );
 
   localparam logic [31:0] NEG_INF = 32'hFF80_0000;
   localparam int ROWS = 16;
+  localparam int BANKS = 3;
 
   wire slot_take = sched_slot_valid && qk_slot_ready;
   wire page_take = qk_page_valid && smax_page_ready;
@@ -109,6 +113,12 @@ module aw_qk_sva #(
   else $error("aw_qk: slot entry withdrawn or changed before ready");
 
   // ---- K half ownership ----
+  // A half that ended with a read error is released unread
+  a_no_read_of_error_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_buf_rd_en |-> !kvbuf_k_err[qk_buf_rd_slot])
+  else $error("aw_qk: K read of slot %0d, whose half ended with an error", qk_buf_rd_slot);
+
   a_read_computing_half :
   assert property (@(posedge clk) disable iff (!rst_n)
       qk_buf_rd_en |-> kvbuf_k_ready[qk_buf_rd_slot])
@@ -120,25 +130,28 @@ module aw_qk_sva #(
   else $error("aw_qk: release of slot %0d that is not computing", qk_k_release_slot);
 
   // ---- Score bank ownership ----
-  logic [1:0] held;
-  logic [6:0] writes[2];
-  logic [63:0] masked[2];
-  logic [511:0] row_max[2];
+  // Banks are filled and handed over in turn. A skipped page takes its turn
+  // with no score written.
+  logic [BANKS-1:0] held;
+  logic [6:0] writes[BANKS];
+  logic [63:0] masked[BANKS];
+  logic [511:0] row_max[BANKS];
   logic [5:0] next_addr;
-  logic next_bank;
+  logic [1:0] write_bank;
+  logic [1:0] hand_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held      <= 2'b00;
-      writes[0] <= '0;
-      writes[1] <= '0;
-      next_addr <= '0;
-      next_bank <= 1'b0;
+      held <= '0;
+      for (int bank = 0; bank < BANKS; bank++) writes[bank] <= '0;
+      next_addr  <= '0;
+      write_bank <= '0;
+      hand_bank  <= '0;
     end else begin
       if (qk_sc_wr_en) begin
         writes[qk_sc_wr_bank] <= writes[qk_sc_wr_bank] + 7'd1;
         next_addr <= qk_sc_wr_addr + 6'd1;
-        if (&qk_sc_wr_addr) next_bank <= ~qk_sc_wr_bank;
+        write_bank <= qk_sc_wr_bank;
         masked[qk_sc_wr_bank][qk_sc_wr_addr] <= (qk_sc_wr_data == {ROWS{NEG_INF}});
         for (int row = 0; row < ROWS; row++) begin
           row_max[qk_sc_wr_bank][32*row+:32] <= (qk_sc_wr_addr == 6'd0) ?
@@ -149,6 +162,7 @@ module aw_qk_sva #(
       if (page_take) begin
         held[qk_page_bank]   <= 1'b1;
         writes[qk_page_bank] <= '0;
+        hand_bank            <= (qk_page_bank == 2'(BANKS - 1)) ? 2'd0 : qk_page_bank + 2'd1;
       end
       if (smax_bank_free) held[smax_bank_free_id] <= 1'b0;
     end
@@ -169,12 +183,17 @@ module aw_qk_sva #(
   // ---- Page contents ----
   a_score_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_sc_wr_en |-> (qk_sc_wr_addr == next_addr) && (qk_sc_wr_bank == next_bank))
+      qk_sc_wr_en |-> (qk_sc_wr_addr == next_addr) && (qk_sc_wr_bank < BANKS) &&
+                      ((qk_sc_wr_addr == 6'd0) || (qk_sc_wr_bank == write_bank)))
   else $error("aw_qk: score write out of order (bank %0d token %0d)", qk_sc_wr_bank, qk_sc_wr_addr);
+
+  a_banks_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_page_valid |-> qk_page_bank == hand_bank)
+  else $error("aw_qk: bank %0d handed over out of turn", qk_page_bank);
 
   a_page_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_page_valid |-> writes[qk_page_bank] == 7'd64)
+      qk_page_valid |-> writes[qk_page_bank] == (qk_page_skip ? 7'd0 : 7'd64))
   else $error("aw_qk: page offered after %0d score writes", writes[qk_page_bank]);
 
   a_count_range :
@@ -185,13 +204,13 @@ module aw_qk_sva #(
   // Tokens at or past the count hold negative infinity in every row
   a_tail_masked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_page_valid |-> ((masked[qk_page_bank] >> qk_page_count) ==
+      qk_page_valid && !qk_page_skip |-> ((masked[qk_page_bank] >> qk_page_count) ==
       ({64{1'b1}} >> qk_page_count)))
   else $error("aw_qk: tokens past count %0d not masked", qk_page_count);
 
   a_page_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_page_valid |-> qk_page_max == row_max[qk_page_bank])
+      qk_page_valid && !qk_page_skip |-> qk_page_max == row_max[qk_page_bank])
   else $error("aw_qk: page maximum differs from the written scores");
 
   // ---- Progress ----
@@ -200,8 +219,12 @@ module aw_qk_sva #(
 
   c_bank_stall :
   cover property (@(posedge clk) disable iff (!rst_n) sched_slot_valid && !qk_slot_ready &&
-      (held == 2'b11));
+      (held == '1));
 
-  wire unused = ^{slot_take, kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data, qk_buf_rd_addr};
+  c_page_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) page_take && qk_page_skip);
+
+  wire unused = ^{slot_take, kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data, qk_buf_rd_addr,
+                  sched_ctx_err};
 
 endmodule

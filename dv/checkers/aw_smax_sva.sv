@@ -8,12 +8,13 @@ module aw_smax_sva #(
     input logic         clk,
     input logic         rst_n,
     input logic         qk_sc_wr_en,
-    input logic         qk_sc_wr_bank,
+    input logic [  1:0] qk_sc_wr_bank,
     input logic [  5:0] qk_sc_wr_addr,
     input logic [511:0] qk_sc_wr_data,
     input logic         qk_page_valid,
     input logic         smax_page_ready,
-    input logic         qk_page_bank,
+    input logic [  1:0] qk_page_bank,
+    input logic         qk_page_skip,
     input logic [  1:0] qk_page_slot,
     input logic [  1:0] qk_page_ctx,
     input logic         qk_page_first,
@@ -21,10 +22,12 @@ module aw_smax_sva #(
     input logic [  6:0] qk_page_count,
     input logic [ 31:0] qk_page_vscale,
     input logic [511:0] qk_page_max,
+    input logic [  3:0] sched_ctx_err,
     input logic         smax_bank_free,
-    input logic         smax_bank_free_id,
+    input logic [  1:0] smax_bank_free_id,
     input logic         smax_pg_valid,
     input logic         pv_pg_ready,
+    input logic         smax_pg_skip,
     input logic [  1:0] smax_pg_slot,
     input logic [  1:0] smax_pg_ctx,
     input logic         smax_pg_first,
@@ -38,12 +41,17 @@ module aw_smax_sva #(
     input logic [  5:0] smax_p_token,
     input logic [511:0] smax_p_l,
     input logic         read_now,
-    input logic         cur_bank_q
+    input logic [  1:0] cur_bank_q
 );
 
   localparam logic [31:0] NEG_INF = 32'hFF80_0000;
   localparam logic [31:0] ONE = 32'h3F80_0000;
   localparam int ROWS = 16;
+  localparam int BANKS = 3;
+
+  function automatic logic [1:0] bank_after(logic [1:0] bank);
+    return (bank == 2'(BANKS - 1)) ? 2'd0 : bank + 2'd1;
+  endfunction
 
   wire page_take = qk_page_valid && smax_page_ready;
   wire pg_take = smax_pg_valid && pv_pg_ready;
@@ -116,22 +124,26 @@ module aw_smax_sva #(
   else $error("aw_smax: weights withdrawn or changed before ready");
 
   // ---- Bank ownership ----
-  logic [1:0] held;
-  logic expect_bank;
-  logic [63:0] wild[2];
-  logic [511:0] page_max[2];
-  logic good[2];
+  // A skipped page (by aw_qk, or because its job is in error) is returned
+  // unread and leaves the running state of every context as it was.
+  logic [BANKS-1:0] held;
+  logic [BANKS-1:0] skipped;
+  logic [1:0] expect_bank;
+  logic [63:0] wild[BANKS];
+  logic [511:0] page_max[BANKS];
+  logic good[BANKS];
   logic [3:0] ctx_good;
   logic [511:0] m_seen[4];
-  logic [6:0] reads[2];
+  logic [6:0] reads[BANKS];
+  wire take_skip = page_take && (qk_page_skip || sched_ctx_err[qk_page_ctx]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held        <= 2'b00;
-      expect_bank <= 1'b0;
+      held        <= '0;
+      skipped     <= '0;
+      expect_bank <= 2'd0;
       ctx_good    <= 4'b0000;
-      reads[0]    <= '0;
-      reads[1]    <= '0;
+      for (int bank = 0; bank < BANKS; bank++) reads[bank] <= '0;
     end else begin
       if (read_now) reads[cur_bank_q] <= reads[cur_bank_q] + 7'd1;
       if (qk_sc_wr_en) begin
@@ -145,11 +157,12 @@ module aw_smax_sva #(
         page_good = ((wild[qk_page_bank] << (7'd64 - qk_page_count)) == 64'd0) &&
             !any_fp32_wild(qk_page_max) && (qk_page_first || ctx_good[qk_page_ctx]);
         held[qk_page_bank]     <= 1'b1;
+        skipped[qk_page_bank]  <= take_skip;
         reads[qk_page_bank]    <= '0;
-        expect_bank            <= ~qk_page_bank;
+        expect_bank            <= bank_after(qk_page_bank);
         page_max[qk_page_bank] <= qk_page_max;
         good[qk_page_bank]     <= page_good;
-        ctx_good[qk_page_ctx]  <= page_good;
+        if (!take_skip) ctx_good[qk_page_ctx] <= page_good;
       end
       if (smax_bank_free) held[smax_bank_free_id] <= 1'b0;
     end
@@ -169,7 +182,7 @@ module aw_smax_sva #(
 
   a_free_after_last_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      smax_bank_free |-> reads[smax_bank_free_id] == 7'd64)
+      smax_bank_free |-> reads[smax_bank_free_id] == (skipped[smax_bank_free_id] ? 7'd0 : 7'd64))
   else
     $error(
         "aw_smax: bank %0d returned after %0d of 64 reads",
@@ -177,7 +190,7 @@ module aw_smax_sva #(
         reads[smax_bank_free_id]
     );
 
-  a_banks_alternate :
+  a_banks_in_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
       page_take |-> (qk_page_bank == expect_bank) && !held[qk_page_bank])
   else $error("aw_smax: page taken on bank %0d out of turn", qk_page_bank);
@@ -185,22 +198,22 @@ module aw_smax_sva #(
   // ---- Header then 64 tokens ----
   logic       streaming;
   logic [5:0] next_token;
-  logic       header_bank;
+  logic [1:0] header_bank;
   logic       stream_good;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       streaming   <= 1'b0;
       next_token  <= '0;
-      header_bank <= 1'b0;
+      header_bank <= 2'd0;
       stream_good <= 1'b0;
     end else begin
       if (pg_take) begin
-        streaming <= 1'b1;
-        next_token <= '0;
-        header_bank <= ~header_bank;
+        streaming   <= !smax_pg_skip;
+        next_token  <= '0;
+        header_bank <= bank_after(header_bank);
         stream_good <= good[header_bank];
-        m_seen[smax_pg_ctx] <= smax_pg_m;
+        if (!smax_pg_skip) m_seen[smax_pg_ctx] <= smax_pg_m;
       end
       if (p_take) begin
         next_token <= smax_p_token + 6'd1;
@@ -212,6 +225,11 @@ module aw_smax_sva #(
   a_header_between_pages :
   assert property (@(posedge clk) disable iff (!rst_n) smax_pg_valid |-> !streaming)
   else $error("aw_smax: page header offered inside a page");
+
+  a_skip_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_pg_valid |-> smax_pg_skip == skipped[header_bank])
+  else $error("aw_smax: page header skip flag differs from its take");
 
   a_tokens_after_header :
   assert property (@(posedge clk) disable iff (!rst_n) smax_p_valid |-> streaming)
@@ -231,13 +249,14 @@ module aw_smax_sva #(
   end
 
   a_max_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) smax_pg_valid |-> smax_pg_m == m_expect)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_pg_valid && !smax_pg_skip |-> smax_pg_m == m_expect)
   else $error("aw_smax: running maximum is not max(old, page maximum)");
 
   for (genvar row = 0; row < ROWS; row++) begin : g_alpha
     a_alpha_one :
     assert property (@(posedge clk) disable iff (!rst_n)
-        smax_pg_valid && !smax_pg_first &&
+        smax_pg_valid && !smax_pg_skip && !smax_pg_first &&
         (smax_pg_m[32*row+:32] == m_seen[smax_pg_ctx][32*row+:32]) |->
         smax_pg_alpha[32*row+:32] == ONE)
     else $error("aw_smax: alpha of row %0d is not 1 with an unchanged maximum", row);
@@ -246,7 +265,7 @@ module aw_smax_sva #(
   // ---- No NaN from finite scores ----
   a_header_no_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      smax_pg_valid && good[header_bank] |-> !any_fp32_nan(
+      smax_pg_valid && !smax_pg_skip && good[header_bank] |-> !any_fp32_nan(
       smax_pg_alpha
   ) && !any_fp32_nan(
       smax_pg_m

@@ -40,6 +40,8 @@ module aw_kvbuf_fv #(
 
   logic [  3:0] kvbuf_k_ready;
   logic [  3:0] kvbuf_v_ready;
+  logic [  3:0] kvbuf_k_err;
+  logic [  3:0] kvbuf_v_err;
   logic [511:0] kvbuf_k_rdata;
   logic [511:0] kvbuf_v_rdata;
 
@@ -62,6 +64,8 @@ module aw_kvbuf_fv #(
       .fetch_half_err   (fetch_half_err),
       .kvbuf_k_ready    (kvbuf_k_ready),
       .kvbuf_v_ready    (kvbuf_v_ready),
+      .kvbuf_k_err      (kvbuf_k_err),
+      .kvbuf_v_err      (kvbuf_v_err),
       .qk_buf_rd_en     (qk_buf_rd_en),
       .qk_buf_rd_slot   (qk_buf_rd_slot),
       .qk_buf_rd_addr   (qk_buf_rd_addr),
@@ -229,6 +233,11 @@ module aw_kvbuf_fv #(
   cover property (@(posedge clk) rst_n && sched_alloc &&
                   recycled[{sched_alloc_slot, 1'b0}] && recycled[{sched_alloc_slot, 1'b1}]);
 
+  // A half that ended with an error can still be released
+  c_error_release :
+  cover property (@(posedge clk) rst_n && qk_k_release && kvbuf_k_err[qk_k_release_slot] &&
+                  pv_v_release && kvbuf_v_err[pv_v_release_slot]);
+
   c_write_read :
   cover property (@(posedge clk) rst_n && fetch_buf_wr_en && qk_buf_rd_en && pv_buf_rd_en);
 
@@ -239,6 +248,13 @@ module aw_kvbuf_fv #(
                      (kvbuf_slot_free[slot] == (state[2*slot] == FREE && state[2*slot+1] == FREE) &&
                       kvbuf_k_ready[slot] == (state[2*slot] == COMPUTING) &&
                       kvbuf_v_ready[slot] == (state[2*slot+1] == COMPUTING)));
+
+    // ---- Error flags ----
+    // The flag of a half is clear while aw_fetch fills it
+    a_error_clear_filling :
+    assert property (@(posedge clk) !rst_n ||
+                     ((state[2*slot] != FILLING || !kvbuf_k_err[slot]) &&
+                      (state[2*slot+1] != FILLING || !kvbuf_v_err[slot])));
   end
 
 endmodule

@@ -88,3 +88,7 @@ localparam [31:0] AW_FP_LOG2E   = 32'h3FB8_AA3B;
 localparam [31:0] AW_FP_LN2     = 32'h3F31_7218;
 localparam AW_SAT_W           = 9;
 localparam AW_CYCLES_W        = 32;
+
+// ---- Compute arrays ----
+localparam AW_SCORE_BANKS     = 3;
+localparam AW_SCORE_BANK_W    = 2;

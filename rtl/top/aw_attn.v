@@ -176,6 +176,7 @@ module aw_attn #(
   wire sched_pgq_pop;
   wire [AW_CTX_W-1:0] sched_pgq_pop_ctx;
   wire [AW_CTX_NUM-1:0] sched_abort;
+  wire [AW_CTX_NUM-1:0] sched_ctx_err;
   wire [AW_CTX_NUM-1:0] sched_q_done;
   wire sched_alloc;
   wire [AW_SLOT_W-1:0] sched_alloc_slot;
@@ -271,6 +272,8 @@ module aw_attn #(
   wire [AW_SLOTS-1:0] kvbuf_slot_free;
   wire [AW_SLOTS-1:0] kvbuf_k_ready;
   wire [AW_SLOTS-1:0] kvbuf_v_ready;
+  wire [AW_SLOTS-1:0] kvbuf_k_err;
+  wire [AW_SLOTS-1:0] kvbuf_v_err;
   wire [AW_DATA_W-1:0] kvbuf_k_rdata;
   wire [AW_DATA_W-1:0] kvbuf_v_rdata;
   wire qk_slot_ready;
@@ -282,11 +285,12 @@ module aw_attn #(
   wire qk_q_rd_en;
   wire [AW_QSTORE_ADDR_W-1:0] qk_q_rd_addr;
   wire qk_sc_wr_en;
-  wire qk_sc_wr_bank;
+  wire [AW_SCORE_BANK_W-1:0] qk_sc_wr_bank;
   wire [AW_SCORE_ADDR_W-1:0] qk_sc_wr_addr;
   wire [AW_ROW_FP_W-1:0] qk_sc_wr_data;
   wire qk_page_valid;
-  wire qk_page_bank;
+  wire [AW_SCORE_BANK_W-1:0] qk_page_bank;
+  wire qk_page_skip;
   wire [AW_SLOT_W-1:0] qk_page_slot;
   wire [AW_CTX_W-1:0] qk_page_ctx;
   wire qk_page_first;
@@ -296,8 +300,9 @@ module aw_attn #(
   wire [AW_ROW_FP_W-1:0] qk_page_max;
   wire smax_page_ready;
   wire smax_bank_free;
-  wire smax_bank_free_id;
+  wire [AW_SCORE_BANK_W-1:0] smax_bank_free_id;
   wire smax_pg_valid;
+  wire smax_pg_skip;
   wire [AW_SLOT_W-1:0] smax_pg_slot;
   wire [AW_CTX_W-1:0] smax_pg_ctx;
   wire smax_pg_first;
@@ -490,6 +495,7 @@ module aw_attn #(
       .fetch_ctx_busy(fetch_ctx_busy),
       .append_ctx_busy(append_ctx_busy),
       .sched_abort(sched_abort),
+      .sched_ctx_err(sched_ctx_err),
       .sched_q_done(sched_q_done),
       .kvbuf_slot_free(kvbuf_slot_free),
       .sched_alloc(sched_alloc),
@@ -741,6 +747,8 @@ module aw_attn #(
       .fetch_half_err(fetch_half_err),
       .kvbuf_k_ready(kvbuf_k_ready),
       .kvbuf_v_ready(kvbuf_v_ready),
+      .kvbuf_k_err(kvbuf_k_err),
+      .kvbuf_v_err(kvbuf_v_err),
       .qk_buf_rd_en(qk_buf_rd_en),
       .qk_buf_rd_slot(qk_buf_rd_slot),
       .qk_buf_rd_addr(qk_buf_rd_addr),
@@ -772,6 +780,8 @@ module aw_attn #(
       .sched_slot_kscale(sched_slot_kscale),
       .sched_slot_vscale(sched_slot_vscale),
       .kvbuf_k_ready(kvbuf_k_ready),
+      .kvbuf_k_err(kvbuf_k_err),
+      .sched_ctx_err(sched_ctx_err),
       .qk_buf_rd_en(qk_buf_rd_en),
       .qk_buf_rd_slot(qk_buf_rd_slot),
       .qk_buf_rd_addr(qk_buf_rd_addr),
@@ -790,6 +800,7 @@ module aw_attn #(
       .qk_page_valid(qk_page_valid),
       .smax_page_ready(smax_page_ready),
       .qk_page_bank(qk_page_bank),
+      .qk_page_skip(qk_page_skip),
       .qk_page_slot(qk_page_slot),
       .qk_page_ctx(qk_page_ctx),
       .qk_page_first(qk_page_first),
@@ -814,6 +825,7 @@ module aw_attn #(
       .qk_page_valid(qk_page_valid),
       .smax_page_ready(smax_page_ready),
       .qk_page_bank(qk_page_bank),
+      .qk_page_skip(qk_page_skip),
       .qk_page_slot(qk_page_slot),
       .qk_page_ctx(qk_page_ctx),
       .qk_page_first(qk_page_first),
@@ -821,10 +833,12 @@ module aw_attn #(
       .qk_page_count(qk_page_count),
       .qk_page_vscale(qk_page_vscale),
       .qk_page_max(qk_page_max),
+      .sched_ctx_err(sched_ctx_err),
       .smax_bank_free(smax_bank_free),
       .smax_bank_free_id(smax_bank_free_id),
       .smax_pg_valid(smax_pg_valid),
       .pv_pg_ready(pv_pg_ready),
+      .smax_pg_skip(smax_pg_skip),
       .smax_pg_slot(smax_pg_slot),
       .smax_pg_ctx(smax_pg_ctx),
       .smax_pg_first(smax_pg_first),
@@ -847,6 +861,7 @@ module aw_attn #(
       .rst_n(rst_n_sync),
       .smax_pg_valid(smax_pg_valid),
       .pv_pg_ready(pv_pg_ready),
+      .smax_pg_skip(smax_pg_skip),
       .smax_pg_slot(smax_pg_slot),
       .smax_pg_ctx(smax_pg_ctx),
       .smax_pg_first(smax_pg_first),
@@ -860,6 +875,8 @@ module aw_attn #(
       .smax_p_token(smax_p_token),
       .smax_p_l(smax_p_l),
       .kvbuf_v_ready(kvbuf_v_ready),
+      .kvbuf_v_err(kvbuf_v_err),
+      .sched_ctx_err(sched_ctx_err),
       .pv_buf_rd_en(pv_buf_rd_en),
       .pv_buf_rd_slot(pv_buf_rd_slot),
       .pv_buf_rd_addr(pv_buf_rd_addr),

@@ -21,6 +21,8 @@ module aw_kvbuf #(
     fetch_half_err,
     kvbuf_k_ready,
     kvbuf_v_ready,
+    kvbuf_k_err,
+    kvbuf_v_err,
     qk_buf_rd_en,
     qk_buf_rd_slot,
     qk_buf_rd_addr,
@@ -56,6 +58,8 @@ module aw_kvbuf #(
   input wire fetch_half_err;
   output wire [AW_SLOTS-1:0] kvbuf_k_ready;
   output wire [AW_SLOTS-1:0] kvbuf_v_ready;
+  output wire [AW_SLOTS-1:0] kvbuf_k_err;
+  output wire [AW_SLOTS-1:0] kvbuf_v_err;
   input wire qk_buf_rd_en;
   input wire [AW_SLOT_W-1:0] qk_buf_rd_slot;
   input wire [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
@@ -69,16 +73,16 @@ module aw_kvbuf #(
   input wire pv_v_release;
   input wire [AW_SLOT_W-1:0] pv_v_release_slot;
 
-  // A half with a bus error still becomes COMPUTING, so its arrays read it,
-  // drop the result and release it in slot order.
-  // verilator lint_off UNUSEDSIGNAL
-  wire                             unused_half_err = fetch_half_err;
-  // verilator lint_on UNUSEDSIGNAL
-
   // ---- Owner state per half ----
   // Bits [2s+1:2s] hold slot s.
   reg  [AW_SLOTS*AW_HALF_ST_W-1:0] k_state_q;
   reg  [AW_SLOTS*AW_HALF_ST_W-1:0] v_state_q;
+
+  // ---- Read error per half ----
+  // A half that ends with an error still becomes COMPUTING, so that it is
+  // released in slot order. The flag tells its array to skip it unread.
+  reg  [             AW_SLOTS-1:0] k_err_q;
+  reg  [             AW_SLOTS-1:0] v_err_q;
 
   // ---- Read slot pipeline ----
   reg                              k_rd_s1;
@@ -109,6 +113,8 @@ module aw_kvbuf #(
         if (!rst_n) begin
           k_state_q[slot*AW_HALF_ST_W+:AW_HALF_ST_W] <= AW_HALF_FREE;
           v_state_q[slot*AW_HALF_ST_W+:AW_HALF_ST_W] <= AW_HALF_FREE;
+          k_err_q[slot] <= 1'b0;
+          v_err_q[slot] <= 1'b0;
         end else begin
           if (alloc_hit) begin
             k_state_q[slot*AW_HALF_ST_W+:AW_HALF_ST_W] <= AW_HALF_FILLING;
@@ -124,12 +130,25 @@ module aw_kvbuf #(
           end else if (v_release_hit) begin
             v_state_q[slot*AW_HALF_ST_W+:AW_HALF_ST_W] <= AW_HALF_FREE;
           end
+          if (alloc_hit) begin
+            k_err_q[slot] <= 1'b0;
+            v_err_q[slot] <= 1'b0;
+          end else begin
+            if (k_done_hit) begin
+              k_err_q[slot] <= fetch_half_err;
+            end
+            if (v_done_hit) begin
+              v_err_q[slot] <= fetch_half_err;
+            end
+          end
         end
       end
 
       assign kvbuf_slot_free[slot] = (k_state == AW_HALF_FREE) && (v_state == AW_HALF_FREE);
       assign kvbuf_k_ready[slot]   = (k_state == AW_HALF_COMPUTING);
       assign kvbuf_v_ready[slot]   = (v_state == AW_HALF_COMPUTING);
+      assign kvbuf_k_err[slot]     = k_err_q[slot];
+      assign kvbuf_v_err[slot]     = v_err_q[slot];
 
       // ---- Half RAMs ----
       // The owner state keeps the writer and the reader of a half apart, so

@@ -9,6 +9,7 @@ module aw_pv #(
     rst_n,
     smax_pg_valid,
     pv_pg_ready,
+    smax_pg_skip,
     smax_pg_slot,
     smax_pg_ctx,
     smax_pg_first,
@@ -22,6 +23,8 @@ module aw_pv #(
     smax_p_token,
     smax_p_l,
     kvbuf_v_ready,
+    kvbuf_v_err,
+    sched_ctx_err,
     pv_buf_rd_en,
     pv_buf_rd_slot,
     pv_buf_rd_addr,
@@ -53,6 +56,7 @@ module aw_pv #(
   input wire rst_n;
   input wire smax_pg_valid;
   output wire pv_pg_ready;
+  input wire smax_pg_skip;
   input wire [AW_SLOT_W-1:0] smax_pg_slot;
   input wire [AW_CTX_W-1:0] smax_pg_ctx;
   input wire smax_pg_first;
@@ -66,6 +70,8 @@ module aw_pv #(
   input wire [AW_TOKEN_W-1:0] smax_p_token;
   input wire [AW_ROW_FP_W-1:0] smax_p_l;
   input wire [AW_SLOTS-1:0] kvbuf_v_ready;
+  input wire [AW_SLOTS-1:0] kvbuf_v_err;
+  input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire pv_buf_rd_en;
   output wire [AW_SLOT_W-1:0] pv_buf_rd_slot;
   output wire [AW_BUF_ADDR_W-1:0] pv_buf_rd_addr;
@@ -102,6 +108,7 @@ module aw_pv #(
   localparam [2:0] ST_RUN = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd3;
   localparam [2:0] ST_FULL = 3'd4;
+  localparam [2:0] ST_SKIP = 3'd5;
 
   reg  [            2:0] state_q;
   reg  [            1:0] phase_q;
@@ -117,6 +124,8 @@ module aw_pv #(
   reg  [AW_ROW_FP_W-1:0] page_alpha_q;
   reg  [AW_ROW_FP_W-1:0] page_m_q;
   reg  [AW_ROW_FP_W-1:0] page_l_q;
+  reg                    page_bare_q;
+  reg                    page_skip_q;
 
   reg                    open_q;
   wire                   header_take = smax_pg_valid && open_q && (state_q == ST_IDLE);
@@ -129,26 +138,35 @@ module aw_pv #(
       page_last_q  <= smax_pg_last;
       page_count_q <= smax_pg_count;
       page_alpha_q <= smax_pg_alpha;
-      page_m_q     <= smax_pg_m;
+      page_m_q     <= smax_pg_skip ? {AW_ROW_FP_W{1'b0}} : smax_pg_m;
     end
   end
 
   // ---- Token issue ----
   // A token starts only in phase 0 and takes the four phases in turn, so a
-  // chunk always meets its own accumulator in the ring.
-  wire                   weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == 2'd0);
-  reg                    token_busy_q;
-  reg  [ AW_TOKEN_W-1:0] token_q;
-  reg  [AW_ROW_BF_W-1:0] weight_q;
+  // chunk always meets its own accumulator in the ring. A bare header (a
+  // page that aw_smax skipped) brings no weights, so one masked token of its
+  // own clears the ring and releases the V half.
+  wire weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == 2'd0);
+  wire bare_take = (state_q == ST_SKIP) && (phase_q == 2'd0);
+  reg token_busy_q;
+  reg [AW_TOKEN_W-1:0] token_q;
+  reg [AW_ROW_BF_W-1:0] weight_q;
 
-  wire                   issue = (phase_q == 2'd0) ? weight_take : token_busy_q;
-  wire [ AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : token_q;
-  wire                   token_end = issue && (phase_q == 2'd3) && (token_q == TOKEN_LAST);
+  wire issue = (phase_q == 2'd0) ? (weight_take || bare_take) : token_busy_q;
+  wire [AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : bare_take ? TOKEN_LAST : token_q;
+  wire token_end = issue && (phase_q == 2'd3) && (token_q == TOKEN_LAST);
 
   always @(posedge clk) begin
     if (weight_take) begin
       token_q  <= smax_p_token;
       weight_q <= smax_p_data;
+    end
+    if (bare_take) begin
+      token_q <= TOKEN_LAST;
+    end
+    if (header_take && smax_pg_skip) begin
+      page_l_q <= {AW_ROW_FP_W{1'b0}};
     end
     if (weight_take && (smax_p_token == TOKEN_LAST)) begin
       page_l_q <= smax_p_l;
@@ -161,7 +179,8 @@ module aw_pv #(
   wire [AW_BUF_ADDR_W-1:0] read_addr_b16 = {issue_token, phase_q};
   wire [AW_BUF_ADDR_W-1:0] read_addr_i8 = {1'b0, issue_token, phase_q[1]};
 
-  assign pv_buf_rd_en   = issue && (!IS_I8 || !phase_q[0]);
+  // A skipped page reads no V, and its products are those of masked tokens
+  assign pv_buf_rd_en   = issue && !page_skip_q && (!IS_I8 || !phase_q[0]);
   assign pv_buf_rd_slot = page_slot_q;
   assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
 
@@ -207,14 +226,14 @@ module aw_pv #(
     chunk_s2  <= chunk_s1;
     chunk_s3  <= chunk_s2;
     chunk_s4  <= chunk_s3;
-    first_s1  <= (issue_token == {AW_TOKEN_W{1'b0}});
+    first_s1  <= (issue_token == {AW_TOKEN_W{1'b0}}) || page_skip_q;
     first_s2  <= first_s1;
     first_s3  <= first_s2 && valid_s2;
     last_s1   <= (issue_token == TOKEN_LAST);
     last_s2   <= last_s1;
     last_s3   <= last_s2;
     last_s4   <= last_s3;
-    masked_s1 <= issue_masked;
+    masked_s1 <= issue_masked || page_skip_q;
     masked_s2 <= masked_s1;
   end
 
@@ -281,8 +300,11 @@ module aw_pv #(
   // ==========================================================================
   // The last chunk enters the adders in stage 4, so from the next cycle the
   // hold registers show final sums, chunk phase_q in each cycle.
+  // A skipped page goes to the merge only when it is the job's last, because
+  // aw_out then waits for a final stream, which it drops.
   wire ring_final = valid_s4 && last_s4 && (chunk_s4 == 2'd3);
-  wire capture = (state_q == ST_FULL) && merge_free;
+  wire skip_sums = page_skip_q && !page_last_q;
+  wire capture = (state_q == ST_FULL) && merge_free && !skip_sums;
   wire capture_start = capture && (capture_count_q == 2'd0);
   wire capture_done = capture && (capture_count_q == 2'd3);
 
@@ -293,12 +315,23 @@ module aw_pv #(
       phase_q         <= 2'd0;
       capture_count_q <= 2'd0;
       token_busy_q    <= 1'b0;
+      page_bare_q     <= 1'b0;
+      page_skip_q     <= 1'b0;
     end else begin
       open_q  <= 1'b1;
       phase_q <= phase_q + 1'b1;
 
       if (phase_q == 2'd0) begin
-        token_busy_q <= weight_take;
+        token_busy_q <= weight_take || bare_take;
+      end
+
+      // A page is skipped when aw_smax skipped it, its V half ended with a
+      // read error or its job is in error. It still takes its weights.
+      if (header_take) begin
+        page_bare_q <= smax_pg_skip;
+      end
+      if ((state_q == ST_WAIT) && kvbuf_v_ready[page_slot_q]) begin
+        page_skip_q <= page_bare_q || kvbuf_v_err[page_slot_q] || sched_ctx_err[page_ctx_q];
       end else if (phase_q == 2'd3) begin
         token_busy_q <= 1'b0;
       end
@@ -309,10 +342,11 @@ module aw_pv #(
 
       case (state_q)
         ST_IDLE:  if (header_take) state_q <= ST_WAIT;
-        ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= ST_RUN;
+        ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= page_bare_q ? ST_SKIP : ST_RUN;
         ST_RUN:   if (token_end) state_q <= ST_DRAIN;
+        ST_SKIP:  if (token_end) state_q <= ST_DRAIN;
         ST_DRAIN: if (ring_final) state_q <= ST_FULL;
-        ST_FULL:  if (capture_done) state_q <= ST_IDLE;
+        ST_FULL:  if (capture_done || skip_sums) state_q <= ST_IDLE;
         default:  state_q <= ST_IDLE;
       endcase
     end
@@ -348,7 +382,7 @@ module aw_pv #(
       .capture_chunk  (phase_q),
       .capture_data   (accum),
       .page_ctx       (page_ctx_q),
-      .page_first     (page_first_q),
+      .page_first     (page_first_q || page_skip_q),
       .page_last      (page_last_q),
       .page_alpha     (page_alpha_q),
       .page_m         (page_m_q),

@@ -18,6 +18,8 @@ module aw_qk #(
     sched_slot_kscale,
     sched_slot_vscale,
     kvbuf_k_ready,
+    kvbuf_k_err,
+    sched_ctx_err,
     qk_buf_rd_en,
     qk_buf_rd_slot,
     qk_buf_rd_addr,
@@ -36,6 +38,7 @@ module aw_qk #(
     qk_page_valid,
     smax_page_ready,
     qk_page_bank,
+    qk_page_skip,
     qk_page_slot,
     qk_page_ctx,
     qk_page_first,
@@ -66,6 +69,8 @@ module aw_qk #(
   input wire [AW_FP_W-1:0] sched_slot_kscale;
   input wire [AW_FP_W-1:0] sched_slot_vscale;
   input wire [AW_SLOTS-1:0] kvbuf_k_ready;
+  input wire [AW_SLOTS-1:0] kvbuf_k_err;
+  input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire qk_buf_rd_en;
   output wire [AW_SLOT_W-1:0] qk_buf_rd_slot;
   output wire [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
@@ -78,12 +83,13 @@ module aw_qk #(
   input wire sched_q_rd_valid;
   input wire [AW_DATA_W-1:0] sched_q_rd_data;
   output wire qk_sc_wr_en;
-  output wire qk_sc_wr_bank;
+  output wire [AW_SCORE_BANK_W-1:0] qk_sc_wr_bank;
   output wire [AW_SCORE_ADDR_W-1:0] qk_sc_wr_addr;
   output wire [AW_ROW_FP_W-1:0] qk_sc_wr_data;
   output wire qk_page_valid;
   input wire smax_page_ready;
-  output wire qk_page_bank;
+  output wire [AW_SCORE_BANK_W-1:0] qk_page_bank;
+  output wire qk_page_skip;
   output wire [AW_SLOT_W-1:0] qk_page_slot;
   output wire [AW_CTX_W-1:0] qk_page_ctx;
   output wire qk_page_first;
@@ -92,7 +98,7 @@ module aw_qk #(
   output wire [AW_FP_W-1:0] qk_page_vscale;
   output wire [AW_ROW_FP_W-1:0] qk_page_max;
   input wire smax_bank_free;
-  input wire smax_bank_free_id;
+  input wire [AW_SCORE_BANK_W-1:0] smax_bank_free_id;
 
   // ==========================================================================
   // Constants
@@ -115,11 +121,12 @@ module aw_qk #(
   localparam ST_MASK = ST_SCALE + AW_LAT_FMUL;
 
   // Front end
-  localparam FE_W = 2;
-  localparam [FE_W-1:0] FE_IDLE = 2'd0;
-  localparam [FE_W-1:0] FE_LOAD = 2'd1;
-  localparam [FE_W-1:0] FE_WAIT = 2'd2;
-  localparam [FE_W-1:0] FE_RUN = 2'd3;
+  localparam FE_W = 3;
+  localparam [FE_W-1:0] FE_IDLE = 3'd0;
+  localparam [FE_W-1:0] FE_LOAD = 3'd1;
+  localparam [FE_W-1:0] FE_WAIT = 3'd2;
+  localparam [FE_W-1:0] FE_RUN = 3'd3;
+  localparam [FE_W-1:0] FE_SKIP = 3'd4;
 
   // Score bank owner
   localparam BANK_W = 2;
@@ -132,8 +139,8 @@ module aw_qk #(
   localparam TAG_READ = 1;
   localparam TAG_LAST_READ = 2;
   localparam TAG_BANK = 3;
-  localparam TAG_CHUNK = 4;
-  localparam TAG_TOKEN = 6;
+  localparam TAG_CHUNK = TAG_BANK + AW_SCORE_BANK_W;
+  localparam TAG_TOKEN = TAG_CHUNK + 2;
   localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
 
   // ---- INT8 to BF16, exact ----
@@ -155,6 +162,14 @@ module aw_qk #(
     end
   endfunction
 
+  // ---- Score bank after the given one ----
+  function [AW_SCORE_BANK_W-1:0] bank_after;
+    input [AW_SCORE_BANK_W-1:0] bank;
+    begin
+      bank_after = (bank == AW_SCORE_BANKS - 1) ? {AW_SCORE_BANK_W{1'b0}} : bank + 1'b1;
+    end
+  endfunction
+
   // ==========================================================================
   // Front end
   // ==========================================================================
@@ -163,11 +178,11 @@ module aw_qk #(
   reg [7:0] cycle_q;
   reg [AW_SLOT_W-1:0] cur_slot_q;
   reg [AW_CTX_W-1:0] cur_ctx_q;
-  reg cur_bank_q;
-  reg next_bank_q;
-  reg [BANK_W-1:0] bank_state_q[0:1];
-  reg page_done_q[0:1];
-  reg hand_bank_q;
+  reg [AW_SCORE_BANK_W-1:0] cur_bank_q;
+  reg [AW_SCORE_BANK_W-1:0] next_bank_q;
+  reg [BANK_W-1:0] bank_state_q[0:AW_SCORE_BANKS-1];
+  reg page_done_q[0:AW_SCORE_BANKS-1];
+  reg [AW_SCORE_BANK_W-1:0] hand_bank_q;
   reg q_loaded_q;
   reg [AW_CTX_W-1:0] q_ctx_q;
   reg [6:0] q_req_q;
@@ -175,13 +190,14 @@ module aw_qk #(
   reg [SCALE_LAT:0] scale_wait_q;
 
   // Page fields, one set per score bank
-  reg [AW_SLOT_W-1:0] info_slot_q[0:1];
-  reg [AW_CTX_W-1:0] info_ctx_q[0:1];
-  reg info_first_q[0:1];
-  reg info_last_q[0:1];
-  reg [AW_COUNT_W-1:0] info_count_q[0:1];
-  reg [AW_FP_W-1:0] info_vscale_q[0:1];
-  reg [AW_FP_W-1:0] info_c_q[0:1];
+  reg [AW_SLOT_W-1:0] info_slot_q[0:AW_SCORE_BANKS-1];
+  reg [AW_CTX_W-1:0] info_ctx_q[0:AW_SCORE_BANKS-1];
+  reg info_first_q[0:AW_SCORE_BANKS-1];
+  reg info_last_q[0:AW_SCORE_BANKS-1];
+  reg [AW_COUNT_W-1:0] info_count_q[0:AW_SCORE_BANKS-1];
+  reg [AW_FP_W-1:0] info_vscale_q[0:AW_SCORE_BANKS-1];
+  reg [AW_FP_W-1:0] info_c_q[0:AW_SCORE_BANKS-1];
+  reg info_skip_q[0:AW_SCORE_BANKS-1];
   reg [AW_FP_W-1:0] page_scale_q;
   reg [AW_FP_W-1:0] page_kscale_q;
   wire [AW_FP_W-1:0] scale_log2e;
@@ -200,6 +216,13 @@ module aw_qk #(
   wire run = (fe_state_q == FE_RUN);
   wire last_cycle = run & (cycle_q == LAST_CYCLE);
 
+  // A page is skipped unread when its K half ended with a read error or its
+  // job is already in error, because its result would be dropped.
+  wire pop_skip = sched_ctx_err[sched_slot_ctx] | (kvbuf_k_ready[sched_slot_id] &
+      kvbuf_k_err[sched_slot_id]);
+  wire wait_skip = sched_ctx_err[cur_ctx_q] | kvbuf_k_err[cur_slot_q];
+  wire skip = (fe_state_q == FE_SKIP);
+
   // The next entry is taken in the last run cycle, so pages of one context
   // run back to back without a bubble.
   assign qk_slot_ready = alive_q & ((fe_state_q == FE_IDLE) | last_cycle) &
@@ -212,8 +235,8 @@ module aw_qk #(
       cycle_q      <= 8'd0;
       cur_slot_q   <= {AW_SLOT_W{1'b0}};
       cur_ctx_q    <= {AW_CTX_W{1'b0}};
-      cur_bank_q   <= 1'b0;
-      next_bank_q  <= 1'b0;
+      cur_bank_q   <= {AW_SCORE_BANK_W{1'b0}};
+      next_bank_q  <= {AW_SCORE_BANK_W{1'b0}};
       q_loaded_q   <= 1'b0;
       q_ctx_q      <= {AW_CTX_W{1'b0}};
       q_req_q      <= 7'd0;
@@ -227,14 +250,16 @@ module aw_qk #(
         cur_slot_q  <= sched_slot_id;
         cur_ctx_q   <= sched_slot_ctx;
         cur_bank_q  <= next_bank_q;
-        next_bank_q <= ~next_bank_q;
+        next_bank_q <= bank_after(next_bank_q);
         q_req_q     <= 7'd0;
         q_ret_q     <= 6'd0;
         cycle_q     <= 8'd0;
-        if (reload) begin
+        if (pop_skip & kvbuf_k_ready[sched_slot_id]) begin
+          fe_state_q <= FE_SKIP;
+        end else if (reload & ~pop_skip) begin
           q_loaded_q <= 1'b0;
           fe_state_q <= FE_LOAD;
-        end else if (kvbuf_k_ready[sched_slot_id]) begin
+        end else if (kvbuf_k_ready[sched_slot_id] & ~pop_skip) begin
           fe_state_q <= FE_RUN;
         end else begin
           fe_state_q <= FE_WAIT;
@@ -258,8 +283,12 @@ module aw_qk #(
           FE_WAIT: begin
             if (kvbuf_k_ready[cur_slot_q]) begin
               cycle_q    <= 8'd0;
-              fe_state_q <= FE_RUN;
+              fe_state_q <= wait_skip ? FE_SKIP : FE_RUN;
             end
+          end
+
+          FE_SKIP: begin
+            fe_state_q <= FE_IDLE;
           end
 
           FE_RUN: begin
@@ -277,6 +306,11 @@ module aw_qk #(
   end
 
   // ---- Page fields ----
+  // A subnormal K scale is read as a zero of its sign
+  wire kscale_subnormal = ~|sched_slot_kscale[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+  wire [AW_FP_W-1:0] kscale_read = kscale_subnormal ?
+      {sched_slot_kscale[AW_FP_W-1], {(AW_FP_W - 1) {1'b0}}} : sched_slot_kscale;
+
   always @(posedge clk) begin
     if (slot_pop) begin
       info_slot_q[next_bank_q]   <= sched_slot_id;
@@ -286,7 +320,7 @@ module aw_qk #(
       info_count_q[next_bank_q]  <= sched_slot_count;
       info_vscale_q[next_bank_q] <= sched_slot_vscale;
       page_scale_q               <= sched_slot_scale;
-      page_kscale_q              <= sched_slot_kscale;
+      page_kscale_q              <= kscale_read;
     end
     if (scale_wait_q[SCALE_LAT]) begin
       info_c_q[cur_bank_q] <= page_c;
@@ -294,6 +328,7 @@ module aw_qk #(
   end
 
   // ---- Page constant ----
+
   // The multipliers run on the held page scales, so their outputs are stable
   // when sampled SCALE_LAT cycles after the pop.
   aw_fp_mul u_scale_log2e (
@@ -333,10 +368,12 @@ module aw_qk #(
   // ==========================================================================
   // Tag pipeline
   // ==========================================================================
+  // A skipped page sends a lone last-read tag, so that its K half is
+  // released behind the reads of the page before it.
   assign tag_s0[TAG_VALID] = run;
   assign tag_s0[TAG_READ] = read_now;
-  assign tag_s0[TAG_LAST_READ] = run & (cycle_q == LAST_READ);
-  assign tag_s0[TAG_BANK] = cur_bank_q;
+  assign tag_s0[TAG_LAST_READ] = (run & (cycle_q == LAST_READ)) | skip;
+  assign tag_s0[TAG_BANK+:AW_SCORE_BANK_W] = cur_bank_q;
   assign tag_s0[TAG_CHUNK+:2] = cycle_q[1:0];
   assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = cycle_q[7:2];
 
@@ -355,7 +392,7 @@ module aw_qk #(
   end
 
   // ---- K release ----
-  wire release_bank = tag_q[ST_DATA][TAG_BANK];
+  wire [AW_SCORE_BANK_W-1:0] release_bank = tag_q[ST_DATA][TAG_BANK+:AW_SCORE_BANK_W];
 
   assign qk_k_release      = tag_q[ST_DATA][TAG_LAST_READ];
   assign qk_k_release_slot = info_slot_q[release_bank];
@@ -416,7 +453,7 @@ module aw_qk #(
   // fan-out to the 16 scale multipliers sit in a cycle of their own. A
   // bank's constant is stable from its pop until the bank is free again.
   always @(posedge clk) begin
-    row_c_q <= info_c_q[tag_q[ST_SCALE-1][TAG_BANK]];
+    row_c_q <= info_c_q[tag_q[ST_SCALE-1][TAG_BANK+:AW_SCORE_BANK_W]];
   end
 
   genvar row;
@@ -438,21 +475,21 @@ module aw_qk #(
   // ==========================================================================
   // The mask replaces the score, because stale K past the count can hold
   // Inf or NaN that no added offset would hide.
-  wire [      TAG_W-1:0] mask_tag = tag_q[ST_MASK];
-  wire                   mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:2] == 2'd3);
-  wire [ AW_TOKEN_W-1:0] mask_token = mask_tag[TAG_TOKEN+:AW_TOKEN_W];
-  wire                   mask_bank = mask_tag[TAG_BANK];
-  wire                   masked = {1'b0, mask_token} >= info_count_q[mask_bank];
+  wire [TAG_W-1:0] mask_tag = tag_q[ST_MASK];
+  wire mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:2] == 2'd3);
+  wire [AW_TOKEN_W-1:0] mask_token = mask_tag[TAG_TOKEN+:AW_TOKEN_W];
+  wire [AW_SCORE_BANK_W-1:0] mask_bank = mask_tag[TAG_BANK+:AW_SCORE_BANK_W];
+  wire masked = {1'b0, mask_token} >= info_count_q[mask_bank];
 
-  reg                    score_valid_q;
-  reg                    score_bank_q;
-  reg  [ AW_TOKEN_W-1:0] score_token_q;
-  reg  [AW_ROW_FP_W-1:0] score_q;
+  reg score_valid_q;
+  reg [AW_SCORE_BANK_W-1:0] score_bank_q;
+  reg [AW_TOKEN_W-1:0] score_token_q;
+  reg [AW_ROW_FP_W-1:0] score_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       score_valid_q <= 1'b0;
-      score_bank_q  <= 1'b0;
+      score_bank_q  <= {AW_SCORE_BANK_W{1'b0}};
       score_token_q <= {AW_TOKEN_W{1'b0}};
     end else begin
       score_valid_q <= mask_token_end;
@@ -471,7 +508,7 @@ module aw_qk #(
   assign qk_sc_wr_data = score_q;
 
   // ---- Page row maxima ----
-  reg [AW_ROW_FP_W-1:0] max_q[0:1];
+  reg [AW_ROW_FP_W-1:0] max_q[0:AW_SCORE_BANKS-1];
   wire [AW_ROW_FP_W-1:0] max_old = max_q[score_bank_q];
   wire [AW_ROW_FP_W-1:0] max_new;
 
@@ -496,25 +533,33 @@ module aw_qk #(
   // ==========================================================================
   wire page_end = score_valid_q & (&score_token_q);
 
+  // A skipped page is complete at once and is handed over in its turn, with
+  // no scores in its bank.
   integer bank;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (bank = 0; bank < 2; bank = bank + 1) begin
+      for (bank = 0; bank < AW_SCORE_BANKS; bank = bank + 1) begin
         bank_state_q[bank] <= BANK_FREE;
         page_done_q[bank]  <= 1'b0;
+        info_skip_q[bank]  <= 1'b0;
       end
-      hand_bank_q <= 1'b0;
+      hand_bank_q <= {AW_SCORE_BANK_W{1'b0}};
     end else begin
       if (slot_pop) begin
         bank_state_q[next_bank_q] <= BANK_FILL;
+        info_skip_q[next_bank_q]  <= 1'b0;
       end
       if (page_end) begin
         page_done_q[score_bank_q] <= 1'b1;
       end
+      if (skip) begin
+        page_done_q[cur_bank_q] <= 1'b1;
+        info_skip_q[cur_bank_q] <= 1'b1;
+      end
       if (page_hand) begin
         page_done_q[hand_bank_q]  <= 1'b0;
         bank_state_q[hand_bank_q] <= BANK_HELD;
-        hand_bank_q               <= ~hand_bank_q;
+        hand_bank_q               <= bank_after(hand_bank_q);
       end
       if (smax_bank_free) begin
         bank_state_q[smax_bank_free_id] <= BANK_FREE;
@@ -524,6 +569,7 @@ module aw_qk #(
 
   assign qk_page_valid  = page_done_q[hand_bank_q];
   assign qk_page_bank   = hand_bank_q;
+  assign qk_page_skip   = info_skip_q[hand_bank_q];
   assign qk_page_slot   = info_slot_q[hand_bank_q];
   assign qk_page_ctx    = info_ctx_q[hand_bank_q];
   assign qk_page_first  = info_first_q[hand_bank_q];

@@ -62,6 +62,7 @@ module aw_sched #(
     fetch_ctx_busy,
     append_ctx_busy,
     sched_abort,
+    sched_ctx_err,
     sched_q_done,
     kvbuf_slot_free,
     sched_alloc,
@@ -164,6 +165,7 @@ module aw_sched #(
   input wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
   input wire [AW_CTX_NUM-1:0] append_ctx_busy;
   output wire [AW_CTX_NUM-1:0] sched_abort;
+  output wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire [AW_CTX_NUM-1:0] sched_q_done;
   input wire [AW_SLOTS-1:0] kvbuf_slot_free;
   output wire sched_alloc;
@@ -229,7 +231,10 @@ module aw_sched #(
   wire [AW_SLOTS*AW_IDX_W-1:0] slot_idx;
   wire slot_avail_any;
 
-  assign ctx_setup_ok = sched_q_done & mask_setup_done & append_src_done;
+  assign ctx_setup_ok  = sched_q_done & mask_setup_done & append_src_done;
+
+  // The arrays skip the pages of a job in error
+  assign sched_ctx_err = ctx_err_valid;
 
   // verilator lint_off UNUSEDSIGNAL
   // Fields used by other units. The burst's context comes back on

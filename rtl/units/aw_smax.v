@@ -14,6 +14,7 @@ module aw_smax #(
     qk_page_valid,
     smax_page_ready,
     qk_page_bank,
+    qk_page_skip,
     qk_page_slot,
     qk_page_ctx,
     qk_page_first,
@@ -21,10 +22,12 @@ module aw_smax #(
     qk_page_count,
     qk_page_vscale,
     qk_page_max,
+    sched_ctx_err,
     smax_bank_free,
     smax_bank_free_id,
     smax_pg_valid,
     pv_pg_ready,
+    smax_pg_skip,
     smax_pg_slot,
     smax_pg_ctx,
     smax_pg_first,
@@ -48,12 +51,13 @@ module aw_smax #(
   input wire clk;
   input wire rst_n;
   input wire qk_sc_wr_en;
-  input wire qk_sc_wr_bank;
+  input wire [AW_SCORE_BANK_W-1:0] qk_sc_wr_bank;
   input wire [AW_SCORE_ADDR_W-1:0] qk_sc_wr_addr;
   input wire [AW_ROW_FP_W-1:0] qk_sc_wr_data;
   input wire qk_page_valid;
   output wire smax_page_ready;
-  input wire qk_page_bank;
+  input wire [AW_SCORE_BANK_W-1:0] qk_page_bank;
+  input wire qk_page_skip;
   input wire [AW_SLOT_W-1:0] qk_page_slot;
   input wire [AW_CTX_W-1:0] qk_page_ctx;
   input wire qk_page_first;
@@ -61,10 +65,12 @@ module aw_smax #(
   input wire [AW_COUNT_W-1:0] qk_page_count;
   input wire [AW_FP_W-1:0] qk_page_vscale;
   input wire [AW_ROW_FP_W-1:0] qk_page_max;
+  input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire smax_bank_free;
-  output wire smax_bank_free_id;
+  output wire [AW_SCORE_BANK_W-1:0] smax_bank_free_id;
   output wire smax_pg_valid;
   input wire pv_pg_ready;
+  output wire smax_pg_skip;
   output wire [AW_SLOT_W-1:0] smax_pg_slot;
   output wire [AW_CTX_W-1:0] smax_pg_ctx;
   output wire smax_pg_first;
@@ -111,25 +117,25 @@ module aw_smax #(
   localparam TAG_VALID = 0;
   localparam TAG_HEADER = 1;
   localparam TAG_BANK = 2;
-  localparam TAG_PHASE = 3;
-  localparam TAG_TOKEN = 5;
+  localparam TAG_PHASE = TAG_BANK + AW_SCORE_BANK_W;
+  localparam TAG_TOKEN = TAG_PHASE + 2;
   localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
 
   // ==========================================================================
   // Score banks
   // ==========================================================================
-  reg  [      IS_W-1:0] is_state_q;
-  reg  [           1:0] phase_q;
-  reg  [AW_TOKEN_W-1:0] token_q;
-  reg                   cur_bank_q;
-  wire                  read_now;
-  wire [     TAG_W-1:0] tag_s0;
-  reg  [     TAG_W-1:0] tag_q      [1:ST_LNEW];
-  wire [ AW_DATA_W-1:0] bank_rdata [      0:1];
+  reg  [           IS_W-1:0] is_state_q;
+  reg  [                1:0] phase_q;
+  reg  [     AW_TOKEN_W-1:0] token_q;
+  reg  [AW_SCORE_BANK_W-1:0] cur_bank_q;
+  wire                       read_now;
+  wire [          TAG_W-1:0] tag_s0;
+  reg  [          TAG_W-1:0] tag_q      [         1:ST_LNEW];
+  wire [      AW_DATA_W-1:0] bank_rdata [0:AW_SCORE_BANKS-1];
 
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < AW_SCORE_BANKS; bank = bank + 1) begin : g_bank
       wire write = qk_sc_wr_en & (qk_sc_wr_bank == bank);
       wire read = read_now & (cur_bank_q == bank);
 
@@ -153,22 +159,25 @@ module aw_smax #(
   reg alive_q;
   reg hdr_busy_q;
   reg hdr_done_q;
-  reg hdr_bank_q;
+  reg [AW_SCORE_BANK_W-1:0] hdr_bank_q;
+  reg skip_free_q;
+  reg [AW_SCORE_BANK_W-1:0] skip_bank_q;
   reg stream_q;
   reg l_ready_q;
   reg [OUT_COUNT_W-1:0] inflight_q;
   reg [RECIP_WAIT:0] recip_wait_q;
 
   // One set per score bank
-  reg [AW_SLOT_W-1:0] info_slot_q[0:1];
-  reg [AW_CTX_W-1:0] info_ctx_q[0:1];
-  reg info_first_q[0:1];
-  reg info_last_q[0:1];
-  reg [AW_COUNT_W-1:0] info_count_q[0:1];
-  reg [AW_FP_W-1:0] info_vscale_q[0:1];
-  reg [AW_ROW_FP_W-1:0] info_m_q[0:1];
-  reg [AW_ROW_FP_W-1:0] info_alpha_q[0:1];
-  reg [AW_ROWS-1:0] info_same_q[0:1];
+  reg [AW_SLOT_W-1:0] info_slot_q[0:AW_SCORE_BANKS-1];
+  reg [AW_CTX_W-1:0] info_ctx_q[0:AW_SCORE_BANKS-1];
+  reg info_first_q[0:AW_SCORE_BANKS-1];
+  reg info_last_q[0:AW_SCORE_BANKS-1];
+  reg [AW_COUNT_W-1:0] info_count_q[0:AW_SCORE_BANKS-1];
+  reg [AW_FP_W-1:0] info_vscale_q[0:AW_SCORE_BANKS-1];
+  reg [AW_ROW_FP_W-1:0] info_m_q[0:AW_SCORE_BANKS-1];
+  reg [AW_ROW_FP_W-1:0] info_alpha_q[0:AW_SCORE_BANKS-1];
+  reg [AW_ROWS-1:0] info_same_q[0:AW_SCORE_BANKS-1];
+  reg info_skip_q[0:AW_SCORE_BANKS-1];
 
   // Per context
   reg [AW_ROW_FP_W-1:0] m_state_q[0:AW_CTX_NUM-1];
@@ -177,12 +186,23 @@ module aw_smax #(
   reg [AW_ROW_FP_W-1:0] m_old_q;
   reg [AW_ROW_FP_W-1:0] page_max_q;
   reg max_wait_q;
-  reg max_bank_q;
+  reg [AW_SCORE_BANK_W-1:0] max_bank_q;
   reg [AW_CTX_W-1:0] max_ctx_q;
   reg [AW_FP_W-1:0] vscale_q;
   reg [AW_ROW_FP_W-1:0] l_out_q;
 
   wire page_take = smax_page_ready & qk_page_valid;
+
+  // A page that aw_qk skipped, or whose job is now in error, passes as a
+  // bare header. Its bank is returned at once and no running state changes.
+  wire page_skip = qk_page_skip | sched_ctx_err[qk_page_ctx];
+  wire take_skip = page_take & page_skip;
+  wire take_run = page_take & ~page_skip;
+
+  // A subnormal V scale is read as a zero of its sign
+  wire vscale_subnormal = ~|qk_page_vscale[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+  wire [AW_FP_W-1:0] vscale_read = vscale_subnormal ?
+      {qk_page_vscale[AW_FP_W-1], {(AW_FP_W - 1) {1'b0}}} : qk_page_vscale;
   wire [AW_ROW_FP_W-1:0] m_old = qk_page_first ? {AW_ROWS{AW_FP_NEG_INF}} : m_state_q[qk_page_ctx];
   wire [AW_ROW_FP_W-1:0] m_new;
   wire [AW_ROWS-1:0] m_same;
@@ -220,12 +240,14 @@ module aw_smax #(
       info_first_q[qk_page_bank]  <= qk_page_first;
       info_last_q[qk_page_bank]   <= qk_page_last;
       info_count_q[qk_page_bank]  <= qk_page_count;
-      info_vscale_q[qk_page_bank] <= qk_page_vscale;
-      m_old_q                     <= m_old;
-      page_max_q                  <= qk_page_max;
-      max_bank_q                  <= qk_page_bank;
-      max_ctx_q                   <= qk_page_ctx;
-      vscale_q                    <= qk_page_vscale;
+      info_vscale_q[qk_page_bank] <= vscale_read;
+    end
+    if (take_run) begin
+      m_old_q    <= m_old;
+      page_max_q <= qk_page_max;
+      max_bank_q <= qk_page_bank;
+      max_ctx_q  <= qk_page_ctx;
+      vscale_q   <= vscale_read;
     end
     if (max_wait_q) begin
       info_m_q[max_bank_q] <= m_new;
@@ -240,7 +262,7 @@ module aw_smax #(
   generate
     if (I8) begin : g_recip
       wire [AW_FP_W-1:0] recip;
-      reg  [AW_FP_W-1:0] info_recip_q[0:1];
+      reg  [AW_FP_W-1:0] info_recip_q[0:AW_SCORE_BANKS-1];
 
       aw_fp_recip u_recip (
           .clk   (clk),
@@ -254,7 +276,7 @@ module aw_smax #(
         end
       end
 
-      assign lane_recip = info_recip_q[tag_q[ST_RECIP][TAG_BANK]];
+      assign lane_recip = info_recip_q[tag_q[ST_RECIP][TAG_BANK+:AW_SCORE_BANK_W]];
     end else begin : g_no_recip
       assign lane_recip = AW_FP_ONE;
       wire unused_vscale = ^{vscale_q, recip_wait_q[RECIP_WAIT]};
@@ -278,19 +300,19 @@ module aw_smax #(
       is_state_q   <= IS_IDLE;
       phase_q      <= 2'd0;
       token_q      <= {AW_TOKEN_W{1'b0}};
-      cur_bank_q   <= 1'b0;
+      cur_bank_q   <= {AW_SCORE_BANK_W{1'b0}};
       recip_wait_q <= {(RECIP_WAIT + 1) {1'b0}};
       max_wait_q   <= 1'b0;
     end else begin
       alive_q      <= 1'b1;
-      max_wait_q   <= page_take;
-      recip_wait_q <= {recip_wait_q[RECIP_WAIT-1:0], page_take};
+      max_wait_q   <= take_run;
+      recip_wait_q <= {recip_wait_q[RECIP_WAIT-1:0], take_run};
       if (advance) begin
         phase_q <= phase_q + 2'd1;
       end
       case (is_state_q)
         IS_IDLE: begin
-          if (page_take) begin
+          if (take_run) begin
             cur_bank_q <= qk_page_bank;
             is_state_q <= IS_HEADER;
           end
@@ -318,7 +340,7 @@ module aw_smax #(
 
   assign tag_s0[TAG_VALID] = advance;
   assign tag_s0[TAG_HEADER] = (is_state_q == IS_HEADER);
-  assign tag_s0[TAG_BANK] = cur_bank_q;
+  assign tag_s0[TAG_BANK+:AW_SCORE_BANK_W] = cur_bank_q;
   assign tag_s0[TAG_PHASE+:2] = phase_q;
   assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = token_q;
 
@@ -339,14 +361,19 @@ module aw_smax #(
   wire [TAG_W-1:0] word_tag = tag_q[ST_WORD];
   wire word_read = word_tag[TAG_VALID] & ~word_tag[TAG_HEADER] & (word_tag[TAG_PHASE+:2] == 2'd0);
 
-  assign smax_bank_free    = word_read & (word_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
-  assign smax_bank_free_id = word_tag[TAG_BANK];
+  // A skipped bank is returned in the cycle after its take. No bank of a
+  // computed page can be returned then, because its last read comes before
+  // the issue goes idle.
+  wire last_read = word_read & (word_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
+
+  assign smax_bank_free    = last_read | skip_free_q;
+  assign smax_bank_free_id = skip_free_q ? skip_bank_q : word_tag[TAG_BANK+:AW_SCORE_BANK_W];
 
   reg [AW_ROW_FP_W-1:0] word_q;
 
   always @(posedge clk) begin
     if (word_read) begin
-      word_q <= bank_rdata[word_tag[TAG_BANK]];
+      word_q <= bank_rdata[word_tag[TAG_BANK+:AW_SCORE_BANK_W]];
     end
   end
 
@@ -358,16 +385,16 @@ module aw_smax #(
   wire [TAG_W-1:0] power_tag = tag_q[ST_POWER];
   wire [TAG_W-1:0] weight_tag = tag_q[ST_WEIGHT];
   wire [TAG_W-1:0] term_tag = tag_q[ST_TERM];
-  wire [TAG_W-1:0] merge_tag = tag_q[ST_MERGE];
+  wire [AW_SCORE_BANK_W-1:0] merge_bank = tag_q[ST_MERGE][TAG_BANK+:AW_SCORE_BANK_W];
   wire [TAG_W-1:0] lnew_tag = tag_q[ST_LNEW];
 
   wire [AW_ROW_FP_W-1:0] diff_source = diff_tag[TAG_HEADER] ? m_old_q : word_q;
-  wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[diff_tag[TAG_BANK]];
+  wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[diff_tag[TAG_BANK+:AW_SCORE_BANK_W]];
   wire [1:0] diff_phase = diff_tag[TAG_PHASE+:2];
 
-  wire power_bank = power_tag[TAG_BANK];
+  wire [AW_SCORE_BANK_W-1:0] power_bank = power_tag[TAG_BANK+:AW_SCORE_BANK_W];
   wire [1:0] power_phase = power_tag[TAG_PHASE+:2];
-  wire term_bank = term_tag[TAG_BANK];
+  wire [AW_SCORE_BANK_W-1:0] term_bank = term_tag[TAG_BANK+:AW_SCORE_BANK_W];
   wire [1:0] term_phase = term_tag[TAG_PHASE+:2];
   wire term_direct = ~|info_vscale_q[term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
 
@@ -375,13 +402,12 @@ module aw_smax #(
   // The bank, context and phase selects over the 512-bit page fields take
   // a cycle of their own before the multipliers. The fields of a bank stay
   // stable for far longer than one cycle after its last token.
-  wire [TAG_W-1:0] early_term_tag = tag_q[ST_TERM-1];
-  wire early_term_bank = early_term_tag[TAG_BANK];
-  wire [1:0] early_term_phase = early_term_tag[TAG_PHASE+:2];
+  wire [AW_SCORE_BANK_W-1:0] early_term_bank = tag_q[ST_TERM-1][TAG_BANK+:AW_SCORE_BANK_W];
+  wire [1:0] early_term_phase = tag_q[ST_TERM-1][TAG_PHASE+:2];
   wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha_q[early_term_bank];
   wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx_q[early_term_bank]];
-  wire [TAG_W-1:0] early_power_tag = tag_q[ST_POWER-1];
-  wire early_power_bank = early_power_tag[TAG_BANK];
+  wire [AW_SCORE_BANK_W-1:0] early_power_bank = tag_q[ST_POWER-1][TAG_BANK+:AW_SCORE_BANK_W];
+  wire [AW_TOKEN_W-1:0] early_power_token = tag_q[ST_POWER-1][TAG_TOKEN+:AW_TOKEN_W];
 
   reg [LANES*AW_FP_W-1:0] merge_alpha_q;
   reg [LANES*AW_FP_W-1:0] merge_l_old_q;
@@ -397,7 +423,7 @@ module aw_smax #(
           early_l_old[(early_term_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
     end
     lane_vscale_q <= info_vscale_q[early_power_bank];
-    power_mask_q  <= {1'b0, early_power_tag[TAG_TOKEN+:AW_TOKEN_W]} >= info_count_q[early_power_bank];
+    power_mask_q  <= {1'b0, early_power_token} >= info_count_q[early_power_bank];
   end
 
   wire [LANES*AW_FP_W-1:0] lane_power;
@@ -425,7 +451,7 @@ module aw_smax #(
           .acc_restart(term_tag[TAG_TOKEN+:AW_TOKEN_W] == {AW_TOKEN_W{1'b0}}),
           .merge_alpha(merge_alpha_q[lane*AW_FP_W+:AW_FP_W]),
           .merge_l_old(merge_l_old_q[lane*AW_FP_W+:AW_FP_W]),
-          .merge_first(info_first_q[merge_tag[TAG_BANK]]),
+          .merge_first(info_first_q[merge_bank]),
           .power      (lane_power[lane*AW_FP_W+:AW_FP_W]),
           .weight     (lane_weight[lane*AW_BF_W+:AW_BF_W]),
           .l_new      (lane_l_new[lane*AW_FP_W+:AW_FP_W])
@@ -450,7 +476,7 @@ module aw_smax #(
   // ---- Row sums ----
   wire lnew_write = lnew_tag[TAG_VALID] & ~lnew_tag[TAG_HEADER] &
       (lnew_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
-  wire [AW_CTX_W-1:0] lnew_ctx = info_ctx_q[lnew_tag[TAG_BANK]];
+  wire [AW_CTX_W-1:0] lnew_ctx = info_ctx_q[lnew_tag[TAG_BANK+:AW_SCORE_BANK_W]];
   wire [1:0] lnew_phase = lnew_tag[TAG_PHASE+:2];
 
   always @(posedge clk) begin
@@ -508,29 +534,40 @@ module aw_smax #(
   // Header and stream order
   // ==========================================================================
   wire alpha_done = power_tag[TAG_VALID] & power_tag[TAG_HEADER] & (power_phase == LAST_PHASE);
+  integer skip_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_busy_q <= 1'b0;
-      hdr_done_q <= 1'b0;
-      hdr_bank_q <= 1'b0;
-      stream_q   <= 1'b0;
-      l_ready_q  <= 1'b0;
-      inflight_q <= {OUT_COUNT_W{1'b0}};
+      hdr_busy_q  <= 1'b0;
+      hdr_done_q  <= 1'b0;
+      hdr_bank_q  <= {AW_SCORE_BANK_W{1'b0}};
+      skip_free_q <= 1'b0;
+      skip_bank_q <= {AW_SCORE_BANK_W{1'b0}};
+      stream_q    <= 1'b0;
+      l_ready_q   <= 1'b0;
+      inflight_q  <= {OUT_COUNT_W{1'b0}};
+      for (skip_index = 0; skip_index < AW_SCORE_BANKS; skip_index = skip_index + 1) begin
+        info_skip_q[skip_index] <= 1'b0;
+      end
     end else begin
       inflight_q <= inflight_q + {{(OUT_COUNT_W - 1) {1'b0}}, read_now} -
           {{(OUT_COUNT_W - 1) {1'b0}}, weight_push};
+      skip_free_q <= take_skip;
+      if (take_skip) begin
+        skip_bank_q <= qk_page_bank;
+      end
       if (page_take) begin
         hdr_busy_q <= 1'b1;
         hdr_bank_q <= qk_page_bank;
+        info_skip_q[qk_page_bank] <= page_skip;
       end
-      if (alpha_done) begin
+      if (alpha_done | take_skip) begin
         hdr_done_q <= 1'b1;
       end
       if (pg_take) begin
         hdr_busy_q <= 1'b0;
         hdr_done_q <= 1'b0;
-        stream_q   <= 1'b1;
+        stream_q   <= ~info_skip_q[hdr_bank_q];
       end
       if (lnew_write & (lnew_phase == LAST_PHASE)) begin
         l_ready_q <= 1'b1;
@@ -543,6 +580,7 @@ module aw_smax #(
   end
 
   assign smax_pg_valid = hdr_done_q & ~stream_q;
+  assign smax_pg_skip  = info_skip_q[hdr_bank_q];
   assign smax_pg_slot  = info_slot_q[hdr_bank_q];
   assign smax_pg_ctx   = info_ctx_q[hdr_bank_q];
   assign smax_pg_first = info_first_q[hdr_bank_q];

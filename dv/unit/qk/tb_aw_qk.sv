@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_aw_qk.sv : Score array scores, tail mask and page period
+// tb_aw_qk.sv : Score array scores, tail mask, skips and page period
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -15,6 +15,8 @@ module tb_aw_qk #(
   localparam int PAGE_PERIOD = 256;
   localparam int PERIOD_PAGES = 12;
   localparam int RANDOM_JOBS = 60;
+  localparam int BANKS = AW_SCORE_BANKS;
+  localparam int SKIP_PAGES_MIN = 10;
   localparam real LOG2E = 1.4426950408889634;
 
   logic clk = 1'b0;
@@ -38,6 +40,8 @@ module tb_aw_qk #(
   logic [AW_FP_W-1:0] sched_slot_kscale;
   logic [AW_FP_W-1:0] sched_slot_vscale;
   logic [AW_SLOTS-1:0] kvbuf_k_ready = '0;
+  logic [AW_SLOTS-1:0] kvbuf_k_err = '0;
+  logic [AW_CTX_NUM-1:0] sched_ctx_err = '0;
   logic qk_buf_rd_en;
   logic [AW_SLOT_W-1:0] qk_buf_rd_slot;
   logic [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
@@ -50,12 +54,13 @@ module tb_aw_qk #(
   logic sched_q_rd_valid;
   logic [AW_DATA_W-1:0] sched_q_rd_data;
   logic qk_sc_wr_en;
-  logic qk_sc_wr_bank;
+  logic [AW_SCORE_BANK_W-1:0] qk_sc_wr_bank;
   logic [AW_SCORE_ADDR_W-1:0] qk_sc_wr_addr;
   logic [AW_ROW_FP_W-1:0] qk_sc_wr_data;
   logic qk_page_valid;
   logic smax_page_ready;
-  logic qk_page_bank;
+  logic [AW_SCORE_BANK_W-1:0] qk_page_bank;
+  logic qk_page_skip;
   logic [AW_SLOT_W-1:0] qk_page_slot;
   logic [AW_CTX_W-1:0] qk_page_ctx;
   logic qk_page_first;
@@ -64,7 +69,7 @@ module tb_aw_qk #(
   logic [AW_FP_W-1:0] qk_page_vscale;
   logic [AW_ROW_FP_W-1:0] qk_page_max;
   logic smax_bank_free = 1'b0;
-  logic smax_bank_free_id = 1'b0;
+  logic [AW_SCORE_BANK_W-1:0] smax_bank_free_id = '0;
 
   aw_qk #(
       .VARIANT(VARIANT)
@@ -82,6 +87,8 @@ module tb_aw_qk #(
       .sched_slot_kscale(sched_slot_kscale),
       .sched_slot_vscale(sched_slot_vscale),
       .kvbuf_k_ready    (kvbuf_k_ready),
+      .kvbuf_k_err      (kvbuf_k_err),
+      .sched_ctx_err    (sched_ctx_err),
       .qk_buf_rd_en     (qk_buf_rd_en),
       .qk_buf_rd_slot   (qk_buf_rd_slot),
       .qk_buf_rd_addr   (qk_buf_rd_addr),
@@ -100,6 +107,7 @@ module tb_aw_qk #(
       .qk_page_valid    (qk_page_valid),
       .smax_page_ready  (smax_page_ready),
       .qk_page_bank     (qk_page_bank),
+      .qk_page_skip     (qk_page_skip),
       .qk_page_slot     (qk_page_slot),
       .qk_page_ctx      (qk_page_ctx),
       .qk_page_first    (qk_page_first),
@@ -120,6 +128,9 @@ module tb_aw_qk #(
   int ready_delay_max = 0;
   int hold_min = 4;
   int hold_max = 4;
+  int error_pct = 0;
+  int job_error_pct = 0;
+  int subnormal_pct = 0;
   int errors = 0;
 
   function automatic bit chance(int pct);
@@ -137,6 +148,8 @@ module tb_aw_qk #(
   logic [AW_DATA_W-1:0] q_store[AW_CTX_NUM][AW_ROWS*4];
   logic [AW_DATA_W-1:0] k_buf[AW_SLOTS][256];
   logic [AW_SLOTS-1:0] slot_busy = '0;
+  logic [AW_SLOTS-1:0] slot_err = '0;
+  logic [AW_CTX_W-1:0] slot_ctx[AW_SLOTS];
   longint ready_at[AW_SLOTS];
 
   // Q words return two cycles after their grant, in order
@@ -167,13 +180,20 @@ module tb_aw_qk #(
     kvbuf_k_rdata <= k_buf[k_slot_d1][k_addr_d1];
   end
 
-  // A K half becomes ready after its delay and stays ready until released
+  // A K half becomes ready after its delay and stays ready until released.
+  // A half with a read error shows its flag from the same edge, and its job
+  // is in error from then on.
   always @(posedge clk) begin
     for (int s = 0; s < AW_SLOTS; s++) begin
-      if (slot_busy[s] && !kvbuf_k_ready[s] && (cycle >= ready_at[s])) kvbuf_k_ready[s] <= 1'b1;
+      if (slot_busy[s] && !kvbuf_k_ready[s] && (cycle >= ready_at[s])) begin
+        kvbuf_k_ready[s] <= 1'b1;
+        kvbuf_k_err[s]   <= slot_err[s];
+        if (slot_err[s]) sched_ctx_err[slot_ctx[s]] <= 1'b1;
+      end
     end
     if (qk_k_release) begin
       kvbuf_k_ready[qk_k_release_slot] <= 1'b0;
+      kvbuf_k_err[qk_k_release_slot]   <= 1'b0;
       slot_busy[qk_k_release_slot]     <= 1'b0;
     end
   end
@@ -190,6 +210,8 @@ module tb_aw_qk #(
     logic [AW_FP_W-1:0]    scale;
     logic [AW_FP_W-1:0]    kscale;
     logic [AW_FP_W-1:0]    vscale;
+    bit                    skip;
+    bit                    may_skip;
     real                   score[AW_PAGE_TOKENS][AW_ROWS];
     real                   bound[AW_PAGE_TOKENS][AW_ROWS];
   } page_t;
@@ -226,7 +248,8 @@ module tb_aw_qk #(
     real magnitude;
     real product;
     c = fp32_real(page.scale) * LOG2E;
-    if (I8) c = c * fp32_real(page.kscale);
+    // A subnormal K scale is read as zero
+    if (I8) c = (page.kscale[30:23] == 8'd0) ? 0.0 : c * fp32_real(page.kscale);
     for (int t = 0; t < AW_PAGE_TOKENS; t++) begin
       for (int r = 0; r < AW_ROWS; r++) begin
         sum = 0.0;
@@ -265,9 +288,11 @@ module tb_aw_qk #(
   // ==========================================================================
   // ---- Score banks and page consumer ----
   // ==========================================================================
-  logic [AW_ROW_FP_W-1:0] bank_mem[2][AW_PAGE_TOKENS];
-  longint free_at[2] = '{-1, -1};
+  logic [AW_ROW_FP_W-1:0] bank_mem[BANKS][AW_PAGE_TOKENS];
+  longint free_at[BANKS] = '{default: -1};
   int pages_done = 0;
+  int pages_skipped = 0;
+  int subnormal_pages = 0;
 
   always @(posedge clk) begin
     if (qk_sc_wr_en) bank_mem[qk_sc_wr_bank][qk_sc_wr_addr] <= qk_sc_wr_data;
@@ -283,17 +308,17 @@ module tb_aw_qk #(
       check_page(qk_page_bank);
       free_at[qk_page_bank] = cycle + $urandom_range(hold_max, hold_min);
     end
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if ((free_at[b] >= 0) && (cycle >= free_at[b]) && !returned) begin
         returned = 1'b1;
-        smax_bank_free_id <= b[0];
+        smax_bank_free_id <= AW_SCORE_BANK_W'(b);
         free_at[b] = -1;
       end
     end
     smax_bank_free <= returned;
   end
 
-  task automatic check_page(bit bank);
+  task automatic check_page(logic [AW_SCORE_BANK_W-1:0] bank);
     page_t page;
     logic [31:0] got;
     real value;
@@ -308,6 +333,16 @@ module tb_aw_qk #(
         (qk_page_first != page.first) || (qk_page_last != page.last) ||
         (qk_page_count != page.count) || (qk_page_vscale != page.vscale))
       fail($sformatf("page fields of slot %0d differ", page.slot));
+    if ((qk_page_skip && !page.may_skip) || (!qk_page_skip && page.skip))
+      fail(
+          $sformatf(
+          "page of slot %0d offered with skip %0b, expected %0b", page.slot, qk_page_skip, page.skip
+          ));
+    if (qk_page_skip) begin
+      pages_skipped++;
+      return;
+    end
+    if (page.kscale[30:23] == 8'd0) subnormal_pages++;
     for (int t = 0; t < AW_PAGE_TOKENS; t++) begin
       for (int r = 0; r < AW_ROWS; r++) begin
         got = bank_mem[bank][t][r*32+:32];
@@ -329,7 +364,7 @@ module tb_aw_qk #(
   // ---- Page period ----
   // ==========================================================================
   // A page starts with its first K read. Pages after the first of a job are
-  // measured against the page before them.
+  // measured against the page before them. A skipped page is never read.
   longint last_start = -1;
   longint period_sum = 0;
   int period_count = 0;
@@ -338,7 +373,8 @@ module tb_aw_qk #(
   bit next_first[$];
 
   always @(posedge clk) begin
-    if (sched_slot_valid && qk_slot_ready) next_first.push_back(sched_slot_first);
+    if (sched_slot_valid && qk_slot_ready && !entries[0].skip)
+      next_first.push_back(sched_slot_first);
     if (qk_buf_rd_en && (qk_buf_rd_addr == '0)) begin
       if (next_first.size() == 0) begin
         fail("K read of a page that was never popped");
@@ -371,18 +407,33 @@ module tb_aw_qk #(
     if (qk_page_valid && smax_page_ready) pending[qk_page_ctx]--;
   end
 
-  task automatic run_job(logic [AW_CTX_W-1:0] ctx, int pages, int last_count);
+  // A job in error skips every page. Otherwise a page with a read error is
+  // skipped, and so is every later page of its job. The pages before it may
+  // be skipped too, because the error can come before aw_qk reaches them.
+  task automatic run_job(logic [AW_CTX_W-1:0] ctx, int pages, int last_count, bit subnormal = 1'b0);
     page_t page;
     logic [AW_FP_W-1:0] scale;
     logic [AW_FP_W-1:0] kscale;
+    bit job_error;
+    bit page_error[$];
+    bit any_error;
 
     // the context's Q changes only while none of its pages is in flight
     while (pending[ctx] != 0) @(posedge clk);
+    sched_ctx_err[ctx] = 1'b0;
+    job_error = chance(job_error_pct);
     for (int w = 0; w < AW_ROWS * 4; w++) begin
       for (int d = 0; d < 32; d++) q_store[ctx][w][d*16+:16] = random_bf16();
     end
     scale  = {1'b0, 8'($urandom_range(124, 121)), 23'($urandom)};
     kscale = {1'b0, 8'($urandom_range(122, 118)), 23'($urandom)};
+    if (subnormal || chance(subnormal_pct)) kscale = {1'($urandom), 8'd0, 23'($urandom)};
+    if (job_error) sched_ctx_err[ctx] = 1'b1;
+    any_error = job_error;
+    for (int p = 0; p < pages; p++) begin
+      page_error.push_back(chance(error_pct));
+      any_error |= page_error[p];
+    end
 
     for (int p = 0; p < pages; p++) begin
       while (slot_busy[next_slot]) @(posedge clk);
@@ -391,15 +442,20 @@ module tb_aw_qk #(
           k_buf[next_slot][b][d*16+:16] = I8 ? 16'($urandom) : random_bf16();
         end
       end
-      page.slot   = AW_SLOT_W'(next_slot);
-      page.ctx    = ctx;
-      page.first  = (p == 0);
-      page.last   = (p == pages - 1);
-      page.count  = (p == pages - 1) ? AW_COUNT_W'(last_count) : AW_COUNT_W'(AW_PAGE_TOKENS);
-      page.scale  = scale;
-      page.kscale = I8 ? kscale : 32'h3F80_0000;
-      page.vscale = {1'b0, 8'($urandom_range(126, 110)), 23'($urandom)};
-      predict(page);
+      page.slot     = AW_SLOT_W'(next_slot);
+      page.ctx      = ctx;
+      page.first    = (p == 0);
+      page.last     = (p == pages - 1);
+      page.count    = (p == pages - 1) ? AW_COUNT_W'(last_count) : AW_COUNT_W'(AW_PAGE_TOKENS);
+      page.scale    = scale;
+      page.kscale   = I8 ? kscale : 32'h3F80_0000;
+      page.vscale   = {1'b0, 8'($urandom_range(126, 110)), 23'($urandom)};
+      page.skip     = job_error || page_error[p];
+      page.may_skip = any_error;
+      job_error     = page.skip;
+      if (!page.skip) predict(page);
+      slot_err[next_slot]  = page_error[p];
+      slot_ctx[next_slot]  = ctx;
       slot_busy[next_slot] = 1'b1;
       ready_at[next_slot]  = cycle + $urandom_range(ready_delay_max);
       pending[ctx]++;
@@ -411,7 +467,8 @@ module tb_aw_qk #(
 
   task automatic drain();
     longint limit = cycle + 20000;
-    while (((expected.size() != 0) || (free_at[0] >= 0) || (free_at[1] >= 0)) && (cycle < limit))
+    while (((expected.size() != 0) || (free_at[0] >= 0) || (free_at[1] >= 0) || (free_at[2] >= 0)) &&
+           (cycle < limit))
       @(posedge clk);
     if (expected.size() != 0) fail($sformatf("%0d pages never offered", expected.size()));
     repeat (8) @(posedge clk);
@@ -447,6 +504,16 @@ module tb_aw_qk #(
     run_job(2'd2, PERIOD_PAGES, 64);
     drain();
     report_period("bank held 257 cycles");
+    if (period_count != PERIOD_PAGES - 1) fail("page starts of the held-bank run missing");
+    if (period_worst > PAGE_PERIOD)
+      fail($sformatf("page period %0d above %0d cycles with banks held", period_worst, PAGE_PERIOD
+           ));
+
+    // One job with a subnormal K scale, whose scores are all zero
+    hold_min = 4;
+    hold_max = 4;
+    run_job(2'd3, 2, 40, 1'b1);
+    drain();
 
     // Random contexts, counts, grants, delays and hand-over stalls
     grant_pct       = 60;
@@ -455,13 +522,19 @@ module tb_aw_qk #(
     ready_delay_max = 600;
     hold_min        = 1;
     hold_max        = 300;
+    error_pct       = 10;
+    job_error_pct   = 10;
+    subnormal_pct   = 5;
     for (int j = 0; j < RANDOM_JOBS; j++) begin
       run_job(AW_CTX_W'($urandom), $urandom_range(4, 1), $urandom_range(64, 1));
     end
     drain();
 
-    $display("pages %0d", pages_done);
+    $display("pages %0d, of them %0d skipped and %0d with a subnormal K scale", pages_done,
+             pages_skipped, subnormal_pages);
     if (pages_done < 2 * PERIOD_PAGES + RANDOM_JOBS) fail("too few pages checked");
+    if (pages_skipped < SKIP_PAGES_MIN) fail("too few skipped pages");
+    if (I8 && (subnormal_pages < 2)) fail("too few pages with a subnormal K scale");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
