@@ -78,6 +78,11 @@ $(call test, error_ops_i8,              dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 55, 
 $(call test, append_write_error_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 61,   both,      +TEST=append_write_error)
 $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57,   both,      +TEST=append_special)
 
+# ---- Compute arrays: dropped pages and the score page period ----
+$(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)
+$(call test, drop_start_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 63,   both,      +TEST=drop_start)
+$(call test, page_period_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 64,   both,      +TEST=page_period)
+
 # ---- Long runs, make long only ----
 #            name                  file list                  top         seed  simulator  plusargs
 $(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   sim,       +TEST=max_rise_1000)

@@ -1373,6 +1373,124 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Compute array tests: dropped pages and the score page period
+  // ---------------------------------------------------------------------------
+
+  localparam int DROP_TAKE_MAX = 4;
+  localparam int DROP_READ_MAX = 96;
+  localparam int QK_PAGE_PERIOD = 256;
+
+  // A dropped page is skipped by aw_qk in the cycle after it reaches it. The
+  // page behind it is taken a few cycles later and read once its Q words are
+  // loaded, which takes up to DROP_READ_MAX cycles for another context.
+  longint drop_cycle = -1;
+  bit     drop_take_open = 1'b0;
+  bit     drop_read_open = 1'b0;
+  int     drops_measured = 0;
+  longint drop_take_worst = 0;
+  longint drop_read_worst = 0;
+
+  // A page is resident when, in the last cycle of the page before it, its K
+  // half is ready, it needs no Q reload and it is not skipped. It must then
+  // start exactly one page period after the page before it.
+  longint qk_start_prev = -1;
+  bit     qk_next_resident = 1'b0;
+  int     period_gaps = 0;
+  int     period_off = 0;
+  longint period_min = 0;
+  longint period_max = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_attn.u_qk.skip) begin
+      drop_cycle     <= tb_cycle;
+      drop_take_open <= 1'b1;
+      drop_read_open <= 1'b1;
+    end else begin
+      if (drop_take_open && dut.u_attn.u_qk.slot_pop) begin
+        drop_take_open <= 1'b0;
+        drops_measured <= drops_measured + 1;
+        if (tb_cycle - drop_cycle > drop_take_worst) drop_take_worst <= tb_cycle - drop_cycle;
+      end
+      if (drop_read_open && dut.u_attn.u_qk.qk_buf_rd_en && dut.u_attn.u_qk.qk_buf_rd_addr == '0) begin
+        drop_read_open <= 1'b0;
+        if (tb_cycle - drop_cycle > drop_read_worst) drop_read_worst <= tb_cycle - drop_cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dut.u_attn.u_qk.last_cycle) begin
+      qk_next_resident <= dut.u_attn.u_qk.sched_slot_valid &&
+          dut.u_attn.u_qk.kvbuf_k_ready[dut.u_attn.u_qk.sched_slot_id] &&
+          !dut.u_attn.u_qk.reload && !dut.u_attn.u_qk.pop_skip;
+    end
+    if (dut.u_attn.u_qk.qk_buf_rd_en && dut.u_attn.u_qk.qk_buf_rd_addr == '0) begin
+      if (qk_next_resident && qk_start_prev >= 0) begin
+        automatic longint gap = tb_cycle - qk_start_prev;
+        period_gaps <= period_gaps + 1;
+        if (gap != QK_PAGE_PERIOD) period_off <= period_off + 1;
+        if (period_gaps == 0 || gap < period_min) period_min <= gap;
+        if (period_gaps == 0 || gap > period_max) period_max <= gap;
+      end
+      qk_start_prev    <= tb_cycle;
+      qk_next_resident <= 1'b0;
+    end
+  end
+
+  // An urgent job's failed append drops its tail page, with a bulk job's
+  // pages queued behind it. The bulk job rings once the tail page holds its
+  // slot.
+  task automatic test_drop_start();
+    aw_tb_job urgent = window_job(70, 1, 1'b1, "drop_tail");
+    aw_tb_job bulk = window_job(3 * 64, 2, 1'b0, "behind_drop");
+    int       row = VARIANT ? 128 : 256;
+    // Late write responses keep the tail page waiting until the bulk pages
+    // are in their buffers, so the page behind the drop is resident.
+    tb_mem_cfg.set_random(200, 200, 0);
+    tb_mem_cfg.b_delay_min = 1500;
+    tb_mem_cfg.b_delay_max = 1500;
+    tb_mem.wr_err[(env.page_addr(urgent.seq, 1)+row*5)>>6] = 1'b1;
+    submit_one(urgent, 1'b1);
+    while (urgent.first_kv_cycle < 0) begin
+      repeat (20) @(posedge clk);
+      env.drain_log();
+    end
+    repeat (100) @(posedge clk);
+    submit_one(bulk);
+    wait_idle();
+    expect_fail_op(urgent, AW_OP_APPEND_WRITE);
+    $display("DROP_START drops=%0d take=%0d read=%0d bounds %0d and %0d cycles", drops_measured,
+             drop_take_worst, drop_read_worst, DROP_TAKE_MAX, DROP_READ_MAX);
+    if (drops_measured == 0) env.error("no page was dropped");
+    if (drop_take_worst > DROP_TAKE_MAX)
+      env.error($sformatf("page behind a drop taken %0d cycles after it", drop_take_worst));
+    if (drop_read_worst > DROP_READ_MAX)
+      env.error($sformatf("page behind a drop read %0d cycles after it", drop_read_worst));
+  endtask
+
+  // A bulk job streams until an urgent job takes the arrays for two pages.
+  // The bulk pages fetched meanwhile are resident when the arrays return.
+  task automatic test_page_period();
+    aw_tb_job bulk = window_job(16 * 64, 15, 1'b0, "period_bulk");
+    aw_tb_job urgent = window_job(2 * 64, 1, 1'b0, "period_urgent");
+    tb_mem_cfg.set_measure();
+    submit_one(bulk);
+    while (bulk.first_kv_cycle < 0) begin
+      repeat (20) @(posedge clk);
+      env.drain_log();
+    end
+    repeat (1500) @(posedge clk);
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    $display("QK_PAGE_PERIOD resident gaps=%0d min=%0d max=%0d off=%0d period %0d", period_gaps,
+             period_min, period_max, period_off, QK_PAGE_PERIOD);
+    if (period_gaps < 2) env.error($sformatf("only %0d resident page gaps measured", period_gaps));
+    if (period_off != 0)
+      env.error($sformatf(
+                "%0d resident pages started off the %0d-cycle period", period_off, QK_PAGE_PERIOD));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Records handled by the test itself
   // ---------------------------------------------------------------------------
 
@@ -2247,6 +2365,8 @@ module tb_aw_attn;
       "mask_field_maxima":         test_mask_field_maxima();
       "error_ops":                 test_error_ops();
       "append_write_error":        test_append_write_error();
+      "drop_start":                test_drop_start();
+      "page_period":               test_page_period();
       "append_special":            test_append_special();
       "write_backlog":             test_write_backlog();
       "kv_inflight_mid":           test_kv_inflight_mid();
