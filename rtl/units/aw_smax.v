@@ -186,6 +186,7 @@ module aw_smax #(
   reg [AW_ROW_FP_W-1:0] m_old_q;
   reg [AW_ROW_FP_W-1:0] page_max_q;
   reg max_wait_q;
+  reg same_wait_q;
   reg [AW_SCORE_BANK_W-1:0] max_bank_q;
   reg [AW_CTX_W-1:0] max_ctx_q;
   reg [AW_FP_W-1:0] vscale_q;
@@ -211,25 +212,27 @@ module aw_smax #(
 
   // ---- New row maxima ----
   // The maxima are formed in the cycle after the take, from registered
-  // copies, to keep the page fields' input path short. The header reads
-  // them no earlier than three cycles after the take.
+  // copies, to keep the page fields' input path short, and compared with
+  // the old ones a cycle later, because the compare behind the maximum does
+  // not fit one cycle. The header reads the maxima no earlier than three
+  // cycles after the take and the compare in its exp2 stage.
+  wire [AW_ROW_FP_W-1:0] m_kept = info_m_q[max_bank_q];
+
   genvar row;
   generate
     for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row_max
       wire [AW_FP_W-1:0] old_value = m_old_q[row*AW_FP_W+:AW_FP_W];
-      wire [AW_FP_W-1:0] new_value;
+      wire [AW_FP_W-1:0] kept_value = m_kept[row*AW_FP_W+:AW_FP_W];
 
       aw_fp_max u_max (
           .a     (old_value),
           .b     (page_max_q[row*AW_FP_W+:AW_FP_W]),
-          .result(new_value)
+          .result(m_new[row*AW_FP_W+:AW_FP_W])
       );
 
-      assign m_new[row*AW_FP_W+:AW_FP_W] = new_value;
-
       // A zero of either sign against a zero counts as unchanged
-      assign m_same[row] = (new_value == old_value) |
-          (~|new_value[AW_FP_W-2:AW_FP32_FRAC_W] & ~|old_value[AW_FP_W-2:AW_FP32_FRAC_W]);
+      assign m_same[row] = (kept_value == old_value) |
+          (~|kept_value[AW_FP_W-2:AW_FP32_FRAC_W] & ~|old_value[AW_FP_W-2:AW_FP32_FRAC_W]);
     end
   endgenerate
 
@@ -249,9 +252,11 @@ module aw_smax #(
       max_ctx_q  <= qk_page_ctx;
       vscale_q   <= vscale_read;
     end
+    if (same_wait_q) begin
+      info_same_q[max_bank_q] <= m_same;
+    end
     if (max_wait_q) begin
       info_m_q[max_bank_q] <= m_new;
-      info_same_q[max_bank_q] <= m_same;
       m_state_q[max_ctx_q] <= m_new;
     end
   end
@@ -303,9 +308,11 @@ module aw_smax #(
       cur_bank_q   <= {AW_SCORE_BANK_W{1'b0}};
       recip_wait_q <= {(RECIP_WAIT + 1) {1'b0}};
       max_wait_q   <= 1'b0;
+      same_wait_q  <= 1'b0;
     end else begin
       alive_q      <= 1'b1;
       max_wait_q   <= take_run;
+      same_wait_q  <= max_wait_q;
       recip_wait_q <= {recip_wait_q[RECIP_WAIT-1:0], take_run};
       if (advance) begin
         phase_q <= phase_q + 2'd1;
