@@ -291,7 +291,9 @@ below.
 
 A slot is free when both halves are FREE. Writes are legal only to a FILLING
 half and reads only from a COMPUTING half. Reads return data
-``AW_KVBUF_RD_LAT`` (2) cycles after the enable.
+``AW_KVBUF_RD_LAT`` (2) cycles after the enable. A half done with an error
+becomes COMPUTING with its error flag set (``kvbuf_k_err``,
+``kvbuf_v_err``), so that its array releases it unread in slot order.
 
 6.3 KV reads
 ------------
@@ -320,13 +322,14 @@ beats (-B16) or two (-I8, one beat every two cycles), forms 16 x 32 BF16
 products per cycle, sums each row's 32 products in a pipelined FP32 tree and
 combines the four chunks. The score is the sum times
 ``c = softmax scale x log2(e)`` (times the K scale in -I8), formed once per
-page. Tokens at or past ``count`` get negative infinity after the tree. A
-page takes 256 cycles in both variants.
+page. A subnormal K scale is read as zero. Tokens at or past ``count`` get
+negative infinity after the tree. A page takes 256 cycles in both variants.
 
 Scores go to the score buffer in aw_smax (``qk_sc_wr_*``, word = token,
-row ``r`` at bits ``32r``). At the page end aw_qk hands the bank over with
-``qk_page_*``, including the page's row maxima. aw_smax returns each bank
-with ``smax_bank_free`` once it has read it.
+row ``r`` at bits ``32r``), whose three banks aw_qk fills in turn. At the
+page end aw_qk hands the bank over with ``qk_page_*``, including the page's
+row maxima. aw_smax returns each bank with ``smax_bank_free`` once it has
+read it.
 
 7.2 Softmax
 -----------
@@ -340,7 +343,7 @@ page's weights are summed in FP32 and merged as ``l = alpha x l + page sum``.
 The row sums after the page ride on ``smax_p_l`` with token 63. In -I8 the
 weight sent is ``P x V scale`` rounded once, and the row sum adds the rounded
 weights times the reciprocal of the V scale (the rounded ``P`` where the
-V scale is zero).
+V scale is zero). A subnormal V scale is read as zero.
 
 7.3 Values
 ----------
@@ -355,7 +358,24 @@ without reading). On the job's last page the merged words go to aw_out
 instead (``pv_out_*``, word order row-major, four 32-value chunks per row,
 with the row maxima and sums alongside).
 
-7.4 Output
+7.4 Dropped pages
+-----------------
+
+A page is dropped when its result would be discarded: a half of it ended
+with a read error, or its job is in error (``sched_ctx_err``, the contexts
+with a recorded error). aw_qk decides once the K half is ready, aw_smax at
+the take and aw_pv once the V half is ready. aw_qk reads no K beat and
+releases the K half behind the page before it. The page keeps its place in
+the bank order and is offered with ``qk_page_skip``. aw_smax returns the
+bank at once and sends a bare header (``smax_pg_skip``). aw_pv reads no V,
+releases the V half in slot order and merges nothing. The running m and l
+and the accumulator store of every context stay as they were. On a job's
+last page aw_pv still streams 64 words, which aw_out drops. aw_qk takes
+the entry behind a dropped page in the cycle after its skip cycle, and reads
+its first K beat 69 cycles after the skip when the Q of another context must
+be loaded first (drop_start, both variants).
+
+7.5 Output
 ----------
 
 aw_out computes ``1/l`` and ``log2(l)`` per row, scales each value by

@@ -498,8 +498,26 @@ test list, named with the suffix _i8 (one_page_i8).
      - Both
      -
    * - append_write_error
-     - SLVERR on the K row of the tail slot of an urgent append job.
+     - SLVERR on the K row of the tail slot of an urgent append job. The
+       tail page is dropped by the arrays without a read.
      - Both
+     -
+   * - drop_start
+     - An urgent append job whose K row write fails, with write responses
+       held 1,500 cycles, and a bulk job rung once the tail page holds its
+       slot, so the bulk page is resident when the tail page is dropped.
+       aw_qk must take the next entry within 4 cycles of the drop and read
+       it within 96 (the Q reload of the other context included). The log
+       gives the figures on its DROP_START line.
+     - Both
+     -
+   * - page_period
+     - A 16-page bulk job in the measurement mode, interrupted by a two-page
+       urgent job. The bulk pages fetched meanwhile are resident when aw_qk
+       returns to the job, and every resident page must start exactly 256
+       cycles after the page before it, with at least two such pages. The
+       log gives the figures on its QK_PAGE_PERIOD line.
+     - -I8
      -
    * - append_special
      - An append that opens a page the mask skips, with a NaN source
@@ -605,8 +623,11 @@ against a reference of its own.
        page halves, random for 40,000 cycles
    * - qk_random, qk_random_i8
      - aw_qk scores, tail mask and page period in -B16 and -I8. Back-to-back
-       pages within the page period, the same with each score bank held 257
-       cycles, then random contexts, counts, grants, delays and stalls
+       pages within the page period of 256 cycles, the same with each score
+       bank held 257 cycles, a job with a subnormal K scale, then random
+       contexts, counts, grants, delays and stalls, with read errors and jobs
+       in error whose pages must be dropped (at least 10), and subnormal K
+       scales (at least two checked pages in -I8)
    * - mask_random
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
@@ -913,10 +934,12 @@ The checkers and what they assert are listed below.
        bulk pause is high
    * - aw_kvbuf_sva
      - Half owner moves only FREE, FILLING, COMPUTING, FREE; writes only to
-       a FILLING half, reads only from a COMPUTING half
+       a FILLING half, reads only from a COMPUTING half; error flags follow
+       the last done of each half
    * - aw_qk_sva, aw_smax_sva
      - Masked tokens give negative infinity scores; P in [0, 1] and not NaN;
-       the row maximum never falls within a job
+       the row maximum never falls within a job; a dropped page reads and
+       writes no score and changes no running maximum
    * - aw_append_sva
      - Append writes only after the query page's translation, the mask,
        leaf, append source and Q reads; no append after an abort

@@ -29,11 +29,14 @@ listed below.
      - aw_qk (K) or aw_pv (V)
      - ``qk_k_release`` or ``pv_v_release`` (to FREE)
 
-A half completed with ``fetch_half_err`` still becomes COMPUTING, so its
-array reads it, discards the result and releases it in slot order. The
-outputs are decoded from the state: ``kvbuf_slot_free`` is high for a slot
-with both halves FREE, ``kvbuf_k_ready`` and ``kvbuf_v_ready`` for a half in
-COMPUTING. All three change in the cycle after the event.
+A half completed with ``fetch_half_err`` still becomes COMPUTING, so that
+its array releases it in slot order, and its error flag is set
+(``kvbuf_k_err`` or ``kvbuf_v_err``). The array then releases the half
+without reading it. The flag holds the error of the half's last done and is
+cleared when the slot is allocated again. The outputs are decoded from the
+state: ``kvbuf_slot_free`` is high for a slot with both halves FREE,
+``kvbuf_k_ready`` and ``kvbuf_v_ready`` for a half in COMPUTING. All of them
+change in the cycle after the event.
 
 Ports
 -----
@@ -58,6 +61,6 @@ in one defined state, that no two owner changes meet on one half in a cycle
 and that the writer and an array never address one half together. For no
 refill while an array reads it asserts that no allocation or write reaches a
 half between the array's first read and its release. It also compares
-``kvbuf_slot_free``, ``kvbuf_k_ready`` and ``kvbuf_v_ready`` with its own
-state, checks the read data two cycles after each read against the written
+``kvbuf_slot_free``, ``kvbuf_k_ready``, ``kvbuf_v_ready`` and the error flags
+with its own state, checks the read data two cycles after each read against the written
 word, and checks that every slot is free in reset.

@@ -51,6 +51,21 @@ as the merge needs. V reads of -I8 are issued on even chunks only (beat
 ``pv_v_release`` is pulsed one cycle after the last V beat of the page has
 returned. The row sums on ``smax_p_l`` are captured with token 63.
 
+Dropped pages
+-------------
+
+A page is dropped when aw_smax sent a bare header (``smax_pg_skip``), or when
+its V half ended with a read error (``kvbuf_v_err``) or its context is in
+error (``sched_ctx_err``) once the half is ready. A dropped page reads no V
+and forces every product to +0. A bare header brings no weights, so aw_pv
+issues one masked token of its own, which releases the V half 7 cycles after
+the half is ready. A page dropped only here still takes its 64 weights. The
+page sums of a dropped page are not merged, and the accumulator store is not
+touched. On the job's last page they are captured as a first page, so the
+merge streams 64 words to aw_out without a store read. aw_out drops that
+stream, because the job ends in error. Its maxima and sums read zero after a
+bare header.
+
 Merge
 -----
 
@@ -119,9 +134,11 @@ Checker
 
 aw_pv_sva asserts the following: control outputs are known outside reset and
 closed in reset, the final stream is held until accepted, tokens 0 to 63
-follow each header in order, every V read addresses a ready half of the
-page's own slot within the half, the half is released exactly once after its
-last read and after all 64 tokens, a new header waits for the release, the
+follow each header in order and none follows a bare header, every V read
+addresses a ready half of the page's own slot within the half and never a
+half with a read error or a dropped page, the half is released exactly once
+after its last read and after all 64 tokens (no read for a dropped page and
+no token after a bare header), a new header waits for the release, the
 final stream runs in row-major order with ``pv_out_last`` on word 63, with a
 constant context and stable maxima and sums, and the store is idle during a
 final stream.

@@ -28,7 +28,9 @@ follow each other without a gap. -B16 reads one beat per cycle (beats 4t to
 ``qk_k_release`` is pulsed when the last beat's data arrives.
 
 The page constant ``c = scale x log2(e)`` (times the K scale in -I8) is
-formed once per page after the pop, long before the first token needs it.
+formed once per page after the pop, long before the first token needs it. A
+subnormal K scale is read as a zero of its sign, so it gives the same scores
+as a zero K scale.
 Each token's four chunk sums are added as ``(c0 + c1) + (c2 + c3)`` and the
 result is multiplied by c. Tokens at or past ``count`` are replaced by
 negative infinity after the multiplier, so stale Inf or NaN in the K half
@@ -37,6 +39,20 @@ never reaches a score or the row maximum.
 Scores are written to the page's score bank in token order (word = token,
 row r at bits 32r). The row maxima are kept per bank with aw_fp_max. The page
 is offered on ``qk_page_*`` in the cycle after its last score write.
+
+Dropped pages
+-------------
+
+A page is dropped when its job's result will be discarded: its K half ended
+with a read error (``kvbuf_k_err``) or its context is in error
+(``sched_ctx_err``). aw_qk decides when the page's K half is ready, either at
+the pop or while it waits. A dropped page takes its score bank in turn but
+reads no K beat and writes no score. One tag with the last-read flag enters
+the pipeline, so ``qk_k_release`` follows the releases of the pages before
+it, and the page is offered with ``qk_page_skip`` set in its turn. The front
+end is idle again in the next cycle, so the entry behind a dropped page is
+popped 2 cycles after the decision. An entry whose context is already in
+error at the pop skips its Q reload.
 
 Pipeline
 --------
@@ -76,7 +92,7 @@ The stages of a K read are listed below, counted from the read enable.
 Score banks
 -----------
 
-The two score banks are used in turn. Each bank is owned by aw_qk until the
+The three score banks are used in turn. Each bank is owned by aw_qk until the
 page is handed over and by aw_smax until ``smax_bank_free`` returns it, as
 listed below.
 
@@ -97,13 +113,11 @@ listed below.
      - aw_smax
      - ``smax_bank_free`` for this bank
 
-When banks are returned soon after the hand-over, the pages of one job
-start every 256 cycles. aw_smax holds a bank for 257 cycles after the
-hand-over, which itself comes 31 cycles after the last K read, so every
-second page waits for its bank. Pages then start 256 and about 290 cycles
-apart in turn, 272 cycles on average. A period of 256 cycles in steady
-state needs a third score bank. A change of context adds the 64-cycle Q
-reload.
+aw_smax holds a bank for 257 cycles after the hand-over, which itself comes
+31 cycles after the last K read. With three banks the bank of the next page
+is free by then, so resident pages of one job start every 256 cycles
+(qk_random with banks held 257 cycles, and page_period_i8 at the top level).
+A change of context adds the 64-cycle Q reload.
 
 Storage
 -------
@@ -121,10 +135,10 @@ aw_qk uses no RAM. Its flops are listed below.
      - 32,768
      - 64 words of 512 bits, word 4r + j
    * - Page fields
-     - 2 x 77
+     - 3 x 78
      - slot, context, flags, count, V scale, c
    * - Row maxima
-     - 2 x 512
+     - 3 x 512
      - one set per score bank
    * - Pipeline
      - about 1,900
@@ -138,10 +152,13 @@ The bound checker aw_qk_sva asserts the following:
 * No port is active in reset, and control outputs are never unknown.
 * ``qk_page_*``, the Q request and the slot queue entry are held stable until
   their transfer.
-* K reads and ``qk_k_release`` address only a slot whose K half is computing.
+* K reads and ``qk_k_release`` address only a slot whose K half is computing,
+  and no K read reaches a half that ended with a read error.
 * No score is written to a bank held by aw_smax, a bank is handed over only
   once and returned only while held.
-* Scores are written in token order 0 to 63, bank after bank, and a page is
-  offered only after its 64 writes.
-* Every token at or past ``count`` holds negative infinity in all rows, and
-  ``qk_page_max`` equals the row maxima of the written scores.
+* Scores are written in token order 0 to 63 into one bank, banks are handed
+  over in turn, and a page is offered only after its 64 writes (none for a
+  dropped page).
+* For every computed page, each token at or past ``count`` holds negative
+  infinity in all rows, and ``qk_page_max`` equals the row maxima of the
+  written scores.

@@ -15,7 +15,8 @@ page header has been sent. In the cycle after the take it forms
 ``m_new = max(m_old, page max)`` for every row from registered copies of the
 page fields, with ``m_old`` read as
 negative infinity on a page with ``first`` set, and stores ``m_new`` as the
-context's maximum. A header slot of four cycles then passes ``m_old - m_new``
+context's maximum. The rows whose maximum did not rise are marked a cycle
+later. A header slot of four cycles then passes ``m_old - m_new``
 through the lanes to give alpha. Where ``m_new`` equals ``m_old`` alpha is
 exactly 1.0, whatever exp2 returns.
 
@@ -27,7 +28,9 @@ slot. P is rounded to BF16 and gathered into one 256-bit word per token
 
 In -I8 the weight sent is ``P x V scale`` rounded once to BF16. The row sum
 adds that weight times ``1/V scale``, computed once per page with aw_fp_recip,
-or the BF16-rounded P where the V scale is zero or subnormal. In -B16 the row
+or the BF16-rounded P where the V scale is zero. A subnormal V scale is read
+as a zero of its sign at the take, for the weights and the row sum. In -B16
+the row
 sum adds the BF16 weight itself. Every page is summed from zero in FP32 and
 merged as ``l_new = alpha x l_old + page sum``. On a page with ``first`` set,
 ``l_new`` is the page sum. ``smax_p_l`` carries ``l_new`` with token 63, which
@@ -35,6 +38,18 @@ is held back until the merge is done, and reads zero with every other token.
 
 The score bank is returned with ``smax_bank_free`` in the cycle after the
 read of token 63.
+
+Dropped pages
+-------------
+
+A page offered with ``qk_page_skip``, or whose context is in error at the
+take (``sched_ctx_err``), is dropped. aw_smax returns its bank in the cycle
+after the take and offers a bare header with ``smax_pg_skip`` set in the
+cycle after that. No score is read, no exp2 slot is issued, and the running
+m and l of every context are left as they were. The next page can be taken
+once aw_pv has taken the bare header. The bank return of a dropped page
+never meets that of a computed page, because a computed page's last read
+comes at least three cycles before the issue stage is idle again.
 
 Pipeline
 --------
@@ -94,13 +109,13 @@ The storage of aw_smax is listed below.
      - Shape
      - Implementation
    * - Score buffer
-     - 2 banks x 64 x 512 bits
-     - aw_lib_ram_sp, 4 x fakeram7_64x256
+     - 3 banks x 64 x 512 bits
+     - aw_lib_ram_sp, 6 x fakeram7_64x256
    * - Running m and l
      - 4 contexts x 2 x 512 bits
      - flops
    * - Page fields
-     - 2 banks x about 1,120 bits
+     - 3 banks x about 1,120 bits
      - flops (fields, m_new, alpha, equal flags)
    * - Weight FIFO
      - 8 x 262 bits
@@ -117,13 +132,13 @@ The bound checker aw_smax_sva asserts the following:
 
 * No port is active in reset, and control outputs are never unknown.
 * ``smax_pg_*`` and ``smax_p_*`` are held stable until their transfer.
-* Pages are taken on alternating banks, no score is written to a bank that
+* Pages are taken on the banks in turn, no score is written to a bank that
   aw_smax holds, scores are read only from a held bank, and a bank is
-  returned after exactly 64 reads.
-* Every page header comes between pages, and its tokens follow it in order
-  0 to 63.
-* ``smax_pg_m`` is the exact FP32 maximum of the context's previous maximum
-  and the page maximum, and alpha is 1.0 in every row whose maximum did not
-  rise.
+  returned after exactly 64 reads (none for a dropped page).
+* Every page header comes between pages, its skip flag matches the take,
+  and the tokens of a computed page follow it in order 0 to 63.
+* For a computed page, ``smax_pg_m`` is the exact FP32 maximum of the
+  context's previous maximum and the page maximum, and alpha is 1.0 in every
+  row whose maximum did not rise.
 * While all valid scores of the job and the page maxima are finite, no
   alpha, m, weight or row sum is NaN.
