@@ -92,3 +92,7 @@ localparam AW_CYCLES_W        = 32;
 // ---- Compute arrays ----
 localparam AW_SCORE_BANKS     = 3;
 localparam AW_SCORE_BANK_W    = 2;
+localparam AW_CHUNKS          = 4;
+localparam AW_CHUNK_W         = 2;
+localparam AW_INT8_W          = 8;
+localparam AW_INT8_LEAD_W     = 3;

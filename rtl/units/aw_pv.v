@@ -87,7 +87,7 @@ module aw_pv #(
   input wire out_pv_ready;
   output wire [AW_CTX_W-1:0] pv_out_ctx;
   output wire [AW_ROW_W-1:0] pv_out_row;
-  output wire [1:0] pv_out_chunk;
+  output wire [AW_CHUNK_W-1:0] pv_out_chunk;
   output wire [AW_ACC_W-1:0] pv_out_data;
   output wire pv_out_last;
   output wire [AW_ROW_FP_W-1:0] pv_out_m;
@@ -103,16 +103,20 @@ module aw_pv #(
   // ==========================================================================
   // Page control
   // ==========================================================================
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_WAIT = 3'd1;
-  localparam [2:0] ST_RUN = 3'd2;
-  localparam [2:0] ST_DRAIN = 3'd3;
-  localparam [2:0] ST_FULL = 3'd4;
-  localparam [2:0] ST_SKIP = 3'd5;
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_WAIT = 3'd1;
+  localparam [ST_W-1:0] ST_RUN = 3'd2;
+  localparam [ST_W-1:0] ST_DRAIN = 3'd3;
+  localparam [ST_W-1:0] ST_FULL = 3'd4;
+  localparam [ST_W-1:0] ST_SKIP = 3'd5;
+  localparam [AW_CHUNK_W-1:0] FIRST_CHUNK = {AW_CHUNK_W{1'b0}};
+  localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
+  localparam [AW_BF_W-1:0] BF16_NEG_ZERO = {1'b1, {(AW_BF_W - 1) {1'b0}}};
 
-  reg  [            2:0] state_q;
-  reg  [            1:0] phase_q;
-  reg  [            1:0] capture_count_q;
+  reg  [       ST_W-1:0] state_q;
+  reg  [ AW_CHUNK_W-1:0] phase_q;
+  reg  [ AW_CHUNK_W-1:0] capture_count_q;
   wire                   merge_free;
 
   // ---- Page header ----
@@ -147,15 +151,15 @@ module aw_pv #(
   // chunk always meets its own accumulator in the ring. A bare header (a
   // page that aw_smax skipped) brings no weights, so one masked token of its
   // own clears the ring and releases the V half.
-  wire weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == 2'd0);
-  wire bare_take = (state_q == ST_SKIP) && (phase_q == 2'd0);
+  wire weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == FIRST_CHUNK);
+  wire bare_take = (state_q == ST_SKIP) && (phase_q == FIRST_CHUNK);
   reg token_busy_q;
   reg [AW_TOKEN_W-1:0] token_q;
   reg [AW_ROW_BF_W-1:0] weight_q;
 
-  wire issue = (phase_q == 2'd0) ? (weight_take || bare_take) : token_busy_q;
+  wire issue = (phase_q == FIRST_CHUNK) ? (weight_take || bare_take) : token_busy_q;
   wire [AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : bare_take ? TOKEN_LAST : token_q;
-  wire token_end = issue && (phase_q == 2'd3) && (token_q == TOKEN_LAST);
+  wire token_end = issue && (phase_q == LAST_CHUNK) && (token_q == TOKEN_LAST);
 
   always @(posedge clk) begin
     if (weight_take) begin
@@ -187,25 +191,25 @@ module aw_pv #(
   // ==========================================================================
   // Operand pipeline: issue, read, data, operand register
   // ==========================================================================
-  wire       issue_masked = ({1'b0, issue_token} >= page_count_q);
+  wire                  issue_masked = ({1'b0, issue_token} >= page_count_q);
 
-  reg        valid_s1;
-  reg        valid_s2;
-  reg        valid_s3;
-  reg        valid_s4;
-  reg  [1:0] chunk_s1;
-  reg  [1:0] chunk_s2;
-  reg  [1:0] chunk_s3;
-  reg  [1:0] chunk_s4;
-  reg        first_s1;
-  reg        first_s2;
-  reg        first_s3;
-  reg        last_s1;
-  reg        last_s2;
-  reg        last_s3;
-  reg        last_s4;
-  reg        masked_s1;
-  reg        masked_s2;
+  reg                   valid_s1;
+  reg                   valid_s2;
+  reg                   valid_s3;
+  reg                   valid_s4;
+  reg  [AW_CHUNK_W-1:0] chunk_s1;
+  reg  [AW_CHUNK_W-1:0] chunk_s2;
+  reg  [AW_CHUNK_W-1:0] chunk_s3;
+  reg  [AW_CHUNK_W-1:0] chunk_s4;
+  reg                   first_s1;
+  reg                   first_s2;
+  reg                   first_s3;
+  reg                   last_s1;
+  reg                   last_s2;
+  reg                   last_s3;
+  reg                   last_s4;
+  reg                   masked_s1;
+  reg                   masked_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,7 +251,7 @@ module aw_pv #(
   // ---- V data to BF16 ----
   reg [AW_DATA_W/2-1:0] upper_q;
   wire [LANES*AW_BF_W-1:0] value_b16 = kvbuf_v_rdata;
-  wire [LANES*8-1:0] value_int8 = chunk_s2[0] ? upper_q : kvbuf_v_rdata[AW_DATA_W/2-1:0];
+  wire [LANES*AW_INT8_W-1:0] value_int8 = chunk_s2[0] ? upper_q : kvbuf_v_rdata[AW_DATA_W/2-1:0];
   reg [LANES*AW_BF_W-1:0] value_i8;
 
   integer lane;
@@ -261,7 +265,7 @@ module aw_pv #(
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      value_i8[lane*AW_BF_W+:AW_BF_W] = int8_to_bf16(value_int8[lane*8+:8]);
+      value_i8[lane*AW_BF_W+:AW_BF_W] = int8_to_bf16(value_int8[lane*AW_INT8_W+:AW_INT8_W]);
     end
   end
 
@@ -273,8 +277,8 @@ module aw_pv #(
 
   always @(posedge clk) begin
     for (row = 0; row < AW_ROWS; row = row + 1) begin
-      weight_s3[row*AW_BF_W+:AW_BF_W] <= !valid_s2  ? 16'h8000 :
-                                         masked_s2 ? 16'h0000 :
+      weight_s3[row*AW_BF_W+:AW_BF_W] <= !valid_s2  ? BF16_NEG_ZERO :
+                                         masked_s2 ? {AW_BF_W{1'b0}} :
                                                      weight_s2[row*AW_BF_W+:AW_BF_W];
     end
     value_s3 <= (!valid_s2 || masked_s2) ? {(LANES * AW_BF_W) {1'b0}} :
@@ -302,18 +306,18 @@ module aw_pv #(
   // hold registers show final sums, chunk phase_q in each cycle.
   // A skipped page goes to the merge only when it is the job's last, because
   // aw_out then waits for a final stream, which it drops.
-  wire ring_final = valid_s4 && last_s4 && (chunk_s4 == 2'd3);
+  wire ring_final = valid_s4 && last_s4 && (chunk_s4 == LAST_CHUNK);
   wire skip_sums = page_skip_q && !page_last_q;
   wire capture = (state_q == ST_FULL) && merge_free && !skip_sums;
-  wire capture_start = capture && (capture_count_q == 2'd0);
-  wire capture_done = capture && (capture_count_q == 2'd3);
+  wire capture_start = capture && (capture_count_q == FIRST_CHUNK);
+  wire capture_done = capture && (capture_count_q == LAST_CHUNK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q          <= 1'b0;
       state_q         <= ST_IDLE;
-      phase_q         <= 2'd0;
-      capture_count_q <= 2'd0;
+      phase_q         <= FIRST_CHUNK;
+      capture_count_q <= FIRST_CHUNK;
       token_busy_q    <= 1'b0;
       page_bare_q     <= 1'b0;
       page_skip_q     <= 1'b0;
@@ -321,7 +325,7 @@ module aw_pv #(
       open_q  <= 1'b1;
       phase_q <= phase_q + 1'b1;
 
-      if (phase_q == 2'd0) begin
+      if (phase_q == FIRST_CHUNK) begin
         token_busy_q <= weight_take || bare_take;
       end
 
@@ -332,7 +336,7 @@ module aw_pv #(
       end
       if ((state_q == ST_WAIT) && kvbuf_v_ready[page_slot_q]) begin
         page_skip_q <= page_bare_q || kvbuf_v_err[page_slot_q] || sched_ctx_err[page_ctx_q];
-      end else if (phase_q == 2'd3) begin
+      end else if (phase_q == LAST_CHUNK) begin
         token_busy_q <= 1'b0;
       end
 
@@ -359,7 +363,7 @@ module aw_pv #(
     if (!rst_n) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= valid_s2 && last_s2 && (chunk_s2 == 2'd3);
+      release_q <= valid_s2 && last_s2 && (chunk_s2 == LAST_CHUNK);
     end
   end
 
@@ -367,7 +371,7 @@ module aw_pv #(
   assign pv_v_release_slot = page_slot_q;
 
   assign pv_pg_ready       = open_q && (state_q == ST_IDLE);
-  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == 2'd0);
+  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == FIRST_CHUNK);
 
   // ==========================================================================
   // Merge
@@ -407,20 +411,25 @@ module aw_pv #(
   // INT8 to BF16, exact
   // ==========================================================================
   function [AW_BF_W-1:0] int8_to_bf16;
-    input [7:0] value;
-    reg [7:0] magnitude;
-    reg [2:0] lead;
-    reg [6:0] fraction;
+    input [AW_INT8_W-1:0] value;
+    reg [AW_INT8_W-1:0] magnitude;
+    reg [AW_INT8_LEAD_W-1:0] lead;
+    reg [AW_BF16_FRAC_W-1:0] fraction;
     integer bit_index;
     begin
-      magnitude = value[7] ? (~value + 8'd1) : value;
-      lead = 3'd0;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        if (magnitude[bit_index]) lead = bit_index[2:0];
+      magnitude = value[AW_INT8_W-1] ? (~value + 1'b1) : value;
+      lead = {AW_INT8_LEAD_W{1'b0}};
+      for (bit_index = 0; bit_index < AW_INT8_W; bit_index = bit_index + 1) begin
+        if (magnitude[bit_index]) lead = bit_index[AW_INT8_LEAD_W-1:0];
       end
-      fraction = magnitude[6:0] << (3'd7 - lead);
-      if (magnitude == 8'd0) int8_to_bf16 = {AW_BF_W{1'b0}};
-      else int8_to_bf16 = {value[7], 8'd127 + {5'd0, lead}, fraction};
+      fraction = magnitude[AW_BF16_FRAC_W-1:0] << (AW_BF16_FRAC_W - lead);
+      if (magnitude == {AW_INT8_W{1'b0}}) int8_to_bf16 = {AW_BF_W{1'b0}};
+      else
+        int8_to_bf16 = {
+          value[AW_INT8_W-1],
+          AW_FP32_BIAS + {{(AW_FP32_EXP_W - AW_INT8_LEAD_W) {1'b0}}, lead},
+          fraction
+        };
     end
   endfunction
 

@@ -104,10 +104,13 @@ module aw_qk #(
   // Constants
   // ==========================================================================
   localparam I8 = (VARIANT == AW_VARIANT_I8);
-  localparam CHUNKS = 4;
-  localparam Q_WORDS = AW_ROWS * CHUNKS;
-  localparam LAST_CYCLE = AW_PAGE_TOKENS * CHUNKS - 1;
-  localparam [7:0] LAST_READ = I8 ? LAST_CYCLE - 1 : LAST_CYCLE;
+  localparam Q_WORDS = AW_ROWS * AW_CHUNKS;
+  localparam Q_WORD_W = AW_ROW_W + AW_CHUNK_W;
+  localparam CYCLE_W = AW_TOKEN_W + AW_CHUNK_W;
+  localparam LAST_CYCLE = AW_PAGE_TOKENS * AW_CHUNKS - 1;
+  localparam [CYCLE_W-1:0] LAST_READ = I8 ? LAST_CYCLE - 1 : LAST_CYCLE;
+  localparam [AW_CHUNK_W-1:0] PAIR_CHUNK = {{(AW_CHUNK_W - 1) {1'b0}}, 1'b1};
+  localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
   localparam SCALE_LAT = I8 ? 2 * AW_LAT_FMUL : AW_LAT_FMUL;
 
   // Stage of each step, counted from the K read
@@ -140,25 +143,30 @@ module aw_qk #(
   localparam TAG_LAST_READ = 2;
   localparam TAG_BANK = 3;
   localparam TAG_CHUNK = TAG_BANK + AW_SCORE_BANK_W;
-  localparam TAG_TOKEN = TAG_CHUNK + 2;
+  localparam TAG_TOKEN = TAG_CHUNK + AW_CHUNK_W;
   localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
 
   // ---- INT8 to BF16, exact ----
   function [AW_BF_W-1:0] int8_to_bf16;
-    input [7:0] value;
-    reg [7:0] magnitude;
-    reg [2:0] top;
-    reg [6:0] shifted;
+    input [AW_INT8_W-1:0] value;
+    reg [AW_INT8_W-1:0] magnitude;
+    reg [AW_INT8_LEAD_W-1:0] top;
+    reg [AW_BF16_FRAC_W-1:0] shifted;
     integer bit_index;
     begin
-      magnitude = value[7] ? (~value + 8'd1) : value;
-      top = 3'd0;
-      for (bit_index = 1; bit_index < 8; bit_index = bit_index + 1) begin
-        if (magnitude[bit_index]) top = bit_index[2:0];
+      magnitude = value[AW_INT8_W-1] ? (~value + 1'b1) : value;
+      top = {AW_INT8_LEAD_W{1'b0}};
+      for (bit_index = 1; bit_index < AW_INT8_W; bit_index = bit_index + 1) begin
+        if (magnitude[bit_index]) top = bit_index[AW_INT8_LEAD_W-1:0];
       end
-      shifted = magnitude[6:0] << (3'd7 - top);
-      if (magnitude == 8'd0) int8_to_bf16 = {AW_BF_W{1'b0}};
-      else int8_to_bf16 = {value[7], 8'd127 + {5'd0, top}, shifted};
+      shifted = magnitude[AW_BF16_FRAC_W-1:0] << (AW_BF16_FRAC_W - top);
+      if (magnitude == {AW_INT8_W{1'b0}}) int8_to_bf16 = {AW_BF_W{1'b0}};
+      else
+        int8_to_bf16 = {
+          value[AW_INT8_W-1],
+          AW_FP32_BIAS + {{(AW_FP32_EXP_W - AW_INT8_LEAD_W) {1'b0}}, top},
+          shifted
+        };
     end
   endfunction
 
@@ -175,7 +183,7 @@ module aw_qk #(
   // ==========================================================================
   reg alive_q;
   reg [FE_W-1:0] fe_state_q;
-  reg [7:0] cycle_q;
+  reg [CYCLE_W-1:0] cycle_q;
   reg [AW_SLOT_W-1:0] cur_slot_q;
   reg [AW_CTX_W-1:0] cur_ctx_q;
   reg [AW_SCORE_BANK_W-1:0] cur_bank_q;
@@ -185,8 +193,8 @@ module aw_qk #(
   reg [AW_SCORE_BANK_W-1:0] hand_bank_q;
   reg q_loaded_q;
   reg [AW_CTX_W-1:0] q_ctx_q;
-  reg [6:0] q_req_q;
-  reg [5:0] q_ret_q;
+  reg [Q_WORD_W:0] q_req_q;
+  reg [Q_WORD_W-1:0] q_ret_q;
   reg [SCALE_LAT:0] scale_wait_q;
 
   // Page fields, one set per score bank
@@ -232,15 +240,15 @@ module aw_qk #(
     if (!rst_n) begin
       alive_q      <= 1'b0;
       fe_state_q   <= FE_IDLE;
-      cycle_q      <= 8'd0;
+      cycle_q      <= {CYCLE_W{1'b0}};
       cur_slot_q   <= {AW_SLOT_W{1'b0}};
       cur_ctx_q    <= {AW_CTX_W{1'b0}};
       cur_bank_q   <= {AW_SCORE_BANK_W{1'b0}};
       next_bank_q  <= {AW_SCORE_BANK_W{1'b0}};
       q_loaded_q   <= 1'b0;
       q_ctx_q      <= {AW_CTX_W{1'b0}};
-      q_req_q      <= 7'd0;
-      q_ret_q      <= 6'd0;
+      q_req_q      <= {(Q_WORD_W + 1) {1'b0}};
+      q_ret_q      <= {Q_WORD_W{1'b0}};
       scale_wait_q <= {(SCALE_LAT + 1) {1'b0}};
     end else begin
       alive_q      <= 1'b1;
@@ -251,9 +259,9 @@ module aw_qk #(
         cur_ctx_q   <= sched_slot_ctx;
         cur_bank_q  <= next_bank_q;
         next_bank_q <= bank_after(next_bank_q);
-        q_req_q     <= 7'd0;
-        q_ret_q     <= 6'd0;
-        cycle_q     <= 8'd0;
+        q_req_q     <= {(Q_WORD_W + 1) {1'b0}};
+        q_ret_q     <= {Q_WORD_W{1'b0}};
+        cycle_q     <= {CYCLE_W{1'b0}};
         if (pop_skip & kvbuf_k_ready[sched_slot_id]) begin
           fe_state_q <= FE_SKIP;
         end else if (reload & ~pop_skip) begin
@@ -268,10 +276,10 @@ module aw_qk #(
         case (fe_state_q)
           FE_LOAD: begin
             if (q_take) begin
-              q_req_q <= q_req_q + 7'd1;
+              q_req_q <= q_req_q + 1'b1;
             end
             if (sched_q_rd_valid) begin
-              q_ret_q <= q_ret_q + 6'd1;
+              q_ret_q <= q_ret_q + 1'b1;
             end
             if (q_loaded_now) begin
               q_loaded_q <= 1'b1;
@@ -282,7 +290,7 @@ module aw_qk #(
 
           FE_WAIT: begin
             if (kvbuf_k_ready[cur_slot_q]) begin
-              cycle_q    <= 8'd0;
+              cycle_q    <= {CYCLE_W{1'b0}};
               fe_state_q <= wait_skip ? FE_SKIP : FE_RUN;
             end
           end
@@ -292,7 +300,7 @@ module aw_qk #(
           end
 
           FE_RUN: begin
-            cycle_q <= cycle_q + 8'd1;
+            cycle_q <= cycle_q + 1'b1;
             if (last_cycle) begin
               fe_state_q <= FE_IDLE;
             end
@@ -355,15 +363,15 @@ module aw_qk #(
   // ---- Q reload ----
   // Requests wait until the last products of the previous page have left
   // the multipliers, because each returned word overwrites its row at once.
-  assign qk_q_rd_en   = (fe_state_q == FE_LOAD) & ~q_req_q[6] & ~pipe_busy;
-  assign qk_q_rd_addr = {cur_ctx_q, q_req_q[5:0]};
+  assign qk_q_rd_en   = (fe_state_q == FE_LOAD) & ~q_req_q[Q_WORD_W] & ~pipe_busy;
+  assign qk_q_rd_addr = {cur_ctx_q, q_req_q[Q_WORD_W-1:0]};
 
   // ---- K reads ----
   wire read_now = run & (~I8 | ~cycle_q[0]);
 
   assign qk_buf_rd_en = read_now;
   assign qk_buf_rd_slot = cur_slot_q;
-  assign qk_buf_rd_addr = I8 ? {1'b0, cycle_q[7:1]} : cycle_q;
+  assign qk_buf_rd_addr = I8 ? {1'b0, cycle_q[CYCLE_W-1:1]} : cycle_q;
 
   // ==========================================================================
   // Tag pipeline
@@ -374,8 +382,8 @@ module aw_qk #(
   assign tag_s0[TAG_READ] = read_now;
   assign tag_s0[TAG_LAST_READ] = (run & (cycle_q == LAST_READ)) | skip;
   assign tag_s0[TAG_BANK+:AW_SCORE_BANK_W] = cur_bank_q;
-  assign tag_s0[TAG_CHUNK+:2] = cycle_q[1:0];
-  assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = cycle_q[7:2];
+  assign tag_s0[TAG_CHUNK+:AW_CHUNK_W] = cycle_q[AW_CHUNK_W-1:0];
+  assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = cycle_q[CYCLE_W-1:AW_CHUNK_W];
 
   integer stage;
   always @(posedge clk or negedge rst_n) begin
@@ -418,7 +426,7 @@ module aw_qk #(
       integer dim;
       always @(*) begin
         for (dim = 0; dim < AW_DATA_W / AW_BF_W; dim = dim + 1) begin
-          converted[dim*AW_BF_W+:AW_BF_W] = int8_to_bf16(half_beat[dim*8+:8]);
+          converted[dim*AW_BF_W+:AW_BF_W] = int8_to_bf16(half_beat[dim*AW_INT8_W+:AW_INT8_W]);
         end
       end
       always @(posedge clk) begin
@@ -441,11 +449,11 @@ module aw_qk #(
       .wr_en   (sched_q_rd_valid),
       .wr_word (q_ret_q),
       .wr_data (sched_q_rd_data),
-      .rd_chunk(tag_q[ST_MUL-1][TAG_CHUNK+:2]),
+      .rd_chunk(tag_q[ST_MUL-1][TAG_CHUNK+:AW_CHUNK_W]),
       .rd_data (q_chunks)
   );
 
-  wire                   hold_pair = tag_q[ST_HOLD][TAG_CHUNK+:2] == 2'd1;
+  wire                   hold_pair = tag_q[ST_HOLD][TAG_CHUNK+:AW_CHUNK_W] == PAIR_CHUNK;
   reg  [    AW_FP_W-1:0] row_c_q;
   wire [AW_ROW_FP_W-1:0] row_score;
 
@@ -476,7 +484,7 @@ module aw_qk #(
   // The mask replaces the score, because stale K past the count can hold
   // Inf or NaN that no added offset would hide.
   wire [TAG_W-1:0] mask_tag = tag_q[ST_MASK];
-  wire mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:2] == 2'd3);
+  wire mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:AW_CHUNK_W] == LAST_CHUNK);
   wire [AW_TOKEN_W-1:0] mask_token = mask_tag[TAG_TOKEN+:AW_TOKEN_W];
   wire [AW_SCORE_BANK_W-1:0] mask_bank = mask_tag[TAG_BANK+:AW_SCORE_BANK_W];
   wire masked = {1'b0, mask_token} >= info_count_q[mask_bank];

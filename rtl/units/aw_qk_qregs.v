@@ -13,15 +13,14 @@ module aw_qk_qregs (
 
   `include "aw_params.vh"
 
-  localparam CHUNKS = 4;
-  localparam WORDS = AW_ROWS * CHUNKS;
+  localparam WORDS = AW_ROWS * AW_CHUNKS;
   localparam WORD_W = 6;
 
   input wire clk;
   input wire wr_en;
   input wire [WORD_W-1:0] wr_word;
   input wire [AW_DATA_W-1:0] wr_data;
-  input wire [1:0] rd_chunk;
+  input wire [AW_CHUNK_W-1:0] rd_chunk;
   output wire [AW_ROWS*AW_DATA_W-1:0] rd_data;
 
   // ---- Storage ----
@@ -50,7 +49,7 @@ module aw_qk_qregs (
   generate
     for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
       always @(posedge clk) begin
-        rd_data_q[row*AW_DATA_W+:AW_DATA_W] <= words_q[{row[3:0], rd_chunk}*AW_DATA_W+:AW_DATA_W];
+        rd_data_q[row*AW_DATA_W+:AW_DATA_W] <= words_q[{row[AW_ROW_W-1:0], rd_chunk}*AW_DATA_W+:AW_DATA_W];
       end
     end
   endgenerate

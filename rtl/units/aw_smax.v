@@ -89,12 +89,14 @@ module aw_smax #(
   // ==========================================================================
   localparam I8 = (VARIANT == AW_VARIANT_I8);
   localparam LANES = 4;
+  localparam LANE_W = 2;
   localparam PHASES = AW_ROWS / LANES;
+  localparam PHASE_W = AW_ROW_W - LANE_W;
   localparam OUT_DEPTH = 8;
   localparam OUT_COUNT_W = 4;
   localparam OUT_W = AW_ROW_BF_W + AW_TOKEN_W;
   localparam [AW_TOKEN_W-1:0] LAST_TOKEN = {AW_TOKEN_W{1'b1}};
-  localparam [1:0] LAST_PHASE = 2'd3;
+  localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
 
   // Stage of each step, counted from the issue of a phase
   localparam ST_WORD = 1;
@@ -118,14 +120,14 @@ module aw_smax #(
   localparam TAG_HEADER = 1;
   localparam TAG_BANK = 2;
   localparam TAG_PHASE = TAG_BANK + AW_SCORE_BANK_W;
-  localparam TAG_TOKEN = TAG_PHASE + 2;
+  localparam TAG_TOKEN = TAG_PHASE + PHASE_W;
   localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
 
   // ==========================================================================
   // Score banks
   // ==========================================================================
   reg  [           IS_W-1:0] is_state_q;
-  reg  [                1:0] phase_q;
+  reg  [        PHASE_W-1:0] phase_q;
   reg  [     AW_TOKEN_W-1:0] token_q;
   reg  [AW_SCORE_BANK_W-1:0] cur_bank_q;
   wire                       read_now;
@@ -293,7 +295,7 @@ module aw_smax #(
   // ==========================================================================
   wire [OUT_COUNT_W-1:0] out_count;
   wire credit = (inflight_q + out_count) < OUT_DEPTH;
-  wire token_start = (is_state_q == IS_TOKEN) & (phase_q == 2'd0);
+  wire token_start = (is_state_q == IS_TOKEN) & (phase_q == {PHASE_W{1'b0}});
   wire advance = (is_state_q == IS_HEADER) | ((is_state_q == IS_TOKEN) & (~token_start | credit));
   wire phase_end = advance & (phase_q == LAST_PHASE);
 
@@ -303,7 +305,7 @@ module aw_smax #(
     if (!rst_n) begin
       alive_q      <= 1'b0;
       is_state_q   <= IS_IDLE;
-      phase_q      <= 2'd0;
+      phase_q      <= {PHASE_W{1'b0}};
       token_q      <= {AW_TOKEN_W{1'b0}};
       cur_bank_q   <= {AW_SCORE_BANK_W{1'b0}};
       recip_wait_q <= {(RECIP_WAIT + 1) {1'b0}};
@@ -315,7 +317,7 @@ module aw_smax #(
       same_wait_q  <= max_wait_q;
       recip_wait_q <= {recip_wait_q[RECIP_WAIT-1:0], take_run};
       if (advance) begin
-        phase_q <= phase_q + 2'd1;
+        phase_q <= phase_q + 1'b1;
       end
       case (is_state_q)
         IS_IDLE: begin
@@ -348,7 +350,7 @@ module aw_smax #(
   assign tag_s0[TAG_VALID] = advance;
   assign tag_s0[TAG_HEADER] = (is_state_q == IS_HEADER);
   assign tag_s0[TAG_BANK+:AW_SCORE_BANK_W] = cur_bank_q;
-  assign tag_s0[TAG_PHASE+:2] = phase_q;
+  assign tag_s0[TAG_PHASE+:PHASE_W] = phase_q;
   assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = token_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -366,7 +368,7 @@ module aw_smax #(
 
   // ---- Bank return ----
   wire [TAG_W-1:0] word_tag = tag_q[ST_WORD];
-  wire word_read = word_tag[TAG_VALID] & ~word_tag[TAG_HEADER] & (word_tag[TAG_PHASE+:2] == 2'd0);
+  wire word_read = word_tag[TAG_VALID] & ~word_tag[TAG_HEADER] & (word_tag[TAG_PHASE+:PHASE_W] == {PHASE_W{1'b0}});
 
   // A skipped bank is returned in the cycle after its take. No bank of a
   // computed page can be returned then, because its last read comes before
@@ -397,12 +399,12 @@ module aw_smax #(
 
   wire [AW_ROW_FP_W-1:0] diff_source = diff_tag[TAG_HEADER] ? m_old_q : word_q;
   wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[diff_tag[TAG_BANK+:AW_SCORE_BANK_W]];
-  wire [1:0] diff_phase = diff_tag[TAG_PHASE+:2];
+  wire [PHASE_W-1:0] diff_phase = diff_tag[TAG_PHASE+:PHASE_W];
 
   wire [AW_SCORE_BANK_W-1:0] power_bank = power_tag[TAG_BANK+:AW_SCORE_BANK_W];
-  wire [1:0] power_phase = power_tag[TAG_PHASE+:2];
+  wire [PHASE_W-1:0] power_phase = power_tag[TAG_PHASE+:PHASE_W];
   wire [AW_SCORE_BANK_W-1:0] term_bank = term_tag[TAG_BANK+:AW_SCORE_BANK_W];
-  wire [1:0] term_phase = term_tag[TAG_PHASE+:2];
+  wire [PHASE_W-1:0] term_phase = term_tag[TAG_PHASE+:PHASE_W];
   wire term_direct = ~|info_vscale_q[term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
 
   // ---- Lane operands a stage ahead ----
@@ -410,7 +412,7 @@ module aw_smax #(
   // a cycle of their own before the multipliers. The fields of a bank stay
   // stable for far longer than one cycle after its last token.
   wire [AW_SCORE_BANK_W-1:0] early_term_bank = tag_q[ST_TERM-1][TAG_BANK+:AW_SCORE_BANK_W];
-  wire [1:0] early_term_phase = tag_q[ST_TERM-1][TAG_PHASE+:2];
+  wire [PHASE_W-1:0] early_term_phase = tag_q[ST_TERM-1][TAG_PHASE+:PHASE_W];
   wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha_q[early_term_bank];
   wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx_q[early_term_bank]];
   wire [AW_SCORE_BANK_W-1:0] early_power_bank = tag_q[ST_POWER-1][TAG_BANK+:AW_SCORE_BANK_W];
@@ -440,8 +442,8 @@ module aw_smax #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [AW_FP_W-1:0] diff_a = diff_source[{diff_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
-      wire [AW_FP_W-1:0] diff_b = diff_m[{diff_phase, lane[1:0]}*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] diff_a = diff_source[{diff_phase, lane[LANE_W-1:0]}*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] diff_b = diff_m[{diff_phase, lane[LANE_W-1:0]}*AW_FP_W+:AW_FP_W];
 
       aw_smax_lane #(
           .VARIANT(VARIANT)
@@ -484,7 +486,7 @@ module aw_smax #(
   wire lnew_write = lnew_tag[TAG_VALID] & ~lnew_tag[TAG_HEADER] &
       (lnew_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
   wire [AW_CTX_W-1:0] lnew_ctx = info_ctx_q[lnew_tag[TAG_BANK+:AW_SCORE_BANK_W]];
-  wire [1:0] lnew_phase = lnew_tag[TAG_PHASE+:2];
+  wire [PHASE_W-1:0] lnew_phase = lnew_tag[TAG_PHASE+:PHASE_W];
 
   always @(posedge clk) begin
     if (lnew_write) begin
@@ -501,8 +503,8 @@ module aw_smax #(
   // ==========================================================================
   reg [(PHASES-1)*LANES*AW_BF_W-1:0] gather_q;
   wire weight_valid = weight_tag[TAG_VALID] & ~weight_tag[TAG_HEADER];
-  wire weight_push = weight_valid & (weight_tag[TAG_PHASE+:2] == LAST_PHASE);
-  wire [1:0] weight_phase = weight_tag[TAG_PHASE+:2];
+  wire weight_push = weight_valid & (weight_tag[TAG_PHASE+:PHASE_W] == LAST_PHASE);
+  wire [PHASE_W-1:0] weight_phase = weight_tag[TAG_PHASE+:PHASE_W];
 
   always @(posedge clk) begin
     if (weight_valid & ~weight_push) begin

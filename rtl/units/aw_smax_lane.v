@@ -28,6 +28,7 @@ module aw_smax_lane #(
 
   localparam I8 = (VARIANT == AW_VARIANT_I8);
   localparam PHASES = 4;
+  localparam PHASE_W = 2;
 
   input wire clk;
   input wire [AW_FP_W-1:0] diff_a;
@@ -37,7 +38,7 @@ module aw_smax_lane #(
   input wire [AW_FP_W-1:0] recip;
   input wire direct;
   input wire acc_valid;
-  input wire [1:0] acc_phase;
+  input wire [PHASE_W-1:0] acc_phase;
   input wire acc_restart;
   input wire [AW_FP_W-1:0] merge_alpha;
   input wire [AW_FP_W-1:0] merge_l_old;
@@ -142,7 +143,7 @@ module aw_smax_lane #(
   // cycles after its last, one more than the adder latency.
   reg     [    AW_FP_W-1:0] acc_q       [   0:PHASES-1];
   reg     [AW_LAT_FADD-1:0] acc_valid_q;
-  reg     [            1:0] acc_phase_q [1:AW_LAT_FADD];
+  reg     [    PHASE_W-1:0] acc_phase_q [1:AW_LAT_FADD];
   wire    [    AW_FP_W-1:0] acc_sum;
   integer                   delay;
 
