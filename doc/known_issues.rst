@@ -29,16 +29,6 @@ missed figures.
        job, and the summary scan follows the leaf lines as they arrive. The
        remaining time is the round trip of the 32 leaf lines ahead of the
        page, which the mask descriptor's layout puts on the path.
-   * - append_write_error (both variants)
-     - make test
-     - SLVERR on the K row write of the tail slot. The record matches the
-       model and the Verilator runs pass, but in the four-state simulator
-       the aw_qk page-maximum and aw_smax running-maximum assertions see
-       unknown scores after the failed append. The likely source is the
-       tail page, whose halves are released with error unread and which
-       the arrays still compute for the dropped job. This is not yet
-       confirmed, and the checkers do not yet tell a dropped page from a
-       computed one.
    * - Cover points
      - make coverage
      - Lines (99.4%) and branches (98.7%) of the RTL meet the 90% target,
@@ -60,14 +50,6 @@ The points below are known weaknesses that no failing test shows.
 
    * - Item
      - Status
-   * - aw_qk page period
-     - aw_qk starts pages 256 cycles apart while aw_smax hands the score
-       banks back at once (qk_random, make test). At the top level aw_smax
-       holds a bank for 257 cycles, so every second page waits and the
-       period averages about 272 cycles (measured by qk_random with banks
-       held 257 cycles). No top-level figure depends on it, because -B16
-       pages arrive every 512 cycles and -I8 pages every 305 cycles or so.
-       A third score bank would remove the wait.
    * - Timing at 400 MHz
      - make synth meets 2.5 ns at the slow corner by synthesis' estimate of
        the layout in both variants (31 ps to spare in -B16, 77 ps in -I8),
@@ -79,7 +61,12 @@ The points below are known weaknesses that no failing test shows.
        multipliers of aw_out, aw_pv's merge and aw_smax (-I8 weights), and
        in aw_out's reciprocal and log2. Only timing
        after place and route can settle which figure holds, and it has not
-       been run.
+       been run. Unit by unit (make synth-unit, netlist timing), aw_kvbuf
+       has 1,209 ps to spare and aw_smax misses by 198 ps (VARIANT=0) and
+       178 ps (VARIANT=1). The 40 worst endpoints of aw_smax in both
+       variants lie inside library blocks: the first stage of the FP32 multipliers (row-sum
+       rescale, and in -I8 the weight and its unscale), stage 6 of exp2 and
+       the reciprocal. aw_qk and aw_pv were not synthesized alone.
 
 3. Checks not run or not complete
 =================================
@@ -114,4 +101,7 @@ only in part.
      - Every top-level test runs in both simulators. The unit tests
        qk_random and qk_random_i8 and lib_two_state, which starts chosen
        modules from random two-state values, run in the simulator only,
-       and so do the long runs, whose Verilator runs were not tried.
+       and so do the long runs, whose Verilator runs were not tried. A
+       Verilator run of qk_random passes its first phase and then stops at
+       the testbench's time-out in the phase with banks held 257 cycles.
+       The cause was not found.

@@ -58,8 +58,8 @@ A page is dropped when aw_smax sent a bare header (``smax_pg_skip``), or when
 its V half ended with a read error (``kvbuf_v_err``) or its context is in
 error (``sched_ctx_err``) once the half is ready. A dropped page reads no V
 and forces every product to +0. A bare header brings no weights, so aw_pv
-issues one masked token of its own, which releases the V half 7 cycles after
-the half is ready. A page dropped only here still takes its 64 weights. The
+issues one masked token of its own in the next phase 0, which releases the
+V half once the token has passed the read stages. A page dropped only here still takes its 64 weights. The
 page sums of a dropped page are not merged, and the accumulator store is not
 touched. On the job's last page they are captured as a first page, so the
 merge streams 64 words to aw_out without a store read. aw_out drops that
