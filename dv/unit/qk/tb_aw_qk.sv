@@ -28,7 +28,10 @@ module tb_aw_qk #(
   // ==========================================================================
   // ---- DUT ----
   // ==========================================================================
-  logic rst_n = 1'b0;
+  // Reset falls before the first clock edge, so every asynchronous reset
+  // sees an edge whatever the simulator's start values.
+  logic rst_n = 1'b1;
+  initial #0.5 rst_n = 1'b0;
   logic sched_slot_valid = 1'b0;
   logic qk_slot_ready;
   logic [AW_SLOT_W-1:0] sched_slot_id;
@@ -41,7 +44,7 @@ module tb_aw_qk #(
   logic [AW_FP_W-1:0] sched_slot_vscale;
   logic [AW_SLOTS-1:0] kvbuf_k_ready = '0;
   logic [AW_SLOTS-1:0] kvbuf_k_err = '0;
-  logic [AW_CTX_NUM-1:0] sched_ctx_err = '0;
+  logic [AW_CTX_NUM-1:0] sched_ctx_err;
   logic qk_buf_rd_en;
   logic [AW_SLOT_W-1:0] qk_buf_rd_slot;
   logic [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
@@ -58,7 +61,7 @@ module tb_aw_qk #(
   logic [AW_SCORE_ADDR_W-1:0] qk_sc_wr_addr;
   logic [AW_ROW_FP_W-1:0] qk_sc_wr_data;
   logic qk_page_valid;
-  logic smax_page_ready;
+  logic smax_page_ready = 1'b0;
   logic [AW_SCORE_BANK_W-1:0] qk_page_bank;
   logic qk_page_skip;
   logic [AW_SLOT_W-1:0] qk_page_slot;
@@ -147,7 +150,17 @@ module tb_aw_qk #(
   // ==========================================================================
   logic [AW_DATA_W-1:0] q_store[AW_CTX_NUM][AW_ROWS*4];
   logic [AW_DATA_W-1:0] k_buf[AW_SLOTS][256];
-  logic [AW_SLOTS-1:0] slot_busy = '0;
+  // The stimulus task and the clocked blocks below both write these flags,
+  // so they are unpacked: Verilator commits a nonblocking write to one bit
+  // of a packed vector by copying the whole vector, which would undo a
+  // blocking write of another bit in the same time step.
+  bit slot_busy[AW_SLOTS] = '{default: 1'b0};
+  bit ctx_err[AW_CTX_NUM] = '{default: 1'b0};
+
+  for (genvar c = 0; c < AW_CTX_NUM; c++) begin : g_ctx_err
+    assign sched_ctx_err[c] = ctx_err[c];
+  end
+
   logic [AW_SLOTS-1:0] slot_err = '0;
   logic [AW_CTX_W-1:0] slot_ctx[AW_SLOTS];
   longint ready_at[AW_SLOTS];
@@ -188,7 +201,7 @@ module tb_aw_qk #(
       if (slot_busy[s] && !kvbuf_k_ready[s] && (cycle >= ready_at[s])) begin
         kvbuf_k_ready[s] <= 1'b1;
         kvbuf_k_err[s]   <= slot_err[s];
-        if (slot_err[s]) sched_ctx_err[slot_ctx[s]] <= 1'b1;
+        if (slot_err[s]) ctx_err[slot_ctx[s]] <= 1'b1;
       end
     end
     if (qk_k_release) begin
@@ -268,6 +281,9 @@ module tb_aw_qk #(
   // ==========================================================================
   // ---- Slot queue driver ----
   // ==========================================================================
+  // The skip flag of the offered entry, for the page period monitor
+  bit offer_skip = 1'b0;
+
   always @(posedge clk) begin
     if (sched_slot_valid && qk_slot_ready) begin
       void'(entries.pop_front());
@@ -277,6 +293,7 @@ module tb_aw_qk #(
       sched_slot_id     <= entries[0].slot;
       sched_slot_ctx    <= entries[0].ctx;
       sched_slot_first  <= entries[0].first;
+      offer_skip        <= entries[0].skip;
       sched_slot_last   <= entries[0].last;
       sched_slot_count  <= entries[0].count;
       sched_slot_scale  <= entries[0].scale;
@@ -373,8 +390,7 @@ module tb_aw_qk #(
   bit next_first[$];
 
   always @(posedge clk) begin
-    if (sched_slot_valid && qk_slot_ready && !entries[0].skip)
-      next_first.push_back(sched_slot_first);
+    if (sched_slot_valid && qk_slot_ready && !offer_skip) next_first.push_back(sched_slot_first);
     if (qk_buf_rd_en && (qk_buf_rd_addr == '0)) begin
       if (next_first.size() == 0) begin
         fail("K read of a page that was never popped");
@@ -420,7 +436,7 @@ module tb_aw_qk #(
 
     // the context's Q changes only while none of its pages is in flight
     while (pending[ctx] != 0) @(posedge clk);
-    sched_ctx_err[ctx] = 1'b0;
+    ctx_err[ctx] = 1'b0;
     job_error = chance(job_error_pct);
     for (int w = 0; w < AW_ROWS * 4; w++) begin
       for (int d = 0; d < 32; d++) q_store[ctx][w][d*16+:16] = random_bf16();
@@ -428,7 +444,7 @@ module tb_aw_qk #(
     scale  = {1'b0, 8'($urandom_range(124, 121)), 23'($urandom)};
     kscale = {1'b0, 8'($urandom_range(122, 118)), 23'($urandom)};
     if (subnormal || chance(subnormal_pct)) kscale = {1'($urandom), 8'd0, 23'($urandom)};
-    if (job_error) sched_ctx_err[ctx] = 1'b1;
+    if (job_error) ctx_err[ctx] = 1'b1;
     any_error = job_error;
     for (int p = 0; p < pages; p++) begin
       page_error.push_back(chance(error_pct));
