@@ -98,10 +98,7 @@ only in part.
        equivalent by a tool: an equivalence run on m12 had proved 499 of
        22,064 partitions when it was stopped after 15 minutes.
    * - Tests in one simulator
-     - Every top-level test runs in both simulators. The unit tests
-       qk_random and qk_random_i8 and lib_two_state, which starts chosen
-       modules from random two-state values, run in the simulator only,
-       and so do the long runs, whose Verilator runs were not tried. A
-       Verilator run of qk_random passes its first phase and then stops at
-       the testbench's time-out in the phase with banks held 257 cycles.
-       The cause was not found.
+     - Every top-level test runs in both simulators. The unit test
+       lib_two_state, which starts chosen modules from random two-state
+       values, runs in the simulator only, and so do the long runs, whose
+       Verilator runs were not tried.

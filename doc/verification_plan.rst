@@ -597,7 +597,7 @@ under a build folder of their own and a timeout of four hours.
 --------------
 
 The unit tests below run in ``make test``, in both simulators except
-lib_two_state, qk_random and qk_random_i8. Each testbench drives one unit or library block and checks it
+lib_two_state. Each testbench drives one unit or library block and checks it
 against a reference of its own.
 
 .. list-table::
