@@ -13,8 +13,8 @@ $(call test, fetch_random_i8, dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch_i8, 2, bo
 $(call test, model_selftest, dv/model/tb_model_selftest.f, tb_model_selftest, 1, both,    )
 $(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1, both,    +cases=dv/tests/cases)
 $(call test, mask_random,     dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, )
-$(call test, qk_random,       dv/unit/qk/tb_aw_qk.f,       tb_aw_qk,       1, sim,  )
-$(call test, qk_random_i8,    dv/unit/qk/tb_aw_qk.f,       tb_aw_qk_i8,    2, sim,  )
+$(call test, qk_random,       dv/unit/qk/tb_aw_qk.f,       tb_aw_qk,       1, both, )
+$(call test, qk_random_i8,    dv/unit/qk/tb_aw_qk.f,       tb_aw_qk_i8,    2, both, )
 
 # ---- Top level, -B16 ----
 #       name                       file list                  top         seed  simulator  plusargs                            random start
@@ -78,6 +78,11 @@ $(call test, cring_full_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 48, 
 $(call test, error_ops_i8,              dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 55,   both,      +TEST=error_ops)
 $(call test, append_write_error_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 61,   both,      +TEST=append_write_error)
 $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57,   both,      +TEST=append_special)
+
+# ---- Compute arrays: dropped pages and the score page period ----
+$(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)
+$(call test, drop_start_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 63,   both,      +TEST=drop_start)
+$(call test, page_period_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 64,   both,      +TEST=page_period)
 
 # ---- Long runs, make long only ----
 #            name                  file list                  top         seed  simulator  plusargs

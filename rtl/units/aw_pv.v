@@ -9,6 +9,7 @@ module aw_pv #(
     rst_n,
     smax_pg_valid,
     pv_pg_ready,
+    smax_pg_skip,
     smax_pg_slot,
     smax_pg_ctx,
     smax_pg_first,
@@ -22,6 +23,8 @@ module aw_pv #(
     smax_p_token,
     smax_p_l,
     kvbuf_v_ready,
+    kvbuf_v_err,
+    sched_ctx_err,
     pv_buf_rd_en,
     pv_buf_rd_slot,
     pv_buf_rd_addr,
@@ -53,6 +56,7 @@ module aw_pv #(
   input wire rst_n;
   input wire smax_pg_valid;
   output wire pv_pg_ready;
+  input wire smax_pg_skip;
   input wire [AW_SLOT_W-1:0] smax_pg_slot;
   input wire [AW_CTX_W-1:0] smax_pg_ctx;
   input wire smax_pg_first;
@@ -66,6 +70,8 @@ module aw_pv #(
   input wire [AW_TOKEN_W-1:0] smax_p_token;
   input wire [AW_ROW_FP_W-1:0] smax_p_l;
   input wire [AW_SLOTS-1:0] kvbuf_v_ready;
+  input wire [AW_SLOTS-1:0] kvbuf_v_err;
+  input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire pv_buf_rd_en;
   output wire [AW_SLOT_W-1:0] pv_buf_rd_slot;
   output wire [AW_BUF_ADDR_W-1:0] pv_buf_rd_addr;
@@ -81,7 +87,7 @@ module aw_pv #(
   input wire out_pv_ready;
   output wire [AW_CTX_W-1:0] pv_out_ctx;
   output wire [AW_ROW_W-1:0] pv_out_row;
-  output wire [1:0] pv_out_chunk;
+  output wire [AW_CHUNK_W-1:0] pv_out_chunk;
   output wire [AW_ACC_W-1:0] pv_out_data;
   output wire pv_out_last;
   output wire [AW_ROW_FP_W-1:0] pv_out_m;
@@ -97,15 +103,20 @@ module aw_pv #(
   // ==========================================================================
   // Page control
   // ==========================================================================
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_WAIT = 3'd1;
-  localparam [2:0] ST_RUN = 3'd2;
-  localparam [2:0] ST_DRAIN = 3'd3;
-  localparam [2:0] ST_FULL = 3'd4;
+  localparam ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_WAIT = 3'd1;
+  localparam [ST_W-1:0] ST_RUN = 3'd2;
+  localparam [ST_W-1:0] ST_DRAIN = 3'd3;
+  localparam [ST_W-1:0] ST_FULL = 3'd4;
+  localparam [ST_W-1:0] ST_SKIP = 3'd5;
+  localparam [AW_CHUNK_W-1:0] FIRST_CHUNK = {AW_CHUNK_W{1'b0}};
+  localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
+  localparam [AW_BF_W-1:0] BF16_NEG_ZERO = {1'b1, {(AW_BF_W - 1) {1'b0}}};
 
-  reg  [            2:0] state_q;
-  reg  [            1:0] phase_q;
-  reg  [            1:0] capture_count_q;
+  reg  [       ST_W-1:0] state_q;
+  reg  [ AW_CHUNK_W-1:0] phase_q;
+  reg  [ AW_CHUNK_W-1:0] capture_count_q;
   wire                   merge_free;
 
   // ---- Page header ----
@@ -117,6 +128,8 @@ module aw_pv #(
   reg  [AW_ROW_FP_W-1:0] page_alpha_q;
   reg  [AW_ROW_FP_W-1:0] page_m_q;
   reg  [AW_ROW_FP_W-1:0] page_l_q;
+  reg                    page_bare_q;
+  reg                    page_skip_q;
 
   reg                    open_q;
   wire                   header_take = smax_pg_valid && open_q && (state_q == ST_IDLE);
@@ -129,26 +142,35 @@ module aw_pv #(
       page_last_q  <= smax_pg_last;
       page_count_q <= smax_pg_count;
       page_alpha_q <= smax_pg_alpha;
-      page_m_q     <= smax_pg_m;
+      page_m_q     <= smax_pg_skip ? {AW_ROW_FP_W{1'b0}} : smax_pg_m;
     end
   end
 
   // ---- Token issue ----
   // A token starts only in phase 0 and takes the four phases in turn, so a
-  // chunk always meets its own accumulator in the ring.
-  wire                   weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == 2'd0);
-  reg                    token_busy_q;
-  reg  [ AW_TOKEN_W-1:0] token_q;
-  reg  [AW_ROW_BF_W-1:0] weight_q;
+  // chunk always meets its own accumulator in the ring. A bare header (a
+  // page that aw_smax skipped) brings no weights, so one masked token of its
+  // own clears the ring and releases the V half.
+  wire weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == FIRST_CHUNK);
+  wire bare_take = (state_q == ST_SKIP) && (phase_q == FIRST_CHUNK);
+  reg token_busy_q;
+  reg [AW_TOKEN_W-1:0] token_q;
+  reg [AW_ROW_BF_W-1:0] weight_q;
 
-  wire                   issue = (phase_q == 2'd0) ? weight_take : token_busy_q;
-  wire [ AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : token_q;
-  wire                   token_end = issue && (phase_q == 2'd3) && (token_q == TOKEN_LAST);
+  wire issue = (phase_q == FIRST_CHUNK) ? (weight_take || bare_take) : token_busy_q;
+  wire [AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : bare_take ? TOKEN_LAST : token_q;
+  wire token_end = issue && (phase_q == LAST_CHUNK) && (token_q == TOKEN_LAST);
 
   always @(posedge clk) begin
     if (weight_take) begin
       token_q  <= smax_p_token;
       weight_q <= smax_p_data;
+    end
+    if (bare_take) begin
+      token_q <= TOKEN_LAST;
+    end
+    if (header_take && smax_pg_skip) begin
+      page_l_q <= {AW_ROW_FP_W{1'b0}};
     end
     if (weight_take && (smax_p_token == TOKEN_LAST)) begin
       page_l_q <= smax_p_l;
@@ -161,32 +183,33 @@ module aw_pv #(
   wire [AW_BUF_ADDR_W-1:0] read_addr_b16 = {issue_token, phase_q};
   wire [AW_BUF_ADDR_W-1:0] read_addr_i8 = {1'b0, issue_token, phase_q[1]};
 
-  assign pv_buf_rd_en   = issue && (!IS_I8 || !phase_q[0]);
+  // A skipped page reads no V, and its products are those of masked tokens
+  assign pv_buf_rd_en   = issue && !page_skip_q && (!IS_I8 || !phase_q[0]);
   assign pv_buf_rd_slot = page_slot_q;
   assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
 
   // ==========================================================================
   // Operand pipeline: issue, read, data, operand register
   // ==========================================================================
-  wire       issue_masked = ({1'b0, issue_token} >= page_count_q);
+  wire                  issue_masked = ({1'b0, issue_token} >= page_count_q);
 
-  reg        valid_s1;
-  reg        valid_s2;
-  reg        valid_s3;
-  reg        valid_s4;
-  reg  [1:0] chunk_s1;
-  reg  [1:0] chunk_s2;
-  reg  [1:0] chunk_s3;
-  reg  [1:0] chunk_s4;
-  reg        first_s1;
-  reg        first_s2;
-  reg        first_s3;
-  reg        last_s1;
-  reg        last_s2;
-  reg        last_s3;
-  reg        last_s4;
-  reg        masked_s1;
-  reg        masked_s2;
+  reg                   valid_s1;
+  reg                   valid_s2;
+  reg                   valid_s3;
+  reg                   valid_s4;
+  reg  [AW_CHUNK_W-1:0] chunk_s1;
+  reg  [AW_CHUNK_W-1:0] chunk_s2;
+  reg  [AW_CHUNK_W-1:0] chunk_s3;
+  reg  [AW_CHUNK_W-1:0] chunk_s4;
+  reg                   first_s1;
+  reg                   first_s2;
+  reg                   first_s3;
+  reg                   last_s1;
+  reg                   last_s2;
+  reg                   last_s3;
+  reg                   last_s4;
+  reg                   masked_s1;
+  reg                   masked_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,14 +230,14 @@ module aw_pv #(
     chunk_s2  <= chunk_s1;
     chunk_s3  <= chunk_s2;
     chunk_s4  <= chunk_s3;
-    first_s1  <= (issue_token == {AW_TOKEN_W{1'b0}});
+    first_s1  <= (issue_token == {AW_TOKEN_W{1'b0}}) || page_skip_q;
     first_s2  <= first_s1;
     first_s3  <= first_s2 && valid_s2;
     last_s1   <= (issue_token == TOKEN_LAST);
     last_s2   <= last_s1;
     last_s3   <= last_s2;
     last_s4   <= last_s3;
-    masked_s1 <= issue_masked;
+    masked_s1 <= issue_masked || page_skip_q;
     masked_s2 <= masked_s1;
   end
 
@@ -228,7 +251,7 @@ module aw_pv #(
   // ---- V data to BF16 ----
   reg [AW_DATA_W/2-1:0] upper_q;
   wire [LANES*AW_BF_W-1:0] value_b16 = kvbuf_v_rdata;
-  wire [LANES*8-1:0] value_int8 = chunk_s2[0] ? upper_q : kvbuf_v_rdata[AW_DATA_W/2-1:0];
+  wire [LANES*AW_INT8_W-1:0] value_int8 = chunk_s2[0] ? upper_q : kvbuf_v_rdata[AW_DATA_W/2-1:0];
   reg [LANES*AW_BF_W-1:0] value_i8;
 
   integer lane;
@@ -242,7 +265,7 @@ module aw_pv #(
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      value_i8[lane*AW_BF_W+:AW_BF_W] = int8_to_bf16(value_int8[lane*8+:8]);
+      value_i8[lane*AW_BF_W+:AW_BF_W] = int8_to_bf16(value_int8[lane*AW_INT8_W+:AW_INT8_W]);
     end
   end
 
@@ -254,8 +277,8 @@ module aw_pv #(
 
   always @(posedge clk) begin
     for (row = 0; row < AW_ROWS; row = row + 1) begin
-      weight_s3[row*AW_BF_W+:AW_BF_W] <= !valid_s2  ? 16'h8000 :
-                                         masked_s2 ? 16'h0000 :
+      weight_s3[row*AW_BF_W+:AW_BF_W] <= !valid_s2  ? BF16_NEG_ZERO :
+                                         masked_s2 ? {AW_BF_W{1'b0}} :
                                                      weight_s2[row*AW_BF_W+:AW_BF_W];
     end
     value_s3 <= (!valid_s2 || masked_s2) ? {(LANES * AW_BF_W) {1'b0}} :
@@ -281,25 +304,39 @@ module aw_pv #(
   // ==========================================================================
   // The last chunk enters the adders in stage 4, so from the next cycle the
   // hold registers show final sums, chunk phase_q in each cycle.
-  wire ring_final = valid_s4 && last_s4 && (chunk_s4 == 2'd3);
-  wire capture = (state_q == ST_FULL) && merge_free;
-  wire capture_start = capture && (capture_count_q == 2'd0);
-  wire capture_done = capture && (capture_count_q == 2'd3);
+  // A skipped page goes to the merge only when it is the job's last, because
+  // aw_out then waits for a final stream, which it drops.
+  wire ring_final = valid_s4 && last_s4 && (chunk_s4 == LAST_CHUNK);
+  wire skip_sums = page_skip_q && !page_last_q;
+  wire capture = (state_q == ST_FULL) && merge_free && !skip_sums;
+  wire capture_start = capture && (capture_count_q == FIRST_CHUNK);
+  wire capture_done = capture && (capture_count_q == LAST_CHUNK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q          <= 1'b0;
       state_q         <= ST_IDLE;
-      phase_q         <= 2'd0;
-      capture_count_q <= 2'd0;
+      phase_q         <= FIRST_CHUNK;
+      capture_count_q <= FIRST_CHUNK;
       token_busy_q    <= 1'b0;
+      page_bare_q     <= 1'b0;
+      page_skip_q     <= 1'b0;
     end else begin
       open_q  <= 1'b1;
       phase_q <= phase_q + 1'b1;
 
-      if (phase_q == 2'd0) begin
-        token_busy_q <= weight_take;
-      end else if (phase_q == 2'd3) begin
+      if (phase_q == FIRST_CHUNK) begin
+        token_busy_q <= weight_take || bare_take;
+      end
+
+      // A page is skipped when aw_smax skipped it, its V half ended with a
+      // read error or its job is in error. It still takes its weights.
+      if (header_take) begin
+        page_bare_q <= smax_pg_skip;
+      end
+      if ((state_q == ST_WAIT) && kvbuf_v_ready[page_slot_q]) begin
+        page_skip_q <= page_bare_q || kvbuf_v_err[page_slot_q] || sched_ctx_err[page_ctx_q];
+      end else if (phase_q == LAST_CHUNK) begin
         token_busy_q <= 1'b0;
       end
 
@@ -309,10 +346,11 @@ module aw_pv #(
 
       case (state_q)
         ST_IDLE:  if (header_take) state_q <= ST_WAIT;
-        ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= ST_RUN;
+        ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= page_bare_q ? ST_SKIP : ST_RUN;
         ST_RUN:   if (token_end) state_q <= ST_DRAIN;
+        ST_SKIP:  if (token_end) state_q <= ST_DRAIN;
         ST_DRAIN: if (ring_final) state_q <= ST_FULL;
-        ST_FULL:  if (capture_done) state_q <= ST_IDLE;
+        ST_FULL:  if (capture_done || skip_sums) state_q <= ST_IDLE;
         default:  state_q <= ST_IDLE;
       endcase
     end
@@ -325,7 +363,7 @@ module aw_pv #(
     if (!rst_n) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= valid_s2 && last_s2 && (chunk_s2 == 2'd3);
+      release_q <= valid_s2 && last_s2 && (chunk_s2 == LAST_CHUNK);
     end
   end
 
@@ -333,7 +371,7 @@ module aw_pv #(
   assign pv_v_release_slot = page_slot_q;
 
   assign pv_pg_ready       = open_q && (state_q == ST_IDLE);
-  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == 2'd0);
+  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == FIRST_CHUNK);
 
   // ==========================================================================
   // Merge
@@ -348,7 +386,7 @@ module aw_pv #(
       .capture_chunk  (phase_q),
       .capture_data   (accum),
       .page_ctx       (page_ctx_q),
-      .page_first     (page_first_q),
+      .page_first     (page_first_q || page_skip_q),
       .page_last      (page_last_q),
       .page_alpha     (page_alpha_q),
       .page_m         (page_m_q),
@@ -373,20 +411,25 @@ module aw_pv #(
   // INT8 to BF16, exact
   // ==========================================================================
   function [AW_BF_W-1:0] int8_to_bf16;
-    input [7:0] value;
-    reg [7:0] magnitude;
-    reg [2:0] lead;
-    reg [6:0] fraction;
+    input [AW_INT8_W-1:0] value;
+    reg [AW_INT8_W-1:0] magnitude;
+    reg [AW_INT8_LEAD_W-1:0] lead;
+    reg [AW_BF16_FRAC_W-1:0] fraction;
     integer bit_index;
     begin
-      magnitude = value[7] ? (~value + 8'd1) : value;
-      lead = 3'd0;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        if (magnitude[bit_index]) lead = bit_index[2:0];
+      magnitude = value[AW_INT8_W-1] ? (~value + 1'b1) : value;
+      lead = {AW_INT8_LEAD_W{1'b0}};
+      for (bit_index = 0; bit_index < AW_INT8_W; bit_index = bit_index + 1) begin
+        if (magnitude[bit_index]) lead = bit_index[AW_INT8_LEAD_W-1:0];
       end
-      fraction = magnitude[6:0] << (3'd7 - lead);
-      if (magnitude == 8'd0) int8_to_bf16 = {AW_BF_W{1'b0}};
-      else int8_to_bf16 = {value[7], 8'd127 + {5'd0, lead}, fraction};
+      fraction = magnitude[AW_BF16_FRAC_W-1:0] << (AW_BF16_FRAC_W - lead);
+      if (magnitude == {AW_INT8_W{1'b0}}) int8_to_bf16 = {AW_BF_W{1'b0}};
+      else
+        int8_to_bf16 = {
+          value[AW_INT8_W-1],
+          AW_FP32_BIAS + {{(AW_FP32_EXP_W - AW_INT8_LEAD_W) {1'b0}}, lead},
+          fraction
+        };
     end
   endfunction
 
