@@ -70,6 +70,21 @@ class aw_model;
     return desc_failed_check(cfg, job) != 0;
   endfunction
 
+  // ---- Mask lines read at job start ----
+  // Lines 0 to 1 + qp / 512, the header and every leaf line that the summary
+  // bits up to the query page's can need. A job with LEN 0 reads none.
+  static function int unsigned mask_read_lines(aw_job job);
+    if (job.len == 0) return 0;
+    return 2 + job.query_page() / (AW_PAGE_TOKENS * AW_MH_LEAVES_PER_BEAT);
+  endfunction
+
+  // ---- Page scales ----
+  // A subnormal scale reads as a zero of its sign, in the arithmetic and in
+  // the append alike.
+  static function real scale_value(bit [31:0] bits);
+    return fp_decode(bits, 23, 8, 1'b1);
+  endfunction
+
   // ---- Line reads and writes ----
   // Returns 1 when any of the lines fails
   local function bit read_lines(bit [47:0] addr, int count);
@@ -134,8 +149,8 @@ class aw_model;
          walk_cfg.page_shift());
     if (walk_cfg.variant == AW_VARIANT_I8) begin
       scales = walk_mem.read64(scale_entry_addr(page));
-      kscale = fp32_to_real(scales[AW_SC_K_LSB+:32]);
-      vscale = fp32_to_real(scales[AW_SC_V_LSB+:32]);
+      kscale = scale_value(scales[AW_SC_K_LSB+:32]);
+      vscale = scale_value(scales[AW_SC_V_LSB+:32]);
     end
     return AW_ST_OK;
   endfunction

@@ -97,6 +97,9 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
 
   // Mask header, check and leaf lines
   if (!done && job.len > 0) begin
+    // Every line of the start read is listed for dumps, though only the
+    // header and the needed leaf lines decide the status.
+    if (collect) void'(read_lines(job.maskaddr[47:0], mask_read_lines(job)));
     if (read_lines(job.maskaddr[47:0], 1)) begin
       status    = AW_ST_BUSERR;
       done      = 1'b1;
@@ -114,14 +117,9 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
         if (mask.bitmap) begin
           int unsigned leaves;
           leaves = mask.leaf_index(qp / AW_PAGE_TOKENS + 1);
-          // The second line comes with the header, and its error counts
-          // only when a leaf word of it is needed.
-          if (leaves > 0 && read_lines(job.maskaddr[47:0] + 48'(AW_BEAT_BYTES), 1)) begin
-            status    = AW_ST_BUSERR;
-            done      = 1'b1;
-            e.fail_op = AW_OP_LEAF_READ;
-          end else if (leaves > AW_MH_LEAVES_PER_BEAT && read_lines(
-                  job.maskaddr[47:0] + 48'(2 * AW_BEAT_BYTES), (leaves - 1) / AW_MH_LEAVES_PER_BEAT
+          // A leaf line fails the job only when it holds a needed leaf word
+          if (leaves > 0 && read_lines(
+                  job.maskaddr[47:0] + 48'(AW_BEAT_BYTES), (leaves - 1) / AW_MH_LEAVES_PER_BEAT + 1
               )) begin
             status    = AW_ST_BUSERR;
             done      = 1'b1;

@@ -44,7 +44,7 @@ module tb_model_dump;
   localparam bit [47:0] MASK_ADDR = 48'h0000_0006_0080;
   localparam bit [47:0] OUT_ADDR = 48'h0000_0007_0000;
   localparam bit [47:0] AP_ADDR = 48'h0000_0008_0040;
-  localparam int CASES = 29;
+  localparam int CASES = 32;
 
   // ---- Case kinds ----
   typedef enum int {
@@ -76,7 +76,10 @@ module tb_model_dump;
     SUBNORMAL,
     DESC_READ_ERR,
     APPEND_WRITE_ERR,
-    I8_SCALE_ERR
+    I8_SCALE_ERR,
+    MASK_STRADDLE,
+    LEAF_UNNEEDED_ERR,
+    I8_SUBNORMAL_SCALES
   } kind_e;
 
   aw_model model;
@@ -218,7 +221,7 @@ module tb_model_dump;
     mem = new();
     cfg = new();
     cfg.variant  = kind inside {I8_WINDOW, I8_BITMAP, I8_APPEND_SAT, I8_ZERO_VSCALE, I8_HEADS,
-                                I8_SCALE_ERR};
+                                I8_SCALE_ERR, I8_SUBNORMAL_SCALES};
     cfg.kv_heads = rng.range(1, 8);
     cfg.kv_base = 48'(rng.range(1, 4096)) << 28;
     job = new();
@@ -296,7 +299,31 @@ module tb_model_dump;
         mask.summary[255] = 1'b1;
         mask.leaves.push_back(64'h8000_0000_0000_0000);
       end
-      APPEND_NEW_PAGE, I8_APPEND_SAT, I8_ZERO_VSCALE, KV_ERR_APPEND, APPEND_WRITE_ERR: begin
+      // Leaf words in lines 1 to 4 of a descriptor whose line 2 starts a 4 KiB page
+      MASK_STRADDLE: begin
+        job.len      = rng.range(2100, 2300) * 64 + rng.range(1, 64);
+        job.maskaddr = 64'(MASK_ADDR) + 64'h0F00;
+        mask.bitmap  = 1'b1;
+        for (int i = 0; i < 34; i++) begin
+          mask.summary[i] = 1'b1;
+          mask.leaves.push_back(64'h1 << rng.range(0, 63));
+        end
+      end
+      // Summary bits 0 to 2 below the query page and 30 to 45 above it, so
+      // lines 2 and 3 are read but hold no needed leaf word
+      LEAF_UNNEEDED_ERR: begin
+        job.len     = rng.range(1100, 1200) * 64 + rng.range(1, 64);
+        mask.win_en = 1'b1;
+        mask.bitmap = 1'b1;
+        for (int i = 0; i < 46; i++) begin
+          if (i < 3 || i >= 30) begin
+            mask.summary[i] = 1'b1;
+            mask.leaves.push_back(64'h1 << rng.range(0, 63));
+          end
+        end
+      end
+      APPEND_NEW_PAGE, I8_APPEND_SAT, I8_ZERO_VSCALE, KV_ERR_APPEND, APPEND_WRITE_ERR,
+          I8_SUBNORMAL_SCALES: begin
         job.len     = 64 * rng.range(1, 6) + 1;
         job.append  = 1'b1;
         mask.win_en = 1'b1;
@@ -347,7 +374,7 @@ module tb_model_dump;
       end
       default:  ;
     endcase
-    mask.store(mem, MASK_ADDR);
+    mask.store(mem, job.maskaddr[47:0]);
 
     // Data
     fill_q();
@@ -425,6 +452,22 @@ module tb_model_dump;
       end
       RESULT_ERR: mem.wr_err[(OUT_ADDR+48'h800)>>6] = 1'b1;
       LEAF_ERR: mem.rd_err[(MASK_ADDR+48'h80)>>6] = 1'b1;
+      LEAF_UNNEEDED_ERR: begin
+        mem.rd_err[(MASK_ADDR+48'h80)>>6] = 1'b1;
+        mem.rd_err[(MASK_ADDR+48'hC0)>>6] = 1'b1;
+      end
+      // Subnormal K scale on the query page and subnormal V scales on every
+      // page, so reading them as zero leaves every result at zero
+      I8_SUBNORMAL_SCALES: begin
+        int unsigned qp;
+        qp = job.query_page();
+        write_scales(qp, 32'(rng.range(1, 32'h007F_FFFF)), 32'(rng.range(1, 32'h007F_FFFF)));
+        for (int p = 0; p < int'(qp); p++) begin
+          bit [31:0] entry;
+          entry = mem.read32(BT_ADDR + 48'(4 * p));
+          if (entry[31]) write_scales(p, random_scale(), 32'(rng.range(1, 32'h007F_FFFF)));
+        end
+      end
       SUBNORMAL: begin
         mem.write16(Q_ADDR + 48'(2 * q_first), 16'h0045);
         mem.write16(Q_ADDR + 48'(256 + 2 * q_first), 16'h8001);

@@ -500,6 +500,161 @@ module tb_model_selftest;
     expect_outcome(e, AW_ST_BUSERR, 0, "leaf line 1 needed");
   endtask
 
+  // ---- Mask lines of the start read ----
+  // Summary bits 0 to 3 and 20 to 31 are set, so leaf words 4 to 15 belong
+  // to summary bits above the query page's group for qp below 1,280.
+  task automatic test_mask_lines();
+    aw_mem    mem;
+    aw_mem    base;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    aw_expect clean;
+    int       lines;
+
+    job = make_job(0, 1'b0);
+    expect_true(aw_model::mask_read_lines(job) == 0, "LEN 0 reads no mask line");
+    job.len = 1;
+    expect_true(aw_model::mask_read_lines(job) == 2, "qp 0 reads lines 0 and 1");
+    job.len = 512 * 64;
+    expect_true(aw_model::mask_read_lines(job) == 2, "qp 511 reads lines 0 and 1");
+    job.len = 512 * 64 + 1;
+    expect_true(aw_model::mask_read_lines(job) == 3, "qp 512 reads lines 0 to 2");
+    job.len = 1048576;
+    expect_true(aw_model::mask_read_lines(job) == 33, "qp 16,383 reads lines 0 to 32");
+
+    base = new();
+    cfg  = make_cfg(0);
+    mask = new();
+    mask.bitmap = 1'b1;
+    for (int i = 0; i < 32; i++) begin
+      if (i < 4 || i >= 20) begin
+        mask.summary[i] = 1'b1;
+        mask.leaves.push_back(64'h1 << i);
+      end
+    end
+    mask.store(base, MASK_ADDR);
+    map_pages(base, 2048);
+
+    // qp 700 reads lines 0 to 2, and needs only line 1
+    job   = make_job(700 * 64 + 5, 1'b0);
+    clean = model.predict(base, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(clean, AW_ST_OK, 4, "qp 700 with four leaf words");
+    mem = base.clone();
+    mem.rd_err[(MASK_ADDR+128)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 4, "leaf line 2 read but not needed");
+    mem.rd_err[(MASK_ADDR+64)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "leaf line 1 needed at qp 700");
+    expect_true(e.fail_op == AW_OP_LEAF_READ, "leaf line 1 error is a leaf read");
+
+    // qp 1,400 reaches summary bit 21, whose leaf word 5 sits in line 1
+    job = make_job(1400 * 64 + 1, 1'b0);
+    mem = base.clone();
+    mem.rd_err[(MASK_ADDR+128)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 6, "qp 1,400 needs line 1 alone");
+
+    // qp 1,600 reaches summary bit 25, leaf word 9 in line 2
+    job = make_job(1600 * 64 + 1, 1'b0);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "qp 1,600 needs line 2");
+
+    // BITMAP clear: no leaf line counts, whatever the query page
+    mem.write8(MASK_ADDR, 8'h01);
+    mem.rd_err[(MASK_ADDR+64)>>6] = 1'b1;
+    mem.rd_err[(MASK_ADDR+192)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 1, "BITMAP clear ignores leaf line errors");
+
+    // A dump lists every line of the start read
+    model.collect = 1'b1;
+    e = model.predict(base, cfg, job, 1'b0, 1'b0, 16'd0);
+    model.collect = 1'b0;
+    lines = 0;
+    for (int i = 0; i < 40; i++) lines += model.touched.exists((MASK_ADDR >> 6) + i);
+    expect_true(lines == 5, $sformatf("qp 1,600 touches %0d mask lines, expected 5", lines));
+  endtask
+
+  // ---- Subnormal K and V scales ----
+  // Each subnormal scale must give the prediction of a zero scale
+  function automatic bit same_prediction(aw_expect a, aw_expect b);
+    if (a.record != b.record || a.append_k != b.append_k || a.append_v != b.append_v) return 1'b0;
+    for (int r = 0; r < 16; r++) begin
+      if (a.lse[r] != b.lse[r]) return 1'b0;
+      for (int d = 0; d < 128; d++) if (a.result[r][d] != b.result[r][d]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic test_subnormal_scales();
+    aw_mem       base;
+    aw_mem       mem;
+    aw_cfg       cfg;
+    aw_job       job;
+    aw_expect    e;
+    aw_expect    zero;
+    bit   [31:0] normal;
+    bit   [31:0] tiny     [3];
+    normal = 32'h3C00_0000;
+    tiny   = '{32'h0000_0001, 32'h0040_0000, 32'h007F_FFFF};
+
+    base = new();
+    cfg  = make_cfg(1);
+    window_mask(1).store(base, MASK_ADDR);
+    map_pages(base, 2);
+    for (int r = 0; r < 16; r++) put_bf16(base, Q_ADDR + 48'(256 * r + 2 * r), 1.0 + r / 8.0);
+    for (int p = 0; p < 2; p++) begin
+      base.write64(SC_ADDR + 8 * (p * HEADS + HEAD), {normal, normal});
+      for (int t = 0; t < 64; t++) begin
+        base.write8(page_base(cfg, 100 + p) + 48'(128 * t + t % 16), 8'(t * 3 - 90));
+        base.write8(page_base(cfg, 100 + p) + 48'(8192 + 128 * t + t % 7), 8'(t - 30));
+      end
+    end
+    for (int d = 0; d < 128; d++) begin
+      put_bf16(base, AP_ADDR + 48'(2 * d), real'(d - 60) / 1024.0);
+      put_bf16(base, AP_ADDR + 48'(256 + 2 * d), d % 3 == 0 ? 0.0 : 0.5);
+    end
+    job = make_job(100, 1'b1);
+
+    foreach (tiny[i]) begin
+      // K scale of the query page
+      mem = base.clone();
+      mem.write32(SC_ADDR + 8 * (HEADS + HEAD), 32'h0);
+      zero = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+      mem.write32(SC_ADDR + 8 * (HEADS + HEAD), tiny[i]);
+      e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+      expect_true(same_prediction(e, zero) && e.saturations == 127, $sformatf(
+                  "K scale %08h acts as zero (%0d saturations)", tiny[i], e.saturations));
+
+      // V scale of both pages
+      mem = base.clone();
+      mem.write32(SC_ADDR + 8 * HEAD + 4, 32'h0);
+      mem.write32(SC_ADDR + 8 * (HEADS + HEAD) + 4, 32'h0);
+      zero = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+      mem.write32(SC_ADDR + 8 * HEAD + 4, tiny[i]);
+      mem.write32(SC_ADDR + 8 * (HEADS + HEAD) + 4, tiny[i]);
+      e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+      expect_true(same_prediction(e, zero) && e.saturations == 85, $sformatf(
+                  "V scale %08h acts as zero (%0d saturations)", tiny[i], e.saturations));
+    end
+
+    // A V scale of zero leaves every result at zero
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    begin
+      bit all_zero = 1'b1;
+      for (int r = 0; r < 16; r++)
+        for (int d = 0; d < 128; d++) if (e.result[r][d] != 0.0) all_zero = 1'b0;
+      expect_true(all_zero && e.writes_results, "subnormal V scales give zero results");
+    end
+
+    // The smallest normal scale is kept
+    expect_true(aw_model::scale_value(32'h0080_0000) == fp_pow2(-126), "smallest normal scale");
+    expect_true(aw_model::scale_value(32'h8000_0001) == 0.0, "negative subnormal scale is zero");
+  endtask
+
   // ---- Append ----
   task automatic test_append();
     aw_mem    mem;
@@ -696,8 +851,10 @@ module tb_model_selftest;
     test_bad_descriptors();
     test_fault_order();
     test_leaf_lines();
+    test_mask_lines();
     test_append();
     test_quantize();
+    test_subnormal_scales();
     test_packing();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -81,6 +81,13 @@ def fp32_value(word):
     return float(np.array([word], dtype=np.uint32).view(np.float32)[0])
 
 
+def scale_value(word):
+    """Page scale, a subnormal read as a zero of its sign."""
+    if bits(word, 23, 8) == 0:
+        return -0.0 if word >> 31 else 0.0
+    return fp32_value(word)
+
+
 def quantize(raw, scale):
     """-I8 append of one BF16 row with the page scale."""
     with np.errstate(divide="ignore", over="ignore", invalid="ignore"):
@@ -223,8 +230,8 @@ def recompute(case):
         addr = (kv_base + (((entry & 0x7FFFFFFF) * heads + job.head) << page_shift)) % (1 << 48)
         scales = (1.0, 1.0)
         if variant == 1:
-            scales = (fp32_value(memory.word(scale_addr, 4)),
-                      fp32_value(memory.word(scale_addr + 4, 4)))
+            scales = (scale_value(memory.word(scale_addr, 4)),
+                      scale_value(memory.word(scale_addr + 4, 4)))
         return ST_OK, (addr, scales)
 
     def append_bytes(page):
