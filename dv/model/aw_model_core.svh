@@ -78,6 +78,28 @@ class aw_model;
     return 2 + job.query_page() / (AW_PAGE_TOKENS * AW_MH_LEAVES_PER_BEAT);
   endfunction
 
+  // Bursts of the start read in issue order. Line 0 starts a burst, and a
+  // burst ends after 16 lines, before a 4 KiB boundary or at the last line.
+  static function void mask_read_bursts(aw_job job, ref bit [47:0] addrs[$], ref int beats[$]);
+    int unsigned        lines;
+    int unsigned        line;
+    bit          [47:0] addr;
+    int                 count;
+    lines = mask_read_lines(job);
+    line  = 0;
+    addrs.delete();
+    beats.delete();
+    while (line < lines) begin
+      addr  = job.maskaddr[47:0] + 48'(AW_BEAT_BYTES * line);
+      count = 16;
+      if (count > lines - line) count = lines - line;
+      if (count > (4096 - addr[11:0]) / AW_BEAT_BYTES) count = (4096 - addr[11:0]) / AW_BEAT_BYTES;
+      addrs.push_back(addr);
+      beats.push_back(count);
+      line += count;
+    end
+  endfunction
+
   // ---- Page scales ----
   // A subnormal scale reads as a zero of its sign, in the arithmetic and in
   // the append alike.

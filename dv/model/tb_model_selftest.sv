@@ -500,6 +500,16 @@ module tb_model_selftest;
     expect_outcome(e, AW_ST_BUSERR, 0, "leaf line 1 needed");
   endtask
 
+  function automatic string burst_text(aw_job job);
+    bit    [47:0] addrs[$];
+    int           beats[$];
+    string        text;
+    aw_model::mask_read_bursts(job, addrs, beats);
+    text = "";
+    foreach (addrs[i]) text = {text, $sformatf(" %012h+%0d", addrs[i], beats[i])};
+    return text;
+  endfunction
+
   // ---- Mask lines of the start read ----
   // Summary bits 0 to 3 and 20 to 31 are set, so leaf words 4 to 15 belong
   // to summary bits above the query page's group for qp below 1,280.
@@ -523,6 +533,22 @@ module tb_model_selftest;
     expect_true(aw_model::mask_read_lines(job) == 3, "qp 512 reads lines 0 to 2");
     job.len = 1048576;
     expect_true(aw_model::mask_read_lines(job) == 33, "qp 16,383 reads lines 0 to 32");
+
+    // Burst split: 16 lines, 4 KiB boundaries, the last line
+    expect_true(burst_text(job) == " 000000040000+16 000000040400+16 000000040800+1",
+                $sformatf("33 lines from a 4 KiB boundary:%s", burst_text(job)));
+    job.maskaddr = 64'(MASK_ADDR + 4096 - 128);
+    expect_true(burst_text(job) == " 000000040f80+2 000000041000+16 000000041400+15",
+                $sformatf("33 lines from 128 bytes below a boundary:%s", burst_text(job)));
+    job.maskaddr = 64'(MASK_ADDR + 1024 + 128);
+    expect_true(burst_text(job) == " 000000040480+16 000000040880+16 000000040c80+1",
+                $sformatf("33 lines inside one page:%s", burst_text(job)));
+    job.len      = 1;
+    job.maskaddr = 64'(48'hFFFF_FFFF_FF80);
+    expect_true(burst_text(job) == " ffffffffff80+2", $sformatf("two lines at the top:%s",
+                                                                 burst_text(job)));
+    job.len = 0;
+    expect_true(burst_text(job) == "", "LEN 0 issues no mask burst");
 
     base = new();
     cfg  = make_cfg(0);
