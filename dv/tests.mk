@@ -78,6 +78,34 @@ $(call test, error_ops_i8,              dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 55, 
 $(call test, append_write_error_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 61,   both,      +TEST=append_write_error)
 $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57,   both,      +TEST=append_special)
 
+# ---- Mask line reads and subnormal scales ----
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, mask_leaf_unneeded,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=mask_leaf_unneeded)
+$(call test, mask_leaf_needed,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 63,   both,      +TEST=mask_leaf_needed)
+$(call test, mask_straddle,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 64,   both,      +TEST=mask_straddle)
+$(call test, mask_bitmap_clear,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 65,   both,      +TEST=mask_bitmap_clear)
+$(call test, mask_len_zero,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 66,   both,      +TEST=mask_len_zero)
+$(call test, mask_leaf_unneeded_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 67,   both,      +TEST=mask_leaf_unneeded)
+$(call test, mask_leaf_needed_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 68,   both,      +TEST=mask_leaf_needed)
+$(call test, mask_straddle_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 69,   both,      +TEST=mask_straddle)
+$(call test, mask_bitmap_clear_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 70,   both,      +TEST=mask_bitmap_clear)
+$(call test, mask_len_zero_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 71,   both,      +TEST=mask_len_zero)
+$(call test, mask_line_extent,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 73,   both,      +TEST=mask_line_extent +max_cycles=150000)
+$(call test, mask_burst_split,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 74,   both,      +TEST=mask_burst_split +max_cycles=250000)
+$(call test, mask_footprint_edge,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 75,   both,      +TEST=mask_footprint_edge)
+$(call test, append_unneeded_leaf_error, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 76,  both,      +TEST=append_unneeded_leaf_error)
+$(call test, latency_append,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 77,   both,      +TEST=latency_append)
+$(call test, mask_overlap_write,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 78,   both,      +TEST=mask_overlap_write)
+$(call test, latency_far_page,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 85,   both,      +TEST=latency_far_page)
+$(call test, mask_line_extent_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 79,   both,      +TEST=mask_line_extent +max_cycles=150000)
+$(call test, mask_burst_split_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 80,   both,      +TEST=mask_burst_split +max_cycles=250000)
+$(call test, mask_footprint_edge_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 81,   both,      +TEST=mask_footprint_edge)
+$(call test, append_unneeded_leaf_error_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 82, both,     +TEST=append_unneeded_leaf_error)
+$(call test, latency_append_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 83,   both,      +TEST=latency_append)
+$(call test, mask_overlap_write_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 84,   both,      +TEST=mask_overlap_write)
+$(call test, latency_far_page_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 86,   both,      +TEST=latency_far_page)
+$(call test, i8_subnormal_scales,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 72,   both,      +TEST=i8_subnormal_scales)
+
 # ---- Long runs, make long only ----
 #            name                  file list                  top         seed  simulator  plusargs
 $(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   sim,       +TEST=max_rise_1000)

@@ -143,7 +143,8 @@ module aw_axi_mem (
     b.beats = arlen + 1;
     b.sent = 0;
     // The beat is driven one edge before the master samples it
-    b.kv = b.addr >= tb_kv_base;
+    b.kv = b.addr >= tb_kv_base &&
+        !(tb_control_line.exists(b.addr >> 6) && !(b.beats == 16 && b.addr[9:0] == 0));
     delay = tb_mem_cfg.measure ? 200 : $urandom_range(tb_mem_cfg.lat_min, tb_mem_cfg.lat_max);
     b.ready = tb_cycle - 1 + delay;
     // Data is taken at the address handshake, so a read issued before a
@@ -151,7 +152,8 @@ module aw_axi_mem (
     for (int k = 0; k < b.beats; k++) begin
       bit [47:0] line = b.addr + 64 * k;
       b.data[k] = tb_mem.read_line(line);
-      b.resp[k] = !tb_mem.rd_err.exists(line >> 6) ? 2'b00 : percent(25) ? 2'b11 : 2'b10;
+      b.resp[k] = !tb_mem.rd_err.exists(line >> 6) ? 2'b00 :
+          tb_decerr.exists(line >> 6) || percent(25) ? 2'b11 : 2'b10;
     end
     reads.push_back(b);
     // A burst whose last beat moves at this edge no longer counts

@@ -89,6 +89,12 @@ package aw_tb_pkg;
   bit [47:0] tb_kv_base;
   int tb_kv_limit = 16;
 
+  // Lines whose read errors are always DECERR. Mask lines that a test
+  // places above KV_BASE: a burst that starts on one of them is a control
+  // read unless it has the 16 beats and 1 KiB alignment of a KV burst.
+  bit tb_decerr[aw_line_t];
+  bit tb_control_line[aw_line_t];
+
   // ---------------------------------------------------------------------------
   // Number helpers
   // ---------------------------------------------------------------------------
@@ -236,11 +242,14 @@ package aw_tb_pkg;
     bit                  kv_page        [bit [47:0]];
     bit                  kv_page_built;
 
-    // Header and the leaf lines of the summary bits up to the query page's
+    // Mask lines read, counted by index from the descriptor's first line,
+    // and the bursts that touched them in issue order
+    int                  mask_line_read [int];
+    aw_rd_entry_t        mask_bursts    [$];
+
+    // Lines 0 to 1 + qp / 512 of the start read, none for LEN 0
     function int unsigned mask_bytes();
-      int leaves = 0;
-      if (mask.bitmap) for (int i = 0; i <= qp / 64 && i < 256; i++) leaves += mask.summary[i];
-      return leaves <= 8 ? 128 : 64 + 64 * ((leaves + 7) / 8);
+      return AW_BEAT_BYTES * aw_model::mask_read_lines(job);
     endfunction
   endclass
 
@@ -959,12 +968,66 @@ package aw_tb_pkg;
       return 0;
     endfunction
 
+    // ---- Mask lines ----
+    // A mask descriptor spans at most 33 lines. A read of any of them past
+    // the job's start read is an error, and so is any read of a LEN 0 job.
+    function bit check_mask_read(aw_tb_job j, aw_rd_entry_t r);
+      int unsigned allowed = j.mask_bytes() / AW_BEAT_BYTES;
+      bit          hit = 0;
+      if (j.desc_err) return 0;
+      for (int k = 0; k < r.beats; k++) begin
+        bit [47:0] line = r.addr + 48'(AW_BEAT_BYTES * k);
+        int        index;
+        if (line < j.job.maskaddr[47:0] || line >= j.job.maskaddr[47:0] + 48'(33 * AW_BEAT_BYTES))
+          continue;
+        hit   = 1;
+        index = int'((line - j.job.maskaddr[47:0]) / AW_BEAT_BYTES);
+        j.mask_line_read[index]++;
+        if (index >= allowed)
+          error($sformatf(
+                "%s: read of mask line %0d at %h, outside lines 0 to %0d (LEN %0d)",
+                j.name,
+                index,
+                line,
+                int'(allowed) - 1,
+                j.job.len
+                ));
+      end
+      if (hit) j.mask_bursts.push_back(r);
+      return hit;
+    endfunction
+
+    // The start read of a job that has finished: lines 0 to 1 + qp / 512,
+    // each exactly once, in the bursts of the split rule and in their order
+    function void check_start_read(aw_tb_job j);
+      bit [47:0] addrs[$];
+      int        beats[$];
+      int        lines = aw_model::mask_read_lines(j.job);
+      string     seen = "";
+      string     want = "";
+      string     wrong = "";
+      for (int i = 0; i < lines; i++)
+        if (!j.mask_line_read.exists(i) || j.mask_line_read[i] != 1)
+          wrong = {wrong, $sformatf(" %0d (%0d)", i,
+                                    j.mask_line_read.exists(i) ? j.mask_line_read[i] : 0)};
+      if (wrong != "")
+        error($sformatf("%s: of mask lines 0 to %0d, these were not read once (times read):%s",
+                        j.name, lines - 1, wrong));
+      aw_model::mask_read_bursts(j.job, addrs, beats);
+      foreach (j.mask_bursts[i]) seen = {seen, $sformatf(" %h+%0d", j.mask_bursts[i].addr,
+                                                         j.mask_bursts[i].beats)};
+      foreach (addrs[i]) want = {want, $sformatf(" %h+%0d", addrs[i], beats[i])};
+      if (seen != want)
+        error($sformatf("%s: mask bursts%s, expected%s", j.name, seen, want));
+    endfunction
+
     // ---- Bus log against the jobs in flight ----
     function void drain_log();
       while (tb_log.reads.size() != 0) begin
         aw_rd_entry_t r = tb_log.reads.pop_front();
         int unsigned  bytes = 64 * r.beats;
         bit           known = 0;
+        foreach (pending[i]) if (check_mask_read(pending[i], r)) known = 1;
         foreach (pending[i]) begin
           aw_tb_job j = pending[i];
           if (is_kv_read(j, r.addr, bytes)) begin

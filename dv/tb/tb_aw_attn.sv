@@ -811,8 +811,8 @@ module tb_aw_attn;
     aw_tb_job j = window_job(0, 0, 1'b0, "len_zero");
     submit_one(j);
     wait_idle();
-    if (j.mask_reads != 0)
-      env.error($sformatf("LEN 0 job read its mask descriptor %0d times", j.mask_reads));
+    if (j.mask_line_read.size() != 0)
+      env.error($sformatf("LEN 0 job read %0d lines of its mask descriptor", j.mask_line_read.size()));
     submit_one(window_job(64, 0, 1'b0, "after_len_zero"));
     wait_idle();
   endtask
@@ -1370,6 +1370,466 @@ module tb_aw_attn;
       batch.push_back(window_job(4 * 64, 3, 1'b0, $sformatf("kv_inflight_6_%0d", i)));
     submit(batch, 1'b0);
     wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Mask line reads at job start
+  // ---------------------------------------------------------------------------
+
+  function automatic void expect_start_read(aw_tb_job j);
+    env.drain_log();
+    env.check_start_read(j);
+  endfunction
+
+  // The model must predict the status and page count the job was built for
+  function automatic void expect_outcome(aw_tb_job j, bit [1:0] status, int pages);
+    if (!j.predicted) env.error($sformatf("%s was never predicted", j.name));
+    else if (j.exp.status != status || j.exp.pages != pages)
+      env.error($sformatf("%s: predicted status %0d pages %0d, built for status %0d pages %0d",
+                          j.name, j.exp.status, j.exp.pages, status, pages));
+  endfunction
+
+  function automatic void mask_line_error(aw_tb_job j, int line);
+    tb_mem.rd_err[(j.job.maskaddr[47:0]+64*line)>>6] = 1'b1;
+  endfunction
+
+  // Summary bits from first to last, each with one leaf bit below the query
+  // page, or with an empty leaf word when empty is set
+  function automatic void set_summary(aw_maskd m, int first, int last, bit empty = 1'b0);
+    m.bitmap = 1'b1;
+    for (int i = first; i <= last; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(empty ? 64'h0 : 64'h1 << ((5 * i) % 64));
+    end
+  endfunction
+
+  // Moves the job's mask descriptor to addr
+  function automatic void place_mask(aw_tb_job j, bit [47:0] addr);
+    j.job.maskaddr = 64'(addr);
+    j.mask.store(tb_mem, addr);
+  endfunction
+
+  // Leaf lines in the start read that hold no needed leaf word
+  task automatic test_mask_leaf_unneeded();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    aw_maskd  m;
+
+    // qp 700 reads lines 0 to 2, and four summary bits need line 1 alone
+    tb_mem_cfg.set_random(100, 400, 20);
+    m = env.window_mask(1);
+    set_summary(m, 0, 3);
+    j = env.make_job(env.new_seq(702), 700 * 64 + 9, 1'b0, m, 1'b0, "unneeded_line_2");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+
+    // qp 1,100 reads lines 0 to 3. Leaf words 2 to 17 sit in lines 1 to 3
+    // but belong to summary bits 30 to 45, above the query page's group.
+    m = env.window_mask(0);
+    set_summary(m, 0, 1);
+    set_summary(m, 30, 45);
+    j = env.make_job(env.new_seq(1102), 1100 * 64 + 64, 1'b0, m, 1'b1, "unneeded_lines_2_3");
+    mask_line_error(j, 2);
+    mask_line_error(j, 3);
+    jobs.push_back(j);
+
+    // qp 600 with summary bits only above its group needs no leaf line
+    m = env.window_mask(2);
+    set_summary(m, 20, 21);
+    j = env.make_job(env.new_seq(602), 600 * 64 + 1, 1'b1, m, 1'b0, "no_leaf_needed");
+    mask_line_error(j, 1);
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+
+    foreach (jobs[i]) submit_one(jobs[i], i == 1);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
+  // A needed leaf line of line 2 or later fails the job before its first page
+  task automatic test_mask_leaf_needed();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    aw_maskd  m;
+
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // qp 1,500 reads lines 0 to 3, and 24 summary bits need all three leaf lines
+    m = env.window_mask(2);
+    set_summary(m, 0, 23);
+    j = env.make_job(env.new_seq(1502), 1500 * 64 + 30, 1'b0, m, 1'b0, "needed_line_3");
+    mask_line_error(j, 3);
+    jobs.push_back(j);
+
+    // qp 700 with ten summary bits needs line 2 for leaf words 8 and 9
+    m = env.window_mask(1);
+    set_summary(m, 0, 9);
+    j = env.make_job(env.new_seq(702), 700 * 64 + 64, 1'b0, m, 1'b1, "needed_line_2");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+
+    // The same in an append job, which must not write its token
+    m = env.window_mask(1);
+    set_summary(m, 0, 9);
+    j = env.make_job(env.new_seq(602), 600 * 64 + 17, 1'b1, m, 1'b0, "needed_line_2_append");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+
+    foreach (jobs[i]) submit_one(jobs[i], i == 1);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_BUSERR, 0);
+      expect_fail_op(jobs[i], AW_OP_LEAF_READ);
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
+  // Start reads whose lines straddle a 4 KiB boundary. Every burst is checked
+  // against the boundary by the memory model.
+  task automatic test_mask_straddle();
+    aw_tb_job    jobs[$];
+    aw_tb_job    j;
+    aw_maskd     m;
+    bit   [47:0] region;
+
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // Lines 0 and 1 below the boundary, lines 2 and 3 above it
+    m = env.window_mask(1);
+    set_summary(m, 0, 23);
+    j = env.make_job(env.new_seq(1502), 1500 * 64 + 3, 1'b0, m, 1'b0, "straddle_after_line_1");
+    region = env.alloc(2 * 4096, 4096);
+    place_mask(j, region + 4096 - 128);
+    jobs.push_back(j);
+
+    // Lines 0 to 3 below, lines 4 to 8 above, with leaf words up to line 4
+    m = env.window_mask(0);
+    for (int i = 0; i <= 62; i += 2) begin
+      m.bitmap = 1'b1;
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(i % 16 == 0 ? 64'h1 << (i % 64) : 64'h0);
+    end
+    j = env.make_job(env.new_seq(4002), 4000 * 64 + 50, 1'b0, m, 1'b1, "straddle_after_line_3");
+    region = env.alloc(2 * 4096, 4096);
+    place_mask(j, region + 4096 - 256);
+    jobs.push_back(j);
+
+    // All 33 lines of a full context, 16 below the boundary and 17 above,
+    // with one leaf bit at page 16,383 behind 256 summary bits
+    m = new();
+    set_summary(m, 0, 255, 1'b1);
+    m.leaves[255] = 64'h8000_0000_0000_0000;
+    j = env.make_job(env.new_seq(16384), 1048576, 1'b0, m, 1'b0, "straddle_full_context");
+    region = env.alloc(2 * 4096, 4096);
+    place_mask(j, region + 4096 - 1024);
+    if (j.visited.size() != 1 || j.visited[0] != 16383)
+      env.error($sformatf("%s visits %p", j.name, j.visited));
+    jobs.push_back(j);
+
+    foreach (jobs[i]) submit_one(jobs[i], jobs[i].urgent);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
+  // BITMAP clear at qp 512 and above: summary and leaf words are ignored,
+  // and so are errors on every leaf line
+  task automatic test_mask_bitmap_clear();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    aw_maskd  m;
+
+    tb_mem_cfg.set_random(100, 400, 20);
+    m = env.window_mask(2);
+    m.n = 8'd2;
+    m.d = 8'd64;
+    m.g = 4'd1;
+    m.globals[0] = 16'd5;
+    for (int i = 0; i < 16; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back('1);
+    end
+    j = env.make_job(env.new_seq(902), 900 * 64 + 12, 1'b0, m, 1'b0, "bitmap_clear_qp_900");
+    if (j.visited.size() != 6) env.error($sformatf("%s visits %p", j.name, j.visited));
+    mask_line_error(j, 1);
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+
+    m = env.window_mask(0);
+    for (int i = 0; i < 32; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(64'h8000_0000_0000_0001);
+    end
+    j = env.make_job(env.new_seq(2002), 2000 * 64 + 64, 1'b1, m, 1'b1, "bitmap_clear_qp_2000");
+    if (j.visited.size() != 1) env.error($sformatf("%s visits %p", j.name, j.visited));
+    for (int line = 1; line <= 4; line++) mask_line_error(j, line);
+    jobs.push_back(j);
+
+    foreach (jobs[i]) submit_one(jobs[i], jobs[i].urgent);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
+  // LEN 0 jobs on both rings beside a streaming job. Their mask lines fail
+  // every read, so a read would also show in the record.
+  task automatic test_mask_len_zero();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    aw_maskd  m;
+
+    tb_mem_cfg.set_random(100, 400, 20);
+    submit_one(window_job(4 * 64, 3, 1'b0, "streaming"));
+    for (int n = 0; n < 2; n++) begin
+      m = env.window_mask(4);
+      set_summary(m, 0, 9);
+      j = env.make_job(env.new_seq(4), 0, 1'b0, m, 1'(n), $sformatf("len_zero_%0d", n));
+      for (int line = 0; line < 3; line++) mask_line_error(j, line);
+      jobs.push_back(j);
+    end
+    foreach (jobs[i]) submit_one(jobs[i], jobs[i].urgent);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, 0);
+      if (jobs[i].mask_line_read.size() != 0)
+        env.error($sformatf("%s read %0d mask lines", jobs[i].name,
+                            jobs[i].mask_line_read.size()));
+    end
+  endtask
+
+  // Lines 0 to 1 + qp / 512 at qp 0, 511, 512, 8,191 and 16,383, with BITMAP
+  // clear and set. With BITMAP set every summary bit up to the query page's
+  // is set, so every leaf line is needed.
+  task automatic test_mask_line_extent();
+    int          qps [5] = '{0, 511, 512, 8191, 16383};
+    aw_tb_seq    seqs[5];
+    aw_tb_job    jobs[$];
+    aw_tb_job    j;
+    aw_maskd     m;
+    tb_mem_cfg.set_random(100, 400, 20);
+    foreach (qps[q]) seqs[q] = env.new_seq(qps[q] + 1);
+    for (int bitmap = 0; bitmap < 2; bitmap++) begin
+      foreach (qps[q]) begin
+        m = env.window_mask(0);
+        if (bitmap) begin
+          set_summary(m, 0, qps[q] / 64, 1'b1);
+          m.leaves[0] = 64'h1;
+        end
+        j = env.make_job(seqs[q], 64 * qps[q] + 1 + q, 1'b0, m, 1'(q % 2),
+                         $sformatf("extent_qp_%0d_bitmap_%0d", qps[q], bitmap));
+        jobs.push_back(j);
+        submit_one(j, j.urgent);
+      end
+    end
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
+  // The start read at every 128-byte offset of a 4 KiB page, for qp 511,
+  // 512, 8,191 and 16,383. The jobs visit no page, so each costs only its
+  // control reads and result writes.
+  task automatic test_mask_burst_split();
+    int          qps [4] = '{511, 512, 8191, 16383};
+    aw_tb_seq    seqs[4];
+    aw_tb_job    jobs[$];
+    aw_tb_job    j;
+    bit   [47:0] region;
+    tb_mem_cfg.set_random(100, 300, 10);
+    foreach (qps[q]) seqs[q] = env.new_seq(qps[q] + 1);
+    for (int offset = 0; offset < 32; offset++) begin
+      foreach (qps[q]) begin
+        j = env.make_job(seqs[q], 64 * qps[q] + 64, 1'b0, empty_mask(), 1'b0,
+                         $sformatf("split_offset_%0d_qp_%0d", 128 * offset, qps[q]));
+        region = env.alloc(3 * 4096, 4096);
+        place_mask(j, region + 128 * offset);
+        jobs.push_back(j);
+        submit_one(j, (offset + q) % 3 == 0);
+      end
+    end
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, 0);
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
+  // A descriptor in the last 128 bytes of a 4 KiB page, whose next page
+  // answers DECERR. Lines 2 to 32 lie in that page and are needed only for
+  // nine or more set summary bits.
+  task automatic test_mask_footprint_edge();
+    aw_tb_seq    s = env.new_seq(16384);
+    aw_tb_job    jobs[$];
+    aw_tb_job    j;
+    aw_maskd     m;
+    bit   [47:0] region;
+    bit   [ 1:0] status[3] = '{AW_ST_OK, AW_ST_OK, AW_ST_BUSERR};
+    tb_mem_cfg.set_random(100, 400, 20);
+    for (int n = 0; n < 3; n++) begin
+      m = env.window_mask(0);
+      if (n > 0) begin
+        set_summary(m, n == 1 ? 248 : 247, 255, 1'b1);
+        m.leaves[m.leaves.size()-1] = 64'h8000_0000_0000_0000;
+      end
+      j = env.make_job(s, 1048576, 1'b0, m, 1'b0,
+                       n == 0 ? "edge_bitmap_clear" : n == 1 ? "edge_eight_leaves" : "edge_nine_leaves");
+      region = env.alloc(2 * 4096, 4096);
+      place_mask(j, region + 4096 - 128);
+      for (int line = 0; line < 64; line++) begin
+        tb_mem.rd_err[(region+4096)/64+line] = 1'b1;
+        tb_decerr[(region+4096)/64+line] = 1'b1;
+      end
+      jobs.push_back(j);
+    end
+    foreach (jobs[i]) submit_one(jobs[i], i == 1);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], status[i], status[i] == AW_ST_OK ? 1 : 0);
+      expect_start_read(jobs[i]);
+    end
+    expect_fail_op(jobs[2], AW_OP_LEAF_READ);
+  endtask
+
+  // An append job whose line 2 fails is ok with BITMAP clear, and fails
+  // before its first page when nine summary bits need line 2
+  task automatic test_append_unneeded_leaf_error();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    aw_maskd  m;
+    tb_mem_cfg.set_random(100, 400, 20);
+    j = env.make_job(env.new_seq(626), 40000, 1'b1, env.window_mask(1), 1'b0,
+                     "append_bitmap_clear_line_2_error");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+    m = env.window_mask(1);
+    set_summary(m, 0, 8);
+    j = env.make_job(env.new_seq(626), 40000, 1'b1, m, 1'b0, "append_nine_leaves_line_2_error");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+    foreach (jobs[i]) submit_one(jobs[i], i == 1);
+    wait_idle();
+    expect_outcome(jobs[0], AW_ST_OK, 2);
+    if (!jobs[0].exp.append_written) env.error($sformatf("%s: append not predicted", jobs[0].name));
+    expect_outcome(jobs[1], AW_ST_BUSERR, 0);
+    expect_fail_op(jobs[1], AW_OP_LEAF_READ);
+    foreach (jobs[i]) expect_start_read(jobs[i]);
+  endtask
+
+  // One-page append jobs at LEN 64, 32,768 and 1,048,576 in the measurement
+  // mode, each against the budget of 520 + 1,500 cycles
+  task automatic test_latency_append();
+    int lens[3] = '{64, 32768, 1048576};
+    tb_mem_cfg.set_measure();
+    foreach (lens[i]) begin
+      aw_tb_job j = env.make_job(env.new_seq(lens[i] / 64 + 1), lens[i], 1'b1, env.window_mask(0),
+                                 1'b0, $sformatf("append_len_%0d", lens[i]));
+      submit_one(j);
+      wait_idle();
+      check_budget("LATENCY", 1, j.record_cycle - j.doorbell_cycle, 520 + 1500);
+    end
+  endtask
+
+  // One page far from the query page's block-table line: GLOBAL[0] = 0 at
+  // LEN 1,048,576, in the measurement mode
+  task automatic test_latency_far_page();
+    int unsigned globals[$] = '{0};
+    aw_tb_job    j = env.make_job(env.new_seq(16384), 1048576, 1'b0, env.global_mask(globals),
+                                  1'b0, "far_page");
+    tb_mem_cfg.set_measure();
+    submit_one(j);
+    wait_idle();
+    check_budget("LATENCY", 1, j.record_cycle - j.doorbell_cycle, 520 + 1500);
+  endtask
+
+  // Unneeded mask lines of two full-context jobs over the result area and
+  // the append slot of a third job that runs beside them
+  task automatic test_mask_overlap_write();
+    aw_tb_seq    s = env.new_seq(16384);
+    aw_tb_job    writer;
+    aw_tb_job    over_results;
+    aw_tb_job    over_slot;
+    aw_tb_job    batch[$];
+    bit   [47:0] slot;
+    tb_mem_cfg.set_random(100, 400, 20);
+    writer = env.make_job(env.new_seq(4), 3 * 64 + 10, 1'b1, env.window_mask(0), 1'b0,
+                          "overlap_writer");
+    over_results = env.make_job(s, 1048576, 1'b0, env.window_mask(0), 1'b0, "over_results");
+    place_mask(over_results, writer.job.outaddr[47:0] - 128);
+    over_slot = env.make_job(s, 1048576, 1'b0, env.window_mask(0), 1'b0, "over_append_slot");
+    slot = env.page_addr(writer.seq, 3) + (VARIANT ? 128 : 256) * 9;
+    place_mask(over_slot, slot - 128);
+
+    for (int line = 0; line < 33; line++) tb_control_line[(slot-128)/64+line] = 1'b1;
+
+    batch = '{over_results, over_slot, writer};
+    submit(batch, 1'b0);
+    wait_idle();
+    foreach (batch[i]) expect_outcome(batch[i], AW_ST_OK, 1);
+    expect_start_read(over_results);
+    if (!writer.exp.append_written) env.error("overlap_writer: append not predicted");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Subnormal K and V scales (-I8)
+  // ---------------------------------------------------------------------------
+
+  // Each job visits its query page, so the test alone fills the zero,
+  // subnormal and normal bins of both scale points.
+  task automatic test_i8_subnormal_scales();
+    aw_tb_job    jobs[$];
+    aw_tb_job    j;
+    aw_tb_job    reader;
+    int unsigned nonzero = 0;
+    if (!VARIANT) begin
+      env.error("i8_subnormal_scales runs only in -I8");
+      return;
+    end
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // Subnormal K scale on the query page
+    j = window_job(100, 1, 1'b0, "kscale_subnormal");
+    tb_mem.write32(j.seq.scaddr + 8 * (1 * env.cfg.kv_heads + j.seq.head), 32'h0000_0001);
+    jobs.push_back(j);
+
+    // Subnormal V scales on the query page and the page below it
+    j = window_job(130, 2, 1'b0, "vscale_subnormal");
+    tb_mem.write32(j.seq.scaddr + 8 * (2 * env.cfg.kv_heads + j.seq.head) + 4, 32'h007F_FFFF);
+    tb_mem.write32(j.seq.scaddr + 8 * (1 * env.cfg.kv_heads + j.seq.head) + 4, 32'h0040_0000);
+    jobs.push_back(j);
+
+    // Zero K and V scales on the query page
+    j = window_job(192, 1, 1'b0, "scales_zero");
+    set_scales(j, 2, 0.0, 0.0);
+    jobs.push_back(j);
+    foreach (jobs[i]) submit_one(jobs[i]);
+    wait_idle();
+
+    // An append into a page with subnormal K and V scales saturates every
+    // nonzero element, then a dependent job reads the token back
+    j = window_job(70, 1, 1'b1, "append_subnormal_scales");
+    tb_mem.write32(j.seq.scaddr + 8 * (1 * env.cfg.kv_heads + j.seq.head), 32'h0000_0100);
+    tb_mem.write32(j.seq.scaddr + 8 * (1 * env.cfg.kv_heads + j.seq.head) + 4, 32'h0001_2345);
+    for (int d = 0; d < 256; d++) begin
+      bit [15:0] element = tb_mem.read16(j.job.apaddr[47:0] + 2 * d);
+      if (element[14:7] != 0) nonzero++;
+    end
+    reader = env.make_job(j.seq, 70, 1'b0, env.window_mask(1), 1'b0, "read_subnormal_append");
+    submit_one(j);
+    submit_one(reader);
+    wait_idle();
+    if (j.exp.saturations != nonzero || nonzero == 0)
+      env.error($sformatf("%s: %0d saturations predicted for %0d nonzero elements", j.name,
+                          j.exp.saturations, nonzero));
+    if (!j.exp.append_written) env.error($sformatf("%s: append not predicted", j.name));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2250,6 +2710,19 @@ module tb_aw_attn;
       "append_special":            test_append_special();
       "write_backlog":             test_write_backlog();
       "kv_inflight_mid":           test_kv_inflight_mid();
+      "mask_leaf_unneeded":        test_mask_leaf_unneeded();
+      "mask_leaf_needed":          test_mask_leaf_needed();
+      "mask_straddle":             test_mask_straddle();
+      "mask_bitmap_clear":         test_mask_bitmap_clear();
+      "mask_len_zero":             test_mask_len_zero();
+      "mask_line_extent":          test_mask_line_extent();
+      "mask_burst_split":          test_mask_burst_split();
+      "mask_footprint_edge":       test_mask_footprint_edge();
+      "append_unneeded_leaf_error": test_append_unneeded_leaf_error();
+      "latency_append":            test_latency_append();
+      "latency_far_page":          test_latency_far_page();
+      "mask_overlap_write":        test_mask_overlap_write();
+      "i8_subnormal_scales":       test_i8_subnormal_scales();
       "record_write_error":        test_record_write_error();
       "cring_full":                test_cring_full();
       "registers":                 test_registers();
