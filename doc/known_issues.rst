@@ -58,15 +58,6 @@ missed figures.
        of 2,020 for P = 1. The query page's KV read waits for both append
        write responses, which wait for the whole Q. The -I8 run takes
        2,003 cycles and meets its budget.
-   * - Cover points
-     - make coverage
-     - Lines (99.4%) and branches (98.7%) of the RTL meet the 90% target,
-       and 52 of the 54 cover points of the verification plan have every
-       bin hit. No test gives a subnormal K or V scale, because the
-       specification leaves the arithmetic of a subnormal scale open.
-       Verilator counts only statements inside procedural blocks and the
-       arms of conditional operators, so continuous assignments without
-       one are not counted.
 
 2. Limits of the design
 =======================

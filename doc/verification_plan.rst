@@ -40,7 +40,8 @@ The memory model has the properties listed below.
    * - Errors
      - SLVERR on every read beat of a marked line and on every write burst
        that touches a marked line (the line sets rd_err and wr_err of the
-       shared memory); DECERR on a random share of them
+       shared memory); DECERR on a random share of them, or on every beat
+       of a line that the test marks for DECERR
    * - Protocol checks
      - Burst type, size, length, 4 KiB crossing, ID use and outstanding
        limits of section 11, checked on every request, and KV bursts
@@ -49,6 +50,12 @@ The memory model has the properties listed below.
    * - Write log
      - Address, ID, response, cycle and first beat of every write burst, so
        that a record whose write failed can still be compared with the model
+   * - Mask reads
+     - Every read of a job's mask descriptor lies in lines 0 to
+       ``1 + qp / 512``, and a job with LEN 0 reads none. The mask tests of
+       section 4 also require every one of those lines to be read exactly
+       once, in the bursts and the order of the split rule (interface
+       specification, section 6.3)
 
 A job runs through these steps in the testbench: software writes its
 descriptor, mask, block table, scales, Q, KV pages and append source, takes
@@ -97,7 +104,9 @@ The classes of the package are listed below.
    * - aw_expect
      - Prediction of one job
    * - aw_model
-     - predict, visited_pages, check, dump_case
+     - predict, visited_pages, check, dump_case, and the rules that the
+       testbench shares: mask_read_lines and mask_read_bursts for the mask
+       start read, scale_value for page scales
 
 2.2 Program order
 -----------------
@@ -117,10 +126,12 @@ operation reads or writes are listed below.
    * - Descriptor check
      - None (section 6.2, all eight checks)
    * - Mask header read and check
-     - Mask lines 0 and 1, read as one burst, for LEN above 0
-   * - Leaf line reads
-     - Mask lines 2 and up that hold the leaf words of the summary bits up
-       to the query page's
+     - Mask line 0, for LEN above 0. The start read covers lines 0 to
+       ``1 + qp / 512`` (mask_read_lines and mask_read_bursts), and only
+       the header line and the needed leaf lines decide the status
+   * - Reads of the needed leaf lines
+     - With BITMAP set, lines 1 to ``1 + (c - 1) / 8``, where c is the
+       number of set summary bits up to the query page's
    * - Append source read
      - 8 lines at APADDR, with APPEND set
    * - Q read
@@ -174,9 +185,10 @@ decide.
      - Read as zero, so it gives 0 and no saturation
    * - Zero results
      - Every result is +0 (0x0000) and every log-sum-exp 0xFF800000
-   * - Mask line 1 read error
-     - Bus error even when BITMAP is clear, because lines 0 and 1 are read
-       as one burst
+   * - Sign of a zero or subnormal scale
+     - Kept, so a negative zero K or V scale gives the -I8 append a
+       reciprocal of negative infinity. No top-level test uses a negative
+       zero or negative subnormal scale.
 
 2.5 Check of a finished job
 ---------------------------
@@ -216,12 +228,13 @@ below. It returns the worst row error in units of 2^-8.
 The model runs two tests of its own in both simulators. model_selftest
 compares it with hand-computed cases: a one-token page whose results equal
 V and whose log-sum-exp equals the score, a two-page mean over 65 tokens,
-every descriptor and mask check, fault order, leaf line needs, appends with
-each error position, -I8 quantization and reciprocal rounding, and the
-descriptor layout. It also plants faults in correct memory and expects the
+every descriptor and mask check, fault order, leaf line needs, the lines
+and bursts of the mask start read, appends with each error position, -I8
+quantization and reciprocal rounding, subnormal K and V scales against zero
+scales, and the descriptor layout. It also plants faults in correct memory and expects the
 check to find each one.
 
-model_cases builds 29 cases from a fixed seed with the model alone and
+model_cases builds 32 cases from a fixed seed with the model alone and
 compares them with the committed files in dv/tests/cases. A case holds the
 job, the lines the job reads (zero bytes trimmed), the failing lines and the
 prediction. The generator fills only a few tokens and dimensions per page,
@@ -230,7 +243,8 @@ files after a model change.
 
 dv/scripts/crosscheck.py recomputes each case with NumPy and ml_dtypes. It
 repeats the descriptor and mask checks, the visited pages, the program order,
-the append (with a float32 reciprocal) and the attention in FP64, and fails
+the append (with a float32 reciprocal, subnormal scales read as zero) and
+the attention in FP64, and fails
 on any difference. Visited pages, status, page count, record and append
 bytes must be equal. Results must agree within 1e-9 of the larger of the
 element and the row's largest magnitude, and log-sum-exp within 1e-9
@@ -248,7 +262,9 @@ The case kinds are listed below.
    * - Pattern masks
      - Single page, window, dilated, globals, all combined
    * - Bitmap masks
-     - Leaf words over two lines, one bit at page 16,383 of 1,048,576 tokens
+     - Leaf words over two lines, one bit at page 16,383 of 1,048,576
+       tokens, a descriptor whose lines cross a 4 KiB boundary, errors on
+       leaf lines that the job reads but does not need
    * - Appends
      - New page, unvisited query page, no visited page, -I8 with
        saturations and a NaN, -I8 with a zero V scale
@@ -260,7 +276,8 @@ The case kinds are listed below.
        error, append write error, -I8 scale line error
    * - Arithmetic
      - The DR-07 token, a row maximum rising on the last page, subnormal
-       inputs, KV_HEADS 256 with head 255
+       inputs, KV_HEADS 256 with head 255, subnormal K and V scales with an
+       append
 
 4. Top-level tests
 ==================
@@ -530,6 +547,84 @@ test list, named with the suffix _i8 (one_page_i8).
        release.
      - Both
      -
+   * - mask_leaf_unneeded
+     - SLVERR on leaf lines that the start read takes but whose leaf words
+       the job does not need: line 2 at qp 700 with four summary bits,
+       lines 2 and 3 at qp 1,100 whose leaf words belong to summary bits
+       above the query page's group, and lines 1 and 2 at qp 600 with
+       summary bits only above its group. Status ok.
+     - Both
+     -
+   * - mask_leaf_needed
+     - SLVERR on a needed leaf line of line 2 or later: line 3 at qp 1,500
+       with 24 summary bits, line 2 at qp 700 with ten, and line 2 of an
+       append job. Bus error with PAGES 0 and no append written.
+     - Both
+     -
+   * - mask_straddle
+     - Start reads across a 4 KiB boundary, after line 1 at qp 1,500, after
+       line 3 at qp 4,000, and all 33 lines of a 1,048,576-token context
+       with 16 lines below the boundary.
+     - Both
+     -
+   * - mask_bitmap_clear
+     - BITMAP clear at qp 900 and 2,000 with summary bits and leaf words
+       that would select pages, and SLVERR on every leaf line. Status ok
+       and only the pattern pages visited.
+     - Both
+     -
+   * - mask_len_zero
+     - LEN 0 jobs on both rings beside a streaming job, with SLVERR on
+       their first three mask lines. Zero results and no mask line read.
+     - Both
+     - DR-11
+   * - mask_line_extent
+     - qp 0, 511, 512, 8,191 and 16,383, each with BITMAP clear and with
+       every summary bit up to the query page's set.
+     - Both
+     -
+   * - mask_burst_split
+     - A mask descriptor at each of the 32 128-byte offsets of a 4 KiB page
+       for qp 511, 512, 8,191 and 16,383, in 128 jobs that visit no page.
+     - Both
+     -
+   * - mask_footprint_edge
+     - A mask descriptor in the last 128 bytes of a 4 KiB page whose next
+       page answers DECERR, at LEN 1,048,576, with BITMAP clear and with
+       eight and nine set summary bits. Ok, ok, and bus error with PAGES 0.
+     - Both
+     -
+   * - append_unneeded_leaf_error
+     - Append jobs at qp 624 with SLVERR on line 2. With BITMAP clear the
+       job is ok and its token is written. With nine set summary bits it
+       ends in bus error with PAGES 0 and no append.
+     - Both
+     -
+   * - latency_append
+     - One-page append jobs at LEN 64, 32,768 and 1,048,576 in the
+       measurement mode, each within 520 + 1,500 cycles of its doorbell.
+     - Both
+     - DR-10
+   * - latency_far_page
+     - One page (GLOBAL[0] = 0) at LEN 1,048,576, whose block-table line is
+       not the query page's, within 520 + 1,500 cycles in the measurement
+       mode.
+     - Both
+     - DR-10
+   * - mask_overlap_write
+     - Two jobs of 1,048,576 tokens whose unneeded mask lines lie over the
+       result area and the append slot of a third job that runs beside
+       them. Every record ok, and the third job's results and token equal
+       to the model's.
+     - Both
+     -
+   * - i8_subnormal_scales
+     - Subnormal K scale on the query page, subnormal V scales on two
+       pages, zero K and V scales, and an append into a page whose K and V
+       scales are subnormal, followed by a dependent job that reads the
+       token. Every nonzero append element saturates.
+     - -I8
+     -
 
 The W1C sweep presents a write of 1 to INT_STATUS.DONE at 20 successive
 cycles around the write response of a record, with DONE already set and
@@ -538,6 +633,15 @@ dips when the clear comes first, falls when the set comes first, and stays
 high only when the two meet and the set wins. The test requires the outcomes
 in that order over contiguous offsets, with exactly one offset at which the
 bit stays set.
+
+The tests mask_leaf_unneeded, mask_leaf_needed, mask_straddle,
+mask_bitmap_clear, mask_line_extent, mask_burst_split, mask_footprint_edge
+and append_unneeded_leaf_error check the start read of every job they
+build, and mask_overlap_write that of its job over the result area. Every
+line from 0 to ``1 + qp / 512`` must be read exactly once, in the bursts of
+the split rule and in ascending order. The job whose mask lines lie over a
+KV page is not checked, because the KV reads of that page cover the same
+lines.
 
 Every top-level run uses both simulators. Verilator starts every
 register from random values. In the simulator the -B16 runs of one_page,
@@ -611,7 +715,8 @@ against a reference of its own.
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
        and 255, 64 dilated pages, duplicated globals, empty masks, header
-       checks and leaf read errors)
+       checks and leaf read errors). The last-page cases cover DR-06 at the
+       unit.
    * - model_selftest, model_cases
      - The model's own checks of section 3
 
@@ -683,10 +788,10 @@ the end of every run. The covergroups are listed below.
        and write of one register in one cycle; access in the first cycle
        after a reset
 
-Two points of the plan's first draft are not covered. A ring index that
+One point of the plan's first draft is not covered. A ring index that
 wraps at 2^16 needs 65,536 jobs on one ring and is left to a long run that
-does not exist yet. Subnormal K and V scales have bins but no generator,
-because section 8.2 leaves the arithmetic of a subnormal scale open.
+does not exist yet. The subnormal bins of cp_kscale and cp_vscale are
+filled by i8_subnormal_scales.
 
 5.1 Coverage target
 -------------------
@@ -822,9 +927,13 @@ merge. One run of the whole target with ``JOBS=6`` and
      - 1,573 / 1,594 (98.7%)
      -
 
-Lines and branches meet the target. 52 of the 54 cover points have every
-bin hit, so the target stands on the known-issues list with these figures.
-The uncovered code and the stimulus that reaches it are listed below.
+Lines and branches meet the target. In that run 52 of the 54 cover points
+had every bin hit. The two others, cg_tail.cp_kscale and cg_tail.cp_vscale,
+missed their subnormal bins. i8_subnormal_scales was added after that run.
+Its own Verilator run with coverage, read by the report script of the
+coverage target, hits every bin of both points, so the two together give
+54 of 54. ``make coverage`` has not been run again since. The uncovered
+code and the stimulus that reaches it are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -836,8 +945,8 @@ The uncovered code and the stimulus that reaches it are listed below.
        scales (NaN, Inf and zero path, normalization, subnormal and
        overflowing reciprocal)
      - -I8 appends with K and V page scales of zero, Inf, NaN, 2^-130 and
-       2^120. The subnormal cases wait for section 8.2, which leaves their
-       arithmetic open.
+       2^120. i8_subnormal_scales appends with subnormal scales, and its
+       effect on these lines has not been measured in a full run.
    * - aw_append_quant: divider abort
      - A new tail translation or start on a context while its scale
        division runs (back-to-back -I8 appends on one context)
@@ -862,19 +971,6 @@ The uncovered code and the stimulus that reaches it are listed below.
    * - aw_sched_ctx: end event held by the completion writer
      - Completion ring full while a job ends. cring_full fills the ring
        and hits cp_cring_full, yet no run reaches this arm.
-
-The cover points that miss bins are listed below with the stimulus.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 34 36
-
-   * - Cover point
-     - Empty bins
-     - Stimulus
-   * - cg_tail.cp_kscale, cp_vscale
-     - Subnormal K and V scale
-     - Subnormal scales on the query page. They wait for section 8.2.
 
 6. Bound checkers
 =================
