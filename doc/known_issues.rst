@@ -42,7 +42,8 @@ missed figures.
    * - Mask start read: mask_leaf_unneeded, mask_leaf_needed,
        mask_straddle, mask_bitmap_clear, mask_line_extent,
        mask_burst_split, mask_footprint_edge,
-       append_unneeded_leaf_error, mask_overlap_write (both variants)
+       append_unneeded_leaf_error, mask_overlap_write, mask_error_order
+       (both variants)
      - make test
      - The block reads mask lines 0 and 1 as one burst and then only the
        leaf lines that the job needs. The interface specification

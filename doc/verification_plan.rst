@@ -34,6 +34,9 @@ The memory model has the properties listed below.
      - Bursts return in any order and interleave beat by beat
    * - Write response latency
      - Drawn per burst, up to 400 cycles; 200 cycles in the measurement mode
+   * - Held lines
+     - A test can give the bursts that carry chosen lines a latency of its
+       own, so that their data returns first or last
    * - Backpressure
      - Random ready on AR, AW and W, random valid gaps on R and B; off in the
        measurement mode
@@ -611,6 +614,15 @@ test list, named with the suffix _i8 (one_page_i8).
        mode.
      - Both
      - DR-10
+   * - mask_error_order
+     - Mask line errors whose data returns first, then last (a burst held
+       600 cycles): a header error, a header that fails its check beside a
+       failing needed line 2, a needed line 2 failing ahead of a page fault
+       on the first page, and an unneeded line 2 failing beside that fault.
+       Bus error, bad descriptor, bus error and page fault, all with
+       PAGES 0, in both orders.
+     - Both
+     -
    * - mask_overlap_write
      - Two jobs of 1,048,576 tokens whose unneeded mask lines lie over the
        result area and the append slot of a third job that runs beside
@@ -635,8 +647,8 @@ in that order over contiguous offsets, with exactly one offset at which the
 bit stays set.
 
 The tests mask_leaf_unneeded, mask_leaf_needed, mask_straddle,
-mask_bitmap_clear, mask_line_extent, mask_burst_split, mask_footprint_edge
-and append_unneeded_leaf_error check the start read of every job they
+mask_bitmap_clear, mask_line_extent, mask_burst_split, mask_footprint_edge,
+mask_error_order and append_unneeded_leaf_error check the start read of every job they
 build, and mask_overlap_write that of its job over the result area. Every
 line from 0 to ``1 + qp / 512`` must be read exactly once, in the bursts of
 the split rule and in ascending order. The job whose mask lines lie over a

@@ -146,6 +146,11 @@ module aw_axi_mem (
     b.kv = b.addr >= tb_kv_base &&
         !(tb_control_line.exists(b.addr >> 6) && !(b.beats == 16 && b.addr[9:0] == 0));
     delay = tb_mem_cfg.measure ? 200 : $urandom_range(tb_mem_cfg.lat_min, tb_mem_cfg.lat_max);
+    for (int k = 0; k <= arlen; k++) begin
+      bit [47:0] line = b.addr + 64 * k;
+      if (tb_line_delay.exists(line >> 6) && delay < tb_line_delay[line>>6] + tb_mem_cfg.lat_min)
+        delay = tb_line_delay[line>>6] + tb_mem_cfg.lat_min;
+    end
     b.ready = tb_cycle - 1 + delay;
     // Data is taken at the address handshake, so a read issued before a
     // write response cannot see that write.

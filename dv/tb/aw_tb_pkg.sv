@@ -95,6 +95,9 @@ package aw_tb_pkg;
   bit tb_decerr[aw_line_t];
   bit tb_control_line[aw_line_t];
 
+  // Extra read latency of a burst that holds one of these lines
+  int tb_line_delay[aw_line_t];
+
   // ---------------------------------------------------------------------------
   // Number helpers
   // ---------------------------------------------------------------------------

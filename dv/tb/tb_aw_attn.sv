@@ -1738,6 +1738,50 @@ module tb_aw_attn;
     end
   endtask
 
+  // Mask line errors whose data returns first or last. Each descriptor sits
+  // 128 bytes below a 4 KiB boundary, so lines 0 and 1 and line 2 come in
+  // bursts of their own, and one of the two is held 600 cycles.
+  task automatic test_mask_error_order();
+    string names [4] = '{"header_error", "bad_header_line_2_error", "line_2_error_before_fault",
+                         "unneeded_line_2_error_fault"};
+    bit    [1:0] status[4] = '{AW_ST_BUSERR, AW_ST_BADDESC, AW_ST_BUSERR, AW_ST_FAULT};
+    int          ops   [4] = '{AW_OP_MASK_READ, AW_OP_MASK_CHECK, AW_OP_LEAF_READ, AW_OP_INVALID};
+    tb_mem_cfg.set_random(100, 200, 10);
+    for (int late = 0; late < 2; late++) begin
+      aw_tb_job    jobs[$];
+      for (int n = 0; n < 4; n++) begin
+        aw_tb_seq    s = env.new_seq(602);
+        aw_maskd     m = env.window_mask(1);
+        aw_tb_job    j;
+        bit   [47:0] region;
+        set_summary(m, 0, n == 3 ? 3 : 9);
+        if (n == 1) begin
+          m.n = 8'd65;
+          m.d = 8'd1;
+        end
+        if (n >= 2) s.invalid[0] = 1'b1;
+        j = env.make_job(s, 600 * 64 + 5, 1'b0, m, 1'b0,
+                         $sformatf("%s_%s", names[n], late ? "late" : "first"));
+        region = env.alloc(2 * 4096, 4096);
+        place_mask(j, region + 4096 - 128);
+        mask_line_error(j, n == 0 ? 0 : 2);
+        if (late) tb_line_delay[(region+4096)>>6] = 600;
+        else begin
+          tb_line_delay[(region+4096-128)>>6] = 600;
+          tb_line_delay[(region+4096-64)>>6] = 600;
+        end
+        jobs.push_back(j);
+      end
+      foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
+      wait_idle();
+      foreach (jobs[i]) begin
+        expect_outcome(jobs[i], status[i], 0);
+        expect_fail_op(jobs[i], ops[i]);
+        expect_start_read(jobs[i]);
+      end
+    end
+  endtask
+
   // One page far from the query page's block-table line: GLOBAL[0] = 0 at
   // LEN 1,048,576, in the measurement mode
   task automatic test_latency_far_page();
@@ -2721,6 +2765,7 @@ module tb_aw_attn;
       "append_unneeded_leaf_error": test_append_unneeded_leaf_error();
       "latency_append":            test_latency_append();
       "latency_far_page":          test_latency_far_page();
+      "mask_error_order":          test_mask_error_order();
       "mask_overlap_write":        test_mask_overlap_write();
       "i8_subnormal_scales":       test_i8_subnormal_scales();
       "record_write_error":        test_record_write_error();
