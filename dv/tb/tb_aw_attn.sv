@@ -1498,6 +1498,9 @@ module tb_aw_attn;
     if (period_off != 0)
       env.error($sformatf(
                 "%0d resident pages started off the %0d-cycle period", period_off, QK_PAGE_PERIOD));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Mask line reads at job start
   // ---------------------------------------------------------------------------
 
