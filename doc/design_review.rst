@@ -12,7 +12,8 @@ Awasa-ATTN Plan Review
 The plan was reviewed before design by readers who took no part in it. They
 worked concrete cases through it and reported only faults they could show.
 A second reading of the plan and the requirements added the cases R2-01 to
-R2-05.
+R2-05, and a review of the mask start read, before it was built, added
+MR-01 to MR-06.
 
 The findings are listed below with the failing case, its severity, the fix
 in this design, the tests or runs that cover it and their result. Each test
@@ -85,13 +86,14 @@ fails any test that breaks it.
        reads its first leaf only after the header, so one page takes about
        2,125 cycles against a budget of 2,020.
      - High
-     - The mask descriptor is 128-byte aligned and its first two lines are
-       read as one burst. The needed leaf lines are read into the leaf store
-       at setup.
+     - The mask descriptor is 128-byte aligned, and every line that the
+       job can need (0 to 1 + qp / 512) is read at the start of the job in
+       one to three bursts, without waiting for the header. The needed leaf
+       lines go into the leaf store.
      - bitmap_last_page, bitmap_last_page_i8 and the directed cases of
        mask_random (make test). single_bit_full and single_bit_full_i8, with
        all 256 summary bits set (make long).
-     - Passed, except single_bit_full (section 2)
+     - Passed
    * - DR-07
      - A score just below an integer with V = 1.0078125 leaves the top
        weight near 0.502, rounded to 0.5 for the values but kept at 0.502 in
@@ -188,6 +190,59 @@ fails any test that breaks it.
      - High
      - The append also waits until Q has returned without error.
      - q_error_append (make test)
+     - Passed
+   * - MR-01
+     - A job with LEN 1,048,576 and BITMAP clear. The new start read takes
+       lines 0 to 32, while the specification said that only the header and
+       the needed leaf words are read, so a checker and the design disagree.
+     - Medium
+     - The specification says those words are used, and gives the extent
+       that is read.
+     - mask_line_extent, mask_bitmap_clear and their -I8 lines (make test),
+       with the checker assertion a_rd_extent
+     - Passed
+   * - MR-02
+     - single_bit_full built with one-beat mask bursts needs 38 read bursts
+       against the limit of 32, so Q waits about 200 cycles, and a memory
+       checker has no exact burst list to compare.
+     - Medium
+     - Line 0 starts a burst, and a burst ends after 16 lines, before a
+       4 KiB boundary or at the last line. Bursts go in ascending order.
+     - mask_burst_split, mask_straddle and their -I8 lines (make test), with
+       the checker assertion a_rd_all_lines
+     - Passed
+   * - MR-03
+     - A descriptor in the last 128 bytes of a 4 KiB page now reads 1,984
+       bytes of the next page, whose extent the specification did not give.
+     - Medium
+     - The descriptor occupies lines 0 to 1 + qp / 512 (at most 2,112
+       bytes), readable without side effects, and addresses wrap at 2^48.
+     - mask_footprint_edge, mask_footprint_edge_i8 (make test)
+     - Passed
+   * - MR-04
+     - An append job with BITMAP clear gets SLVERR on mask line 2, which it
+       does not need. The append rule waited for every leaf line, so an ok
+       job would lose its token.
+     - Medium
+     - The append waits only for the leaf lines that the job needs.
+     - append_unneeded_leaf_error and its -I8 line (make test)
+     - Passed
+   * - MR-05
+     - A one-page append job in -B16 waits for Q, then for both append write
+       responses before its KV read, and takes about 2,070 cycles against
+       2,020. This predates the new start read.
+     - High
+     - Not fixed. The missed figure is listed in the known issues.
+     - latency_append, latency_append_i8 (make test)
+     - See the known issues
+   * - MR-06
+     - Lines that a job reads but does not need can lie over another job's
+       results or appended token, and the specification gave no order for
+       such a read and write.
+     - Low
+     - The data of lines that are not needed is discarded, so the order of
+       such a read and any write is free.
+     - mask_overlap_write, mask_overlap_write_i8 (make test)
      - Passed
 
 2. Runs
