@@ -18,82 +18,114 @@ module aw_fp_add (
 
   // Mantissa plus guard, round and sticky bits
   localparam MANT_W = AW_FP32_FRAC_W + 1;
-  localparam SUM_W = MANT_W + 3;
+  localparam GRS_W = 3;
+  localparam SUM_W = MANT_W + GRS_W;
+  localparam SIGN_BIT = AW_FP32_W - 1;
+  localparam EXP_LSB = AW_FP32_FRAC_W;
+  localparam EXP_SUM_W = AW_FP32_EXP_W + 2;
+  localparam FRAC_LOW_W = AW_FP32_FRAC_W / 2;
+  localparam SHIFT_W = 5;
+  localparam LEAD_W = 5;
 
   // ==========================================================================
   // Stage 1 : unpack and order by magnitude
   // ==========================================================================
-  wire [AW_FP32_EXP_W-1:0] exponent_a = a[30:23];
-  wire [AW_FP32_EXP_W-1:0] exponent_b = b[30:23];
-  wire                     zero_a = ~|exponent_a;
-  wire                     zero_b = ~|exponent_b;
-  wire                     nan_a = (&exponent_a) & (|a[22:0]);
-  wire                     nan_b = (&exponent_b) & (|b[22:0]);
-  wire                     inf_a = (&exponent_a) & ~|a[22:0];
-  wire                     inf_b = (&exponent_b) & ~|b[22:0];
-  wire                     subtract = a[31] ^ b[31];
+  wire [AW_FP32_EXP_W-1:0] exponent_a = a[EXP_LSB+:AW_FP32_EXP_W];
+  wire [AW_FP32_EXP_W-1:0] exponent_b = b[EXP_LSB+:AW_FP32_EXP_W];
+  wire [AW_FP32_FRAC_W-1:0] fraction_a = a[AW_FP32_FRAC_W-1:0];
+  wire [AW_FP32_FRAC_W-1:0] fraction_b = b[AW_FP32_FRAC_W-1:0];
+  wire zero_a = ~|exponent_a;
+  wire zero_b = ~|exponent_b;
+  wire nan_a = (&exponent_a) & (|fraction_a);
+  wire nan_b = (&exponent_b) & (|fraction_b);
+  wire inf_a = (&exponent_a) & ~|fraction_a;
+  wire inf_b = (&exponent_b) & ~|fraction_b;
+  wire subtract = a[SIGN_BIT] ^ b[SIGN_BIT];
 
-  wire [             30:0] magnitude_a = zero_a ? 31'd0 : a[30:0];
-  wire [             30:0] magnitude_b = zero_b ? 31'd0 : b[30:0];
-  wire                     a_larger = magnitude_a >= magnitude_b;
-  wire [             30:0] larger = a_larger ? magnitude_a : magnitude_b;
-  wire [             30:0] smaller = a_larger ? magnitude_b : magnitude_a;
+  wire [SIGN_BIT-1:0] magnitude_a = zero_a ? {SIGN_BIT{1'b0}} : a[SIGN_BIT-1:0];
+  wire [SIGN_BIT-1:0] magnitude_b = zero_b ? {SIGN_BIT{1'b0}} : b[SIGN_BIT-1:0];
+
+  // The magnitudes are compared in three short parts, exponent and two
+  // fraction halves, rather than as one 31-bit compare, whose carry chain
+  // does not fit the stage in front of the operand select.
+  wire [AW_FP32_FRAC_W-1:0] compare_a = magnitude_a[AW_FP32_FRAC_W-1:0];
+  wire [AW_FP32_FRAC_W-1:0] compare_b = magnitude_b[AW_FP32_FRAC_W-1:0];
+  wire exponent_greater = exponent_a > exponent_b;
+  wire exponent_equal = exponent_a == exponent_b;
+  wire high_greater = compare_a[AW_FP32_FRAC_W-1:FRAC_LOW_W] > compare_b[AW_FP32_FRAC_W-1:FRAC_LOW_W];
+  wire high_equal = compare_a[AW_FP32_FRAC_W-1:FRAC_LOW_W] == compare_b[AW_FP32_FRAC_W-1:FRAC_LOW_W];
+  wire low_not_less = compare_a[FRAC_LOW_W-1:0] >= compare_b[FRAC_LOW_W-1:0];
+  wire a_larger = exponent_greater | (exponent_equal & (high_greater | (high_equal & low_not_less)));
+
+  wire [SIGN_BIT-1:0] larger = a_larger ? magnitude_a : magnitude_b;
+  wire [SIGN_BIT-1:0] smaller = a_larger ? magnitude_b : magnitude_a;
 
   // Both exponent gaps are formed beside the magnitude compare, which only
   // selects one, to keep the subtraction off the compare's path. A zero
   // operand already has a zero exponent field.
   wire [AW_FP32_EXP_W-1:0] gap_a_over_b = exponent_a - exponent_b;
   wire [AW_FP32_EXP_W-1:0] gap_b_over_a = exponent_b - exponent_a;
-  wire [              4:0] shift_a_over_b = (|gap_a_over_b[7:5]) ? 5'd31 : gap_a_over_b[4:0];
-  wire [              4:0] shift_b_over_a = (|gap_b_over_a[7:5]) ? 5'd31 : gap_b_over_a[4:0];
-  wire [              4:0] shift = a_larger ? shift_a_over_b : shift_b_over_a;
+  wire [SHIFT_W-1:0] shift_a_over_b = (|gap_a_over_b[AW_FP32_EXP_W-1:SHIFT_W]) ? {SHIFT_W{1'b1}} :
+      gap_a_over_b[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] shift_b_over_a = (|gap_b_over_a[AW_FP32_EXP_W-1:SHIFT_W]) ? {SHIFT_W{1'b1}} :
+      gap_b_over_a[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] shift = a_larger ? shift_a_over_b : shift_b_over_a;
 
-  reg  [AW_FP32_EXP_W-1:0] exponent_s1;
-  reg  [       MANT_W-1:0] larger_s1;
-  reg  [       MANT_W-1:0] smaller_s1;
-  reg  [              4:0] shift_s1;
-  reg                      sign_s1;
-  reg                      subtract_s1;
-  reg                      nan_s1;
-  reg                      inf_s1;
-  reg                      inf_sign_s1;
-  reg                      zero_sign_s1;
+  // The sticky bit of the alignment collects the bits of the smaller
+  // mantissa that fall below the round bit, those with index up to
+  // shift - 3. It is formed here for both orders beside the compare, which
+  // keeps it off the adder's carry-in in stage 2 and takes its masks off the
+  // fan-out of the registered shift.
+  function sticky_of;
+    input [MANT_W-1:0] mantissa;
+    input [SHIFT_W-1:0] amount;
+    integer k;
+    begin
+      sticky_of = 1'b0;
+      for (k = 0; k < MANT_W; k = k + 1) begin
+        if ({1'b0, amount} >= k[SHIFT_W:0] + GRS_W[SHIFT_W:0]) sticky_of = sticky_of | mantissa[k];
+      end
+    end
+  endfunction
+
+  wire sticky_b_smaller = sticky_of({~zero_b, magnitude_b[AW_FP32_FRAC_W-1:0]}, shift_a_over_b);
+  wire sticky_a_smaller = sticky_of({~zero_a, magnitude_a[AW_FP32_FRAC_W-1:0]}, shift_b_over_a);
+
+  reg [AW_FP32_EXP_W-1:0] exponent_s1;
+  reg [MANT_W-1:0] larger_s1;
+  reg [MANT_W-1:0] smaller_s1;
+  reg [SHIFT_W-1:0] shift_s1;
+  reg sticky_s1;
+  reg sign_s1;
+  reg subtract_s1;
+  reg nan_s1;
+  reg inf_s1;
+  reg inf_sign_s1;
+  reg zero_sign_s1;
 
   always @(posedge clk) begin
-    exponent_s1  <= larger[30:23];
-    larger_s1    <= {|larger[30:23], larger[22:0]};
-    smaller_s1   <= {|smaller[30:23], smaller[22:0]};
+    exponent_s1  <= larger[EXP_LSB+:AW_FP32_EXP_W];
+    larger_s1    <= {|larger[EXP_LSB+:AW_FP32_EXP_W], larger[AW_FP32_FRAC_W-1:0]};
+    smaller_s1   <= {|smaller[EXP_LSB+:AW_FP32_EXP_W], smaller[AW_FP32_FRAC_W-1:0]};
     shift_s1     <= shift;
-    sign_s1      <= a_larger ? a[31] : b[31];
+    sticky_s1    <= a_larger ? sticky_b_smaller : sticky_a_smaller;
+    sign_s1      <= a_larger ? a[SIGN_BIT] : b[SIGN_BIT];
     subtract_s1  <= subtract;
     nan_s1       <= nan_a | nan_b | (inf_a & inf_b & subtract);
     inf_s1       <= inf_a | inf_b;
-    inf_sign_s1  <= inf_a ? a[31] : b[31];
+    inf_sign_s1  <= inf_a ? a[SIGN_BIT] : b[SIGN_BIT];
     // An exact zero is +0 unless both operands are -0
-    zero_sign_s1 <= a[31] & b[31];
+    zero_sign_s1 <= a[SIGN_BIT] & b[SIGN_BIT];
   end
 
   // ==========================================================================
   // Stage 2 : align and add
   // ==========================================================================
   // Only the bits that stay at or above the round bit go through the
-  // shifter. The sticky bit collects the others, those with index up to
-  // shift - 3, straight from the unshifted operand by a mask, because it
-  // feeds the carry-in end of the adder and must not wait for the shifter.
+  // shifter, and the sticky bit from stage 1 takes the place below them.
   wire [MANT_W+1:0] smaller_top = {smaller_s1, 2'b00} >> shift_s1;
-  wire [MANT_W-1:0] sticky_mask;
-
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < MANT_W; bit_index = bit_index + 1) begin : g_sticky
-      localparam [5:0] FIRST_SHIFT = bit_index + 3;
-      assign sticky_mask[bit_index] = {1'b0, shift_s1} >= FIRST_SHIFT;
-    end
-  endgenerate
-
-  wire sticky_in = |(smaller_s1 & sticky_mask);
-  wire [SUM_W-1:0] aligned = {smaller_top, sticky_in};
-  wire [SUM_W-1:0] larger_ext = {larger_s1, 3'd0};
+  wire [SUM_W-1:0] aligned = {smaller_top, sticky_s1};
+  wire [SUM_W-1:0] larger_ext = {larger_s1, {GRS_W{1'b0}}};
   wire [SUM_W:0] raw_sum = subtract_s1 ? {1'b0, larger_ext} - {1'b0, aligned} :
                                          {1'b0, larger_ext} + {1'b0, aligned};
 
@@ -118,19 +150,19 @@ module aw_fp_add (
   // ==========================================================================
   // Stage 3 : normalize, round and pack
   // ==========================================================================
-  function [4:0] leading_zeros;
+  function [LEAD_W-1:0] leading_zeros;
     input [SUM_W-1:0] value;
     integer k;
     begin
-      leading_zeros = SUM_W[4:0];
+      leading_zeros = SUM_W[LEAD_W-1:0];
       for (k = 0; k < SUM_W; k = k + 1) begin
-        if (value[k]) leading_zeros = SUM_W[4:0] - 5'd1 - k[4:0];
+        if (value[k]) leading_zeros = SUM_W[LEAD_W-1:0] - 1'b1 - k[LEAD_W-1:0];
       end
     end
   endfunction
 
   wire carry = sum_s2[SUM_W];
-  wire [4:0] lead = leading_zeros(sum_s2[SUM_W-1:0]);
+  wire [LEAD_W-1:0] lead = leading_zeros(sum_s2[SUM_W-1:0]);
   wire [SUM_W-1:0] normalized = sum_s2[SUM_W-1:0] << lead;
 
   wire [MANT_W-1:0] mantissa = carry ? sum_s2[SUM_W:4] : normalized[SUM_W-1:3];
@@ -144,23 +176,27 @@ module aw_fp_add (
   // Biased exponent as a 10-bit two's complement value, formed with and
   // without the rounding carry while the mantissa rounds, because the carry
   // arrives last.
-  wire [9:0] exponent = {2'd0, exponent_s2} + {9'd0, carry} - {5'd0, carry ? 5'd0 : lead};
-  wire [9:0] exponent_up = exponent + 10'd1;
-  wire overflow_plain = ~exponent[9] & (exponent[8] | (&exponent[7:0]));
-  wire overflow_up = ~exponent_up[9] & (exponent_up[8] | (&exponent_up[7:0]));
-  wire underflow_plain = exponent[9] | ~|exponent;
-  wire underflow_up = exponent_up[9] | ~|exponent_up;
+  wire [EXP_SUM_W-1:0] exponent = {2'd0, exponent_s2} + {{(EXP_SUM_W - 1) {1'b0}}, carry} -
+      {{(EXP_SUM_W - LEAD_W) {1'b0}}, carry ? {LEAD_W{1'b0}} : lead};
+  wire [EXP_SUM_W-1:0] exponent_up = exponent + {{(EXP_SUM_W - 1) {1'b0}}, 1'b1};
+  wire overflow_plain = ~exponent[EXP_SUM_W-1] &
+      (exponent[AW_FP32_EXP_W] | (&exponent[AW_FP32_EXP_W-1:0]));
+  wire overflow_up = ~exponent_up[EXP_SUM_W-1] &
+      (exponent_up[AW_FP32_EXP_W] | (&exponent_up[AW_FP32_EXP_W-1:0]));
+  wire underflow_plain = exponent[EXP_SUM_W-1] | ~|exponent;
+  wire underflow_up = exponent_up[EXP_SUM_W-1] | ~|exponent_up;
   wire overflow = round_carry ? overflow_up : overflow_plain;
   wire underflow = round_carry ? underflow_up : underflow_plain;
-  wire [7:0] exponent_out = round_carry ? exponent_up[7:0] : exponent[7:0];
+  wire [AW_FP32_EXP_W-1:0] exponent_out = round_carry ? exponent_up[AW_FP32_EXP_W-1:0] :
+      exponent[AW_FP32_EXP_W-1:0];
   wire exact_zero = ~|sum_s2;
 
   always @(posedge clk) begin
     if (nan_s2) sum <= AW_FP32_QNAN;
-    else if (inf_s2) sum <= {inf_sign_s2, AW_FP32_POS_INF[30:0]};
-    else if (exact_zero) sum <= {zero_sign_s2, 31'd0};
-    else if (overflow) sum <= {sign_s2, AW_FP32_POS_INF[30:0]};
-    else if (underflow) sum <= {sign_s2, 31'd0};
+    else if (inf_s2) sum <= {inf_sign_s2, AW_FP32_POS_INF[SIGN_BIT-1:0]};
+    else if (exact_zero) sum <= {zero_sign_s2, {SIGN_BIT{1'b0}}};
+    else if (overflow) sum <= {sign_s2, AW_FP32_POS_INF[SIGN_BIT-1:0]};
+    else if (underflow) sum <= {sign_s2, {SIGN_BIT{1'b0}}};
     else sum <= {sign_s2, exponent_out, rounded};
   end
 
