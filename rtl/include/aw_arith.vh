@@ -24,8 +24,10 @@ localparam [7:0] AW_FP32_BIAS = 8'd127;
 localparam AW_LAT_BMUL = 1;
 localparam AW_LAT_FADD = 3;
 localparam AW_LAT_FMUL = 3;
+localparam AW_LAT_FMUL_SPLIT = 5;
 localparam AW_LAT_EXP2 = 8;
-localparam AW_LAT_LOG2 = 8;
+localparam AW_LAT_LOG2 = 9;
 localparam AW_LAT_RECIP = 8;
+localparam AW_LAT_RECIP_SPLIT = 11;
 
 // verilator lint_on UNUSEDPARAM

@@ -20,44 +20,52 @@ module aw_fp_log2 (
   localparam DELTA_HI_W = 12;
   localparam SLOPE_W = AW_LOG2_B_W;
   localparam CURVE_W = AW_LOG2_C_W;
+  localparam SLOPE_PIECES = 3;
+  localparam SLOPE_PIECE_W = SLOPE_W / SLOPE_PIECES;
+  localparam PIECE_W = DELTA_W + SLOPE_PIECE_W;
   localparam FRAC_W = AW_LOG2_A_W;
-  // Signed fixed-point log2: 8 integer bits and FRAC_W fraction bits
-  localparam FIX_W = 8 + FRAC_W;
+  localparam SIGN_BIT = AW_FP32_W - 1;
+  localparam EXP_LSB = AW_FP32_FRAC_W;
+  localparam EXP_W = AW_FP32_EXP_W;
+  localparam LEAD_W = 6;
+  // Signed fixed-point log2 with EXP_W integer bits and FRAC_W fraction bits
+  localparam FIX_W = EXP_W + FRAC_W;
   localparam MAG_W = FIX_W - 1;
   localparam MANT_W = AW_FP32_FRAC_W + 1;
   // Result exponent for a leading one in the top bit of the magnitude
-  localparam [7:0] EXP_TOP = 8'd127 + MAG_W[7:0] - 8'd1 - FRAC_W[7:0];
+  localparam [EXP_W-1:0] EXP_TOP = AW_FP32_BIAS + MAG_W[EXP_W-1:0] - 1'b1 - FRAC_W[EXP_W-1:0];
 
   // ==========================================================================
   // Stage 1 : unpack and table lookup
   // ==========================================================================
-  wire [               7:0] exponent = x[30:23];
+  wire [AW_FP32_FRAC_W-1:0] fraction = x[AW_FP32_FRAC_W-1:0];
+  wire [         EXP_W-1:0] exponent = x[EXP_LSB+:EXP_W];
   wire                      zero = ~|exponent;
   wire                      special = &exponent;
-  wire                      nan = (special & (|x[22:0])) | (x[31] & ~zero);
+  wire                      nan = (special & (|fraction)) | (x[SIGN_BIT] & ~zero);
 
-  wire [AW_LOG2_COEF_W-1:0] coef = aw_log2_coef(x[22:DELTA_W]);
+  wire [AW_LOG2_COEF_W-1:0] coef = aw_log2_coef(fraction[AW_FP32_FRAC_W-1:DELTA_W]);
 
   reg  [   AW_LOG2_A_W-1:0] a_s1;
   reg  [   AW_LOG2_B_W-1:0] b_s1;
   reg  [   AW_LOG2_C_W-1:0] c_s1;
   reg  [       DELTA_W-1:0] delta_s1;
-  reg  [               7:0] exponent_s1;
+  reg  [         EXP_W-1:0] exponent_s1;
   reg                       nan_s1;
   reg                       neg_inf_s1;
   reg                       pos_inf_s1;
 
   always @(posedge clk) begin
     {a_s1, b_s1, c_s1} <= coef;
-    delta_s1           <= x[DELTA_W-1:0];
+    delta_s1           <= fraction[DELTA_W-1:0];
     exponent_s1        <= exponent - AW_FP32_BIAS;
     nan_s1             <= nan;
     neg_inf_s1         <= zero;
-    pos_inf_s1         <= special & ~x[31];
+    pos_inf_s1         <= special & ~x[SIGN_BIT];
   end
 
   // ==========================================================================
-  // Stages 2 to 5 : a + d * (b - c * d)
+  // Stages 2 to 5 : d * (b - c * d)
   // ==========================================================================
   // Low product bits lie below the kept precision
   // verilator lint_off UNUSEDSIGNAL
@@ -68,7 +76,7 @@ module aw_fp_log2 (
   reg  [       AW_LOG2_B_W-1:0] b_s2;
   reg  [           CURVE_W-1:0] curve_s2;
   reg  [           DELTA_W-1:0] delta_s2;
-  reg  [                   7:0] exponent_s2;
+  reg  [             EXP_W-1:0] exponent_s2;
   reg                           nan_s2;
   reg                           neg_inf_s2;
   reg                           pos_inf_s2;
@@ -87,7 +95,7 @@ module aw_fp_log2 (
   reg [AW_LOG2_A_W-1:0] a_s3;
   reg [    SLOPE_W-1:0] slope_s3;
   reg [    DELTA_W-1:0] delta_s3;
-  reg [            7:0] exponent_s3;
+  reg [      EXP_W-1:0] exponent_s3;
   reg                   nan_s3;
   reg                   neg_inf_s3;
   reg                   pos_inf_s3;
@@ -102,52 +110,90 @@ module aw_fp_log2 (
     pos_inf_s3  <= pos_inf_s2;
   end
 
+  // The slope is split in three, so the product takes three cycles: the
+  // pieces in 4a, the sum of the lower two in 4b and the rise in 5.
+  wire [PIECE_W-1:0] piece[0:SLOPE_PIECES-1];
+
+  genvar piece_index;
+  generate
+    for (piece_index = 0; piece_index < SLOPE_PIECES; piece_index = piece_index + 1) begin : g_piece
+      assign piece[piece_index] = delta_s3 * slope_s3[piece_index*SLOPE_PIECE_W+:SLOPE_PIECE_W];
+    end
+  endgenerate
+
+  reg [PIECE_W-1:0] piece_s4a[0:SLOPE_PIECES-1];
+  reg [AW_LOG2_A_W-1:0] a_s4a;
+  reg [EXP_W-1:0] exponent_s4a;
+  reg nan_s4a;
+  reg neg_inf_s4a;
+  reg pos_inf_s4a;
+
+  integer slope_piece;
+
+  always @(posedge clk) begin
+    for (slope_piece = 0; slope_piece < SLOPE_PIECES; slope_piece = slope_piece + 1) begin
+      piece_s4a[slope_piece] <= piece[slope_piece];
+    end
+    a_s4a        <= a_s3;
+    exponent_s4a <= exponent_s3;
+    nan_s4a      <= nan_s3;
+    neg_inf_s4a  <= neg_inf_s3;
+    pos_inf_s4a  <= pos_inf_s3;
+  end
+
+  reg [PIECE_W+SLOPE_PIECE_W-1:0] lower_s4b;
+  reg [PIECE_W-1:0] upper_s4b;
+  reg [AW_LOG2_A_W-1:0] a_s4b;
+  reg [EXP_W-1:0] exponent_s4b;
+  reg nan_s4b;
+  reg neg_inf_s4b;
+  reg pos_inf_s4b;
+
+  always @(posedge clk) begin
+    lower_s4b    <= {piece_s4a[1], {SLOPE_PIECE_W{1'b0}}} + {{SLOPE_PIECE_W{1'b0}}, piece_s4a[0]};
+    upper_s4b    <= piece_s4a[2];
+    a_s4b        <= a_s4a;
+    exponent_s4b <= exponent_s4a;
+    nan_s4b      <= nan_s4a;
+    neg_inf_s4b  <= neg_inf_s4a;
+    pos_inf_s4b  <= pos_inf_s4a;
+  end
+
   // Low product bits lie below the kept precision
   // verilator lint_off UNUSEDSIGNAL
-  wire [DELTA_W+SLOPE_W-1:0] rise = delta_s3 * slope_s3;
+  wire [DELTA_W+SLOPE_W-1:0] rise = {upper_s4b, {(2 * SLOPE_PIECE_W) {1'b0}}} +
+      {{(DELTA_W + SLOPE_W - PIECE_W - SLOPE_PIECE_W) {1'b0}}, lower_s4b};
   // verilator lint_on UNUSEDSIGNAL
 
-  reg  [    AW_LOG2_A_W-1:0] a_s4;
-  reg  [        SLOPE_W-1:0] rise_s4;
-  reg  [                7:0] exponent_s4;
-  reg                        nan_s4;
-  reg                        neg_inf_s4;
-  reg                        pos_inf_s4;
+  reg [AW_LOG2_A_W-1:0] a_s5;
+  reg [SLOPE_W-1:0] rise_s5;
+  reg [EXP_W-1:0] exponent_s5;
+  reg nan_s5;
+  reg neg_inf_s5;
+  reg pos_inf_s5;
 
   always @(posedge clk) begin
-    a_s4        <= a_s3;
-    rise_s4     <= rise[DELTA_W+SLOPE_W-1:DELTA_W];
-    exponent_s4 <= exponent_s3;
-    nan_s4      <= nan_s3;
-    neg_inf_s4  <= neg_inf_s3;
-    pos_inf_s4  <= pos_inf_s3;
-  end
-
-  // The sum can reach 1.0 at the top of the last segment
-  reg [FRAC_W:0] log_mantissa_s5;
-  reg [     7:0] exponent_s5;
-  reg            nan_s5;
-  reg            neg_inf_s5;
-  reg            pos_inf_s5;
-
-  always @(posedge clk) begin
-    log_mantissa_s5 <= {1'b0, a_s4} + {{(FRAC_W + 1 - SLOPE_W) {1'b0}}, rise_s4};
-    exponent_s5     <= exponent_s4;
-    nan_s5          <= nan_s4;
-    neg_inf_s5      <= neg_inf_s4;
-    pos_inf_s5      <= pos_inf_s4;
+    a_s5        <= a_s4b;
+    rise_s5     <= rise[DELTA_W+SLOPE_W-1:DELTA_W];
+    exponent_s5 <= exponent_s4b;
+    nan_s5      <= nan_s4b;
+    neg_inf_s5  <= neg_inf_s4b;
+    pos_inf_s5  <= pos_inf_s4b;
   end
 
   // ==========================================================================
-  // Stage 6 : add the exponent
+  // Stage 6 : add the segment value and the exponent
   // ==========================================================================
+  // The exponent and the segment value a share one word, because a is below
+  // one. The sum a + rise can reach 1.0 at the top of the last segment and
+  // then carries into the exponent.
   reg [FIX_W-1:0] fixed_s6;
   reg             nan_s6;
   reg             neg_inf_s6;
   reg             pos_inf_s6;
 
   always @(posedge clk) begin
-    fixed_s6   <= {exponent_s5, {FRAC_W{1'b0}}} + {{(FIX_W - FRAC_W - 1) {1'b0}}, log_mantissa_s5};
+    fixed_s6   <= {exponent_s5, a_s5} + {{(FIX_W - SLOPE_W) {1'b0}}, rise_s5};
     nan_s6     <= nan_s5;
     neg_inf_s6 <= neg_inf_s5;
     pos_inf_s6 <= pos_inf_s5;
@@ -156,27 +202,27 @@ module aw_fp_log2 (
   // ==========================================================================
   // Stage 7 : magnitude and leading zeros
   // ==========================================================================
-  function [5:0] leading_zeros;
+  function [LEAD_W-1:0] leading_zeros;
     input [MAG_W-1:0] value;
     integer k;
     begin
-      leading_zeros = MAG_W[5:0];
+      leading_zeros = MAG_W[LEAD_W-1:0];
       for (k = 0; k < MAG_W; k = k + 1) begin
-        if (value[k]) leading_zeros = MAG_W[5:0] - 6'd1 - k[5:0];
+        if (value[k]) leading_zeros = MAG_W[LEAD_W-1:0] - 1'b1 - k[LEAD_W-1:0];
       end
     end
   endfunction
 
   // |fixed| is below 2^MAG_W, so the negation is formed on the low MAG_W bits
-  wire [MAG_W-1:0] negated = -fixed_s6[MAG_W-1:0];
-  wire [MAG_W-1:0] magnitude = fixed_s6[FIX_W-1] ? negated : fixed_s6[MAG_W-1:0];
+  wire [ MAG_W-1:0] negated = -fixed_s6[MAG_W-1:0];
+  wire [ MAG_W-1:0] magnitude = fixed_s6[FIX_W-1] ? negated : fixed_s6[MAG_W-1:0];
 
-  reg  [MAG_W-1:0] magnitude_s7;
-  reg  [      5:0] lead_s7;
-  reg              sign_s7;
-  reg              nan_s7;
-  reg              neg_inf_s7;
-  reg              pos_inf_s7;
+  reg  [ MAG_W-1:0] magnitude_s7;
+  reg  [LEAD_W-1:0] lead_s7;
+  reg               sign_s7;
+  reg               nan_s7;
+  reg               neg_inf_s7;
+  reg               pos_inf_s7;
 
   always @(posedge clk) begin
     magnitude_s7 <= magnitude;
@@ -190,20 +236,21 @@ module aw_fp_log2 (
   // ==========================================================================
   // Stage 8 : normalize, round and pack
   // ==========================================================================
-  wire [ MAG_W-1:0] normalized = magnitude_s7 << lead_s7;
+  wire [MAG_W-1:0] normalized = magnitude_s7 << lead_s7;
   wire [MANT_W-1:0] mantissa = normalized[MAG_W-1:MAG_W-MANT_W];
-  wire              guard = normalized[MAG_W-MANT_W-1];
-  wire              sticky = |normalized[MAG_W-MANT_W-2:0];
-  wire              round_up = guard & (sticky | mantissa[0]);
-  wire [  MANT_W:0] rounded = {1'b0, mantissa} + {{MANT_W{1'b0}}, round_up};
-  wire [       7:0] biased = EXP_TOP - {2'd0, lead_s7} + {7'd0, rounded[MANT_W]};
-  wire              exact_zero = ~|magnitude_s7;
+  wire guard = normalized[MAG_W-MANT_W-1];
+  wire sticky = |normalized[MAG_W-MANT_W-2:0];
+  wire round_up = guard & (sticky | mantissa[0]);
+  wire [MANT_W:0] rounded = {1'b0, mantissa} + {{MANT_W{1'b0}}, round_up};
+  wire [ EXP_W-1:0] biased = EXP_TOP - {{(EXP_W - LEAD_W) {1'b0}}, lead_s7} +
+      {{(EXP_W - 1) {1'b0}}, rounded[MANT_W]};
+  wire exact_zero = ~|magnitude_s7;
 
   always @(posedge clk) begin
     if (nan_s7) result <= AW_FP32_QNAN;
     else if (neg_inf_s7) result <= AW_FP32_NEG_INF;
     else if (pos_inf_s7) result <= AW_FP32_POS_INF;
-    else if (exact_zero) result <= 32'd0;
+    else if (exact_zero) result <= {AW_FP32_W{1'b0}};
     else result <= {sign_s7, biased, rounded[AW_FP32_FRAC_W-1:0]};
   end
 

@@ -2,7 +2,9 @@
 // aw_fp_recip.v : pipelined FP32 reciprocal, seed and Newton step
 // ============================================================================
 
-module aw_fp_recip (
+module aw_fp_recip #(
+    parameter SPLIT = 0
+) (
     clk,
     x,
     result
@@ -33,35 +35,48 @@ module aw_fp_recip (
   localparam STEP_SHIFT = SEED_FRAC_W + ERROR_FRAC_W - RECIP_FRAC_W;
   localparam STEP_W = PROD_W - STEP_SHIFT;
   localparam RECIP_W = RECIP_FRAC_W + 1;
+  localparam SEED_LOW_W = SEED_W / 2;
+  localparam SEED_HIGH_W = SEED_W - SEED_LOW_W;
+  localparam ERROR_LOW_W = ERROR_W / 2;
+  localparam ERROR_HIGH_W = ERROR_W - ERROR_LOW_W;
+  localparam SIGN_BIT = AW_FP32_W - 1;
+  localparam EXP_LSB = AW_FP32_FRAC_W;
+  localparam EXP_W = AW_FP32_EXP_W;
+  localparam EXP_SUM_W = EXP_W + 2;
+  // Exponent, sign and the three special cases, carried beside the products
+  localparam SIDE_W = EXP_W + 4;
   // Biased exponent of 1/x is 253 - e for a mantissa result in (0.5, 1)
-  localparam [9:0] EXP_BASE = 10'd253;
+  localparam [EXP_SUM_W-1:0] EXP_BASE = 253;
 
   // ==========================================================================
   // Stage 1 : unpack and table lookup
   // ==========================================================================
-  wire [                7:0] exponent = x[30:23];
-  wire                       zero = ~|exponent;
-  wire                       special = &exponent;
+  wire [AW_FP32_FRAC_W-1:0] fraction = x[AW_FP32_FRAC_W-1:0];
+  wire [EXP_W-1:0] exponent = x[EXP_LSB+:EXP_W];
+  wire zero = ~|exponent;
+  wire special = &exponent;
 
-  wire [AW_RECIP_COEF_W-1:0] coef = aw_recip_coef(x[22:AW_FP32_FRAC_W-INDEX_W]);
+  wire [AW_RECIP_COEF_W-1:0] coef = aw_recip_coef(
+      fraction[AW_FP32_FRAC_W-1:AW_FP32_FRAC_W-INDEX_W]
+  );
 
-  reg  [   AW_RECIP_A_W-1:0] a_s1;
-  reg  [   AW_RECIP_B_W-1:0] b_s1;
-  reg  [ AW_FP32_FRAC_W-1:0] fraction_s1;
-  reg  [                7:0] exponent_s1;
-  reg                        sign_s1;
-  reg                        nan_s1;
-  reg                        inf_s1;
-  reg                        zero_s1;
+  reg [AW_RECIP_A_W-1:0] a_s1;
+  reg [AW_RECIP_B_W-1:0] b_s1;
+  reg [AW_FP32_FRAC_W-1:0] fraction_s1;
+  reg [EXP_W-1:0] exponent_s1;
+  reg sign_s1;
+  reg nan_s1;
+  reg inf_s1;
+  reg zero_s1;
 
   always @(posedge clk) begin
     {a_s1, b_s1} <= coef;
-    fraction_s1  <= x[22:0];
+    fraction_s1  <= fraction;
     exponent_s1  <= exponent;
-    sign_s1      <= x[31];
-    nan_s1       <= special & (|x[22:0]);
+    sign_s1      <= x[SIGN_BIT];
+    nan_s1       <= special & (|fraction);
     inf_s1       <= zero;
-    zero_s1      <= special & ~|x[22:0];
+    zero_s1      <= special & ~|fraction;
   end
 
   // ==========================================================================
@@ -75,7 +90,7 @@ module aw_fp_recip (
   reg  [           AW_RECIP_A_W-1:0] a_s2;
   reg  [                 DROP_W-1:0] drop_s2;
   reg  [         AW_FP32_FRAC_W-1:0] fraction_s2;
-  reg  [                        7:0] exponent_s2;
+  reg  [                  EXP_W-1:0] exponent_s2;
   reg                                sign_s2;
   reg                                nan_s2;
   reg                                inf_s2;
@@ -94,7 +109,7 @@ module aw_fp_recip (
 
   reg [        SEED_W-1:0] seed_s3;
   reg [AW_FP32_FRAC_W-1:0] fraction_s3;
-  reg [               7:0] exponent_s3;
+  reg [         EXP_W-1:0] exponent_s3;
   reg                      sign_s3;
   reg                      nan_s3;
   reg                      inf_s3;
@@ -115,53 +130,131 @@ module aw_fp_recip (
   // ==========================================================================
   // Only the low bits of m * s are formed, because 1 - m * s is below 2^-13.
   // The inverted bits stand in for the negation, an error of one unit in 2^-42.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [RESID_W-1:0] residual = {1'b1, fraction_s3} * seed_s3;
-  // verilator lint_on UNUSEDSIGNAL
+  // With SPLIT, the products of stages 4 and 5 are formed from pieces and
+  // summed in later cycles, so stage 4 takes three cycles and stage 5 two.
+  wire [ MANT_W-1:0] mantissa_s3 = {1'b1, fraction_s3};
+  wire [ SIDE_W-1:0] side_s3 = {exponent_s3, sign_s3, nan_s3, inf_s3, zero_s3};
 
   reg  [ SEED_W-1:0] seed_s4;
   reg  [ERROR_W-1:0] error_s4;
-  reg  [        7:0] exponent_s4;
-  reg                sign_s4;
-  reg                nan_s4;
-  reg                inf_s4;
-  reg                zero_s4;
+  reg  [ SIDE_W-1:0] side_s4;
 
-  always @(posedge clk) begin
-    seed_s4     <= seed_s3;
-    error_s4    <= ~residual[RESID_W-1:ERROR_LSB];
-    exponent_s4 <= exponent_s3;
-    sign_s4     <= sign_s3;
-    nan_s4      <= nan_s3;
-    inf_s4      <= inf_s3;
-    zero_s4     <= zero_s3;
-  end
+  generate
+    if (SPLIT != 0) begin : g_residual_split
+      // Four 12 x 10 pieces, then the sums of each seed half, then the
+      // residual, so that no cycle holds a carry chain over 20 bits
+      localparam MANT_HALF_W = MANT_W / 2;
+      localparam PIECE_W = MANT_HALF_W + SEED_LOW_W;
+      localparam SEED_LOW_SUM_W = RESID_W;
+      localparam SEED_HIGH_SUM_W = RESID_W - SEED_LOW_W;
 
-  // Low product bits lie below the kept precision
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [PROD_W-1:0] step = $signed({1'b0, seed_s4}) * $signed(error_s4);
-  // verilator lint_on UNUSEDSIGNAL
+      wire [MANT_HALF_W-1:0] mantissa_low = mantissa_s3[MANT_HALF_W-1:0];
+      wire [MANT_HALF_W-1:0] mantissa_high = mantissa_s3[MANT_W-1:MANT_HALF_W];
+      wire [SEED_LOW_W-1:0] seed_low = seed_s3[SEED_LOW_W-1:0];
+      wire [SEED_HIGH_W-1:0] seed_high = seed_s3[SEED_W-1:SEED_LOW_W];
 
-  reg         [SEED_W-1:0] seed_s5;
-  reg         [STEP_W-1:0] step_s5;
-  reg         [       7:0] exponent_s5;
-  reg                      sign_s5;
-  reg                      nan_s5;
-  reg                      inf_s5;
-  reg                      zero_s5;
+      // Piece bits above the residual's width are dropped
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PIECE_W-1:0] piece_high_low = mantissa_high * seed_low;
+      wire [PIECE_W-1:0] piece_low_high = mantissa_low * seed_high;
+      wire [PIECE_W-1:0] piece_high_high = mantissa_high * seed_high;
+      // verilator lint_on UNUSEDSIGNAL
 
-  always @(posedge clk) begin
-    seed_s5     <= seed_s4;
-    step_s5     <= step[PROD_W-1:PROD_W-STEP_W];
-    exponent_s5 <= exponent_s4;
-    sign_s5     <= sign_s4;
-    nan_s5      <= nan_s4;
-    inf_s5      <= inf_s4;
-    zero_s5     <= zero_s4;
-  end
+      reg [PIECE_W-1:0] low_low_q;
+      reg [SEED_LOW_SUM_W-MANT_HALF_W-1:0] high_low_q;
+      reg [SEED_HIGH_SUM_W-1:0] low_high_q;
+      reg [SEED_HIGH_SUM_W-MANT_HALF_W-1:0] high_high_q;
+      reg [SEED_LOW_SUM_W-1:0] low_sum_q;
+      reg [SEED_HIGH_SUM_W-1:0] high_sum_q;
+      reg [SEED_W-1:0] seed_q[1:2];
+      reg [SIDE_W-1:0] side_q[1:2];
+
+      // Sums are taken modulo the residual's width
+      // verilator lint_off UNUSEDSIGNAL
+      wire [SEED_LOW_SUM_W-1:0] low_sum = {high_low_q, {MANT_HALF_W{1'b0}}} +
+          {{(SEED_LOW_SUM_W - PIECE_W) {1'b0}}, low_low_q};
+      wire [SEED_HIGH_SUM_W-1:0] high_sum = {high_high_q, {MANT_HALF_W{1'b0}}} + low_high_q;
+      wire [RESID_W-1:0] residual = {high_sum_q, {SEED_LOW_W{1'b0}}} + low_sum_q;
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(posedge clk) begin
+        low_low_q   <= mantissa_low * seed_low;
+        high_low_q  <= piece_high_low[SEED_LOW_SUM_W-MANT_HALF_W-1:0];
+        low_high_q  <= piece_low_high[SEED_HIGH_SUM_W-1:0];
+        high_high_q <= piece_high_high[SEED_HIGH_SUM_W-MANT_HALF_W-1:0];
+        seed_q[1]   <= seed_s3;
+        side_q[1]   <= side_s3;
+        low_sum_q   <= low_sum;
+        high_sum_q  <= high_sum;
+        seed_q[2]   <= seed_q[1];
+        side_q[2]   <= side_q[1];
+        seed_s4     <= seed_q[2];
+        error_s4    <= ~residual[RESID_W-1:ERROR_LSB];
+        side_s4     <= side_q[2];
+      end
+    end else begin : g_residual_whole
+      // verilator lint_off UNUSEDSIGNAL
+      wire [RESID_W-1:0] residual = mantissa_s3 * seed_s3;
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(posedge clk) begin
+        seed_s4  <= seed_s3;
+        error_s4 <= ~residual[RESID_W-1:ERROR_LSB];
+        side_s4  <= side_s3;
+      end
+    end
+  endgenerate
+
+  reg [SEED_W-1:0] seed_s5;
+  reg [STEP_W-1:0] step_s5;
+  reg [SIDE_W-1:0] side_s5;
+
+  generate
+    if (SPLIT != 0) begin : g_step_split
+      // The error is split into a signed high part and an unsigned low part
+      wire signed [SEED_W+ERROR_HIGH_W:0] high_product = $signed(
+          {1'b0, seed_s4}
+      ) * $signed(
+          error_s4[ERROR_W-1:ERROR_LOW_W]
+      );
+      wire [SEED_W+ERROR_LOW_W-1:0] low_product = seed_s4 * error_s4[ERROR_LOW_W-1:0];
+
+      reg [SEED_W+ERROR_HIGH_W:0] high_q;
+      reg [SEED_W+ERROR_LOW_W-1:0] low_q;
+      reg [SEED_W-1:0] seed_q;
+      reg [SIDE_W-1:0] side_q;
+
+      // Low product bits lie below the kept precision
+      // verilator lint_off UNUSEDSIGNAL
+      wire [PROD_W-1:0] step = {high_q, {ERROR_LOW_W{1'b0}}} +
+          {{(PROD_W - SEED_W - ERROR_LOW_W) {1'b0}}, low_q};
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(posedge clk) begin
+        high_q  <= high_product;
+        low_q   <= low_product;
+        seed_q  <= seed_s4;
+        side_q  <= side_s4;
+        seed_s5 <= seed_q;
+        step_s5 <= step[PROD_W-1:PROD_W-STEP_W];
+        side_s5 <= side_q;
+      end
+    end else begin : g_step_whole
+      // Low product bits lie below the kept precision
+      // verilator lint_off UNUSEDSIGNAL
+      wire signed [PROD_W-1:0] step = $signed({1'b0, seed_s4}) * $signed(error_s4);
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(posedge clk) begin
+        seed_s5 <= seed_s4;
+        step_s5 <= step[PROD_W-1:PROD_W-STEP_W];
+        side_s5 <= side_s4;
+      end
+    end
+  endgenerate
 
   reg [RECIP_W-1:0] recip_s6;
-  reg [        7:0] exponent_s6;
+  reg [  EXP_W-1:0] exponent_s6;
   reg               sign_s6;
   reg               nan_s6;
   reg               inf_s6;
@@ -170,11 +263,7 @@ module aw_fp_recip (
   always @(posedge clk) begin
     recip_s6    <= {seed_s5, {(RECIP_W - SEED_W) {1'b0}}} +
                    {{(RECIP_W - STEP_W) {step_s5[STEP_W-1]}}, step_s5};
-    exponent_s6 <= exponent_s5;
-    sign_s6 <= sign_s5;
-    nan_s6 <= nan_s5;
-    inf_s6 <= inf_s5;
-    zero_s6 <= zero_s5;
+    {exponent_s6, sign_s6, nan_s6, inf_s6, zero_s6} <= side_s5;
   end
 
   // ==========================================================================
@@ -190,7 +279,7 @@ module aw_fp_recip (
   wire                      carry = at_one | rounded[MANT_W];
 
   reg  [AW_FP32_FRAC_W-1:0] fraction_s7;
-  reg  [               9:0] exponent_s7;
+  reg  [     EXP_SUM_W-1:0] exponent_s7;
   reg                       sign_s7;
   reg                       nan_s7;
   reg                       inf_s7;
@@ -198,7 +287,7 @@ module aw_fp_recip (
 
   always @(posedge clk) begin
     fraction_s7 <= at_one ? {AW_FP32_FRAC_W{1'b0}} : rounded[AW_FP32_FRAC_W-1:0];
-    exponent_s7 <= EXP_BASE - {2'd0, exponent_s6} + {9'd0, carry};
+    exponent_s7 <= EXP_BASE - {2'd0, exponent_s6} + {{(EXP_SUM_W - 1) {1'b0}}, carry};
     sign_s7     <= sign_s6;
     nan_s7      <= nan_s6;
     inf_s7      <= inf_s6;
@@ -208,13 +297,13 @@ module aw_fp_recip (
   // ==========================================================================
   // Stage 8 : pack
   // ==========================================================================
-  wire underflow = exponent_s7[9] | ~|exponent_s7;
+  wire underflow = exponent_s7[EXP_SUM_W-1] | ~|exponent_s7;
 
   always @(posedge clk) begin
     if (nan_s7) result <= AW_FP32_QNAN;
-    else if (inf_s7) result <= {sign_s7, AW_FP32_POS_INF[30:0]};
-    else if (zero_s7 | underflow) result <= {sign_s7, 31'd0};
-    else result <= {sign_s7, exponent_s7[7:0], fraction_s7};
+    else if (inf_s7) result <= {sign_s7, AW_FP32_POS_INF[SIGN_BIT-1:0]};
+    else if (zero_s7 | underflow) result <= {sign_s7, {(AW_FP32_W - 1) {1'b0}}};
+    else result <= {sign_s7, exponent_s7[EXP_W-1:0], fraction_s7};
   end
 
 endmodule

@@ -23,6 +23,7 @@ module tb_aw_fp_arith;
   logic [AW_BF16_W-1:0] bmul_a, bmul_b;
   logic [AW_FP32_W-1:0] add_a, add_b, mul_a, mul_b, round_value, max_a, max_b, log_x, recip_x;
   wire [AW_FP32_W-1:0] bmul_product, add_sum, mul_product, max_result, log_result, recip_result;
+  wire [AW_FP32_W-1:0] mul_split_product, recip_split_result;
   wire [AW_BF16_W-1:0] round_result;
 
   aw_fp_bf16_mul u_bmul (
@@ -44,6 +45,15 @@ module tb_aw_fp_arith;
       .a      (mul_a),
       .b      (mul_b),
       .product(mul_product)
+  );
+
+  aw_fp_mul #(
+      .SPLIT(1)
+  ) u_mul_split (
+      .clk    (clk),
+      .a      (mul_a),
+      .b      (mul_b),
+      .product(mul_split_product)
   );
 
   aw_fp_to_bf16 u_round (
@@ -69,6 +79,14 @@ module tb_aw_fp_arith;
       .result(recip_result)
   );
 
+  aw_fp_recip #(
+      .SPLIT(1)
+  ) u_recip_split (
+      .clk   (clk),
+      .x     (recip_x),
+      .result(recip_split_result)
+  );
+
   // ---- Vectors --------------------------------------------------------------
   bit [AW_BF16_W-1:0] bmul_a_vec[VectorCount], bmul_b_vec[VectorCount];
   bit [AW_FP32_W-1:0] add_a_vec[VectorCount], add_b_vec[VectorCount];
@@ -76,6 +94,7 @@ module tb_aw_fp_arith;
   bit [AW_FP32_W-1:0] round_vec[VectorCount];
   bit [AW_FP32_W-1:0] max_a_vec[VectorCount], max_b_vec[VectorCount];
   bit [AW_FP32_W-1:0] log_vec[VectorCount], recip_vec[VectorCount];
+  bit [AW_FP32_W-1:0] recip_got[VectorCount];
 
   function automatic bit [31:0] random_normal(int low, int high);
     return fp32_pack(1'($urandom_range(0, 1)), $urandom_range(low, high), 23'($urandom));
@@ -384,8 +403,19 @@ module tb_aw_fp_arith;
                       mul_b_vec[k]);
         k = edge_count - AW_LAT_LOG2;
         if (k >= 0 && k < VectorCount) check_log2(log_vec[k], log_result);
+        k = edge_count - AW_LAT_FMUL_SPLIT;
+        if (k >= 0 && k < VectorCount)
+          check_exact("mul_split", mul_split_product, aw_ref_mul(mul_a_vec[k], mul_b_vec[k]),
+                      mul_a_vec[k], mul_b_vec[k]);
         k = edge_count - AW_LAT_RECIP;
-        if (k >= 0 && k < VectorCount) check_recip(recip_vec[k], recip_result);
+        if (k >= 0 && k < VectorCount) begin
+          check_recip(recip_vec[k], recip_result);
+          recip_got[k] = recip_result;
+        end
+        // The split reciprocal must give the same bits as the whole one
+        k = edge_count - AW_LAT_RECIP_SPLIT;
+        if (k >= 0 && k < VectorCount)
+          check_exact("recip_split", recip_split_result, recip_got[k], recip_vec[k], 0);
       end
     end
 
@@ -411,8 +441,8 @@ module tb_aw_fp_arith;
         ),
         worst_input[unit]
     );
-    if (checked.num() != 7) begin
-      $display("only %0d of 7 units checked", checked.num());
+    if (checked.num() != 9) begin
+      $display("only %0d of 9 units checked", checked.num());
       total_failed++;
     end
 
