@@ -34,14 +34,41 @@ Normalization
 When the first word of a PV stream is offered, its row maxima and sums are
 captured and the 16 rows are fed, one per cycle, to one reciprocal and one
 log2 pipeline. A word of row r is accepted once the reciprocal of row r has
-returned, so the stream starts about 10 cycles after it is offered and then
+returned, so the stream starts about 13 cycles after it is offered and then
 runs at one word per cycle. Each word is registered, scaled by 1/l in 32 FP32
-multipliers and rounded to BF16, 4 cycles in all. Rows with a zero l (exponent
+multipliers and rounded to BF16, 6 cycles in all. Rows with a zero l (exponent
 field zero) give +0 results.
 
 The log-sum-exp of row r is ``(m + log2 l) x ln 2``, formed by an adder and a
 multiplier behind log2, and is 0xFF800000 for a zero l. Its beat holds row r
 at bits ``32r`` and is written last, at result address + 4,096.
+
+The arithmetic of the unit uses the split forms of the library's multiplier
+and reciprocal, which give the same bits as the plain forms in more cycles.
+They keep every carry chain of a stage near 24 bits, because synthesis builds
+the smallest adders that its layout estimate allows, and longer chains then
+miss the clock in the timing of the netlist. The pipelines are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Pipeline
+     - Cycles
+     - Form
+   * - Reciprocal of l
+     - 11
+     - Table seed and one Newton step, its residual product in three
+       cycles and its step product in two
+   * - log2 of l
+     - 9
+     - Table and quadratic, the last product in three cycles
+   * - Normalization multiplier
+     - 5
+     - Eight 12 x 6 pieces, then quarters, halves, the product and rounding
+   * - log-sum-exp
+     - 17
+     - log2, an adder (3 cycles) and a split multiplier (5 cycles)
 
 Result beats enter a 16-beat FIFO. A word is accepted only when the FIFO has
 room for it and for every word still in the multipliers, because the

@@ -65,6 +65,15 @@ module aw_out #(
   `include "aw_codes.vh"
   `include "aw_formats.vh"
 
+  // ---- Field widths ----
+  localparam AXI_SIZE_W = 3;
+  localparam AXI_BURST_W = 2;
+  localparam AXI_CACHE_W = 4;
+  localparam AXI_PROT_W = 3;
+  localparam AXI_QOS_W = 4;
+  localparam AXI_RESP_W = 2;
+  localparam CHUNK_W = 2;
+
   // ---- Ports ----
   input wire clk;
   input wire rst_n;
@@ -73,12 +82,12 @@ module aw_out #(
   output wire [AW_ID_W-1:0] m_axi_awid;
   output wire [AW_ADDR_W-1:0] m_axi_awaddr;
   output wire [AW_LEN_W-1:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awlock;
-  output wire [3:0] m_axi_awcache;
-  output wire [2:0] m_axi_awprot;
-  output wire [3:0] m_axi_awqos;
+  output wire [AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [AXI_PROT_W-1:0] m_axi_awprot;
+  output wire [AXI_QOS_W-1:0] m_axi_awqos;
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   output wire [AW_DATA_W-1:0] m_axi_wdata;
@@ -87,7 +96,7 @@ module aw_out #(
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   input wire [AW_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
   input wire csr_tkt_valid;
   output wire out_tkt_ready;
   input wire [AW_CTX_W-1:0] csr_tkt_ctx;
@@ -107,7 +116,7 @@ module aw_out #(
   // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ROW_W-1:0] pv_out_row;
   // verilator lint_off UNUSEDSIGNAL
-  input wire [1:0] pv_out_chunk;
+  input wire [CHUNK_W-1:0] pv_out_chunk;
   // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ACC_W-1:0] pv_out_data;
   // verilator lint_off UNUSEDSIGNAL
@@ -135,18 +144,27 @@ module aw_out #(
   `include "aw_arith.vh"
 
   localparam LANES = 32;
-  localparam [1:0] KIND_RESULT = 2'd0;
-  localparam [1:0] KIND_RECORD = 2'd1;
-  localparam [1:0] KIND_REWRITE = 2'd2;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_RESULT = 2'd0;
+  localparam [KIND_W-1:0] KIND_RECORD = 2'd1;
+  localparam [KIND_W-1:0] KIND_REWRITE = 2'd2;
   localparam RES_FIFO_DEPTH = 16;
   localparam RES_FIFO_ADDR_W = 4;
   localparam RES_HALF_W = AW_DATA_W / 2;
-  localparam [6:0] RESULT_WORDS = 7'd64;
-  localparam [6:0] RESULT_BEATS = AW_OUT_BEATS;
-  localparam [6:0] BURST_MAX = AW_BURST_BEATS;
-  localparam [6:0] LINES_4K = 7'd64;
-  localparam NORM_DEPTH = 1 + AW_LAT_FMUL;
-  localparam LSE_DEPTH = AW_LAT_LOG2 + AW_LAT_FADD + AW_LAT_FMUL;
+  // Word, beat and line counts up to 65
+  localparam COUNT_W = 7;
+  localparam INFLIGHT_W = 3;
+  localparam ROW_COUNT_W = AW_ROW_W + 1;
+  localparam BOUNDARY_LSB = 12;
+  localparam REC_LANE_LSB = $clog2(AW_REC_BYTES);
+  localparam REC_LANE_W = AW_BEAT_SHIFT - REC_LANE_LSB;
+  localparam [COUNT_W-1:0] RESULT_WORDS = 64;
+  localparam [COUNT_W-1:0] RESULT_BEATS = AW_OUT_BEATS;
+  localparam [COUNT_W-1:0] BURST_MAX = AW_BURST_BEATS;
+  localparam [COUNT_W-1:0] BOUNDARY_LINES = 1 << (BOUNDARY_LSB - AW_BEAT_SHIFT);
+  localparam NORM_DEPTH = 1 + AW_LAT_FMUL_SPLIT;
+  localparam RECIP_DEPTH = AW_LAT_RECIP_SPLIT;
+  localparam LSE_DEPTH = AW_LAT_LOG2 + AW_LAT_FADD + AW_LAT_FMUL_SPLIT;
 
   // ==========================================================================
   // Ticket
@@ -197,8 +215,8 @@ module aw_out #(
   // Row constants: 1/l and log-sum-exp
   // ==========================================================================
   reg                       rows_started_q;
-  reg     [            4:0] row_feed_q;
-  reg     [            4:0] recip_rows_q;
+  reg     [ROW_COUNT_W-1:0] row_feed_q;
+  reg     [ROW_COUNT_W-1:0] recip_rows_q;
   reg                       lse_done_q;
   reg     [AW_ROW_FP_W-1:0] row_m_q;
   reg     [AW_ROW_FP_W-1:0] row_l_q;
@@ -207,7 +225,7 @@ module aw_out #(
   reg     [    AW_ROWS-1:0] row_zero;
 
   wire                      rows_start = mode_pv && pv_out_valid && !rows_started_q;
-  wire                      row_feed = !row_feed_q[4] && rows_started_q;
+  wire                      row_feed = !row_feed_q[AW_ROW_W] && rows_started_q;
   wire    [   AW_ROW_W-1:0] feed_row = row_feed_q[AW_ROW_W-1:0];
   wire    [    AW_FP_W-1:0] feed_l = row_l_q[feed_row*AW_FP_W+:AW_FP_W];
 
@@ -251,10 +269,12 @@ module aw_out #(
   wire [ AW_FP_W-1:0] log2_result;
   wire [ AW_FP_W-1:0] lse_sum;
   wire [ AW_FP_W-1:0] lse_result;
-  wire [AW_ROW_W-1:0] log2_row = row_tag_q[AW_LAT_LOG2];
+  reg  [ AW_FP_W-1:0] lse_m_q;
   wire [AW_ROW_W-1:0] lse_row = row_tag_q[LSE_DEPTH];
 
-  aw_fp_recip u_recip (
+  aw_fp_recip #(
+      .SPLIT(1)
+  ) u_recip (
       .clk   (clk),
       .x     (feed_l),
       .result(recip_result)
@@ -266,14 +286,22 @@ module aw_out #(
       .result(log2_result)
   );
 
+  // The row maximum is picked a cycle ahead of the log2 result, which keeps
+  // the row select out of the adder's first stage.
+  always @(posedge clk) begin
+    lse_m_q <= row_m_q[row_tag_q[AW_LAT_LOG2-1]*AW_FP_W+:AW_FP_W];
+  end
+
   aw_fp_add u_lse_add (
       .clk(clk),
-      .a  (row_m_q[log2_row*AW_FP_W+:AW_FP_W]),
+      .a  (lse_m_q),
       .b  (log2_result),
       .sum(lse_sum)
   );
 
-  aw_fp_mul u_lse_mul (
+  aw_fp_mul #(
+      .SPLIT(1)
+  ) u_lse_mul (
       .clk    (clk),
       .a      (lse_sum),
       .b      (AW_FP_LN2),
@@ -281,8 +309,8 @@ module aw_out #(
   );
 
   always @(posedge clk) begin
-    if (row_valid_q[AW_LAT_RECIP]) begin
-      recip_q[row_tag_q[AW_LAT_RECIP]*AW_FP_W+:AW_FP_W] <= recip_result;
+    if (row_valid_q[RECIP_DEPTH]) begin
+      recip_q[row_tag_q[RECIP_DEPTH]*AW_FP_W+:AW_FP_W] <= recip_result;
     end
     if (row_valid_q[LSE_DEPTH]) begin
       lse_q[lse_row*AW_FP_W+:AW_FP_W] <= row_zero[lse_row] ? AW_FP_NEG_INF : lse_result;
@@ -292,14 +320,14 @@ module aw_out #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_started_q <= 1'b0;
-      row_feed_q     <= 5'd0;
-      recip_rows_q   <= 5'd0;
+      row_feed_q     <= {ROW_COUNT_W{1'b0}};
+      recip_rows_q   <= {ROW_COUNT_W{1'b0}};
       lse_done_q     <= 1'b0;
     end else begin
       if (ticket_take) begin
         rows_started_q <= 1'b0;
-        row_feed_q     <= 5'd0;
-        recip_rows_q   <= 5'd0;
+        row_feed_q     <= {ROW_COUNT_W{1'b0}};
+        recip_rows_q   <= {ROW_COUNT_W{1'b0}};
         lse_done_q     <= 1'b0;
       end else begin
         if (rows_start) begin
@@ -308,7 +336,7 @@ module aw_out #(
         if (row_feed) begin
           row_feed_q <= row_feed_q + 1'b1;
         end
-        if (row_valid_q[AW_LAT_RECIP]) begin
+        if (row_valid_q[RECIP_DEPTH]) begin
           recip_rows_q <= recip_rows_q + 1'b1;
         end
         if (row_valid_q[LSE_DEPTH] && (lse_row == {AW_ROW_W{1'b1}})) begin
@@ -321,9 +349,9 @@ module aw_out #(
   // ==========================================================================
   // Result stream
   // ==========================================================================
-  reg [6:0] taken_q;
-  reg [6:0] pushed_q;
-  reg [2:0] inflight_q;
+  reg [COUNT_W-1:0] taken_q;
+  reg [COUNT_W-1:0] pushed_q;
+  reg [INFLIGHT_W-1:0] inflight_q;
   wire [RES_FIFO_ADDR_W:0] fifo_count;
   // verilator lint_off UNUSEDSIGNAL
   // The room check keeps the FIFO from filling; the bound checker reads this
@@ -334,7 +362,7 @@ module aw_out #(
 
   // A word is taken only with room reserved in the result FIFO for it and
   // for every word still in the multipliers, because they cannot stall.
-  wire fifo_room = ({1'b0, fifo_count} + {2'd0, inflight_q}) < RES_FIFO_DEPTH[RES_FIFO_ADDR_W+1:0];
+  wire fifo_room = ({1'b0, fifo_count} + {{(RES_FIFO_ADDR_W + 2 - INFLIGHT_W) {1'b0}}, inflight_q}) < RES_FIFO_DEPTH[RES_FIFO_ADDR_W+1:0];
   wire stream_open = (taken_q < RESULT_WORDS);
   // The row field is unreset in the merge stage, so it is compared only while
   // valid is asserted.
@@ -372,7 +400,9 @@ module aw_out #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [AW_BF_W-1:0] rounded;
 
-      aw_fp_mul u_mul (
+      aw_fp_mul #(
+          .SPLIT(1)
+      ) u_mul (
           .clk    (clk),
           .a      (norm_word_s1[lane*AW_FP_W+:AW_FP_W]),
           .b      (norm_scale_s1),
@@ -392,7 +422,7 @@ module aw_out #(
 
   // ---- Zero results, log-sum-exp beat ----
   wire norm_push = norm_valid_q[NORM_DEPTH];
-  wire lse_push = mode_pv && (pushed_q == RESULT_WORDS) && (inflight_q == 3'd0) && lse_done_q &&
+  wire lse_push = mode_pv && (pushed_q == RESULT_WORDS) && (inflight_q == {INFLIGHT_W{1'b0}}) && lse_done_q &&
                   fifo_room;
   wire zero_push = mode_zero && (pushed_q < RESULT_BEATS) && fifo_room;
 
@@ -412,13 +442,13 @@ module aw_out #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q    <= 7'd0;
-      pushed_q   <= 7'd0;
-      inflight_q <= 3'd0;
+      taken_q    <= {COUNT_W{1'b0}};
+      pushed_q   <= {COUNT_W{1'b0}};
+      inflight_q <= {INFLIGHT_W{1'b0}};
     end else begin
       if (ticket_take) begin
-        taken_q  <= 7'd0;
-        pushed_q <= 7'd0;
+        taken_q  <= {COUNT_W{1'b0}};
+        pushed_q <= {COUNT_W{1'b0}};
       end else begin
         if (word_take) begin
           taken_q <= taken_q + 1'b1;
@@ -427,7 +457,8 @@ module aw_out #(
           pushed_q <= pushed_q + 1'b1;
         end
       end
-      inflight_q <= inflight_q + {2'd0, word_take && mode_pv} - {2'd0, norm_push};
+      inflight_q <= inflight_q + {{(INFLIGHT_W - 1) {1'b0}}, word_take && mode_pv} -
+          {{(INFLIGHT_W - 1) {1'b0}}, norm_push};
     end
   end
 
@@ -482,15 +513,27 @@ module aw_out #(
   // A burst is requested only once all of its beats wait in the FIFO, so
   // result data never holds the write channel.
   reg [AW_ADDR_W-1:0] burst_addr_q;
-  reg [6:0] assigned_q;
+  reg [COUNT_W-1:0] assigned_q;
 
-  wire [6:0] beats_left = RESULT_BEATS - assigned_q;
-  wire [6:0] lines_to_4k = LINES_4K - {1'b0, burst_addr_q[11:AW_BEAT_SHIFT]};
-  wire [6:0] burst_cap = (beats_left < BURST_MAX) ? beats_left : BURST_MAX;
-  wire [6:0] burst_beats = (lines_to_4k < burst_cap) ? lines_to_4k : burst_cap;
-  wire [6:0] beats_ready = pushed_q - assigned_q;
+  wire [COUNT_W-1:0] beats_left = RESULT_BEATS - assigned_q;
+  wire [COUNT_W-1:0] lines_to_boundary = BOUNDARY_LINES -
+      {1'b0, burst_addr_q[BOUNDARY_LSB-1:AW_BEAT_SHIFT]};
+  wire [COUNT_W-1:0] burst_cap = (beats_left < BURST_MAX) ? beats_left : BURST_MAX;
+  wire [COUNT_W-1:0] burst_beats = (lines_to_boundary < burst_cap) ? lines_to_boundary : burst_cap;
+  wire [COUNT_W-1:0] beats_ready = pushed_q - assigned_q;
   wire writes_results = mode_pv || mode_zero;
-  wire burst_request = writes_results && (beats_left != 7'd0) && (beats_ready >= burst_beats);
+  wire burst_request = writes_results && (beats_left != {COUNT_W{1'b0}}) && (beats_ready >= burst_beats);
+
+  // A burst ends at the latest on a 4 KiB boundary, so only the line field
+  // adds the beats, and its carry selects the incremented page number.
+  wire [BOUNDARY_LSB-AW_BEAT_SHIFT:0] line_next = {1'b0, burst_addr_q[BOUNDARY_LSB-1:AW_BEAT_SHIFT]} +
+      burst_beats;
+  wire [AW_ADDR_W-BOUNDARY_LSB-1:0] page_next = burst_addr_q[AW_ADDR_W-1:BOUNDARY_LSB] + 1'b1;
+  wire [AW_ADDR_W-1:0] burst_next = {
+    line_next[BOUNDARY_LSB-AW_BEAT_SHIFT] ? page_next : burst_addr_q[AW_ADDR_W-1:BOUNDARY_LSB],
+    line_next[BOUNDARY_LSB-AW_BEAT_SHIFT-1:0],
+    {AW_BEAT_SHIFT{1'b0}}
+  };
 
   // ==========================================================================
   // Completion
@@ -503,7 +546,7 @@ module aw_out #(
   reg result_err_q;
   reg [AW_CTX_W-1:0] done_ctx_q;
   reg [AW_ADDR_W-1:0] done_line_q;
-  reg [1:0] done_lane_q;
+  reg [REC_LANE_W-1:0] done_lane_q;
   reg [AW_REC_W-1:0] done_record_q;
 
   reg rec_done_q;
@@ -517,7 +560,7 @@ module aw_out #(
 
   wire res_aw_valid = rewrite_q || burst_request || record_request;
   wire res_aw_ready;
-  wire [1:0] res_aw_kind = rewrite_q ? KIND_REWRITE : burst_request ? KIND_RESULT : KIND_RECORD;
+  wire [KIND_W-1:0] res_aw_kind = rewrite_q ? KIND_REWRITE : burst_request ? KIND_RESULT : KIND_RECORD;
   wire [AW_ADDR_W-1:0] record_line = {
     ticket_rec_addr_q[AW_ADDR_W-1:AW_BEAT_SHIFT], {AW_BEAT_SHIFT{1'b0}}
   };
@@ -533,9 +576,9 @@ module aw_out #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      assigned_q <= 7'd0;
+      assigned_q <= {COUNT_W{1'b0}};
     end else if (ticket_take) begin
-      assigned_q <= 7'd0;
+      assigned_q <= {COUNT_W{1'b0}};
     end else if (burst_fire) begin
       assigned_q <= assigned_q + burst_beats;
     end
@@ -545,25 +588,25 @@ module aw_out #(
     if (ticket_take) begin
       burst_addr_q <= csr_tkt_out_addr;
     end else if (burst_fire) begin
-      burst_addr_q <= burst_addr_q + {{(AW_ADDR_W - 7 - AW_BEAT_SHIFT) {1'b0}}, burst_beats, {AW_BEAT_SHIFT{1'b0}}};
+      burst_addr_q <= burst_next;
     end
     if (record_fire) begin
       done_ctx_q    <= ticket_ctx_q;
       done_line_q   <= record_line;
-      done_lane_q   <= ticket_rec_addr_q[AW_BEAT_SHIFT-1:4];
+      done_lane_q   <= ticket_rec_addr_q[AW_BEAT_SHIFT-1:REC_LANE_LSB];
       done_record_q <= ticket_record_q;
     end
   end
 
   // ---- Responses on the result ID ----
-  wire       res_b_valid;
-  wire [1:0] res_b_kind;
-  wire       res_b_err;
+  wire              res_b_valid;
+  wire [KIND_W-1:0] res_b_kind;
+  wire              res_b_err;
 
-  wire       b_result = res_b_valid && (res_b_kind == KIND_RESULT);
-  wire       b_record = res_b_valid && (res_b_kind == KIND_RECORD);
-  wire       b_rewrite = res_b_valid && (res_b_kind == KIND_REWRITE);
-  wire       record_final = (b_record && !result_err_q) || b_rewrite;
+  wire              b_result = res_b_valid && (res_b_kind == KIND_RESULT);
+  wire              b_record = res_b_valid && (res_b_kind == KIND_RECORD);
+  wire              b_rewrite = res_b_valid && (res_b_kind == KIND_REWRITE);
+  wire              record_final = (b_record && !result_err_q) || b_rewrite;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -54,9 +54,19 @@ module aw_out_wr (
   `include "aw_codes.vh"
   `include "aw_formats.vh"
 
+  // ---- Field widths ----
+  localparam AXI_SIZE_W = 3;
+  localparam AXI_BURST_W = 2;
+  localparam AXI_CACHE_W = 4;
+  localparam AXI_PROT_W = 3;
+  localparam AXI_QOS_W = 4;
+  localparam AXI_RESP_W = 2;
+  localparam REC_LANE_W = AW_BEAT_SHIFT - $clog2(AW_REC_BYTES);
+
   // ---- Burst kinds on the result ID ----
-  localparam [1:0] KIND_RESULT = 2'd0;
-  localparam [1:0] KIND_REWRITE = 2'd2;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_RESULT = 2'd0;
+  localparam [KIND_W-1:0] KIND_REWRITE = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -65,12 +75,12 @@ module aw_out_wr (
   output wire [AW_ID_W-1:0] m_axi_awid;
   output wire [AW_ADDR_W-1:0] m_axi_awaddr;
   output wire [AW_LEN_W-1:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awlock;
-  output wire [3:0] m_axi_awcache;
-  output wire [2:0] m_axi_awprot;
-  output wire [3:0] m_axi_awqos;
+  output wire [AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [AXI_PROT_W-1:0] m_axi_awprot;
+  output wire [AXI_QOS_W-1:0] m_axi_awqos;
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   output wire [AW_DATA_W-1:0] m_axi_wdata;
@@ -79,19 +89,19 @@ module aw_out_wr (
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   input wire [AW_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
   input wire res_aw_valid;
   output wire res_aw_ready;
-  input wire [1:0] res_aw_kind;
+  input wire [KIND_W-1:0] res_aw_kind;
   input wire [AW_ADDR_W-1:0] res_aw_addr;
   input wire [AW_BEATS_W-1:0] res_aw_beats;
   input wire res_wd_valid;
   output wire res_wd_ready;
   input wire [AW_DATA_W-1:0] res_wd_data;
   input wire [AW_REC_W-1:0] rec_data;
-  input wire [1:0] rec_lane;
+  input wire [REC_LANE_W-1:0] rec_lane;
   output wire res_b_valid;
-  output wire [1:0] res_b_kind;
+  output wire [KIND_W-1:0] res_b_kind;
   output wire res_b_err;
   input wire append_wr_valid;
   output wire out_append_wr_ready;
@@ -104,11 +114,12 @@ module aw_out_wr (
   output wire out_append_bresp_valid;
   output wire out_append_bresp_err;
 
-  localparam ORDER_W = 1 + 2 + AW_BEATS_W;
-  localparam [3:0] OUTSTANDING_MAX = AW_WR_OUTSTANDING;
-  localparam [2:0] AXI_SIZE_64B = 3'd6;
-  localparam [1:0] AXI_BURST_INCR = 2'b01;
-  localparam [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam ORDER_W = 1 + KIND_W + AW_BEATS_W;
+  localparam OUTSTANDING_W = 4;
+  localparam [OUTSTANDING_W-1:0] OUTSTANDING_MAX = AW_WR_OUTSTANDING;
+  localparam [AXI_SIZE_W-1:0] AXI_SIZE_64B = 3'd6;
+  localparam [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam [AXI_CACHE_W-1:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   // ==========================================================================
   // Address channel
@@ -118,8 +129,8 @@ module aw_out_wr (
   reg [AW_ADDR_W-1:0] awaddr_q;
   reg [AW_LEN_W-1:0] awlen_q;
   reg awappend_q;
-  reg [1:0] awkind_q;
-  reg [3:0] outstanding_q;
+  reg [KIND_W-1:0] awkind_q;
+  reg [OUTSTANDING_W-1:0] outstanding_q;
   reg append_last_q;
 
   wire kind_push_ready;
@@ -140,7 +151,7 @@ module aw_out_wr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awvalid_q     <= 1'b0;
-      outstanding_q <= 4'd0;
+      outstanding_q <= {OUTSTANDING_W{1'b0}};
       append_last_q <= 1'b0;
     end else begin
       if (aw_load) begin
@@ -149,7 +160,8 @@ module aw_out_wr (
       end else if (m_axi_awready) begin
         awvalid_q <= 1'b0;
       end
-      outstanding_q <= outstanding_q + {3'd0, aw_load} - {3'd0, b_fire};
+      outstanding_q <= outstanding_q + {{(OUTSTANDING_W - 1) {1'b0}}, aw_load} -
+          {{(OUTSTANDING_W - 1) {1'b0}}, b_fire};
     end
   end
 
@@ -174,8 +186,8 @@ module aw_out_wr (
   assign m_axi_awburst       = AXI_BURST_INCR;
   assign m_axi_awlock        = 1'b0;
   assign m_axi_awcache       = AXI_CACHE_MODIFIABLE;
-  assign m_axi_awprot        = 3'd0;
-  assign m_axi_awqos         = 4'd0;
+  assign m_axi_awprot        = {AXI_PROT_W{1'b0}};
+  assign m_axi_awqos         = {AXI_QOS_W{1'b0}};
 
   // ==========================================================================
   // Write data in address order
@@ -191,12 +203,12 @@ module aw_out_wr (
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // Queue levels are read by the bound checker only
-  wire [3:0] order_count;
-  wire [3:0] kind_count;
+  wire [OUTSTANDING_W-1:0] order_count;
+  wire [OUTSTANDING_W-1:0] kind_count;
   // verilator lint_on UNUSEDSIGNAL
   wire [ORDER_W-1:0] order_head;
   wire order_append = order_head[ORDER_W-1];
-  wire [1:0] order_kind = order_head[AW_BEATS_W+:2];
+  wire [KIND_W-1:0] order_kind = order_head[AW_BEATS_W+:KIND_W];
   wire [AW_BEATS_W-1:0] order_beats = order_head[AW_BEATS_W-1:0];
 
   reg [AW_BEATS_W-1:0] beat_q;
@@ -291,16 +303,16 @@ module aw_out_wr (
   reg append_b_err_q;
   reg res_b_q;
   reg res_b_err_q;
-  reg [1:0] res_b_kind_q;
+  reg [KIND_W-1:0] res_b_kind_q;
 
   wire b_error = (m_axi_bresp == AW_RESP_SLVERR) || (m_axi_bresp == AW_RESP_DECERR);
   wire b_append = b_fire && (m_axi_bid == AW_WID_APPEND);
   wire b_result = b_fire && (m_axi_bid != AW_WID_APPEND);
-  wire [1:0] kind_head;
+  wire [KIND_W-1:0] kind_head;
   wire kind_valid;
 
   aw_lib_fifo #(
-      .WIDTH(2),
+      .WIDTH(KIND_W),
       .DEPTH(AW_WR_OUTSTANDING)
   ) u_kind (
       .clk       (clk),
