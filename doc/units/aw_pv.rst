@@ -68,11 +68,11 @@ The passes are listed below.
      - Cycles
      - Work
    * - Merge
-     - 72
+     - 74
      - Reads word ``{ctx, row, chunk}`` of the accumulator store for 64
        cycles. Each word is registered, multiplied by alpha of its row and
        added to its page sum (32 FP32 multipliers and adders), and written
-       back into the snapshot 8 cycles after its read. Skipped on the job's
+       back into the snapshot 10 cycles after its read. Skipped on the job's
        first page.
    * - Drain
      - 64
@@ -80,7 +80,13 @@ The passes are listed below.
        streams it to aw_out on ``pv_out_*`` in row-major order, one word per
        accepted cycle.
 
-A page therefore occupies the merge for about 137 cycles, well inside the 256
+The merge multipliers are the library's split form (5 cycles), which forms
+the product in eight 12 x 6 pieces and joins them over two more cycles. It
+gives the same bits as the plain form and keeps every carry chain of a stage
+near 24 bits, so the 32 lanes meet the clock behind the wide fan-out of
+alpha.
+
+A page therefore occupies the merge for about 139 cycles, well inside the 256
 cycles of the next page, and a page takes about 270 cycles in the array
 including the header turnaround. A stalled final stream holds the snapshot,
 which in turn holds the next page in the ring and then stops the weight

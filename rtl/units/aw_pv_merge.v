@@ -39,9 +39,11 @@ module aw_pv_merge (
   localparam LANES = 32;
   localparam WORDS = 64;
   localparam WORD_W = 6;
+  localparam CHUNK_W = 2;
+  localparam STATE_W = 2;
   localparam CAPTURE_W = AW_ROWS * LANES * AW_FP_W;
   // Read issue to write-back: store read, operand register, multiply, add
-  localparam MERGE_DEPTH = 1 + 1 + AW_LAT_FMUL + AW_LAT_FADD;
+  localparam MERGE_DEPTH = 1 + 1 + AW_LAT_FMUL_SPLIT + AW_LAT_FADD;
 
   input wire clk;
   input wire rst_n;
@@ -49,7 +51,7 @@ module aw_pv_merge (
   input wire capture_valid;
   input wire capture_start;
   input wire capture_done;
-  input wire [1:0] capture_chunk;
+  input wire [CHUNK_W-1:0] capture_chunk;
   input wire [CAPTURE_W-1:0] capture_data;
   input wire [AW_CTX_W-1:0] page_ctx;
   input wire page_first;
@@ -66,18 +68,18 @@ module aw_pv_merge (
   input wire out_pv_ready;
   output wire [AW_CTX_W-1:0] pv_out_ctx;
   output wire [AW_ROW_W-1:0] pv_out_row;
-  output wire [1:0] pv_out_chunk;
+  output wire [CHUNK_W-1:0] pv_out_chunk;
   output wire [AW_ACC_W-1:0] pv_out_data;
   output wire pv_out_last;
   output wire [AW_ROW_FP_W-1:0] pv_out_m;
   output wire [AW_ROW_FP_W-1:0] pv_out_l;
 
   // ---- States ----
-  localparam [1:0] ST_FREE = 2'd0;
-  localparam [1:0] ST_MERGE = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [STATE_W-1:0] ST_FREE = 2'd0;
+  localparam [STATE_W-1:0] ST_MERGE = 2'd1;
+  localparam [STATE_W-1:0] ST_DRAIN = 2'd2;
 
-  reg [1:0] state_q;
+  reg [STATE_W-1:0] state_q;
 
   // ==========================================================================
   // Page information
@@ -165,7 +167,7 @@ module aw_pv_merge (
   reg [AW_ACC_W-1:0] old_s2_q;
 
   always @(posedge clk) begin
-    alpha_s1_q <= info_alpha_q[read_count_q[WORD_W-1:2]*AW_FP_W+:AW_FP_W];
+    alpha_s1_q <= info_alpha_q[read_count_q[WORD_W-1:CHUNK_W]*AW_FP_W+:AW_FP_W];
     alpha_s2_q <= alpha_s1_q;
     old_s2_q   <= sched_acc_rdata;
   end
@@ -176,7 +178,9 @@ module aw_pv_merge (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [AW_FP_W-1:0] scaled;
 
-      aw_fp_mul u_mul (
+      aw_fp_mul #(
+          .SPLIT(1)
+      ) u_mul (
           .clk    (clk),
           .a      (alpha_s2_q),
           .b      (old_s2_q[lane*AW_FP_W+:AW_FP_W]),
@@ -194,7 +198,7 @@ module aw_pv_merge (
 
   // The page sum is fetched one stage before the adder, when its word is
   // tagged at the multiplier output.
-  localparam SUM_STAGE = 2 + AW_LAT_FMUL - 1;
+  localparam SUM_STAGE = 2 + AW_LAT_FMUL_SPLIT - 1;
 
   assign writeback      = tag_valid_q[MERGE_DEPTH];
   assign writeback_word = tag_word_q[MERGE_DEPTH];
@@ -277,8 +281,8 @@ module aw_pv_merge (
 
   assign pv_out_valid = out_valid_q && info_last_q;
   assign pv_out_ctx = info_ctx_q;
-  assign pv_out_row = out_word_q[WORD_W-1:2];
-  assign pv_out_chunk = out_word_q[1:0];
+  assign pv_out_row = out_word_q[WORD_W-1:CHUNK_W];
+  assign pv_out_chunk = out_word_q[CHUNK_W-1:0];
   assign pv_out_data = word_q;
   assign pv_out_last = (out_word_q == {WORD_W{1'b1}});
   assign pv_out_m = info_m_q;
