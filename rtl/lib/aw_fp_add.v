@@ -23,7 +23,6 @@ module aw_fp_add (
   localparam SIGN_BIT = AW_FP32_W - 1;
   localparam EXP_LSB = AW_FP32_FRAC_W;
   localparam EXP_SUM_W = AW_FP32_EXP_W + 2;
-  localparam FRAC_LOW_W = AW_FP32_FRAC_W / 2;
   localparam SHIFT_W = 5;
   localparam LEAD_W = 5;
 
@@ -44,19 +43,7 @@ module aw_fp_add (
 
   wire [SIGN_BIT-1:0] magnitude_a = zero_a ? {SIGN_BIT{1'b0}} : a[SIGN_BIT-1:0];
   wire [SIGN_BIT-1:0] magnitude_b = zero_b ? {SIGN_BIT{1'b0}} : b[SIGN_BIT-1:0];
-
-  // The magnitudes are compared in three short parts, exponent and two
-  // fraction halves, rather than as one 31-bit compare, whose carry chain
-  // does not fit the stage in front of the operand select.
-  wire [AW_FP32_FRAC_W-1:0] compare_a = magnitude_a[AW_FP32_FRAC_W-1:0];
-  wire [AW_FP32_FRAC_W-1:0] compare_b = magnitude_b[AW_FP32_FRAC_W-1:0];
-  wire exponent_greater = exponent_a > exponent_b;
-  wire exponent_equal = exponent_a == exponent_b;
-  wire high_greater = compare_a[AW_FP32_FRAC_W-1:FRAC_LOW_W] > compare_b[AW_FP32_FRAC_W-1:FRAC_LOW_W];
-  wire high_equal = compare_a[AW_FP32_FRAC_W-1:FRAC_LOW_W] == compare_b[AW_FP32_FRAC_W-1:FRAC_LOW_W];
-  wire low_not_less = compare_a[FRAC_LOW_W-1:0] >= compare_b[FRAC_LOW_W-1:0];
-  wire a_larger = exponent_greater | (exponent_equal & (high_greater | (high_equal & low_not_less)));
-
+  wire a_larger = magnitude_a >= magnitude_b;
   wire [SIGN_BIT-1:0] larger = a_larger ? magnitude_a : magnitude_b;
   wire [SIGN_BIT-1:0] smaller = a_larger ? magnitude_b : magnitude_a;
 
@@ -71,31 +58,10 @@ module aw_fp_add (
       gap_b_over_a[SHIFT_W-1:0];
   wire [SHIFT_W-1:0] shift = a_larger ? shift_a_over_b : shift_b_over_a;
 
-  // The sticky bit of the alignment collects the bits of the smaller
-  // mantissa that fall below the round bit, those with index up to
-  // shift - 3. It is formed here for both orders beside the compare, which
-  // keeps it off the adder's carry-in in stage 2 and takes its masks off the
-  // fan-out of the registered shift.
-  function sticky_of;
-    input [MANT_W-1:0] mantissa;
-    input [SHIFT_W-1:0] amount;
-    integer k;
-    begin
-      sticky_of = 1'b0;
-      for (k = 0; k < MANT_W; k = k + 1) begin
-        if ({1'b0, amount} >= k[SHIFT_W:0] + GRS_W[SHIFT_W:0]) sticky_of = sticky_of | mantissa[k];
-      end
-    end
-  endfunction
-
-  wire sticky_b_smaller = sticky_of({~zero_b, magnitude_b[AW_FP32_FRAC_W-1:0]}, shift_a_over_b);
-  wire sticky_a_smaller = sticky_of({~zero_a, magnitude_a[AW_FP32_FRAC_W-1:0]}, shift_b_over_a);
-
   reg [AW_FP32_EXP_W-1:0] exponent_s1;
   reg [MANT_W-1:0] larger_s1;
   reg [MANT_W-1:0] smaller_s1;
   reg [SHIFT_W-1:0] shift_s1;
-  reg sticky_s1;
   reg sign_s1;
   reg subtract_s1;
   reg nan_s1;
@@ -108,7 +74,6 @@ module aw_fp_add (
     larger_s1    <= {|larger[EXP_LSB+:AW_FP32_EXP_W], larger[AW_FP32_FRAC_W-1:0]};
     smaller_s1   <= {|smaller[EXP_LSB+:AW_FP32_EXP_W], smaller[AW_FP32_FRAC_W-1:0]};
     shift_s1     <= shift;
-    sticky_s1    <= a_larger ? sticky_b_smaller : sticky_a_smaller;
     sign_s1      <= a_larger ? a[SIGN_BIT] : b[SIGN_BIT];
     subtract_s1  <= subtract;
     nan_s1       <= nan_a | nan_b | (inf_a & inf_b & subtract);
@@ -122,9 +87,22 @@ module aw_fp_add (
   // Stage 2 : align and add
   // ==========================================================================
   // Only the bits that stay at or above the round bit go through the
-  // shifter, and the sticky bit from stage 1 takes the place below them.
+  // shifter. The sticky bit collects the others, those with index up to
+  // shift - 3, straight from the unshifted operand by a mask, because it
+  // feeds the carry-in end of the adder and must not wait for the shifter.
   wire [MANT_W+1:0] smaller_top = {smaller_s1, 2'b00} >> shift_s1;
-  wire [SUM_W-1:0] aligned = {smaller_top, sticky_s1};
+  wire [MANT_W-1:0] sticky_mask;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < MANT_W; bit_index = bit_index + 1) begin : g_sticky
+      localparam [SHIFT_W:0] FIRST_SHIFT = bit_index + GRS_W;
+      assign sticky_mask[bit_index] = {1'b0, shift_s1} >= FIRST_SHIFT;
+    end
+  endgenerate
+
+  wire sticky_in = |(smaller_s1 & sticky_mask);
+  wire [SUM_W-1:0] aligned = {smaller_top, sticky_in};
   wire [SUM_W-1:0] larger_ext = {larger_s1, {GRS_W{1'b0}}};
   wire [SUM_W:0] raw_sum = subtract_s1 ? {1'b0, larger_ext} - {1'b0, aligned} :
                                          {1'b0, larger_ext} + {1'b0, aligned};
