@@ -23,8 +23,10 @@ missed figures.
    * - single_bit_full (-B16)
      - make long
      - One visited page behind a 256-bit summary with every bit set takes
-       2,036 cycles from doorbell to record against the budget of 2,020 for
-       P = 1. The -I8 run meets its budget. Two changes were made to close
+       2,049 cycles from doorbell to record against the budget of 2,020 for
+       P = 1 (2,036 before the arithmetic of aw_out and of aw_pv's merge
+       was pipelined for 400 MHz). The -I8 run meets its budget with 1,929
+       cycles. Two changes were made to close
        it: the query page's block-table line is read at the start of every
        job, and the summary scan follows the leaf lines as they arrive. The
        remaining time is the round trip of the 32 leaf lines ahead of the
@@ -70,16 +72,28 @@ The points below are known weaknesses that no failing test shows.
        A third score bank would remove the wait.
    * - Timing at 400 MHz
      - make synth meets 2.5 ns at the slow corner by synthesis' estimate of
-       the layout in both variants (31 ps to spare in -B16, 77 ps in -I8),
-       but its timing of the unbuffered netlist with ideal clocks misses:
-       worst slack -169 ps with 481 failing endpoints in -B16, and -244 ps
-       with 261 in -I8. Three restructurings of the FP32 adder brought the
-       -B16 figures from -271 ps and 15,809 endpoints to these. The
-       remaining paths are mostly in the first stage of the FP32
-       multipliers of aw_out, aw_pv's merge and aw_smax (-I8 weights), and
-       in aw_out's reciprocal and log2. Only timing
-       after place and route can settle which figure holds, and it has not
-       been run.
+       the layout in both variants (9 ps to spare in -B16, 22 ps in -I8),
+       but its timing of the unbuffered netlist with ideal clocks misses.
+       The worst slack is -248 ps with 612 failing endpoints in -B16, and
+       -223 ps with 579 in -I8 (-169 ps at 481 and -244 ps at 261 before
+       the changes below). The multipliers, reciprocal and log2 of aw_out
+       and the multipliers of aw_pv's merge were pipelined further and no
+       longer fail, and the FP32 multiplier rounds both normalizations side
+       by side. About three quarters of the failing endpoints of -B16 and
+       nearly half of those of -I8 are now in stage 2 of the FP32 adder
+       (alignment and sum), in aw_pv's array and merge, aw_qk's trees and
+       aw_out's log-sum-exp adder. Its smallest form, a ripple-carry sum behind a shift
+       register with some 30 loads, meets the estimate but not the
+       unbuffered timing. A carry-select sum and a sticky bit formed in
+       stage 1 were tried there, and both raised the failing count,
+       because synthesis spent the room they gave on smaller adders, so
+       they were taken back. The worst paths lie in aw_qk (scale
+       multipliers), aw_smax (info_same_q, the exp2 products and the
+       rescale and -I8 weight multipliers) and aw_mask (glb_cand_s1 and
+       the bitmap rank). Between runs, changes elsewhere in the design
+       move these figures by tens of picoseconds and by hundreds of
+       endpoints. Only timing after place and route can settle which
+       figure holds, and it has not been run.
 
 3. Checks not run or not complete
 =================================
@@ -101,6 +115,10 @@ only in part.
      - make long was not run as one command. Each of its six runs was run
        on its own: two_level_full and max_rise_1000 pass in both variants,
        and single_bit_full passes in -I8 and fails in -B16 as listed above.
+       The two_level_full and max_rise_1000 figures of the README date from
+       before the pipelining of aw_out and aw_pv's merge for 400 MHz, which
+       added 11 to 15 cycles per job in the latency tests, and were not
+       measured again. single_bit_full was run again after it.
    * - Formal proofs
      - The mask order proofs are bounded (depth 25, and depth 22 across
        three bitmap groups). The buffer ownership and mask credit proofs
