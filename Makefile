@@ -325,6 +325,85 @@ synth-unit: FORCE
 	@grep -E '$(SYN_PATH_LINE)' $(UNIT_OUT)/log
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(UNIT_OUT)/log
 
+# ---- Place and route ----
+# One unit or sub-block per run, from syn/config.mk and syn/aw_unit.sdc.
+# UNIT names the top module (aw_csr, or a sub-block such as aw_qk_row),
+# PNR_PARAMS its parameter overrides as NAME=VALUE words, and PNR_TAG the
+# run folder. A run passes only with every check of syn/check_layout.py
+# met and the routed netlist proved equal to the RTL.
+PNR_PARAMS  ?= VARIANT=$(VARIANT)
+PNR_TAG     ?= $(UNIT)$(subst $(space),,$(foreach override,$(PNR_PARAMS),_$(subst =,,$(override))))
+PNR_CORES   ?= 4
+PNR_TIMEOUT ?= 5400
+PNR_OUT      = $(abspath $(BUILD))/pnr/$(PNR_TAG)
+PNR_FILES    = $(sort $(wildcard rtl/lib/*.v rtl/units/*.v))
+PNR_CONFIG  := syn/config.mk
+PNR_HOOKS   := syn/layout_report.tcl
+PNR_RESULTS  = $(PNR_OUT)/flow/results/asap7/$(UNIT)/base
+PNR_REPORTS  = $(PNR_OUT)/flow/reports/asap7/$(UNIT)/base
+PNR_LOGS     = $(PNR_OUT)/flow/logs/asap7/$(UNIT)/base
+empty       :=
+space       := $(empty) $(empty)
+
+.PHONY: pnr pnr-synth pnr-flow pnr-equiv
+
+pnr: $(PNR_OUT)/equiv/result
+	@$(PYTHON) syn/check_layout.py --unit $(UNIT) --size '$(PNR_PARAMS)' \
+	    --reports $(PNR_REPORTS) --equiv $(PNR_OUT)/equiv \
+	    --seconds $(PNR_OUT)/synth/seconds $(PNR_OUT)/flow/seconds \
+	    --figures $(PNR_OUT)/figures.txt
+
+# Unit synthesis, with the inner stages kept for the proof
+pnr-synth: $(PNR_OUT)/synth/$(UNIT).v
+
+$(PNR_OUT)/synth/$(UNIT).v: $(PNR_FILES) $(UNIT_SDC)
+	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "synth  $(UNIT) $(PNR_PARAMS)"
+	@start=$$(date +%s); \
+	$(call pnr_synth_run,$(PNR_FILES),rtl/include,$(UNIT),$(PNR_PARAMS),$(UNIT_SDC),$(@D)) \
+	    > $(@D)/log 2>&1 || { tail -n 20 $(@D)/log; rm -f $@; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds
+	@grep -E '$(SYN_SUMMARY)\]' $(@D)/log
+	@! grep -E '$(SYN_FAIL_PATTERN)' $(@D)/log || { rm -f $@; exit 1; }
+
+# The stock flow from the netlist to the final report. The flow's own
+# make must not see this make's variables, so MAKEFLAGS is cleared.
+pnr-flow: $(PNR_RESULTS)/6_final.v
+
+$(PNR_RESULTS)/6_final.v: $(PNR_OUT)/synth/$(UNIT).v $(PNR_CONFIG) $(PNR_HOOKS) $(UNIT_SDC)
+	@rm -rf $(PNR_OUT)/flow; mkdir -p $(PNR_OUT)/flow
+	@echo "layout $(UNIT) on $(PNR_CORES) cores, log in $(PNR_OUT)/flow/log"
+	@start=$$(date +%s); rc=0; \
+	MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) -f $${FLOW_HOME}/Makefile \
+	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_OUT)/flow \
+	    AW_UNIT=$(UNIT) AW_NETLIST=$< NUM_CORES=$(PNR_CORES) $(PNR_TOOL_VARS) \
+	    finish > $(PNR_OUT)/flow/log 2>&1 || rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/flow/seconds; \
+	if [ $$rc != 0 ]; then tail -n 30 $(PNR_OUT)/flow/log; rm -f $@; exit 1; fi
+
+# Equivalence of the routed netlist with the RTL. The result file holds
+# the exit code of the reference or of the proof, and is judged with the
+# layout's reports by make pnr.
+pnr-equiv: $(PNR_OUT)/equiv/result
+	@echo "exit code $$(cat $<)"; grep -qx 0 $<
+
+$(PNR_OUT)/equiv/result: $(PNR_RESULTS)/6_final.v
+	@rm -rf $(@D); mkdir -p $(@D)/in
+	@echo "equiv  $(UNIT) routed netlist against the RTL"
+	@start=$$(date +%s); rc=0; \
+	$(call eq_ref_run,$(PNR_FILES),rtl/include,$(UNIT),$(PNR_PARAMS),$(@D)/in/ref.v) \
+	    > $(@D)/ref.log 2>&1 || rc=$$?; \
+	if [ $$rc = 0 ]; then \
+	  cp $< $(@D)/in/routed.v; \
+	  cp -r $(PNR_OUT)/synth/stages $(@D)/in/stages; \
+	  $(call eq_job,$(UNIT),$(EQ_CELL_LIBS)) > $(@D)/job.yaml; \
+	  ( $(call eq_run,$(@D)) ) > $(@D)/log 2>&1 || rc=$$?; \
+	fi; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
+	echo $$rc > $@
+
 clean:
 	rm -rf $(BUILD)
 

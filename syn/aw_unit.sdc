@@ -15,7 +15,12 @@ set_clock_uncertainty -hold  20 [get_clocks clk]
 # Most unit ports meet another unit rather than a pad. A signal that is
 # launched by a register and passes a little logic in the sending unit
 # arrives at about 30% of the period, and the receiving unit must leave the
-# same share to the sender's output logic.
+# same share to the sender's output logic. The early input arrival of 50 ps
+# is the clock-to-output time of the neighbour's register with no logic
+# behind it. The early output requirement of 0 ps models a neighbour that
+# registers the port at once, with no hold time beyond the uncertainty.
+# Sub-blocks laid out alone (aw_qk_row, for example) take the same budgets,
+# because their ports meet registers of the unit around them.
 set input_max  [expr {0.30 * $clock_period}]
 set input_min  50
 set output_max [expr {0.30 * $clock_period}]

@@ -1,18 +1,21 @@
 # ============================================================================
-# config.mk : Layout settings on ASAP7
+# config.mk : Layout settings for one unit on ASAP7
 # ============================================================================
 
 AW_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-AW_VARIANT ?= aw_attn_b16
+AW_UNIT    ?= aw_csr
+AW_NETLIST ?=
 
 # ---- Design ----
-export DESIGN_NAME          = $(AW_VARIANT)
-export DESIGN_NICKNAME      = $(AW_VARIANT)
+# The netlist comes from the unit synthesis of make pnr. The sources are
+# listed for the flow's own checks only.
+export DESIGN_NAME          = $(AW_UNIT)
+export DESIGN_NICKNAME      = $(AW_UNIT)
 export PLATFORM             = asap7
-export VERILOG_FILES        = $(addprefix $(AW_ROOT)/, \
-    $(shell grep -v -e '^+' -e '^//' -e '^$$' -e 'rtl/lib/macros/' $(AW_ROOT)/rtl/$(AW_VARIANT).f))
+export VERILOG_FILES        = $(sort $(wildcard $(AW_ROOT)/rtl/lib/*.v $(AW_ROOT)/rtl/units/*.v))
 export VERILOG_INCLUDE_DIRS = $(AW_ROOT)/rtl/include
-export SDC_FILE             = $(AW_ROOT)/syn/aw_attn.sdc
+export SYNTH_NETLIST_FILES  = $(AW_NETLIST)
+export SDC_FILE             = $(AW_ROOT)/syn/aw_unit.sdc
 
 # ---- Corners ----
 export CORNER       = WC
@@ -30,5 +33,12 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ---- Floorplan and placement ----
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+
+# ---- Timing repair ----
+# Every endpoint is repaired, not only the worst share of them
+export TNS_END_PERCENT = 100
+
+# ---- Reports ----
+export POST_FINAL_REPORT_TCL = $(AW_ROOT)/syn/layout_report.tcl
