@@ -132,8 +132,12 @@ pnr_synth_run = $(GATESYN) --run-record $(6)/run.json -e \
     'report_cell_usage' \
     'report_results'
 
-# The stock flow runs every OpenROAD step in the router instead
-PNR_TOOL_VARS = OPENROAD_EXE=$(LAYPNR_EXE)
+# The stock flow runs every OpenROAD step in the router instead. A hook
+# after the floorplan has the router keep the virtual port clock of the
+# unit SDC at the arrival of the unit's own clock tree, at each step and
+# corner. The stock flow has no variable for this.
+PNR_TOOL_HOOKS := tools/align_ports.tcl
+PNR_TOOL_VARS   = OPENROAD_EXE=$(LAYPNR_EXE) POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl)
 
 # ---- Equivalence of routed netlists ----
 # The reference is the unit's RTL as word-level cells, with the macros as
