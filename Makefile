@@ -328,17 +328,20 @@ synth-unit: FORCE
 # ---- Place and route ----
 # One unit or sub-block per run, from syn/config.mk and syn/aw_unit.sdc.
 # UNIT names the top module (aw_csr, or a sub-block such as aw_qk_row),
-# PNR_PARAMS its parameter overrides as NAME=VALUE words, and PNR_TAG the
-# run folder. A run passes only with every check of syn/check_layout.py
+# PNR_PARAMS its parameter overrides as NAME=VALUE words, PNR_FLOW_VARS
+# any flow variables set for this unit alone (CORE_UTILIZATION=20), and
+# PNR_TAG the run folder. A run passes only with every check of syn/check_layout.py
 # met and the routed netlist proved equal to the RTL.
 PNR_PARAMS  ?= VARIANT=$(VARIANT)
 PNR_TAG     ?= $(UNIT)$(subst $(space),,$(foreach override,$(PNR_PARAMS),_$(subst =,,$(override))))
+PNR_FLOW_VARS ?=
 PNR_CORES   ?= 4
 PNR_TIMEOUT ?= 5400
 PNR_OUT      = $(abspath $(BUILD))/pnr/$(PNR_TAG)
 PNR_FILES    = $(sort $(wildcard rtl/lib/*.v rtl/units/*.v))
+PNR_MODELS   = $(wildcard $(MACRO_MODELS)*.v)
 PNR_CONFIG  := syn/config.mk
-PNR_HOOKS   := syn/layout_report.tcl
+PNR_HOOKS    = syn/layout_report.tcl $(PNR_TOOL_HOOKS)
 PNR_RESULTS  = $(PNR_OUT)/flow/results/asap7/$(UNIT)/base
 PNR_REPORTS  = $(PNR_OUT)/flow/reports/asap7/$(UNIT)/base
 PNR_LOGS     = $(PNR_OUT)/flow/logs/asap7/$(UNIT)/base
@@ -379,7 +382,7 @@ $(PNR_RESULTS)/6_final.v: $(PNR_OUT)/synth/$(UNIT).v $(PNR_CONFIG) $(PNR_HOOKS) 
 	MAKEFLAGS= timeout $(PNR_TIMEOUT) $(MAKE) -f $${FLOW_HOME}/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_OUT)/flow \
 	    AW_UNIT=$(UNIT) AW_NETLIST=$< NUM_CORES=$(PNR_CORES) $(PNR_TOOL_VARS) \
-	    finish > $(PNR_OUT)/flow/log 2>&1 || rc=$$?; \
+	    $(PNR_FLOW_VARS) finish > $(PNR_OUT)/flow/log 2>&1 || rc=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/flow/seconds; \
 	if [ $$rc != 0 ]; then tail -n 30 $(PNR_OUT)/flow/log; rm -f $@; exit 1; fi
 
@@ -393,7 +396,7 @@ $(PNR_OUT)/equiv/result: $(PNR_RESULTS)/6_final.v
 	@rm -rf $(@D); mkdir -p $(@D)/in
 	@echo "equiv  $(UNIT) routed netlist against the RTL"
 	@start=$$(date +%s); rc=0; \
-	$(call eq_ref_run,$(PNR_FILES),rtl/include,$(UNIT),$(PNR_PARAMS),$(@D)/in/ref.v) \
+	$(call eq_ref_run,$(PNR_FILES) $(PNR_MODELS),rtl/include,$(UNIT),$(PNR_PARAMS),$(@D)/in/ref.v) \
 	    > $(@D)/ref.log 2>&1 || rc=$$?; \
 	if [ $$rc = 0 ]; then \
 	  cp $< $(@D)/in/routed.v; \

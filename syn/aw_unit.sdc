@@ -2,14 +2,22 @@
 # aw_unit.sdc : Clock and port budgets for one unit alone
 # ============================================================================
 
-# ---- Clock ----
+# ---- Clocks ----
 # ASAP7 libraries are in picoseconds
 set clock_period 2500
 set clock_port   clk
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold  20 [get_clocks clk]
+
+# Port delays are referenced to a virtual clock that stands for the
+# registers of the neighbouring units. The router gives it the arrival of
+# this unit's own clock tree as source latency, because the neighbours sit
+# on the same tree. With an ideal port clock instead, every input would be
+# padded for hold by the whole insertion delay.
+create_clock -name clk_ports -period $clock_period
+
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold  20 [get_clocks {clk clk_ports}]
 
 # ---- Port delays ----
 # Most unit ports meet another unit rather than a pad. A signal that is
@@ -28,10 +36,10 @@ set output_min 0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max  -clock clk_ports $data_inputs
+set_input_delay  -min $input_min  -clock clk_ports $data_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
 set_load 2.0 [all_outputs]
 
@@ -39,5 +47,8 @@ set_load 2.0 [all_outputs]
 # Inside the top, rst_n of a unit is the synchronized reset, launched by a
 # register on clk, so its few data loads are timed like any input. Its
 # asynchronous clear pins are not timed here, because the reset net is
-# buffered only in layout.
-set_false_path -from [get_ports rst_n] -to [all_registers -async_pins]
+# buffered only in layout. Sub-blocks without a reset port skip this.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port -to [all_registers -async_pins]
+}

@@ -33,8 +33,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ---- Floorplan and placement ----
+# Units with wide ports and little logic are sized by their pins, so pins
+# may take every track, and make pnr can lower the utilization.
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # ---- Timing repair ----
 # Every endpoint is repaired, not only the worst share of them
