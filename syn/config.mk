@@ -33,15 +33,19 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ---- Floorplan and placement ----
-# Units with wide ports and little logic are sized by their pins, so pins
-# may take every track, and make pnr can lower the utilization.
+# Units with wide ports and little logic are sized by their pins. make pnr
+# lowers the utilization for these (PNR_FLOW_VARS), because pins packed on
+# every track crowd the routing at the die edge.
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
-export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # ---- Timing repair ----
-# Every endpoint is repaired, not only the worst share of them
-export TNS_END_PERCENT = 100
+# Every endpoint is repaired, not only the worst share of them. Hold is
+# repaired to 10 ps before routing, because the detailed router changes
+# the wires after the last repair and can take a few ps of hold slack.
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 10
 
-# ---- Reports ----
+# ---- Hooks ----
+export POST_CTS_TCL          = $(AW_ROOT)/syn/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(AW_ROOT)/syn/layout_report.tcl
