@@ -375,7 +375,13 @@ $(PNR_OUT)/synth/$(UNIT).v: $(PNR_FILES) $(UNIT_SDC)
 # make must not see this make's variables, so MAKEFLAGS is cleared.
 pnr-flow: $(PNR_RESULTS)/6_final.v
 
-$(PNR_RESULTS)/6_final.v: $(PNR_OUT)/synth/$(UNIT).v $(PNR_CONFIG) $(PNR_HOOKS) $(UNIT_SDC)
+# The flow variables of the last run are kept, so that a change of them
+# starts the layout again.
+$(PNR_OUT)/flow-vars: FORCE
+	@mkdir -p $(@D)
+	@echo '$(PNR_FLOW_VARS)' | cmp -s - $@ || echo '$(PNR_FLOW_VARS)' > $@
+
+$(PNR_RESULTS)/6_final.v: $(PNR_OUT)/synth/$(UNIT).v $(PNR_OUT)/flow-vars $(PNR_CONFIG) $(PNR_HOOKS) $(UNIT_SDC)
 	@rm -rf $(PNR_OUT)/flow; mkdir -p $(PNR_OUT)/flow
 	@echo "layout $(UNIT) on $(PNR_CORES) cores, log in $(PNR_OUT)/flow/log"
 	@start=$$(date +%s); rc=0; \
