@@ -77,9 +77,10 @@ The points below are known weaknesses that no failing test shows.
        -B16 figures from -271 ps and 15,809 endpoints to these. The
        remaining paths are mostly in the first stage of the FP32
        multipliers of aw_out, aw_pv's merge and aw_smax (-I8 weights), and
-       in aw_out's reciprocal and log2. Only timing
-       after place and route can settle which figure holds, and it has not
-       been run.
+       in aw_out's reciprocal and log2. After place and route every
+       module of make pnr meets 2.5 ns at both corners, aw_out and aw_smax
+       among them (README, section Layout). aw_pv_merge has not been laid
+       out, so its paths are timed only by synthesis.
 
 3. Checks not run or not complete
 =================================
@@ -94,9 +95,16 @@ only in part.
    * - Check
      - Status
    * - make pnr
-     - Not built. No layout, no routed netlist, no equivalence proof of a
-       routed netlist, and no gate-level run of the synthesized netlist
-       have been made.
+     - Every unit of -B16 was laid out, some of them as sub-blocks, and
+       the units and sizes are listed in the Layout section of the README.
+       Three parts were not laid out at any size, because they cannot be
+       reduced by a parameter: the logic of aw_qk around its rows and Q
+       registers, aw_pv_array at its full 512 lanes, and aw_pv_merge with
+       the rest of aw_pv. The row count is the localparam AW_ROWS of the
+       shared include file, and aw_pv_merge alone is 333,624 cells, most
+       of them the 65,536 register bits of its snapshot store. The -I8
+       variant was not laid out. No gate-level run of a synthesized
+       netlist has been made.
    * - Long runs
      - make long was not run as one command. Each of its six runs was run
        on its own: two_level_full and max_rise_1000 pass in both variants,

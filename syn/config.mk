@@ -33,9 +33,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ---- Floorplan and placement ----
-# Units with wide ports and little logic are sized by their pins. make pnr
-# lowers the utilization for these (PNR_FLOW_VARS), because pins packed on
-# every track crowd the routing at the die edge.
+# Modules with many ports for their size get a lower utilization and wider
+# pin spacing through PNR_FLOW_VARS of make pnr, because pins on every
+# second track crowd the routing at the die edge.
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 
