@@ -329,24 +329,23 @@ synth-unit: FORCE
 # One unit or sub-block per run, from syn/config.mk and syn/aw_unit.sdc.
 # UNIT names the top module (aw_csr, or a sub-block such as aw_qk_row),
 # PNR_PARAMS its parameter overrides as NAME=VALUE words, PNR_FLOW_VARS
-# any flow variables set for this unit alone (CORE_UTILIZATION=20), and
-# PNR_TAG the run folder. A run passes only with every check of syn/check_layout.py
-# met and the routed netlist proved equal to the RTL.
-PNR_PARAMS  ?= VARIANT=$(VARIANT)
-PNR_TAG     ?= $(UNIT)$(subst $(space),,$(foreach override,$(PNR_PARAMS),_$(subst =,,$(override))))
+# any flow variables for this module alone (CORE_UTILIZATION=35), and
+# PNR_TAG the run folder. A run passes only when syn/check_layout.py finds
+# every check met and the routed netlist proved equal to the RTL.
+PNR_PARAMS    ?= VARIANT=$(VARIANT)
+PNR_TAG       ?= $(UNIT)$(subst $(space),,$(foreach override,$(PNR_PARAMS),_$(subst =,,$(override))))
 PNR_FLOW_VARS ?=
-PNR_CORES   ?= 4
-PNR_TIMEOUT ?= 5400
-PNR_OUT      = $(abspath $(BUILD))/pnr/$(PNR_TAG)
-PNR_FILES    = $(sort $(wildcard rtl/lib/*.v rtl/units/*.v))
-PNR_MODELS   = $(wildcard $(MACRO_MODELS)*.v)
-PNR_CONFIG  := syn/config.mk
-PNR_HOOKS    = syn/layout_report.tcl syn/repair_hold.tcl $(PNR_TOOL_HOOKS)
-PNR_RESULTS  = $(PNR_OUT)/flow/results/asap7/$(UNIT)/base
-PNR_REPORTS  = $(PNR_OUT)/flow/reports/asap7/$(UNIT)/base
-PNR_LOGS     = $(PNR_OUT)/flow/logs/asap7/$(UNIT)/base
-empty       :=
-space       := $(empty) $(empty)
+PNR_CORES     ?= 4
+PNR_TIMEOUT   ?= 5400
+PNR_OUT        = $(abspath $(BUILD))/pnr/$(PNR_TAG)
+PNR_FILES      = $(sort $(wildcard rtl/lib/*.v rtl/units/*.v))
+PNR_MODELS     = $(wildcard $(MACRO_MODELS)*.v)
+PNR_CONFIG    := syn/config.mk
+PNR_HOOKS      = syn/layout_report.tcl syn/repair_hold.tcl $(PNR_TOOL_HOOKS)
+PNR_RESULTS    = $(PNR_OUT)/flow/results/asap7/$(UNIT)/base
+PNR_REPORTS    = $(PNR_OUT)/flow/reports/asap7/$(UNIT)/base
+empty         :=
+space         := $(empty) $(empty)
 
 .PHONY: pnr pnr-synth pnr-flow pnr-equiv
 
@@ -371,15 +370,15 @@ $(PNR_OUT)/synth/$(UNIT).v: $(PNR_FILES) $(UNIT_SDC)
 	@grep -E '$(SYN_SUMMARY)\]' $(@D)/log
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(@D)/log || { rm -f $@; exit 1; }
 
-# The stock flow from the netlist to the final report. The flow's own
-# make must not see this make's variables, so MAKEFLAGS is cleared.
-pnr-flow: $(PNR_RESULTS)/6_final.v
-
 # The flow variables of the last run are kept, so that a change of them
 # starts the layout again.
 $(PNR_OUT)/flow-vars: FORCE
 	@mkdir -p $(@D)
 	@echo '$(PNR_FLOW_VARS)' | cmp -s - $@ || echo '$(PNR_FLOW_VARS)' > $@
+
+# The stock flow from the netlist to the final report. The flow's own
+# make must not see this make's variables, so MAKEFLAGS is cleared.
+pnr-flow: $(PNR_RESULTS)/6_final.v
 
 $(PNR_RESULTS)/6_final.v: $(PNR_OUT)/synth/$(UNIT).v $(PNR_OUT)/flow-vars $(PNR_CONFIG) $(PNR_HOOKS) $(UNIT_SDC)
 	@rm -rf $(PNR_OUT)/flow; mkdir -p $(PNR_OUT)/flow
