@@ -137,7 +137,7 @@ pnr_synth_run = $(GATESYN) --run-record $(6)/run.json -e \
 # unit SDC at the arrival of the unit's own clock tree, at each step and
 # corner. The stock flow has no variable for this.
 PNR_TOOL_HOOKS := tools/align_ports.tcl
-PNR_TOOL_VARS   = OPENROAD_EXE=$(LAYPNR_EXE) POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl)
+PNR_TOOL_VARS   = OPENROAD_EXE=$(LAYPNR_EXE) POST_FLOORPLAN_TCL=$(abspath $(PNR_TOOL_HOOKS))
 
 # ---- Equivalence of routed netlists ----
 # The reference is the unit's RTL as word-level cells, with the macros as
@@ -154,8 +154,8 @@ EQ_COMMA       := ,
 eq_ref_run = $(GATESYN) ref --top $(3) $(foreach cell,$(MACRO_CELLS),--blackbox $(cell)) \
     -I $(2) $(foreach override,$(4),-G $(override)) --findings $(5).found -o $(5) $(1)
 
-# top, libraries; the job file goes to standard output. The
-# checker refuses inputs in its own folder, so they lie in in/ below it.
+# top, libraries; the job file goes to standard output. The checker
+# refuses inputs in its own folder, so they lie in in/ below it.
 eq_job = printf '%s\n' \
     "input_paths:" \
     "  - ['in/ref.v', 'in/ref.v.boxes']" \
