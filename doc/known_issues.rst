@@ -102,8 +102,8 @@ only in part.
        registers, aw_pv_array at its full 512 lanes, and aw_pv_merge with
        the rest of aw_pv. The row count is the localparam AW_ROWS of the
        shared include file, and aw_pv_merge alone is 333,624 cells, most
-       of them the 65,536 register bits of its snapshot store. The -I8
-       variant was not laid out. No gate-level run of a synthesized
+       of them the 65,536 register bits of its snapshot store. Of the -I8
+       variant only aw_append was laid out. No gate-level run of a synthesized
        netlist has been made.
    * - Long runs
      - make long was not run as one command. Each of its six runs was run
