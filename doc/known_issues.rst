@@ -106,8 +106,9 @@ The points below are known weaknesses that no failing test shows.
        rescale and -I8 weight multipliers) and aw_mask (glb_cand_s1 and
        the bitmap rank). Between runs, changes elsewhere in the design
        move these figures by tens of picoseconds and by hundreds of
-       endpoints. Only timing after place and route can settle which
-       figure holds, and it has not been run.
+       endpoints. Every module laid out by make pnr meets 2.5 ns at both
+       corners after place and route (README, section Layout), but
+       aw_pv_merge and aw_pv's full array have not been laid out.
        Unit by unit (make synth-unit, netlist timing, before the merge of
        the split multiplier), aw_kvbuf has 1,209 ps to spare and aw_smax
        misses by 198 ps (VARIANT=0) and 178 ps (VARIANT=1).
