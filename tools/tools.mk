@@ -121,3 +121,65 @@ GLS_FLAGS       ?= --timescale 1ns/1ps -nospecify --threads $(GLS_THREADS)
 # list, netlist, top, seed, plusargs
 gls_run = $(SIM) sim $(GLS_FLAGS) $(foreach model,$(GLS_CELL_MODELS),-v $(model)) \
     $(2) -f $(1) --top $(3) --seed $(4) $(5)
+# ---- Layout ----
+# Unit synthesis for layout: the settings of synth_unit_run, with any
+# parameter overrides, and the inner stages kept as hints for the
+# equivalence proof of the routed netlist.
+LAYPNR     ?= laypnr
+LAYPNR_EXE  = $(shell command -v $(LAYPNR))
+
+# sources, include folder, top, NAME=VALUE overrides, constraints, output folder
+pnr_synth_run = $(GATESYN) --run-record $(6)/run.json -e \
+    'read_liberty $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' \
+    'set_dont_use {$(SYN_DONT_USE)}' \
+    'read_rtl -include $(2) $(foreach override,$(4),-parameter $(override)) $(strip $(1))' \
+    'set_reset_inputs $(SYN_RESET)' \
+    'set_design_rules -same_polarity' \
+    'set_thread_count $(SYN_THREADS)' \
+    'link_design $(3)' \
+    'read_sdc $(5)' \
+    'synthesize -stages $(6)/stages' \
+    'write_netlist $(6)/$(3).v' \
+    'report_cell_usage' \
+    'report_results'
+
+# The stock flow runs every OpenROAD step in the router instead. A hook
+# after the floorplan has the router keep the virtual port clock of the
+# unit SDC at the arrival of the unit's own clock tree, at each step and
+# corner. The stock flow has no variable for this.
+PNR_TOOL_HOOKS := tools/align_ports.tcl
+PNR_TOOL_VARS   = OPENROAD_EXE=$(LAYPNR_EXE) POST_FLOORPLAN_TCL=$(abspath $(PNR_TOOL_HOOKS))
+
+# ---- Equivalence of routed netlists ----
+# The reference is the unit's RTL as word-level cells, with the macros as
+# boxes compared at their pins. Only exit code 0 is a proof: 1 is a
+# difference and 2 is no answer.
+EQCHECK        ?= eqcheck
+EQ_BUDGET_S    ?= 1800
+EQ_CELL_LIBS    = $(SYN_CELL_LIBS)
+EQ_EMPTY       :=
+EQ_SPACE       := $(EQ_EMPTY) $(EQ_EMPTY)
+EQ_COMMA       := ,
+
+# sources, include folder, top, NAME=VALUE overrides, output file
+eq_ref_run = $(GATESYN) ref --top $(3) $(foreach cell,$(MACRO_CELLS),--blackbox $(cell)) \
+    -I $(2) $(foreach override,$(4),-G $(override)) --findings $(5).found -o $(5) $(1)
+
+# top, libraries; the job file goes to standard output. The checker
+# refuses inputs in its own folder, so they lie in in/ below it.
+eq_job = printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+    "  - ['in/routed.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$(1)'" \
+    "verilog_design2_top: '$(1)'" \
+    "liberty_files: [$(subst $(EQ_SPACE),$(EQ_COMMA)$(EQ_SPACE),$(strip $(foreach lib,$(2),'$(lib)')))]" \
+    "mode: replace" \
+    "golden_x: free" \
+    "coarse_cells: true" \
+    "clock: ['clk']" \
+    "hints: ['in/stages']" \
+    "budget_wall_s: $(EQ_BUDGET_S)"
+
+# folder holding job.yaml and in/
+eq_run = cd $(1) && $(EQCHECK) --config job.yaml
