@@ -165,11 +165,20 @@ module aw_out_wr (
     end
   end
 
+  // ID and length are control outputs, so they leave reset known
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awid_q  <= {AW_ID_W{1'b0}};
+      awlen_q <= {AW_LEN_W{1'b0}};
+    end else if (aw_load) begin
+      awid_q  <= pick_append ? AW_WID_APPEND : AW_WID_RESULT;
+      awlen_q <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, load_beats - 1'b1};
+    end
+  end
+
   always @(posedge clk) begin
     if (aw_load) begin
-      awid_q   <= pick_append ? AW_WID_APPEND : AW_WID_RESULT;
-      awaddr_q <= load_addr;
-      awlen_q    <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, load_beats - 1'b1};
+      awaddr_q   <= load_addr;
       awappend_q <= pick_append;
       awkind_q   <= res_aw_kind;
     end
@@ -269,9 +278,16 @@ module aw_out_wr (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlast_q <= 1'b0;
+    end else if (w_load) begin
+      wlast_q <= beat_last;
+    end
+  end
+
   always @(posedge clk) begin
     if (w_load) begin
-      wlast_q <= beat_last;
       if (order_append) begin
         wdata_q <= append_wd_data;
         wstrb_q <= append_wd_strb;
