@@ -236,11 +236,9 @@ package aw_tb_pkg;
     bit                  kv_page        [bit [47:0]];
     bit                  kv_page_built;
 
-    // Header and the leaf lines of the summary bits up to the query page's
+    // Descriptor lines 0 to 1 + qp / 512, read whatever the header holds
     function int unsigned mask_bytes();
-      int leaves = 0;
-      if (mask.bitmap) for (int i = 0; i <= qp / 64 && i < 256; i++) leaves += mask.summary[i];
-      return leaves <= 8 ? 128 : 64 + 64 * ((leaves + 7) / 8);
+      return qp < 0 ? 128 : 64 * (2 + qp / 512);
     endfunction
   endclass
 

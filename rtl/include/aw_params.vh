@@ -88,3 +88,21 @@ localparam [31:0] AW_FP_LOG2E   = 32'h3FB8_AA3B;
 localparam [31:0] AW_FP_LN2     = 32'h3F31_7218;
 localparam AW_SAT_W           = 9;
 localparam AW_CYCLES_W        = 32;
+
+// ---- Mask unit ----
+localparam AW_MASK_LINE_W       = 6;
+localparam AW_MASK_LEAF_LINES   = 32;
+localparam AW_MASK_SLOT_W       = 5;
+localparam AW_MASK_LINE_SHIFT   = 9;
+localparam AW_MASK_GROUPS       = 256;
+localparam AW_MASK_GROUP_W      = 8;
+localparam AW_MASK_GROUP_SHIFT  = 6;
+localparam AW_MASK_BYTES        = 32;
+localparam AW_MASK_BYTE_W       = 5;
+localparam AW_MASK_BYTE_BITS    = 8;
+localparam AW_MASK_BYTE_COUNT_W = 4;
+localparam AW_MASK_LEAVES_W     = 9;
+localparam AW_MASK_RANK_W       = 8;
+localparam AW_MASK_BURSTS_W     = 3;
+localparam AW_MASK_DIL_W        = 7;
+localparam AW_BOUNDARY_SHIFT    = 12;

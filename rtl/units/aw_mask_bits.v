@@ -52,7 +52,7 @@ module aw_mask_bits (
   // the scan below records the rank of each summary group's first leaf.
   reg [255:0] summary;
   reg [255:0] leaf_nonzero;
-  reg [7:0] line0_masked;
+  reg [255:0] leaf_masked;
   reg [255:0] effective;
   reg [7:0] rank_base[0:GROUPS-1];
   reg [GROUPS-1:0] line_in;
@@ -158,19 +158,18 @@ module aw_mask_bits (
 
     if (flag_valid) begin
       leaf_nonzero[flag_line*8+:8] <= flag_any;
-      if (flag_line == 5'd0) begin
-        line0_masked <= flag_masked;
-      end
+      leaf_masked[flag_line*8+:8]  <= flag_masked;
     end
 
-    // The query page's leaf is the last one. Its flag from the header burst
-    // was taken before the leaf count was known, so it is replaced here.
+    // The query page's leaf is the last one. A line that arrived before the
+    // leaf count was known carries its unlimited flag, so it is replaced
+    // here. A line still to come is flagged on arrival.
     if (scan_valid) begin
       scan_group     <= 6'd0;
       scan_rank      <= 9'd0;
       scan_last_line <= last_rank[7:3];
-      if (scan_qbit && (scan_leaves != 9'd0) && (scan_leaves <= 9'd8)) begin
-        leaf_nonzero[last_rank] <= line0_masked[last_rank[2:0]];
+      if (scan_qbit && (scan_leaves != 9'd0) && line_in[last_rank[7:3]]) begin
+        leaf_nonzero[last_rank] <= leaf_masked[last_rank];
       end
     end else if (scan_step) begin
       rank_base[group_next] <= scan_rank[7:0];

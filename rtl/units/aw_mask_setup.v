@@ -64,9 +64,19 @@ module aw_mask_setup (
 
   localparam CTX = AW_CTX_NUM;
   localparam GLOBALS = AW_MH_GLOBALS;
-  localparam LINE_W = 6;
-  localparam [LINE_W-1:0] FIRST_LEAF_READ = 6'd2;
-  localparam [AW_BEATS_W-1:0] HEADER_BEATS = 5'd2;
+  localparam LINE_W = AW_MASK_LINE_W;
+  localparam SLOT_W = AW_MASK_SLOT_W;
+  localparam SLOTS = AW_MASK_LEAF_LINES;
+  localparam LEAVES_W = AW_MASK_LEAVES_W;
+  localparam GROUP_W = AW_MASK_GROUP_W;
+  localparam GROUP_SHIFT = AW_MASK_GROUP_SHIFT;
+  localparam BYTES = AW_MASK_BYTES;
+  localparam BYTE_BITS = AW_MASK_BYTE_BITS;
+  localparam COUNT_W = AW_MASK_BYTE_COUNT_W;
+  localparam LEAF_SLOTS = AW_MH_LEAVES_PER_BEAT;
+  localparam LEAF_SLOT_W = 3;
+  localparam BURSTS_W = AW_MASK_BURSTS_W;
+  localparam BOUNDARY_BEATS = 1 << (AW_BOUNDARY_SHIFT - AW_BEAT_SHIFT);
   localparam [AW_RANK_W-1:0] RANK_HEADER = {AW_PH_MASK, {(AW_IDX_W) {1'b0}}, AW_STEP_XLATE};
   localparam [AW_RANK_W-1:0] RANK_LEAVES = {
     AW_PH_MASK, {{(AW_IDX_W - 1) {1'b0}}, 1'b1}, AW_STEP_XLATE
@@ -111,27 +121,27 @@ module aw_mask_setup (
   output reg [AW_RANK_W-1:0] mask_err_rank;
   output wire [CTX-1:0] cfg_valid;
   output wire cfg_win_en;
-  output wire [7:0] cfg_window;
-  output wire [6:0] cfg_dil_n;
-  output wire [6:0] cfg_dil_d;
-  output wire [3:0] cfg_globals_n;
+  output wire [AW_MH_W_W-1:0] cfg_window;
+  output wire [AW_MASK_DIL_W-1:0] cfg_dil_n;
+  output wire [AW_MASK_DIL_W-1:0] cfg_dil_d;
+  output wire [AW_MH_G_W-1:0] cfg_globals_n;
   output wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
   output wire load_valid;
   output wire [AW_CTX_W-1:0] load_ctx;
-  output wire [255:0] load_summary;
+  output wire [AW_MH_SUMMARY_W-1:0] load_summary;
   output wire flag_valid;
   output wire [AW_CTX_W-1:0] flag_ctx;
-  output wire [4:0] flag_line;
-  output reg [7:0] flag_any;
-  output reg [7:0] flag_masked;
+  output wire [SLOT_W-1:0] flag_line;
+  output reg [LEAF_SLOTS-1:0] flag_any;
+  output reg [LEAF_SLOTS-1:0] flag_masked;
   output reg scan_valid;
   output reg [AW_CTX_W-1:0] scan_ctx;
-  output reg [8:0] scan_leaves;
+  output reg [LEAVES_W-1:0] scan_leaves;
   output reg scan_qbit;
   input wire [CTX-1:0] scan_done;
   output wire store_valid;
   output wire [AW_CTX_W-1:0] store_ctx;
-  output wire [4:0] store_line;
+  output wire [SLOT_W-1:0] store_line;
   output wire [AW_DATA_W-1:0] store_data;
   output wire [CTX-1:0] setup_done;
   output wire [CTX-1:0] busy;
@@ -140,23 +150,28 @@ module aw_mask_setup (
   reg [ST_W-1:0] state[0:CTX-1];
   reg [AW_ADDR_W-1:0] base[0:CTX-1];
   reg [CTX-1:0] urgent;
-  reg [7:0] query_group[0:CTX-1];
+  reg [GROUP_W-1:0] query_group[0:CTX-1];
   reg [AW_LEAF_W-1:0] query_mask[0:CTX-1];
-  reg [CTX-1:0] header_sent;
-  reg [CTX-1:0] line1_seen;
   reg [CTX-1:0] query_bit;
-  reg [8:0] leaves[0:CTX-1];
+  reg [LEAVES_W-1:0] leaves[0:CTX-1];
   reg [LINE_W-1:0] lines[0:CTX-1];
   reg [LINE_W-1:0] next_line[0:CTX-1];
-  reg [LINE_W-1:0] lines_seen[0:CTX-1];
-  reg [2:0] bursts[0:CTX-1];
+  reg [LINE_W-1:0] final_line[0:CTX-1];
+  reg [CTX-1:0] reads_open;
+  reg [SLOTS-1:0] line_ok[0:CTX-1];
+  reg [CTX-1:0] early_err;
+  reg [SLOT_W-1:0] early_slot[0:CTX-1];
+  reg [BURSTS_W-1:0] bursts[0:CTX-1];
   integer c;
 
   // ============================================================================
   // ---- Read requests ----
   // ============================================================================
-  reg [CTX-1:0] want_header;
-  reg [CTX-1:0] want_leaves;
+  // Lines 0 to 1 + qp / 512 are read from the start, before the header is
+  // known, so the leaf lines do not wait a round trip behind the header.
+  // Every line is read even after an error or an abort, because each line
+  // of the extent is read exactly once per job.
+  reg [CTX-1:0] want_read;
   reg [AW_CTX_W-1:0] rr_next;
   reg [AW_CTX_W-1:0] rr_ctx;
   reg pick;
@@ -166,22 +181,21 @@ module aw_mask_setup (
 
   always @(*) begin
     for (c = 0; c < CTX; c = c + 1) begin
-      want_header[c] = (state[c] == ST_HEADER) && !header_sent[c] && !cancel[c];
-      want_leaves[c] = (state[c] == ST_LEAVES) && (next_line[c] <= lines[c]) && !cancel[c];
+      want_read[c] = reads_open[c];
     end
     pick = 1'b0;
     pick_urgent = 1'b0;
     pick_ctx = rr_next;
     for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
       rr_ctx = rr_next + offset[AW_CTX_W-1:0];
-      if (want_header[rr_ctx] || want_leaves[rr_ctx]) begin
+      if (want_read[rr_ctx]) begin
         pick = 1'b1;
         pick_ctx = rr_ctx;
       end
     end
     for (offset = CTX - 1; offset >= 0; offset = offset - 1) begin
       rr_ctx = rr_next + offset[AW_CTX_W-1:0];
-      if ((want_header[rr_ctx] || want_leaves[rr_ctx]) && urgent[rr_ctx]) begin
+      if (want_read[rr_ctx] && urgent[rr_ctx]) begin
         pick_urgent = 1'b1;
         pick_ctx = rr_ctx;
       end
@@ -190,13 +204,16 @@ module aw_mask_setup (
 
   // ---- Burst of the picked context ----
   wire [LINE_W-1:0] pick_line = next_line[pick_ctx];
-  wire [AW_ADDR_W-1:0] pick_addr = want_header[pick_ctx] ? base[pick_ctx] :
-      base[pick_ctx] + {{(AW_ADDR_W - LINE_W - AW_BEAT_SHIFT) {1'b0}}, pick_line, 6'd0};
-  wire [LINE_W:0] lines_left = {1'b0, lines[pick_ctx]} - {1'b0, pick_line} + 7'd1;
-  wire [LINE_W:0] page_left = 7'd64 - {1'b0, pick_addr[11:6]};
-  wire [LINE_W:0] beats_a = (lines_left < page_left) ? lines_left : page_left;
-  wire [AW_BEATS_W-1:0] beats_b = (beats_a < 7'd16) ? beats_a[AW_BEATS_W-1:0] : 5'd16;
-  wire [AW_BEATS_W-1:0] pick_beats = want_header[pick_ctx] ? HEADER_BEATS : beats_b;
+  wire [AW_ADDR_W-1:0] pick_addr = base[pick_ctx] +
+      {{(AW_ADDR_W - LINE_W - AW_BEAT_SHIFT) {1'b0}}, pick_line, {AW_BEAT_SHIFT{1'b0}}};
+  wire [LINE_W:0] lines_left = {1'b0, final_line[pick_ctx]} - {1'b0, pick_line} + 1'b1;
+  wire [LINE_W:0] boundary_left = BOUNDARY_BEATS[LINE_W:0] -
+      {1'b0, pick_addr[AW_BOUNDARY_SHIFT-1:AW_BEAT_SHIFT]};
+  wire [LINE_W:0] beats_fit = (lines_left < boundary_left) ? lines_left : boundary_left;
+  wire [AW_BEATS_W-1:0] pick_beats = (beats_fit < AW_BURST_BEATS[LINE_W:0]) ?
+      beats_fit[AW_BEATS_W-1:0] : AW_BURST_BEATS[AW_BEATS_W-1:0];
+  wire [LINE_W:0] pick_after = {1'b0, pick_line} + {{(LINE_W + 1 - AW_BEATS_W) {1'b0}}, pick_beats};
+  wire pick_final = pick_after > {1'b0, final_line[pick_ctx]};
   wire load_request = pick && (!mask_rd_valid || fetch_rd_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -221,7 +238,7 @@ module aw_mask_setup (
       mask_rd_beats  <= pick_beats;
       mask_rd_ctx    <= pick_ctx;
       mask_rd_urgent <= urgent[pick_ctx];
-      mask_rd_user   <= want_header[pick_ctx] ? {AW_USER_W{1'b0}} : {2'b00, pick_line};
+      mask_rd_user   <= {{(AW_USER_W - LINE_W) {1'b0}}, pick_line};
     end
   end
 
@@ -230,7 +247,7 @@ module aw_mask_setup (
   // ============================================================================
   reg b1_valid;
   reg [AW_CTX_W-1:0] b1_ctx;
-  reg [7:0] b1_line;
+  reg [AW_USER_W-1:0] b1_line;
   reg b1_err;
   reg b1_last;
   reg [AW_DATA_W-1:0] b1_data;
@@ -246,7 +263,7 @@ module aw_mask_setup (
   always @(posedge clk) begin
     if (fetch_rd_valid) begin
       b1_ctx  <= fetch_rd_ctx;
-      b1_line <= fetch_rd_user + {4'd0, fetch_rd_beat};
+      b1_line <= fetch_rd_user + {{(AW_USER_W - AW_BEAT_IDX_W) {1'b0}}, fetch_rd_beat};
       b1_err  <= fetch_rd_err;
       b1_last <= fetch_rd_last;
       b1_data <= fetch_rd_data;
@@ -254,8 +271,8 @@ module aw_mask_setup (
   end
 
   wire b1_live = b1_valid && ((state[b1_ctx] == ST_HEADER) || (state[b1_ctx] == ST_LEAVES));
-  wire b1_header = b1_line == 8'd0;
-  wire [4:0] b1_slot = b1_line[4:0] - 5'd1;
+  wire b1_header = b1_line == {AW_USER_W{1'b0}};
+  wire [SLOT_W-1:0] b1_slot = b1_line[SLOT_W-1:0] - 1'b1;
 
   // ---- Leaf line into the store ----
   assign store_valid = b1_live && !b1_header && !b1_err;
@@ -264,19 +281,21 @@ module aw_mask_setup (
   assign store_data  = b1_data;
 
   // ---- Leaf flags ----
-  // Only the query page's leaf is limited to pages up to qp. It is the last
-  // leaf, with rank leaves - 1.
-  wire [8:0] b1_last_rank = leaves[b1_ctx] - 9'd1;
-  reg [7:0] b1_rank;
+  // Only the query page's leaf, the last one, is limited to pages up to qp.
+  // A line that arrives before the header has its flags taken unlimited,
+  // and the scan replaces the last leaf's flag when it starts.
+  wire b1_known = state[b1_ctx] == ST_LEAVES;
+  wire [LEAVES_W-1:0] b1_last_rank = leaves[b1_ctx] - 1'b1;
+  reg [AW_MASK_RANK_W-1:0] b1_rank;
   reg [AW_LEAF_W-1:0] b1_word;
   integer slot;
 
   always @(*) begin
-    for (slot = 0; slot < 8; slot = slot + 1) begin
+    for (slot = 0; slot < LEAF_SLOTS; slot = slot + 1) begin
       b1_word = b1_data[slot*AW_LEAF_W+:AW_LEAF_W];
-      b1_rank = {b1_slot, slot[2:0]};
+      b1_rank = {b1_slot, slot[LEAF_SLOT_W-1:0]};
       flag_masked[slot] = |(b1_word & query_mask[b1_ctx]);
-      if ((b1_slot != 5'd0) && query_bit[b1_ctx] && ({1'b0, b1_rank} == b1_last_rank)) begin
+      if (b1_known && query_bit[b1_ctx] && ({1'b0, b1_rank} == b1_last_rank)) begin
         flag_any[slot] = flag_masked[slot];
       end else begin
         flag_any[slot] = |b1_word;
@@ -290,9 +309,9 @@ module aw_mask_setup (
 
   // ---- Header check ----
   wire [AW_DATA_W-1:0] header = b1_data;
-  wire [3:0] header_g = header[AW_MH_G_LSB+:AW_MH_G_W];
-  wire [7:0] header_n = header[AW_MH_N_LSB+:AW_MH_N_W];
-  wire [7:0] header_d = header[AW_MH_D_LSB+:AW_MH_D_W];
+  wire [AW_MH_G_W-1:0] header_g = header[AW_MH_G_LSB+:AW_MH_G_W];
+  wire [AW_MH_N_W-1:0] header_n = header[AW_MH_N_LSB+:AW_MH_N_W];
+  wire [AW_MH_D_W-1:0] header_d = header[AW_MH_D_LSB+:AW_MH_D_W];
   wire header_bitmap = header[AW_MH_BITMAP_BIT];
   reg globals_ok;
   reg [GLOBALS*AW_PAGE_W-1:0] header_globals;
@@ -312,24 +331,26 @@ module aw_mask_setup (
   wire header_ok = (header[AW_MH_RSVD0_LSB+:AW_MH_RSVD0_W] == {AW_MH_RSVD0_W{1'b0}}) &&
       (header[AW_MH_RSVD1_LSB+:AW_MH_RSVD1_W] == {AW_MH_RSVD1_W{1'b0}}) &&
       (header[AW_MH_RSVD2_LSB+:AW_MH_RSVD2_W] == {AW_MH_RSVD2_W{1'b0}}) &&
-      (header_n <= AW_MH_N_MAX[7:0]) &&
-      ((header_n == 8'd0) || ((header_d != 8'd0) && (header_d <= AW_MH_D_MAX[7:0]))) &&
-      (header_g <= AW_MH_G_MAX[3:0]) && globals_ok;
+      (header_n <= AW_MH_N_MAX[AW_MH_N_W-1:0]) &&
+      ((header_n == {AW_MH_N_W{1'b0}}) ||
+       ((header_d != {AW_MH_D_W{1'b0}}) && (header_d <= AW_MH_D_MAX[AW_MH_D_W-1:0]))) &&
+      (header_g <= AW_MH_G_MAX[AW_MH_G_W-1:0]) && globals_ok;
 
   // ---- Summary bits up to the query page and their byte counts ----
-  wire [255:0] summary_limit = {256{1'b1}} >> (8'd255 - query_group[b1_ctx]);
-  wire [255:0] header_summary = header_bitmap ?
-      (header[AW_MH_SUMMARY_LSB+:AW_MH_SUMMARY_W] & summary_limit) : 256'd0;
-  reg [127:0] byte_counts;
+  wire [AW_MH_SUMMARY_W-1:0] summary_limit = {AW_MH_SUMMARY_W{1'b1}} >>
+      ({GROUP_W{1'b1}} - query_group[b1_ctx]);
+  wire [AW_MH_SUMMARY_W-1:0] header_summary = header_bitmap ?
+      (header[AW_MH_SUMMARY_LSB+:AW_MH_SUMMARY_W] & summary_limit) : {AW_MH_SUMMARY_W{1'b0}};
+  reg [BYTES*COUNT_W-1:0] byte_counts;
   integer byte_pos;
   integer bit_pos;
 
   always @(*) begin
-    for (byte_pos = 0; byte_pos < 32; byte_pos = byte_pos + 1) begin
-      byte_counts[byte_pos*4+:4] = 4'd0;
-      for (bit_pos = 0; bit_pos < 8; bit_pos = bit_pos + 1) begin
-        byte_counts[byte_pos*4+:4] = byte_counts[byte_pos*4+:4] +
-            {3'd0, header_summary[byte_pos*8+bit_pos]};
+    for (byte_pos = 0; byte_pos < BYTES; byte_pos = byte_pos + 1) begin
+      byte_counts[byte_pos*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      for (bit_pos = 0; bit_pos < BYTE_BITS; bit_pos = bit_pos + 1) begin
+        byte_counts[byte_pos*COUNT_W+:COUNT_W] = byte_counts[byte_pos*COUNT_W+:COUNT_W] +
+            {{(COUNT_W - 1) {1'b0}}, header_summary[byte_pos*BYTE_BITS+bit_pos]};
       end
     end
   end
@@ -339,18 +360,18 @@ module aw_mask_setup (
   // ============================================================================
   reg h2_valid;
   reg [AW_CTX_W-1:0] h2_ctx;
-  reg [7:0] h2_line;
+  reg [AW_USER_W-1:0] h2_line;
   reg h2_err;
   reg h2_last;
   reg h2_ok;
   reg h2_win_en;
-  reg [7:0] h2_window;
-  reg [6:0] h2_dil_n;
-  reg [6:0] h2_dil_d;
-  reg [3:0] h2_globals_n;
+  reg [AW_MH_W_W-1:0] h2_window;
+  reg [AW_MASK_DIL_W-1:0] h2_dil_n;
+  reg [AW_MASK_DIL_W-1:0] h2_dil_d;
+  reg [AW_MH_G_W-1:0] h2_globals_n;
   reg [GLOBALS*AW_PAGE_W-1:0] h2_globals;
-  reg [255:0] h2_summary;
-  reg [127:0] h2_counts;
+  reg [AW_MH_SUMMARY_W-1:0] h2_summary;
+  reg [BYTES*COUNT_W-1:0] h2_counts;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,8 +392,8 @@ module aw_mask_setup (
       h2_ok        <= header_ok;
       h2_win_en    <= header[AW_MH_WIN_EN_BIT];
       h2_window    <= header[AW_MH_W_LSB+:AW_MH_W_W];
-      h2_dil_n     <= header_n[6:0];
-      h2_dil_d     <= header_d[6:0];
+      h2_dil_n     <= header_n[AW_MASK_DIL_W-1:0];
+      h2_dil_d     <= header_d[AW_MASK_DIL_W-1:0];
       h2_globals_n <= header_g;
       h2_globals   <= header_globals;
       h2_summary   <= header_summary;
@@ -380,23 +401,35 @@ module aw_mask_setup (
     end
   end
 
-  reg [8:0] h2_leaves;
+  reg [LEAVES_W-1:0] h2_leaves;
   integer part;
 
   always @(*) begin
-    h2_leaves = 9'd0;
-    for (part = 0; part < 32; part = part + 1) begin
-      h2_leaves = h2_leaves + {5'd0, h2_counts[part*4+:4]};
+    h2_leaves = {LEAVES_W{1'b0}};
+    for (part = 0; part < BYTES; part = part + 1) begin
+      h2_leaves = h2_leaves + {{(LEAVES_W - COUNT_W) {1'b0}}, h2_counts[part*COUNT_W+:COUNT_W]};
     end
   end
 
-  wire [LINE_W-1:0] h2_lines = h2_leaves[8:3] + {5'd0, |h2_leaves[2:0]};
+  // ---- Line classes ----
+  // A leaf line is needed when it holds a leaf of rank below the leaf count.
+  // An error on a line that arrived before the header is kept as the lowest
+  // erring line, because the needed lines are always the first ones.
+  wire [LINE_W-1:0] h2_lines = h2_leaves[LEAVES_W-1:LEAF_SLOT_W] +
+      {{(LINE_W - 1) {1'b0}}, |h2_leaves[LEAF_SLOT_W-1:0]};
   wire h2_live = h2_valid && ((state[h2_ctx] == ST_HEADER) || (state[h2_ctx] == ST_LEAVES));
-  wire h2_header = h2_line == 8'd0;
-  wire h2_header_good = h2_live && h2_header && !h2_err && h2_ok;
+  wire h2_known = state[h2_ctx] == ST_LEAVES;
+  wire h2_header = h2_line == {AW_USER_W{1'b0}};
+  wire [SLOT_W-1:0] h2_slot = h2_line[SLOT_W-1:0] - 1'b1;
+  wire h2_header_pass = h2_live && h2_header && !h2_err && h2_ok;
   wire h2_header_bad = h2_live && h2_header && (h2_err || !h2_ok);
-  wire h2_leaf_bad = h2_live && !h2_header && h2_err &&
-      ((h2_line != 8'd1) || (leaves[h2_ctx] != 9'd0));
+  wire h2_early_bad = h2_header_pass && early_err[h2_ctx] &&
+      ({1'b0, early_slot[h2_ctx]} < h2_lines);
+  wire h2_late_bad = h2_live && h2_known && !h2_header && h2_err &&
+      ({1'b0, h2_slot} < lines[h2_ctx]);
+  wire h2_early_err = h2_live && !h2_known && !h2_header && h2_err;
+  wire h2_leaf_bad = h2_early_bad || h2_late_bad;
+  wire h2_header_good = h2_header_pass && !h2_early_bad;
 
   assign cfg_win_en    = h2_win_en;
   assign cfg_window    = h2_window;
@@ -414,7 +447,7 @@ module aw_mask_setup (
       assign cfg_valid[ctx] = h2_header_good && (h2_ctx == ctx);
       assign setup_done[ctx] = state[ctx] == ST_DONE;
       assign busy[ctx] = (state[ctx] == ST_HEADER) || (state[ctx] == ST_LEAVES) ||
-          (state[ctx] == ST_SCAN) || (bursts[ctx] != 3'd0);
+          (state[ctx] == ST_SCAN) || (bursts[ctx] != {BURSTS_W{1'b0}}) || reads_open[ctx];
     end
   endgenerate
 
@@ -429,30 +462,33 @@ module aw_mask_setup (
 
   always @(posedge clk) begin
     mask_err_ctx  <= h2_ctx;
-    mask_err_code <= (h2_header && !h2_err) ? AW_ST_BADDESC : AW_ST_BUSERR;
-    mask_err_rank <= h2_header ? RANK_HEADER : RANK_LEAVES;
+    mask_err_code <= (h2_header_bad && !h2_err) ? AW_ST_BADDESC : AW_ST_BUSERR;
+    mask_err_rank <= h2_header_bad ? RANK_HEADER : RANK_LEAVES;
   end
 
   // ============================================================================
   // ---- Context state ----
   // ============================================================================
   // The scan starts once line 1 is in and follows the leaf lines as they
-  // arrive, so it ends a few cycles after the last one.
+  // arrive, so it ends a few cycles after the last needed one.
+  reg [SLOTS-1:0] line_needed;
   reg [CTX-1:0] leaves_in;
   reg [CTX-1:0] scan_ready;
   reg [CTX-1:0] scan_sent;
   reg scan_pick;
   reg [AW_CTX_W-1:0] scan_pick_ctx;
+  integer needed;
 
   always @(*) begin
     scan_pick = 1'b0;
     scan_pick_ctx = {AW_CTX_W{1'b0}};
     for (c = CTX - 1; c >= 0; c = c - 1) begin
-      leaves_in[c] = (state[c] == ST_LEAVES) && !cancel[c] && (next_line[c] > lines[c]) &&
-          ((lines[c] == {LINE_W{1'b0}}) ||
-           (line1_seen[c] && (lines_seen[c] == lines[c] - 6'd1)));
+      for (needed = 0; needed < SLOTS; needed = needed + 1) begin
+        line_needed[needed] = needed[LINE_W-1:0] < lines[c];
+      end
+      leaves_in[c] = (state[c] == ST_LEAVES) && !cancel[c] && (&(line_ok[c] | ~line_needed));
       scan_ready[c] = (state[c] == ST_LEAVES) && !cancel[c] && !scan_sent[c] &&
-          ((lines[c] == {LINE_W{1'b0}}) || line1_seen[c]);
+          ((lines[c] == {LINE_W{1'b0}}) || line_ok[c][0]);
       if (scan_ready[c]) begin
         scan_pick = 1'b1;
         scan_pick_ctx = c[AW_CTX_W-1:0];
@@ -464,36 +500,45 @@ module aw_mask_setup (
     if (!rst_n) begin
       scan_valid <= 1'b0;
       for (c = 0; c < CTX; c = c + 1) begin
-        state[c]  <= ST_IDLE;
-        bursts[c] <= 3'd0;
+        state[c]   <= ST_IDLE;
+        bursts[c]  <= {BURSTS_W{1'b0}};
+        line_ok[c] <= {SLOTS{1'b0}};
       end
-      header_sent <= {CTX{1'b0}};
-      line1_seen  <= {CTX{1'b0}};
-      scan_sent   <= {CTX{1'b0}};
-      urgent      <= {CTX{1'b0}};
-      query_bit   <= {CTX{1'b0}};
+      reads_open <= {CTX{1'b0}};
+      early_err  <= {CTX{1'b0}};
+      scan_sent  <= {CTX{1'b0}};
+      urgent     <= {CTX{1'b0}};
+      query_bit  <= {CTX{1'b0}};
     end else begin
       scan_valid <= scan_pick;
       for (c = 0; c < CTX; c = c + 1) begin
 
         // burst count
-        bursts[c] <= bursts[c] + {2'd0, load_request && (pick_ctx == c[AW_CTX_W-1:0])} -
-            {2'd0, h2_valid && h2_last && (h2_ctx == c[AW_CTX_W-1:0])};
+        bursts[c] <= bursts[c] +
+            {{(BURSTS_W - 1) {1'b0}}, load_request && (pick_ctx == c[AW_CTX_W-1:0])} -
+            {{(BURSTS_W - 1) {1'b0}}, h2_valid && h2_last && (h2_ctx == c[AW_CTX_W-1:0])};
+
+        // extent reads
+        if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
+          reads_open[c] <= !start_len_zero;
+        end else if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && pick_final) begin
+          reads_open[c] <= 1'b0;
+        end
 
         if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
-          state[c]       <= start_len_zero ? ST_DONE : ST_HEADER;
-          urgent[c]      <= start_urgent;
-          header_sent[c] <= 1'b0;
-          line1_seen[c]  <= 1'b0;
-          scan_sent[c]   <= 1'b0;
+          state[c]     <= start_len_zero ? ST_DONE : ST_HEADER;
+          urgent[c]    <= start_urgent;
+          early_err[c] <= 1'b0;
+          line_ok[c]   <= {SLOTS{1'b0}};
+          scan_sent[c] <= 1'b0;
         end else if (cancel[c] && (state[c] != ST_DONE) && (state[c] != ST_IDLE)) begin
           state[c] <= ST_FAIL;
         end else begin
-          if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && want_header[c]) begin
-            header_sent[c] <= 1'b1;
+          if (h2_live && (h2_ctx == c[AW_CTX_W-1:0]) && !h2_header && !h2_err) begin
+            line_ok[c][h2_slot] <= 1'b1;
           end
-          if (h2_valid && (h2_ctx == c[AW_CTX_W-1:0]) && (h2_line == 8'd1)) begin
-            line1_seen[c] <= 1'b1;
+          if (h2_early_err && (h2_ctx == c[AW_CTX_W-1:0])) begin
+            early_err[c] <= 1'b1;
           end
           if (scan_pick && (scan_pick_ctx == c[AW_CTX_W-1:0])) begin
             scan_sent[c] <= 1'b1;
@@ -522,23 +567,25 @@ module aw_mask_setup (
     end
     for (c = 0; c < CTX; c = c + 1) begin
       if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
-        base[c]        <= start_addr;
-        query_group[c] <= start_qp[AW_PAGE_W-1:6];
-        query_mask[c]  <= {AW_LEAF_W{1'b1}} >> (6'd63 - start_qp[5:0]);
-        leaves[c]      <= 9'd0;
-        lines[c]       <= {LINE_W{1'b0}};
-        next_line[c]   <= FIRST_LEAF_READ;
-        lines_seen[c]  <= {LINE_W{1'b0}};
+        base[c] <= start_addr;
+        query_group[c] <= start_qp[AW_PAGE_W-1:GROUP_SHIFT];
+        query_mask[c] <= {AW_LEAF_W{1'b1}} >> ({GROUP_SHIFT{1'b1}} - start_qp[GROUP_SHIFT-1:0]);
+        leaves[c] <= {LEAVES_W{1'b0}};
+        lines[c] <= {LINE_W{1'b0}};
+        next_line[c] <= {LINE_W{1'b0}};
+        final_line[c]  <= {{(LINE_W + AW_MASK_LINE_SHIFT - AW_PAGE_W) {1'b0}},
+                           start_qp[AW_PAGE_W-1:AW_MASK_LINE_SHIFT]} + 1'b1;
       end else begin
         if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
           leaves[c] <= h2_leaves;
           lines[c]  <= h2_lines;
         end
-        if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && !want_header[c]) begin
-          next_line[c] <= next_line[c] + {1'b0, pick_beats};
+        if (load_request && (pick_ctx == c[AW_CTX_W-1:0])) begin
+          next_line[c] <= pick_after[LINE_W-1:0];
         end
-        if (h2_valid && (h2_ctx == c[AW_CTX_W-1:0]) && (h2_line > 8'd1)) begin
-          lines_seen[c] <= lines_seen[c] + 6'd1;
+        if (h2_early_err && (h2_ctx == c[AW_CTX_W-1:0]) &&
+            (!early_err[c] || (h2_slot < early_slot[c]))) begin
+          early_slot[c] <= h2_slot;
         end
       end
     end

@@ -116,6 +116,7 @@ module tb_aw_mask;
   int lat_min = 1;
   int lat_max = 40;
   int interleave_pct = 20;
+  int header_delay = 0;
   int worst_gap = 0;
   int jobs_done = 0;
   int tokens_seen = 0;
@@ -152,6 +153,7 @@ module tb_aw_mask;
     bit     expect_hdr_err;
     bit     expect_leaf_err;
     int     leaf_lines;
+    int     final_line;
     // expected tokens
     int     exp_page[$];
     bit     exp_visit[$];
@@ -359,6 +361,7 @@ module tb_aw_mask;
     jobs[ctx].qp = qp;
     jobs[ctx].good = (len == 0) || header_valid(m);
     jobs[ctx].leaf_lines = (len > 0) ? (leaves_needed(m, qp) + 7) / 8 : 0;
+    jobs[ctx].final_line = 1 + qp / 512;
 
     // expected error
     if (len > 0 && err_line == 0) begin
@@ -446,7 +449,6 @@ module tb_aw_mask;
       b.user = mask_rd_user;
       b.due = cycle + $urandom_range(lat_min, lat_max);
       b.beat = 0;
-      bursts.push_back(b);
       if (mask_rd_beats == 0 || mask_rd_beats > 16)
         fail($sformatf("ctx %0d burst of %0d beats", ctx, mask_rd_beats));
       if ((mask_rd_addr >> 12) != ((mask_rd_addr + 64 * mask_rd_beats - 1) >> 12))
@@ -460,21 +462,21 @@ module tb_aw_mask;
         fail($sformatf("ctx %0d read address %h", ctx, mask_rd_addr));
       first = int'(offset);
       if (first == 0) begin
-        if (mask_rd_beats != 2 || jobs[ctx].header_read)
-          fail($sformatf("ctx %0d header burst wrong", ctx));
+        if (jobs[ctx].header_read) fail($sformatf("ctx %0d reads the header twice", ctx));
         jobs[ctx].header_read = 1;
-      end else begin
-        if (!jobs[ctx].header_read) fail($sformatf("ctx %0d leaf read before header", ctx));
-        if (jobs[ctx].expect_hdr_err) fail($sformatf("ctx %0d leaf read after a bad header", ctx));
-        for (int i = 0; i < mask_rd_beats; i++) begin
-          if (first + i < 2 || first + i > jobs[ctx].leaf_lines)
-            fail($sformatf(
-                 "ctx %0d reads line %0d, needs 2..%0d", ctx, first + i, jobs[ctx].leaf_lines));
-          else if (jobs[ctx].line_read[first+i])
-            fail($sformatf("ctx %0d reads line %0d twice", ctx, first + i));
-          else jobs[ctx].line_read[first+i] = 1;
-        end
+        b.due += header_delay;
+      end else if (!jobs[ctx].header_read) begin
+        fail($sformatf("ctx %0d reads line %0d before the header", ctx, first));
       end
+      for (int i = 0; i < mask_rd_beats; i++) begin
+        if (first + i > jobs[ctx].final_line)
+          fail($sformatf(
+               "ctx %0d reads line %0d, reads 0..%0d", ctx, first + i, jobs[ctx].final_line));
+        else if (jobs[ctx].line_read[first+i])
+          fail($sformatf("ctx %0d reads line %0d twice", ctx, first + i));
+        else jobs[ctx].line_read[first+i] = 1;
+      end
+      bursts.push_back(b);
     end
   end
 
@@ -688,10 +690,8 @@ module tb_aw_mask;
           fail($sformatf(
                "ctx %0d got %0d tokens, want %0d", ctx, jobs[ctx].got, jobs[ctx].exp_page.size()));
         if (!mask_setup_done[ctx]) fail($sformatf("ctx %0d setup not done", ctx));
-        for (int i = 2; i <= jobs[ctx].leaf_lines; i++)
+        for (int i = 0; i <= jobs[ctx].final_line && jobs[ctx].len > 0; i++)
         if (!jobs[ctx].line_read[i]) fail($sformatf("ctx %0d line %0d never read", ctx, i));
-        if (jobs[ctx].len > 0 && !jobs[ctx].header_read)
-          fail($sformatf("ctx %0d header never read", ctx));
       end
       if (jobs[ctx].error_seen && mask_setup_done[ctx])
         fail($sformatf("ctx %0d setup done after error", ctx));
@@ -832,6 +832,32 @@ module tb_aw_mask;
     run_one(1, LEN_MAX, 0, m, 20);
     m = random_mask(LEN_MAX, 3);
     run_one(2, LEN_MAX, 0, m, 32);
+
+    // read errors on leaf lines that return before the header, needed and not
+    header_delay = 300;
+    m = random_mask(LEN_MAX, 3);
+    run_one(3, LEN_MAX, 0, m, 25);
+    m = random_mask(LEN_MAX, 3);
+    run_one(0, LEN_MAX, 1, m, 17);
+    m = empty_mask();
+    m.bitmap = 1;
+    m.summary[3] = 1;
+    m.summary[250] = 1;
+    m.leaf_by_group[3] = 64'h10;
+    m.leaf_by_group[250] = 64'h8000_0000_0000_0001;
+    run_one(1, LEN_MAX, 0, m, 20);
+    run_one(2, 250 * 64 * 64 + 1, 1, m, 32);
+    m = random_mask(LEN_MAX, 2);
+    run_one(3, LEN_MAX, 0, m);
+    m = empty_mask();
+    m.bitmap = 1;
+    m.summary = '1;
+    for (int i = 0; i < 256; i++) m.leaf_by_group[i] = '0;
+    m.leaf_by_group[200] = 64'hFFFF_0000_0000_0000;
+    run_one(0, (200 * 64 + 20) * 64 + 3, 0, m);
+    m.leaf_by_group[200] = 64'hFFFF_0000_0000_0001;
+    run_one(1, (200 * 64 + 20) * 64 + 3, 1, m);
+    header_delay = 0;
 
     // zero leaves under set summary bits, qp in the middle of a group
     m = empty_mask();
