@@ -117,10 +117,12 @@ operation reads or writes are listed below.
    * - Descriptor check
      - None (section 6.2, all eight checks)
    * - Mask header read and check
-     - Mask lines 0 and 1, read as one burst, for LEN above 0
-   * - Leaf line reads
-     - Mask lines 2 and up that hold the leaf words of the summary bits up
-       to the query page's
+     - Mask line 0, for LEN above 0. Lines 0 to ``1 + qp / 512`` are all
+       read at the start, and an error on a line that is not needed is
+       ignored
+   * - Reads of the needed leaf lines
+     - Mask lines 1 to ``ceil(c / 8)``, with c the set summary bits up to
+       the query page's when BITMAP is set and the header passes its check
    * - Append source read
      - 8 lines at APADDR, with APPEND set
    * - Q read
@@ -174,9 +176,6 @@ decide.
      - Read as zero, so it gives 0 and no saturation
    * - Zero results
      - Every result is +0 (0x0000) and every log-sum-exp 0xFF800000
-   * - Mask line 1 read error
-     - Bus error even when BITMAP is clear, because lines 0 and 1 are read
-       as one burst
 
 2.5 Check of a finished job
 ---------------------------
@@ -611,7 +610,8 @@ against a reference of its own.
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
        and 255, 64 dilated pages, duplicated globals, empty masks, header
-       checks and leaf read errors)
+       checks, and read errors on needed and unneeded leaf lines, also with
+       the header returning 300 cycles after the other bursts)
    * - model_selftest, model_cases
      - The model's own checks of section 3
 
@@ -900,7 +900,11 @@ The checkers and what they assert are listed below.
        bulk jobs hold at most three contexts; a parked job issues no read
    * - aw_mask_sva
      - Pages of a job strictly ascending, none above the query page; one
-       end token per job; credits never negative; next page within 4 cycles
+       end token per job; credits never negative; next token within 4
+       cycles while the context has credit and the output is ready (a
+       counter, a_pg_gap); mask lines 0 to 1 + qp / 512 read once each in
+       the burst split of the interface specification (section 6.3) before
+       the context goes idle
    * - aw_ptw_sva
      - Tokens leave in order and only once; only translated tokens carry a
        fault; round robin of the translation pick among ready contexts

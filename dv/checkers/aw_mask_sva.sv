@@ -129,6 +129,69 @@ module aw_mask_sva (
         "aw_mask: read burst %h x %0d is malformed or crosses 4 KiB", mask_rd_addr, mask_rd_beats
     );
 
+  // ---- Descriptor extent ----
+  // Lines 0 to 1 + qp / 512 go out once each, in ascending bursts that end
+  // after 16 lines, before a 4 KiB boundary or at the last line.
+  logic [47:0] mask_base [CTX];
+  int          line_next [CTX];
+  int          line_final[CTX];
+
+  always @(posedge clk) begin
+    int extent_len;
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        line_next[c]  <= 0;
+        line_final[c] <= -1;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (csr_start_valid && csr_start_ctx == c) begin
+          extent_len = int'(csr_start_desc[84:64]);
+          mask_base[c]  <= csr_start_desc[367:320];
+          line_next[c]  <= 0;
+          line_final[c] <= (extent_len > 0) ? 1 + (extent_len - 1) / (64 * 512) : -1;
+        end else if (rd_fire && mask_rd_ctx == c) begin
+          line_next[c] <= line_next[c] + int'(mask_rd_beats);
+        end
+      end
+    end
+  end
+
+  // Arguments are sampled, while a function body would see this cycle's
+  // updates, so the counters are passed in.
+  function automatic int split_beats(logic [47:0] base, int first, int last);
+    logic [47:0] addr = base + 48'(64 * first);
+    int          beats = last - first + 1;
+    if (beats > 16) beats = 16;
+    if (beats > 64 - int'(addr[11:6])) beats = 64 - int'(addr[11:6]);
+    return beats;
+  endfunction
+
+  a_rd_extent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fire |-> line_next[mask_rd_ctx] <= line_final[mask_rd_ctx] &&
+      int'(mask_rd_user) == line_next[mask_rd_ctx] &&
+      mask_rd_addr == mask_base[mask_rd_ctx] + 48'(64 * line_next[mask_rd_ctx]) &&
+      int'(mask_rd_beats) == split_beats(
+      mask_base[mask_rd_ctx], line_next[mask_rd_ctx], line_final[mask_rd_ctx]
+  ))
+  else
+    $error(
+        "aw_mask: ctx %0d read of %0d beats at %h from line %0d is not the next burst",
+        mask_rd_ctx,
+        mask_rd_beats,
+        mask_rd_addr,
+        mask_rd_user
+    );
+
+  a_rd_all_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mask_ctx_busy[0] || line_next[0] == line_final[0] + 1) &&
+      (mask_ctx_busy[1] || line_next[1] == line_final[1] + 1) &&
+      (mask_ctx_busy[2] || line_next[2] == line_final[2] + 1) &&
+      (mask_ctx_busy[3] || line_next[3] == line_final[3] + 1))
+  else $error("aw_mask: context idle with descriptor lines unread");
+
   // ---- Page tokens ----
   a_pg_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,6 +271,42 @@ module aw_mask_sva (
   a_pg_busy :
   assert property (@(posedge clk) disable iff (!rst_n) mask_pg_valid |-> mask_ctx_busy[mask_pg_ctx])
   else $error("aw_mask: ctx %0d token offered while not busy", mask_pg_ctx);
+
+  // ---- Next token within four cycles ----
+  // Cycles count while the context has set up, holds credit from before
+  // this cycle's pop and sees the output ready with no other token moving.
+  localparam int GAP_LIMIT = 4;
+  int gap     [CTX];
+  bit gap_open[CTX];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        gap[c]      <= 0;
+        gap_open[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (csr_start_valid && csr_start_ctx == c) begin
+          gap[c]      <= 0;
+          gap_open[c] <= 1'b0;
+        end else if (pg_fire && mask_pg_ctx == c) begin
+          gap[c]      <= 0;
+          gap_open[c] <= !mask_pg_end;
+        end else if (sched_abort[c]) begin
+          gap_open[c] <= 1'b0;
+        end else if (gap_open[c] && mask_setup_done[c] && credit[c] > 0 && ptw_pg_ready &&
+                     !pg_fire) begin
+          gap[c] <= gap[c] + 1;
+        end
+      end
+    end
+  end
+
+  a_pg_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gap[0] < GAP_LIMIT && gap[1] < GAP_LIMIT && gap[2] < GAP_LIMIT && gap[3] < GAP_LIMIT)
+  else $error("aw_mask: a context waited %0d cycles for its next token", GAP_LIMIT);
 
   // ---- Reference set ----
   // The header and every presented leaf are kept per context, and a page is
