@@ -500,7 +500,9 @@ line is the error of that leaf line read of section 10.2. A read error on a
 line that is not needed is ignored, whatever the order in which the data
 returns. The data of lines that are not needed is discarded, so these reads
 may meet any write of any job in any order, and section 5.3 does not apply to
-them.
+them. The job's record is written only after all of its mask reads have
+returned, those of lines that are not needed and those of a job in error
+included.
 
 The mask descriptor fails its check, with status bad descriptor, when a
 reserved bit is set, N is above 64, N is above 0 and D is 0 or above 64, G is

@@ -20,15 +20,6 @@ missed figures.
    * - Item
      - Make target
      - Status
-   * - single_bit_full (-B16)
-     - make long
-     - One visited page behind a 256-bit summary with every bit set takes
-       2,036 cycles from doorbell to record against the budget of 2,020 for
-       P = 1. The -I8 run meets its budget. Two changes were made to close
-       it: the query page's block-table line is read at the start of every
-       job, and the summary scan follows the leaf lines as they arrive. The
-       remaining time is the round trip of the 32 leaf lines ahead of the
-       page, which the mask descriptor's layout puts on the path.
    * - append_write_error (both variants)
      - make test
      - SLVERR on the K row write of the tail slot. The record matches the

@@ -500,8 +500,10 @@ the doorbell.
 The first KV burst waits for the whole Q array, because a Q read error must
 stop every later read of the job. Between the descriptor and that burst the
 read data channel carries 67 beats (mask lines, the query page's block-table
-line and Q), so the start of the chain is set by the memory. From the first
-KV burst the pages stream at one beat per cycle, 512 cycles a page.
+line and Q), so the start of the chain is set by the memory. A job whose
+query page is 512 or above reads ``qp / 512`` more mask lines, up to 31
+beats. From the first KV burst the pages stream at one beat per cycle, 512
+cycles a page.
 
 After the last KV beat aw_qk needs 32 cycles to drain its adder trees, aw_smax
 18 cycles for the page header and 260 for the weights, and aw_pv releases the

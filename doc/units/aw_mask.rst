@@ -9,14 +9,26 @@ generators take turns at one output register towards aw_ptw.
 Setup
 -----
 
-A start with LEN above 0 reads the descriptor's first two lines as one
-2-beat burst. The header is checked as the beat arrives, and the summary is
-cut to the bits up to the query page's, ``qp / 64``. Its population count
-gives the number of leaves L and the leaf lines ``ceil(L / 8)``. Line 1
-arrives with the header. Lines 2 and up are read in bursts of at most 16
-beats that never cross 4 KiB, and no other line is read. A request carries
-the line number of its first beat in the user field. A start with LEN 0
-reads nothing and raises ``mask_setup_done`` at once.
+A start with LEN above 0 reads the whole descriptor extent at once, lines 0
+to ``1 + qp / 512``, before the header is known. Bursts are issued in line
+order. Each starts at the next line and ends after 16 lines, before a 4 KiB
+boundary, or at the last line, so a job issues one to three bursts and the
+header leads the first. A request carries the line number of its first beat
+in the user field. Every line of the extent is requested even after an error
+or ``sched_abort``, and ``mask_ctx_busy`` stays high until the last burst
+has returned, so the record of a job never overtakes its mask reads. A start
+with LEN 0 reads nothing and raises ``mask_setup_done`` at once.
+
+The header is checked as its beat arrives, and the summary is cut to the
+bits up to the query page's, ``qp / 64``. Its population count gives the
+number of leaves L, and lines 1 to ``ceil(L / 8)`` are the needed leaf
+lines. Leaf lines are written into the leaf store as they arrive, in any
+order and before or after the header. Their flags (one bit per leaf word,
+set when the word is not zero) are taken on arrival as well. The query
+page's leaf is the last one and counts only its pages up to qp. A line that
+arrived before the header had its flags taken without that limit, so the
+limited flag, which is kept beside it, replaces the last leaf's flag when
+the scan starts.
 
 A scan builds the effective summary, which keeps a summary bit only if its
 leaf word has a page up to qp. It starts when the header has passed its
@@ -28,7 +40,7 @@ multiple of 8 or the line is the last needed one. The scan therefore keeps
 pace with the arriving lines and ends one or two cycles after the last
 one. It also records the rank of each byte's first leaf.
 ``mask_setup_done`` rises when the scan has ended and every needed line is
-in.
+in. Lines that are not needed are neither waited for nor used.
 
 The errors that setup reports are listed below. Each context reports at
 most one, and nothing after it.
@@ -46,11 +58,16 @@ most one, and nothing after it.
    * - Header check of the interface specification fails
      - BADDESC
      - {MASK, 0, 0}
-   * - Error on a needed leaf line, line 1 included
+   * - Error on a needed leaf line
      - BUSERR
      - {MASK, 1, 0}
 
-An error on line 1 is ignored when the job needs no leaf.
+An error on a line that is not needed is ignored. An error on a leaf line
+that returns before the header is kept as the lowest erring line of the
+context, and is reported together with the header once the header shows
+that the line is needed. The needed lines are always the first ones, so the
+lowest erring line decides. A header error or a failed check takes
+precedence over it.
 
 Leaf store
 ----------
@@ -112,18 +129,22 @@ context in round-robin order. A context emits a token at most every two
 cycles, and the gap to its next token is at most four cycles while the
 output is ready and the context has credit.
 
-``sched_abort`` stops a context's reads, drops its generator state, leaf
-queue and bitmap producer work, and leaves a token already in the output
+``sched_abort`` drops a context's generator state, leaf queue and bitmap
+producer work, and leaves a token already in the output
 register to complete its handshake. ``mask_ctx_busy`` is high while a burst
-is outstanding, setup is running, a leaf is queued or in the producer, a
+is outstanding or still to be issued, setup is running, a leaf is queued or in the producer, a
 token remains to be sent, or the output register holds the context's token.
 
 Checker
 -------
 
 aw_mask_sva asserts that both valid/ready outputs hold until accepted, that
-read bursts are 1 to 16 beats and stay within 4 KiB, that no token leaves
-without credit or before ``mask_setup_done``, that visited pages of a
+read bursts are 1 to 16 beats and stay within 4 KiB, that each job reads
+lines 0 to ``1 + qp / 512`` once in the burst split above before its context
+goes idle, that no token leaves without credit or before
+``mask_setup_done``, that a context whose previous token was not an end
+token gets its next token within 4 cycles while it has credit and the
+output is ready, that visited pages of a
 context ascend up to qp with consecutive ``idx``, that counts, ``tail``,
 ``last`` and ``end`` follow the stream rules, that nothing follows an end
 token, that an offered token keeps its context busy, that errors carry
