@@ -105,4 +105,7 @@ localparam AW_MASK_LEAVES_W     = 9;
 localparam AW_MASK_RANK_W       = 8;
 localparam AW_MASK_BURSTS_W     = 3;
 localparam AW_MASK_DIL_W        = 7;
+localparam AW_MASK_BIT_SEL_W    = 3;
+localparam AW_MASK_LINE_LEAVES  = 8;
+localparam AW_MASK_LEAF_SEL_W   = 3;
 localparam AW_BOUNDARY_SHIFT    = 12;

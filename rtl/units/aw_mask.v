@@ -106,27 +106,27 @@ module aw_mask #(
   // ---- Setup ----
   wire [CTX-1:0] cfg_valid;
   wire cfg_win_en;
-  wire [7:0] cfg_window;
-  wire [6:0] cfg_dil_n;
-  wire [6:0] cfg_dil_d;
-  wire [3:0] cfg_globals_n;
+  wire [AW_MH_W_W-1:0] cfg_window;
+  wire [AW_MASK_DIL_W-1:0] cfg_dil_n;
+  wire [AW_MASK_DIL_W-1:0] cfg_dil_d;
+  wire [AW_MH_G_W-1:0] cfg_globals_n;
   wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
   wire load_valid;
   wire [AW_CTX_W-1:0] load_ctx;
-  wire [255:0] load_summary;
+  wire [AW_MH_SUMMARY_W-1:0] load_summary;
   wire flag_valid;
   wire [AW_CTX_W-1:0] flag_ctx;
-  wire [4:0] flag_line;
-  wire [7:0] flag_any;
-  wire [7:0] flag_masked;
+  wire [AW_MASK_SLOT_W-1:0] flag_line;
+  wire [AW_MASK_LINE_LEAVES-1:0] flag_any;
+  wire [AW_MASK_LINE_LEAVES-1:0] flag_masked;
   wire scan_valid;
   wire [AW_CTX_W-1:0] scan_ctx;
-  wire [8:0] scan_leaves;
+  wire [AW_MASK_LEAVES_W-1:0] scan_leaves;
   wire scan_qbit;
   wire [CTX-1:0] scan_done;
   wire store_valid;
   wire [AW_CTX_W-1:0] store_ctx;
-  wire [4:0] store_line;
+  wire [AW_MASK_SLOT_W-1:0] store_line;
   wire [AW_DATA_W-1:0] store_data;
   wire [CTX-1:0] setup_busy;
 
@@ -188,7 +188,7 @@ module aw_mask #(
 
   // ---- Leaf store and bitmap producer ----
   wire [CTX-1:0] leaf_valid;
-  wire [CTX*8-1:0] leaf_group;
+  wire [CTX*AW_MASK_GROUP_W-1:0] leaf_group;
   wire [CTX*AW_LEAF_W-1:0] leaf_bits;
   wire [CTX-1:0] leaf_pop;
   wire [CTX-1:0] bitmap_done;
@@ -259,7 +259,7 @@ module aw_mask #(
           .setup_done    (mask_setup_done[ctx]),
           .cancel        (sched_abort[ctx]),
           .leaf_valid    (leaf_valid[ctx]),
-          .leaf_group    (leaf_group[ctx*8+:8]),
+          .leaf_group    (leaf_group[ctx*AW_MASK_GROUP_W+:AW_MASK_GROUP_W]),
           .leaf_bits     (leaf_bits[ctx*AW_LEAF_W+:AW_LEAF_W]),
           .leaf_pop      (leaf_pop[ctx]),
           .bitmap_done   (bitmap_done[ctx]),

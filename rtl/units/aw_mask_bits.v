@@ -24,81 +24,92 @@ module aw_mask_bits (
     scan_done
 );
 
-  localparam GROUPS = 32;
+  `include "aw_params.vh"
+
+  localparam GROUPS = AW_MASK_BYTES;
+  localparam BYTE_W = AW_MASK_BYTE_W;
+  localparam BYTE_BITS = AW_MASK_BYTE_BITS;
+  localparam SUMMARY_W = AW_MASK_GROUPS;
+  localparam RANK_W = AW_MASK_RANK_W;
+  localparam LEAVES_W = AW_MASK_LEAVES_W;
+  localparam SLOT_W = AW_MASK_SLOT_W;
+  localparam LINE_LEAVES = AW_MASK_LINE_LEAVES;
+  localparam COUNT_W = AW_MASK_BYTE_COUNT_W;
 
   // ---- Ports ----
   input wire clk;
   input wire rst_n;
   input wire start_valid;
   input wire load_valid;
-  input wire [255:0] load_summary;
+  input wire [SUMMARY_W-1:0] load_summary;
   input wire flag_valid;
-  input wire [4:0] flag_line;
-  input wire [7:0] flag_any;
-  input wire [7:0] flag_masked;
+  input wire [SLOT_W-1:0] flag_line;
+  input wire [LINE_LEAVES-1:0] flag_any;
+  input wire [LINE_LEAVES-1:0] flag_masked;
   input wire scan_valid;
-  input wire [8:0] scan_leaves;
+  input wire [LEAVES_W-1:0] scan_leaves;
   input wire scan_qbit;
   input wire clear_valid;
-  input wire [7:0] clear_index;
-  input wire [4:0] query_group;
-  output wire [7:0] query_base;
-  output wire [7:0] query_bits;
-  output wire [255:0] pending;
+  input wire [AW_MASK_GROUP_W-1:0] clear_index;
+  input wire [BYTE_W-1:0] query_group;
+  output wire [RANK_W-1:0] query_base;
+  output wire [BYTE_BITS-1:0] query_bits;
+  output wire [SUMMARY_W-1:0] pending;
   output reg scan_done;
 
   // ---- Storage ----
   // Leaves are stored by rank (their order among the set summary bits), so
   // the scan below records the rank of each summary group's first leaf.
-  reg [255:0] summary;
-  reg [255:0] leaf_nonzero;
-  reg [255:0] leaf_masked;
-  reg [255:0] effective;
-  reg [7:0] rank_base[0:GROUPS-1];
+  reg [SUMMARY_W-1:0] summary;
+  reg [SUMMARY_W-1:0] leaf_nonzero;
+  reg [SUMMARY_W-1:0] leaf_masked;
+  reg [SUMMARY_W-1:0] effective;
+  reg [RANK_W-1:0] rank_base[0:GROUPS-1];
   reg [GROUPS-1:0] line_in;
 
   // ---- Scan state ----
   reg scan_on;
-  reg [5:0] scan_group;
-  reg [8:0] scan_rank;
-  reg [4:0] scan_last_line;
+  reg [BYTE_W:0] scan_group;
+  reg [LEAVES_W-1:0] scan_rank;
+  reg [SLOT_W-1:0] scan_last_line;
 
   // ---- Next summary group with a set bit ----
   reg [GROUPS-1:0] group_any;
   reg [GROUPS-1:0] group_open;
   reg group_found;
-  reg [4:0] group_next;
+  reg [BYTE_W-1:0] group_next;
   integer group;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      group_any[group]  = |summary[group*8+:8];
-      group_open[group] = group_any[group] && ({1'b0, group[4:0]} >= scan_group);
+      group_any[group]  = |summary[group*BYTE_BITS+:BYTE_BITS];
+      group_open[group] = group_any[group] && ({1'b0, group[BYTE_W-1:0]} >= scan_group);
     end
     group_found = |group_open;
-    group_next  = 5'd0;
+    group_next  = {BYTE_W{1'b0}};
     for (group = GROUPS - 1; group >= 0; group = group - 1) begin
       if (group_open[group]) begin
-        group_next = group[4:0];
+        group_next = group[BYTE_W-1:0];
       end
     end
   end
 
   // ---- Deposit of leaf flags onto the group's summary bits ----
-  wire [7:0] group_bits = summary[group_next*8+:8];
-  wire [263:0] flags_padded = {8'd0, leaf_nonzero};
-  wire [7:0] flags_window = scan_rank[8] ? 8'd0 : flags_padded[{1'b0, scan_rank[7:0]}+:8];
-  reg [7:0] group_effective;
-  reg [3:0] group_count;
+  wire [BYTE_BITS-1:0] group_bits = summary[group_next*BYTE_BITS+:BYTE_BITS];
+  wire [SUMMARY_W+BYTE_BITS-1:0] flags_padded = {{BYTE_BITS{1'b0}}, leaf_nonzero};
+  wire [BYTE_BITS-1:0] flags_window = scan_rank[RANK_W] ? {BYTE_BITS{1'b0}} :
+      flags_padded[{1'b0, scan_rank[RANK_W-1:0]}+:BYTE_BITS];
+  reg [BYTE_BITS-1:0] group_effective;
+  reg [COUNT_W-1:0] group_count;
   integer bit_pos;
 
   always @(*) begin
-    group_count = 4'd0;
-    group_effective = 8'd0;
-    for (bit_pos = 0; bit_pos < 8; bit_pos = bit_pos + 1) begin
+    group_count = {COUNT_W{1'b0}};
+    group_effective = {BYTE_BITS{1'b0}};
+    for (bit_pos = 0; bit_pos < BYTE_BITS; bit_pos = bit_pos + 1) begin
       if (group_bits[bit_pos]) begin
-        group_effective[bit_pos] = flags_window[group_count[2:0]];
-        group_count = group_count + 4'd1;
+        group_effective[bit_pos] = flags_window[group_count[AW_MASK_BIT_SEL_W-1:0]];
+        group_count = group_count + 1'b1;
       end
     end
   end
@@ -108,10 +119,11 @@ module aw_mask_bits (
   // one. The next line is checked whatever the group's size, unless the
   // first rank starts a line, because this keeps the check off the path
   // through the group search.
-  wire [4:0] rank_line = scan_rank[7:3];
-  wire [4:0] rank_line_next = rank_line + 5'd1;
+  wire [SLOT_W-1:0] rank_line = scan_rank[RANK_W-1:AW_MASK_LEAF_SEL_W];
+  wire [SLOT_W-1:0] rank_line_next = rank_line + 1'b1;
   wire lines_ready = line_in[rank_line] && ((rank_line == scan_last_line) ||
-      (scan_rank[2:0] == 3'd0) || line_in[rank_line_next]);
+      (scan_rank[AW_MASK_LEAF_SEL_W-1:0] == {AW_MASK_LEAF_SEL_W{1'b0}}) ||
+      line_in[rank_line_next]);
   wire scan_step = scan_on && group_found && lines_ready;
 
   // ---- Control ----
@@ -141,13 +153,13 @@ module aw_mask_bits (
   end
 
   // ---- Storage updates ----
-  wire [7:0] last_rank = scan_leaves[7:0] - 8'd1;
+  wire [RANK_W-1:0] last_rank = scan_leaves[RANK_W-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (start_valid) begin
-      effective <= 256'd0;
+      effective <= {SUMMARY_W{1'b0}};
     end else if (scan_step) begin
-      effective[group_next*8+:8] <= group_effective;
+      effective[group_next*BYTE_BITS+:BYTE_BITS] <= group_effective;
     end else if (clear_valid) begin
       effective[clear_index] <= 1'b0;
     end
@@ -157,29 +169,30 @@ module aw_mask_bits (
     end
 
     if (flag_valid) begin
-      leaf_nonzero[flag_line*8+:8] <= flag_any;
-      leaf_masked[flag_line*8+:8]  <= flag_masked;
+      leaf_nonzero[flag_line*LINE_LEAVES+:LINE_LEAVES] <= flag_any;
+      leaf_masked[flag_line*LINE_LEAVES+:LINE_LEAVES]  <= flag_masked;
     end
 
     // The query page's leaf is the last one. A line that arrived before the
     // leaf count was known carries its unlimited flag, so it is replaced
     // here. A line still to come is flagged on arrival.
     if (scan_valid) begin
-      scan_group     <= 6'd0;
-      scan_rank      <= 9'd0;
-      scan_last_line <= last_rank[7:3];
-      if (scan_qbit && (scan_leaves != 9'd0) && line_in[last_rank[7:3]]) begin
+      scan_group     <= {(BYTE_W + 1) {1'b0}};
+      scan_rank      <= {LEAVES_W{1'b0}};
+      scan_last_line <= last_rank[RANK_W-1:AW_MASK_LEAF_SEL_W];
+      if (scan_qbit && (scan_leaves != {LEAVES_W{1'b0}}) &&
+          line_in[last_rank[RANK_W-1:AW_MASK_LEAF_SEL_W]]) begin
         leaf_nonzero[last_rank] <= leaf_masked[last_rank];
       end
     end else if (scan_step) begin
-      rank_base[group_next] <= scan_rank[7:0];
-      scan_rank             <= scan_rank + {5'd0, group_count};
-      scan_group            <= {1'b0, group_next} + 6'd1;
+      rank_base[group_next] <= scan_rank[RANK_W-1:0];
+      scan_rank             <= scan_rank + {{(LEAVES_W - COUNT_W) {1'b0}}, group_count};
+      scan_group            <= {1'b0, group_next} + 1'b1;
     end
   end
 
   assign pending    = effective;
   assign query_base = rank_base[query_group];
-  assign query_bits = summary[query_group*8+:8];
+  assign query_bits = summary[query_group*BYTE_BITS+:BYTE_BITS];
 
 endmodule

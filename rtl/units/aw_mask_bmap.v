@@ -38,9 +38,16 @@ module aw_mask_bmap (
 
   localparam CTX = AW_CTX_NUM;
   localparam QUEUE_DEPTH = 4;
-  localparam QUEUE_W = 8 + AW_LEAF_W;
-  localparam BANK_DEPTH = 64;
-  localparam BANK_ADDR_W = 6;
+  localparam QUEUE_COUNT_W = 3;
+  localparam RESERVE_W = 3;
+  localparam QUEUE_W = AW_MASK_GROUP_W + AW_LEAF_W;
+  localparam GROUP_W = AW_MASK_GROUP_W;
+  localparam RANK_W = AW_MASK_RANK_W;
+  localparam SLOT_W = AW_MASK_SLOT_W;
+  localparam LEAF_SEL_W = AW_MASK_LEAF_SEL_W;
+  localparam BANKS = 2;
+  localparam BANK_ADDR_W = AW_CTX_W + SLOT_W - 1;
+  localparam BANK_DEPTH = 1 << BANK_ADDR_W;
 
   // ---- Ports ----
   input wire clk;
@@ -50,54 +57,55 @@ module aw_mask_bmap (
   input wire [AW_PAGE_W-1:0] start_qp;
   input wire load_valid;
   input wire [AW_CTX_W-1:0] load_ctx;
-  input wire [255:0] load_summary;
+  input wire [AW_MASK_GROUPS-1:0] load_summary;
   input wire flag_valid;
   input wire [AW_CTX_W-1:0] flag_ctx;
-  input wire [4:0] flag_line;
-  input wire [7:0] flag_any;
-  input wire [7:0] flag_masked;
+  input wire [SLOT_W-1:0] flag_line;
+  input wire [AW_MASK_LINE_LEAVES-1:0] flag_any;
+  input wire [AW_MASK_LINE_LEAVES-1:0] flag_masked;
   input wire scan_valid;
   input wire [AW_CTX_W-1:0] scan_ctx;
-  input wire [8:0] scan_leaves;
+  input wire [AW_MASK_LEAVES_W-1:0] scan_leaves;
   input wire scan_qbit;
   input wire store_valid;
   input wire [AW_CTX_W-1:0] store_ctx;
-  input wire [4:0] store_line;
+  input wire [SLOT_W-1:0] store_line;
   input wire [AW_DATA_W-1:0] store_data;
   input wire [CTX-1:0] cancel;
   output wire [CTX-1:0] scan_done;
   output wire [CTX-1:0] leaf_valid;
-  output wire [CTX*8-1:0] leaf_group;
+  output wire [CTX*GROUP_W-1:0] leaf_group;
   output wire [CTX*AW_LEAF_W-1:0] leaf_bits;
   input wire [CTX-1:0] leaf_pop;
   output wire [CTX-1:0] bitmap_done;
   output wire [CTX-1:0] busy;
 
   // ---- Query page limits per context ----
-  reg [7:0] query_group[0:CTX-1];
-  reg [AW_LEAF_W-1:0] query_mask[0:CTX-1];
+  reg [  GROUP_W-1:0] query_group[0:CTX-1];
+  reg [AW_LEAF_W-1:0] query_mask [0:CTX-1];
 
   always @(posedge clk) begin
     if (start_valid) begin
-      query_group[start_ctx] <= start_qp[AW_PAGE_W-1:6];
-      query_mask[start_ctx]  <= {AW_LEAF_W{1'b1}} >> (6'd63 - start_qp[5:0]);
+      query_group[start_ctx] <= start_qp[AW_PAGE_W-1:AW_MASK_GROUP_SHIFT];
+      query_mask[start_ctx] <= {AW_LEAF_W{1'b1}} >>
+          ({AW_MASK_GROUP_SHIFT{1'b1}} - start_qp[AW_MASK_GROUP_SHIFT-1:0]);
     end
   end
 
   // ---- Per-context bitmap state ----
-  wire [255:0] pending[0:CTX-1];
-  wire [7:0] query_base[0:CTX-1];
-  wire [7:0] query_bits[0:CTX-1];
+  wire [AW_MASK_GROUPS-1:0] pending[0:CTX-1];
+  wire [RANK_W-1:0] query_base[0:CTX-1];
+  wire [AW_MASK_BYTE_BITS-1:0] query_bits[0:CTX-1];
   wire [CTX-1:0] pending_any;
   wire stall;
   wire prio_valid;
   wire prio_found;
-  wire [7:0] prio_index;
+  wire [GROUP_W-1:0] prio_index;
   wire [AW_CTX_W-1:0] prio_ctx;
   wire prio_move = prio_valid && !stall;
   reg p3_valid;
   reg [AW_CTX_W-1:0] p3_ctx;
-  reg [7:0] p3_group;
+  reg [GROUP_W-1:0] p3_group;
 
   genvar ctx;
   generate
@@ -117,7 +125,7 @@ module aw_mask_bmap (
           .scan_qbit   (scan_qbit),
           .clear_valid (prio_move && prio_found && (prio_ctx == ctx)),
           .clear_index (prio_index),
-          .query_group (p3_group[7:3]),
+          .query_group (p3_group[GROUP_W-1:AW_MASK_BIT_SEL_W]),
           .query_base  (query_base[ctx]),
           .query_bits  (query_bits[ctx]),
           .pending     (pending[ctx]),
@@ -130,7 +138,7 @@ module aw_mask_bmap (
   // ---- Reservations ----
   // Every leaf in the pipeline or in a queue holds one reservation, so a
   // queue never overflows and a context is known empty when its count is 0.
-  reg [2:0] reserved[0:CTX-1];
+  reg [RESERVE_W-1:0] reserved[0:CTX-1];
   reg [CTX-1:0] inflight;
   wire [CTX-1:0] issue_ok;
   reg [AW_CTX_W-1:0] rr_next;
@@ -178,25 +186,26 @@ module aw_mask_bmap (
   );
 
   // ---- P3: rank of the leaf ----
-  reg [3:0] below_count;
+  reg [AW_MASK_BYTE_COUNT_W-1:0] below_count;
   integer bit_pos;
 
   always @(*) begin
-    below_count = 4'd0;
-    for (bit_pos = 0; bit_pos < 8; bit_pos = bit_pos + 1) begin
-      if ((bit_pos < p3_group[2:0]) && query_bits[p3_ctx][bit_pos]) begin
-        below_count = below_count + 4'd1;
+    below_count = {AW_MASK_BYTE_COUNT_W{1'b0}};
+    for (bit_pos = 0; bit_pos < AW_MASK_BYTE_BITS; bit_pos = bit_pos + 1) begin
+      if ((bit_pos < p3_group[AW_MASK_BIT_SEL_W-1:0]) && query_bits[p3_ctx][bit_pos]) begin
+        below_count = below_count + 1'b1;
       end
     end
   end
 
-  wire [7:0] p3_rank = query_base[p3_ctx] + {4'd0, below_count};
+  wire [RANK_W-1:0] p3_rank = query_base[p3_ctx] +
+      {{(RANK_W - AW_MASK_BYTE_COUNT_W) {1'b0}}, below_count};
   wire p3_keep = prio_found && !cancel[prio_ctx];
 
   reg p4_valid;
   reg [AW_CTX_W-1:0] p4_ctx;
-  reg [7:0] p4_group;
-  reg [7:0] p4_rank;
+  reg [GROUP_W-1:0] p4_group;
+  reg [RANK_W-1:0] p4_rank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,32 +231,32 @@ module aw_mask_bmap (
   // A returning leaf line is written in the cycle it arrives and cannot
   // wait, so a read of the same bank holds the producer for that cycle.
   // Lines alternate banks, so a burst holds it every other cycle at most.
-  wire [4:0] p4_line = p4_rank[7:3];
+  wire [SLOT_W-1:0] p4_line = p4_rank[RANK_W-1:LEAF_SEL_W];
   wire store_bank = store_line[0];
   assign stall = p4_valid && store_valid && (store_bank == p4_line[0]);
 
-  reg [1:0] bank_en;
-  reg [1:0] bank_we;
-  reg [BANK_ADDR_W-1:0] bank_addr[0:1];
-  wire [AW_DATA_W-1:0] bank_rdata[0:1];
+  reg [BANKS-1:0] bank_en;
+  reg [BANKS-1:0] bank_we;
+  reg [BANK_ADDR_W-1:0] bank_addr[0:BANKS-1];
+  wire [AW_DATA_W-1:0] bank_rdata[0:BANKS-1];
   integer bank;
 
   always @(*) begin
-    for (bank = 0; bank < 2; bank = bank + 1) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (store_valid && (store_bank == bank[0])) begin
         bank_en[bank]   = 1'b1;
         bank_we[bank]   = 1'b1;
-        bank_addr[bank] = {store_ctx, store_line[4:1]};
+        bank_addr[bank] = {store_ctx, store_line[SLOT_W-1:1]};
       end else begin
         bank_en[bank]   = p4_valid && (p4_line[0] == bank[0]);
         bank_we[bank]   = 1'b0;
-        bank_addr[bank] = {p4_ctx, p4_line[4:1]};
+        bank_addr[bank] = {p4_ctx, p4_line[SLOT_W-1:1]};
       end
     end
   end
 
   generate
-    for (ctx = 0; ctx < 2; ctx = ctx + 1) begin : g_bank
+    for (ctx = 0; ctx < BANKS; ctx = ctx + 1) begin : g_bank
       aw_lib_ram_sp #(
           .WIDTH(AW_DATA_W),
           .DEPTH(BANK_DEPTH)
@@ -265,8 +274,8 @@ module aw_mask_bmap (
   // ---- P5: leaf select and queue push ----
   reg p5_valid;
   reg [AW_CTX_W-1:0] p5_ctx;
-  reg [7:0] p5_group;
-  reg [2:0] p5_slot;
+  reg [GROUP_W-1:0] p5_group;
+  reg [LEAF_SEL_W-1:0] p5_slot;
   reg p5_bank;
 
   always @(posedge clk or negedge rst_n) begin
@@ -280,7 +289,7 @@ module aw_mask_bmap (
   always @(posedge clk) begin
     p5_ctx   <= p4_ctx;
     p5_group <= p4_group;
-    p5_slot  <= p4_rank[2:0];
+    p5_slot  <= p4_rank[LEAF_SEL_W-1:0];
     p5_bank  <= p4_line[0];
   end
 
@@ -294,7 +303,7 @@ module aw_mask_bmap (
   wire [CTX-1:0] queue_pop;
   wire [QUEUE_W-1:0] queue_head[0:CTX-1];
   wire [CTX-1:0] queue_push_ready;
-  wire [2:0] queue_count[0:CTX-1];
+  wire [QUEUE_COUNT_W-1:0] queue_count[0:CTX-1];
 
   // push_ready is never low when a leaf arrives, because of the
   // reservations. The bound checker asserts it.
@@ -317,22 +326,25 @@ module aw_mask_bmap (
           .count     (queue_count[ctx])
       );
       assign queue_pop[ctx] = leaf_pop[ctx] || (cancel[ctx] && leaf_valid[ctx]);
-      assign leaf_group[ctx*8+:8] = queue_head[ctx][AW_LEAF_W+:8];
+      assign leaf_group[ctx*GROUP_W+:GROUP_W] = queue_head[ctx][AW_LEAF_W+:GROUP_W];
       assign leaf_bits[ctx*AW_LEAF_W+:AW_LEAF_W] = queue_head[ctx][AW_LEAF_W-1:0];
-      assign bitmap_done[ctx] = scan_done[ctx] && !pending_any[ctx] && (reserved[ctx] == 3'd0);
-      assign busy[ctx] = (reserved[ctx] != 3'd0) || inflight[ctx] || (queue_count[ctx] != 3'd0);
+      assign bitmap_done[ctx] = scan_done[ctx] && !pending_any[ctx] &&
+          (reserved[ctx] == {RESERVE_W{1'b0}});
+      assign busy[ctx] = (reserved[ctx] != {RESERVE_W{1'b0}}) || inflight[ctx] ||
+          (queue_count[ctx] != {QUEUE_COUNT_W{1'b0}});
     end
   endgenerate
 
   // ---- Reservation and issue bookkeeping ----
-  reg [2:0] reserve_add[0:CTX-1];
-  reg [2:0] reserve_sub[0:CTX-1];
+  reg [RESERVE_W-1:0] reserve_add[0:CTX-1];
+  reg [RESERVE_W-1:0] reserve_sub[0:CTX-1];
 
   always @(*) begin
     for (c = 0; c < CTX; c = c + 1) begin
-      reserve_add[c] = {2'd0, issue && (issue_ctx == c[AW_CTX_W-1:0])};
-      reserve_sub[c] = {2'd0, prio_move && !p3_keep && (prio_ctx == c[AW_CTX_W-1:0])} +
-          {2'd0, p5_valid && !p5_keep && (p5_ctx == c[AW_CTX_W-1:0])} + {2'd0, queue_pop[c]};
+      reserve_add[c] = {{(RESERVE_W - 1) {1'b0}}, issue && (issue_ctx == c[AW_CTX_W-1:0])};
+      reserve_sub[c] = {{(RESERVE_W - 1) {1'b0}}, prio_move && !p3_keep && (prio_ctx == c[AW_CTX_W-1:0])} +
+          {{(RESERVE_W - 1) {1'b0}}, p5_valid && !p5_keep && (p5_ctx == c[AW_CTX_W-1:0])} +
+          {{(RESERVE_W - 1) {1'b0}}, queue_pop[c]};
     end
   end
 
@@ -341,7 +353,7 @@ module aw_mask_bmap (
       inflight <= {CTX{1'b0}};
       rr_next  <= {AW_CTX_W{1'b0}};
       for (c = 0; c < CTX; c = c + 1) begin
-        reserved[c] <= 3'd0;
+        reserved[c] <= {RESERVE_W{1'b0}};
       end
     end else begin
       if (issue) begin
@@ -349,7 +361,7 @@ module aw_mask_bmap (
       end
       for (c = 0; c < CTX; c = c + 1) begin
         if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
-          reserved[c] <= 3'd0;
+          reserved[c] <= {RESERVE_W{1'b0}};
           inflight[c] <= 1'b0;
         end else begin
           reserved[c] <= reserved[c] + reserve_add[c] - reserve_sub[c];

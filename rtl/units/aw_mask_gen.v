@@ -37,11 +37,16 @@ module aw_mask_gen (
 );
 
   `include "aw_params.vh"
+  `include "aw_formats.vh"
 
   localparam CAND_W = AW_PAGE_W + 1;
   localparam [CAND_W-1:0] NONE = {1'b1, {(AW_PAGE_W) {1'b0}}};
-  localparam GLOBALS = 8;
+  localparam GLOBALS = AW_MH_GLOBALS;
+  localparam DIL_W = AW_MASK_DIL_W;
   localparam DIV_STEPS = AW_PAGE_W;
+  localparam DIV_STEP_W = 4;
+  localparam QP_BITS_W = 1 << DIV_STEP_W;
+  localparam SPAN_W = 13;
 
   // ---- Phases ----
   localparam PHASE_W = 3;
@@ -63,16 +68,16 @@ module aw_mask_gen (
   input wire start_append;
   input wire cfg_valid;
   input wire cfg_win_en;
-  input wire [7:0] cfg_window;
-  input wire [6:0] cfg_dil_n;
-  input wire [6:0] cfg_dil_d;
-  input wire [3:0] cfg_globals_n;
+  input wire [AW_MH_W_W-1:0] cfg_window;
+  input wire [DIL_W-1:0] cfg_dil_n;
+  input wire [DIL_W-1:0] cfg_dil_d;
+  input wire [AW_MH_G_W-1:0] cfg_globals_n;
   input wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
   input wire setup_done;
   input wire cancel;
   input wire leaf_valid;
-  input wire [7:0] leaf_group;
-  input wire [63:0] leaf_bits;
+  input wire [AW_MASK_GROUP_W-1:0] leaf_group;
+  input wire [AW_LEAF_W-1:0] leaf_bits;
   output wire leaf_pop;
   input wire bitmap_done;
   output reg tok_valid;
@@ -101,30 +106,31 @@ module aw_mask_gen (
   reg dil_ok;
   reg [AW_PAGE_W-1:0] dil_page;
   reg [AW_PAGE_W-1:0] dil_last;
-  reg [6:0] dil_n;
-  reg [6:0] dil_d;
+  reg [DIL_W-1:0] dil_n;
+  reg [DIL_W-1:0] dil_d;
   reg [GLOBALS-1:0] glb_pend;
   reg [AW_PAGE_W-1:0] glb_page[0:GLOBALS-1];
   reg leaf_ok;
-  reg [7:0] leaf_grp;
-  reg [63:0] leaf_rem;
+  reg [AW_MASK_GROUP_W-1:0] leaf_grp;
+  reg [AW_LEAF_W-1:0] leaf_rem;
 
   // ---- Dilated start (restoring remainder of qp by D) ----
-  reg [3:0] div_step;
-  reg [6:0] div_rem;
-  reg [12:0] dil_span;
-  wire [15:0] qp_bits = {{(16 - AW_PAGE_W){1'b0}}, qp};
-  wire [7:0] div_trial = {div_rem, qp_bits[div_step]};
+  reg [DIV_STEP_W-1:0] div_step;
+  reg [DIL_W-1:0] div_rem;
+  reg [SPAN_W-1:0] dil_span;
+  wire [QP_BITS_W-1:0] qp_bits = {{(QP_BITS_W - AW_PAGE_W) {1'b0}}, qp};
+  wire [DIL_W:0] div_trial = {div_rem, qp_bits[div_step]};
   wire div_sub = div_trial >= {1'b0, dil_d};
-  wire [7:0] div_next = div_sub ? div_trial - {1'b0, dil_d} : div_trial;
-  wire [AW_PAGE_W:0] span_wide = {2'b00, dil_span};
+  wire [DIL_W:0] div_next = div_sub ? div_trial - {1'b0, dil_d} : div_trial;
+  wire [AW_PAGE_W:0] span_wide = {{(AW_PAGE_W + 1 - SPAN_W) {1'b0}}, dil_span};
   wire span_fits = span_wide <= {1'b0, qp};
-  wire [AW_PAGE_W-1:0] dil_first = span_fits ? qp - {1'b0, dil_span} : {6'd0, div_next};
+  wire [AW_PAGE_W-1:0] dil_first = span_fits ? qp - {1'b0, dil_span} :
+      {{(AW_PAGE_W - DIL_W - 1) {1'b0}}, div_next};
 
   // ---- Stage 1: candidates of every source ----
   reg [CAND_W-1:0] glb_min;
-  reg [CAND_W-1:0] glb_level1[0:3];
-  reg [CAND_W-1:0] glb_level2[0:1];
+  reg [CAND_W-1:0] glb_level1[0:GLOBALS/2-1];
+  reg [CAND_W-1:0] glb_level2[0:GLOBALS/4-1];
   reg [CAND_W-1:0] glb_cand[0:GLOBALS-1];
   integer g;
 
@@ -132,18 +138,18 @@ module aw_mask_gen (
     for (g = 0; g < GLOBALS; g = g + 1) begin
       glb_cand[g] = glb_pend[g] ? {1'b0, glb_page[g]} : NONE;
     end
-    for (g = 0; g < 4; g = g + 1) begin
+    for (g = 0; g < GLOBALS / 2; g = g + 1) begin
       glb_level1[g] = (glb_cand[2*g] < glb_cand[2*g+1]) ? glb_cand[2*g] : glb_cand[2*g+1];
     end
-    for (g = 0; g < 2; g = g + 1) begin
+    for (g = 0; g < GLOBALS / 4; g = g + 1) begin
       glb_level2[g] = (glb_level1[2*g] < glb_level1[2*g+1]) ? glb_level1[2*g] : glb_level1[2*g+1];
     end
     glb_min = (glb_level2[0] < glb_level2[1]) ? glb_level2[0] : glb_level2[1];
   end
 
   wire leaf_found;
-  wire [5:0] leaf_index;
-  wire [63:0] leaf_rest;
+  wire [AW_MASK_GROUP_SHIFT-1:0] leaf_index;
+  wire [AW_LEAF_W-1:0] leaf_rest;
 
   aw_mask_leaf u_leaf (
       .leaf (leaf_rem),
@@ -152,7 +158,7 @@ module aw_mask_gen (
       .rest (leaf_rest)
   );
 
-  wire [AW_PAGE_W:0] dil_plus = {1'b0, dil_page} + {8'd0, dil_d};
+  wire [AW_PAGE_W:0] dil_plus = {1'b0, dil_page} + {{(AW_PAGE_W + 1 - DIL_W) {1'b0}}, dil_d};
 
   reg [CAND_W-1:0] win_cand_s1;
   reg [CAND_W-1:0] dil_cand_s1;
@@ -160,7 +166,7 @@ module aw_mask_gen (
   reg [CAND_W-1:0] bmp_cand_s1;
   reg [AW_PAGE_W-1:0] dil_plus_s1;
   reg dil_plus_ok_s1;
-  reg [63:0] leaf_rest_s1;
+  reg [AW_LEAF_W-1:0] leaf_rest_s1;
   reg leaf_rest_zero_s1;
   reg fresh_s1;
   reg known_s1;
@@ -217,7 +223,7 @@ module aw_mask_gen (
       leaf_ok   <= 1'b0;
       glb_pend  <= {GLOBALS{1'b0}};
       idx       <= {AW_IDX_W{1'b0}};
-      div_step  <= 4'd0;
+      div_step  <= {DIV_STEP_W{1'b0}};
     end else if (start_valid) begin
       phase     <= start_len_zero ? PH_TERM : PH_WAIT;
       tok_valid <= 1'b0;
@@ -240,7 +246,7 @@ module aw_mask_gen (
         PH_WAIT: begin
           if (cfg_valid) begin
             phase    <= PH_PREP;
-            div_step <= DIV_STEPS[3:0] - 4'd1;
+            div_step <= DIV_STEPS[DIV_STEP_W-1:0] - 1'b1;
             win_ok   <= cfg_win_en;
             for (g = 0; g < GLOBALS; g = g + 1) begin
               glb_pend[g] <= (g < cfg_globals_n) && (cfg_globals[g*AW_PAGE_W+:AW_PAGE_W] <= qp);
@@ -249,10 +255,10 @@ module aw_mask_gen (
         end
 
         PH_PREP: begin
-          div_step <= div_step - 4'd1;
-          if (div_step == 4'd0) begin
+          div_step <= div_step - 1'b1;
+          if (div_step == {DIV_STEP_W{1'b0}}) begin
             phase  <= PH_RUN;
-            dil_ok <= (dil_n != 7'd0) && ({7'd0, dil_d} <= qp);
+            dil_ok <= (dil_n != {DIL_W{1'b0}}) && ({{(AW_PAGE_W - DIL_W) {1'b0}}, dil_d} <= qp);
           end
         end
 
@@ -312,20 +318,21 @@ module aw_mask_gen (
     end
 
     if ((phase == PH_WAIT) && cfg_valid) begin
-      win_page <= (qp >= {6'd0, cfg_window}) ? qp - {6'd0, cfg_window} : {AW_PAGE_W{1'b0}};
-      dil_n    <= cfg_dil_n;
-      dil_d    <= cfg_dil_d;
-      dil_last <= qp - {7'd0, cfg_dil_d};
-      div_rem  <= 7'd0;
+      win_page <= (qp >= {{(AW_PAGE_W - AW_MH_W_W) {1'b0}}, cfg_window}) ?
+          qp - {{(AW_PAGE_W - AW_MH_W_W) {1'b0}}, cfg_window} : {AW_PAGE_W{1'b0}};
+      dil_n <= cfg_dil_n;
+      dil_d <= cfg_dil_d;
+      dil_last <= qp - {{(AW_PAGE_W - DIL_W) {1'b0}}, cfg_dil_d};
+      div_rem <= {DIL_W{1'b0}};
       for (g = 0; g < GLOBALS; g = g + 1) begin
         glb_page[g] <= cfg_globals[g*AW_PAGE_W+:AW_PAGE_W];
       end
     end
 
     if (phase == PH_PREP) begin
-      div_rem  <= div_next[6:0];
+      div_rem  <= div_next[DIL_W-1:0];
       dil_span <= dil_n * dil_d;
-      if (div_step == 4'd0) begin
+      if (div_step == {DIV_STEP_W{1'b0}}) begin
         dil_page <= dil_first;
       end
     end

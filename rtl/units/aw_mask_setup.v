@@ -74,7 +74,7 @@ module aw_mask_setup (
   localparam BYTE_BITS = AW_MASK_BYTE_BITS;
   localparam COUNT_W = AW_MASK_BYTE_COUNT_W;
   localparam LEAF_SLOTS = AW_MH_LEAVES_PER_BEAT;
-  localparam LEAF_SLOT_W = 3;
+  localparam LEAF_SLOT_W = AW_MASK_LEAF_SEL_W;
   localparam BURSTS_W = AW_MASK_BURSTS_W;
   localparam BOUNDARY_BEATS = 1 << (AW_BOUNDARY_SHIFT - AW_BEAT_SHIFT);
   localparam [AW_RANK_W-1:0] RANK_HEADER = {AW_PH_MASK, {(AW_IDX_W) {1'b0}}, AW_STEP_XLATE};
