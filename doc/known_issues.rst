@@ -59,6 +59,15 @@ The points below are known weaknesses that no failing test shows.
        held 257 cycles). No top-level figure depends on it, because -B16
        pages arrive every 512 cycles and -I8 pages every 305 cycles or so.
        A third score bank would remove the wait.
+   * - Mask lines ahead of Q
+     - A job whose query page is 512 or above reads up to 31 more mask
+       lines at its start, and the read arbiter serves aw_mask ahead of the
+       Q read, so Q and the first KV burst come up to 31 cycles later even
+       when the job needs none of these lines. single_bit_full, which needs
+       them all, is not slowed. A one-page append job at the largest
+       context is the case closest to its budget. Letting aw_mask's bursts
+       after the first wait behind the other control reads would remove the
+       delay.
    * - Timing at 400 MHz
      - make synth meets 2.5 ns at the slow corner by synthesis' estimate of
        the layout in both variants (31 ps to spare in -B16, 77 ps in -I8),
