@@ -64,6 +64,9 @@ module aw_fetch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         m_axi_arvalid,
+        m_axi_arid,
+        m_axi_arlen,
+        m_axi_arburst,
         fetch_rd_ready,
         fetch_rd_valid,
         fetch_kv_ready,

@@ -405,16 +405,27 @@ module aw_fetch #(
     end
   end
 
+  // The ID and length are reset because they reach the AXI ports and must
+  // be known from reset on, not only after the first burst.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_tag_q <= {AW_RD_TAG_W{1'b0}};
+      ar_len_q <= {AW_LEN_W{1'b0}};
+    end else if (ctrl_issue) begin
+      ar_tag_q <= free_tag;
+      ar_len_q <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, grant_beats - 1'b1};
+    end else if (kv_issue) begin
+      ar_tag_q <= free_tag;
+      ar_len_q <= AR_LEN_KV;
+    end
+  end
+
   always @(posedge clk) begin
     if (ctrl_issue) begin
-      ar_tag_q  <= free_tag;
       ar_addr_q <= grant_addr;
-      ar_len_q  <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, grant_beats - 1'b1};
       ar_ctx_q  <= grant_ctx;
     end else if (kv_issue) begin
-      ar_tag_q  <= free_tag;
       ar_addr_q <= slot_addr_q[pick_slot];
-      ar_len_q  <= AR_LEN_KV;
       ar_ctx_q  <= slot_ctx_q[pick_slot];
     end
   end
