@@ -71,14 +71,12 @@ The points below are known weaknesses that no failing test shows.
        pages arrive every 512 cycles and -I8 pages every 305 cycles or so.
        A third score bank would remove the wait.
    * - Mask lines ahead of Q
-     - A job whose query page is 512 or above reads up to 31 more mask
-       lines at its start, and the read arbiter serves aw_mask ahead of the
-       Q read, so Q and the first KV burst come up to 31 cycles later even
-       when the job needs none of these lines. single_bit_full, which needs
-       them all, is not slowed. A one-page append job at the largest
-       context is the case closest to its budget. Letting aw_mask's bursts
-       after the first wait behind the other control reads would remove the
-       delay.
+     - A job whose query page is 512 or above reads mask lines 0 to 15 as
+       its first burst, and the read arbiter serves that burst ahead of
+       the Q read. Up to 14 lines that the job may not need therefore
+       return before Q, and the append and the first KV burst of a job at
+       the largest context come up to 14 cycles later. The later mask
+       bursts already wait behind the other control reads.
    * - Timing at 400 MHz
      - make synth meets 2.5 ns at the slow corner by synthesis' estimate of
        the layout in both variants (31 ps to spare in -B16, 77 ps in -I8),

@@ -178,7 +178,12 @@ of one burst arrive in order; bursts return in any order.
 
 aw_fetch grants control requests ahead of KV bursts, urgent requests ahead of
 bulk ones, and otherwise in the fixed order aw_csr, aw_mask, aw_ptw,
-aw_append, aw_sched.
+aw_append, aw_sched. An aw_mask burst that does not start at line 0
+(``mask_rd_user`` above 0) is granted only when no other control request of
+its urgency is waiting. The lines of these bursts are needed only for a
+bitmap that reaches them, and ahead of Q they would delay the append and the
+first KV burst. aw_mask still issues its bursts in ascending order, because it
+holds one request at a time.
 
 5. Page stream
 ==============

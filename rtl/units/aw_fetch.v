@@ -323,6 +323,16 @@ module aw_fetch #(
   wire [AW_CLIENTS-1:0] client_want = (|(client_valid & client_urgent)) ?
       (client_valid & client_urgent) : client_valid;
 
+  // ---- Later mask bursts last ----
+  // A mask burst that does not start at line 0 goes behind every other
+  // control read of its urgency. These lines are often not needed, and
+  // ahead of Q they would delay the append and the first KV burst.
+  localparam [AW_CLIENTS-1:0] CLIENT_MASK = 1 << AW_CL_MASK;
+
+  wire mask_later = mask_rd_user != {AW_USER_W{1'b0}};
+  wire [AW_CLIENTS-1:0] client_ahead = client_want & ~(mask_later ? CLIENT_MASK : {AW_CLIENTS{1'b0}});
+  wire [AW_CLIENTS-1:0] client_pick = (|client_ahead) ? client_ahead : client_want;
+
   reg [AW_CLIENTS-1:0] client_grant;
   reg [AW_CLIENT_W-1:0] grant_client;
 
@@ -330,7 +340,7 @@ module aw_fetch #(
     client_grant = {AW_CLIENTS{1'b0}};
     grant_client = {AW_CLIENT_W{1'b0}};
     for (i = AW_CLIENTS - 1; i >= 0; i = i - 1) begin
-      if (client_want[i]) begin
+      if (client_pick[i]) begin
         client_grant = {AW_CLIENTS{1'b0}};
         client_grant[i] = 1'b1;
         grant_client = i[AW_CLIENT_W-1:0];

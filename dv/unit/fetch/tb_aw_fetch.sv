@@ -321,6 +321,7 @@ module tb_aw_fetch #(
   int cov_ctl_beats = 0;
   int cov_resets = 0;
   int cov_urgent_first = 0;
+  int cov_mask_later = 0;
   int last_burst_id = -1;
 
   // ---- Reset of the model ----
@@ -344,6 +345,13 @@ module tb_aw_fetch #(
     prev_ar_fire = 0;
     last_burst_id = -1;
   endtask
+
+  // ---- Control client order ----
+  // A mask burst that does not start at line 0 (user field above 0) ranks
+  // after every other control client.
+  function automatic int client_rank(int c);
+    return (c == AW_CL_MASK && cl_user[c] != '0) ? AW_CLIENTS : c;
+  endfunction
 
   // ---- Slot eligibility as the design sees it ----
   function automatic bit slot_elig(int s, logic [AW_CTX_NUM-1:0] ok, bit pause);
@@ -420,9 +428,11 @@ module tb_aw_fetch #(
         if (cl_valid[c] && fetch_rd_ready[c]) begin
           for (int o = 0; o < AW_CLIENTS; o++) begin
             if (o != c && cl_valid[o] && ((cl_urgent[o] && !cl_urgent[c]) ||
-                (cl_urgent[o] == cl_urgent[c] && o < c)))
+                (cl_urgent[o] == cl_urgent[c] && client_rank(o) < client_rank(c))))
               fail($sformatf("client %0d granted ahead of client %0d", c, o));
             if (o != c && cl_valid[o] && cl_urgent[c] && !cl_urgent[o]) cov_urgent_first++;
+            if (o == AW_CL_MASK && cl_valid[o] && cl_urgent[o] == cl_urgent[c] && c > o)
+              cov_mask_later++;
           end
           ctl_reqs[longint'(cl_addr[c])].accepted = 1;
           ctx_ctl_pend[cl_ctx[c]]++;
@@ -757,7 +767,7 @@ module tb_aw_fetch #(
     r.client = c;
     r.ctx = rnd(0, AW_CTX_NUM - 1);
     r.urgent = chance(urgent_pct);
-    r.user = rnd(0, 255);
+    r.user = (c == AW_CL_MASK && chance(50)) ? 0 : rnd(0, 255);
     r.beats = beats;
     r.accepted = 0;
     r.issued = 0;
@@ -866,6 +876,7 @@ module tb_aw_fetch #(
     $display(
         "pause waits %0d, limit waits %0d, halves %0d, control beats %0d, urgent first %0d, resets %0d",
         cov_paused_wait, cov_limit_wait, cov_halves, cov_ctl_beats, cov_urgent_first, cov_resets);
+    $display("later mask bursts passed %0d", cov_mask_later);
     if (max_out != AW_RD_TAGS) fail("never held all 32 tags busy");
     if (cov_ctl_err == 0 || cov_kv_err == 0 || cov_dec == 0) fail("error injection not exercised");
     if (cov_append_ok == 0 || cov_append_fail == 0) fail("append outcomes not exercised");
@@ -873,6 +884,7 @@ module tb_aw_fetch #(
     if (cov_paused_wait == 0) fail("bulk pause never held a burst");
     if (cov_limit_wait == 0) fail("KV limit never held a burst");
     if (cov_urgent_first == 0) fail("urgent grant never exercised");
+    if (cov_mask_later == 0) fail("later mask burst never waited behind another client");
     if (cov_halves < 40) fail("too few page halves filled");
 
     if (errors == 0) $display("TEST PASSED");
