@@ -257,15 +257,17 @@ module aw_append #(
   reg buf_rd_pend_q;
   reg buf_rd_last_q;
 
-  wire [1:0] wd_count;
+  wire [2:0] wd_count;
   wire wd_push_ready;
   wire wd_pop_valid;
   wire [AW_DATA_W:0] wd_pop_data;
   wire [AW_DATA_W-1:0] buf_rdata;
 
   wire quant_src_ready;
+  // Four entries let the -B16 rows read one beat a cycle, since room is
+  // judged without the pop of the same cycle.
   wire read_room = IS_I8 ? (quant_src_ready && !buf_rd_pend_q) :
-      (({1'b0, wd_count} + {2'b00, buf_rd_pend_q}) < 3'd2);
+      (({1'b0, wd_count} + {3'b000, buf_rd_pend_q}) < 4'd3);
   wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != SRC_BEATS) && read_room;
   wire buf_rd_last = (eng_rd_q == ROW_BEATS[3:0] - 1'b1) || (eng_rd_q == WR_BEATS - 1'b1);
   wire [BUF_ADDR_W-1:0] buf_rd_addr = {1'b0, eng_ctx_q, eng_rd_q[2:0]};
@@ -309,7 +311,7 @@ module aw_append #(
 
   aw_lib_fifo #(
       .WIDTH(AW_DATA_W + 1),
-      .DEPTH(2)
+      .DEPTH(4)
   ) u_write_data (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -332,13 +334,24 @@ module aw_append #(
   // ==========================================================================
   // ---- Write engine ----
   // ==========================================================================
+  // ---- Write conditions ----
+  wire [AW_CTX_NUM-1:0] quant_scale_ready;
+  reg  [AW_CTX_NUM-1:0] ready_to_write;
+
+  always @(*) begin
+    for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
+      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] && quant_scale_ready[ri];
+    end
+  end
+
   reg [AW_CTX_NUM-1:0] queued;
   reg [  AW_CTX_W-1:0] queued_ctx;
 
   always @(*) begin
     queued_ctx = {AW_CTX_W{1'b0}};
     for (qi = AW_CTX_NUM - 1; qi >= 0; qi = qi - 1) begin
-      queued[qi] = (state_q[qi] == ST_QUEUED) && !sched_abort[qi];
+      queued[qi] = ((state_q[qi] == ST_QUEUED) || ((state_q[qi] == ST_WAIT) && ready_to_write[qi])) &&
+          !sched_abort[qi];
       if (queued[qi]) begin
         queued_ctx = qi[AW_CTX_W-1:0];
       end
@@ -409,7 +422,6 @@ module aw_append #(
   assign append_wr_beats = ROW_BEATS;
 
   // ---- -I8 quantizer ----
-  wire [AW_CTX_NUM-1:0] quant_scale_ready;
   wire [AW_CTX_NUM*AW_SAT_W-1:0] quant_sat_count;
 
   generate
@@ -483,14 +495,6 @@ module aw_append #(
   // ==========================================================================
   // ---- Context state ----
   // ==========================================================================
-  reg [AW_CTX_NUM-1:0] ready_to_write;
-
-  always @(*) begin
-    for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
-      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] && quant_scale_ready[ri];
-    end
-  end
-
   // ---- Error report ----
   reg [AW_CTX_W-1:0] err_ctx;
   reg err_is_src;
@@ -591,6 +595,8 @@ module aw_append #(
           ST_WAIT: begin
             if (sched_abort[si]) begin
               state_q[si] <= ST_FAIL;
+            end else if (eng_start && (queued_ctx == si[AW_CTX_W-1:0])) begin
+              state_q[si] <= ST_WRITE;
             end else if (ready_to_write[si]) begin
               state_q[si] <= ST_QUEUED;
             end
@@ -665,7 +671,10 @@ module aw_append #(
 
   always @(*) begin
     for (li = 0; li < AW_CTX_NUM; li = li + 1) begin
-      ok_level[li] = (state_q[li] == ST_OK);
+      // The second response already counts, so the page's first KV burst
+      // can be picked in the cycle it arrives.
+      ok_level[li] = (state_q[li] == ST_OK) ||
+          ((state_q[li] == ST_WRITE) && resp_done && !resp_fail && (resp_ctx == li[AW_CTX_W-1:0]));
       fail_level[li] = (state_q[li] == ST_FAIL);
       busy_level[li] = !((state_q[li] == ST_IDLE) || (state_q[li] == ST_OK) || (state_q[li] == ST_FAIL)) ||
           (parts_out_q[li] != 2'd0) || (parts_left_q[li] != 2'd0) || err_src_pend_q[li] ||
