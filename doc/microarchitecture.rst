@@ -387,8 +387,11 @@ arrived. Jobs without append raise it at once. It issues the K and V row
 writes only when all of these hold: ``ptw_tail_valid`` has been seen for the
 job, ``mask_setup_done`` and ``sched_q_done`` are high, and
 ``sched_abort`` is low. Slot ``(context length - 1) mod 64`` of the tail page
-is written (256 bytes per row in -B16, 128 in -I8). ``append_ok`` rises when
-both responses are OK. A source read error, a write error or an abort before
+is written (256 bytes per row in -B16, 128 in -I8). The write engine starts
+in the cycle these conditions hold and sends the rows at one beat a cycle.
+``append_ok`` rises in the cycle of the second ``out_append_bresp_valid``
+when both responses are OK, so aw_fetch can pick the page's first KV burst
+in that cycle. A source read error, a write error or an abort before
 the writes raises ``append_fail``.
 
 10. Protocol models
