@@ -45,11 +45,20 @@ missed figures.
        start-read check of the testbench fails.
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,071 cycles from doorbell to record at
-       LEN 64 and 32,768, and 2,068 at LEN 1,048,576, against the budget
-       of 2,020 for P = 1. The query page's KV read waits for both append
-       write responses, which wait for the whole Q. The -I8 run takes
-       2,003 cycles and meets its budget.
+     - A one-page append job takes 2,067 cycles from doorbell to record at
+       LEN 64 and 32,768, and 2,076 at LEN 1,048,576, against the budget
+       of 2,020 for P = 1. The query page's KV read must wait for both
+       append write responses, which must wait for the whole Q. The round
+       trips and transfers of the descriptor, the control reads, the append
+       write, the K half and the record take about 1,340 cycles, and the
+       arrays take about 580 cycles for the page, so less than 100 cycles
+       are left for the result beats and every other stage. aw_out
+       requests a result burst only when all 16 of its beats wait in its
+       16-entry result FIFO, so the four result bursts cannot overlap and
+       the 64 result beats take about 87 cycles to leave. A 32-entry FIFO
+       took 21 cycles off in a trial run (2,046, 2,043 and 2,056 cycles),
+       which is still above the budget. The -I8 run takes 1,999
+       to 2,003 cycles and meets its budget.
 
 2. Limits of the design
 =======================
