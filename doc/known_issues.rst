@@ -30,19 +30,6 @@ missed figures.
        the arrays still compute for the dropped job. This is not yet
        confirmed, and the checkers do not yet tell a dropped page from a
        computed one.
-   * - Mask start read: mask_leaf_unneeded, mask_leaf_needed,
-       mask_straddle, mask_bitmap_clear, mask_line_extent,
-       mask_burst_split, mask_footprint_edge,
-       append_unneeded_leaf_error, mask_overlap_write, mask_error_order
-       (both variants)
-     - make test
-     - The block reads mask lines 0 and 1 as one burst and then only the
-       leaf lines that the job needs. The interface specification
-       (section 6.3) requires every line from 0 to ``1 + qp / 512`` to be
-       read exactly once, in bursts that start at line 0 and end after 16
-       lines, before a 4 KiB boundary or at the last line. Every record,
-       result and append of these tests matches the model. Only the
-       start-read check of the testbench fails.
    * - latency_append (-B16)
      - make test
      - A one-page append job takes 2,067 cycles from doorbell to record at
