@@ -20,17 +20,6 @@ missed figures.
    * - Item
      - Make target
      - Status
-   * - single_bit_full (-B16)
-     - make long
-     - One visited page behind a 256-bit summary with every bit set takes
-       2,049 cycles from doorbell to record against the budget of 2,020 for
-       P = 1 (2,036 before the arithmetic of aw_out and of aw_pv's merge
-       was pipelined for 400 MHz). The -I8 run meets its budget with 1,929
-       cycles. Two changes were made to close
-       it: the query page's block-table line is read at the start of every
-       job, and the summary scan follows the leaf lines as they arrive. The
-       remaining time is the round trip of the 32 leaf lines ahead of the
-       page, which the mask descriptor's layout puts on the path.
    * - Unknown control outputs after reset (both variants)
      - make gls
      - Started from unknown values, the synthesized netlist leaves reset
@@ -43,35 +32,22 @@ missed figures.
        that the address registers of aw_fetch (ar_tag_q, ar_len_q) and of
        aw_out_wr (awid_q, awlen_q, wlast_q) have no reset. With those five
        registers reset, the RTL run passes the check.
-   * - Cover points
-     - make coverage
-     - Lines (99.4%) and branches (98.7%) of the RTL meet the 90% target,
-       and 52 of the 54 cover points of the verification plan have every
-       bin hit. No test gives a subnormal K or V scale, because the
-       specification leaves the arithmetic of a subnormal scale open.
-       Verilator counts only statements inside procedural blocks and the
-       arms of conditional operators, so continuous assignments without
-       one are not counted.
-   * - Mask start read: mask_leaf_unneeded, mask_leaf_needed,
-       mask_straddle, mask_bitmap_clear, mask_line_extent,
-       mask_burst_split, mask_footprint_edge,
-       append_unneeded_leaf_error, mask_overlap_write, mask_error_order
-       (both variants)
-     - make test
-     - The block reads mask lines 0 and 1 as one burst and then only the
-       leaf lines that the job needs. The interface specification
-       (section 6.3) requires every line from 0 to ``1 + qp / 512`` to be
-       read exactly once, in bursts that start at line 0 and end after 16
-       lines, before a 4 KiB boundary or at the last line. Every record,
-       result and append of these tests matches the model. Only the
-       start-read check of the testbench fails.
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,071 cycles from doorbell to record at
-       LEN 64 and 32,768, and 2,068 at LEN 1,048,576, against the budget
-       of 2,020 for P = 1. The query page's KV read waits for both append
-       write responses, which wait for the whole Q. The -I8 run takes
-       2,003 cycles and meets its budget.
+     - A one-page append job takes 2,067 cycles from doorbell to record at
+       LEN 64 and 32,768, and 2,076 at LEN 1,048,576, against the budget
+       of 2,020 for P = 1. The query page's KV read must wait for both
+       append write responses, which must wait for the whole Q. The round
+       trips and transfers of the descriptor, the control reads, the append
+       write, the K half and the record take about 1,340 cycles, and the
+       arrays take about 580 cycles for the page, so less than 100 cycles
+       are left for the result beats and every other stage. aw_out
+       requests a result burst only when all 16 of its beats wait in its
+       16-entry result FIFO, so the four result bursts cannot overlap and
+       the 64 result beats take about 87 cycles to leave. A 32-entry FIFO
+       took 21 cycles off in a trial run (2,046, 2,043 and 2,056 cycles),
+       which is still above the budget. The -I8 run takes 1,999
+       to 2,003 cycles and meets its budget.
 
 2. Limits of the design
 =======================
@@ -84,6 +60,13 @@ The points below are known weaknesses that no failing test shows.
 
    * - Item
      - Status
+   * - Mask lines ahead of Q
+     - A job whose query page is 512 or above reads mask lines 0 to 15 as
+       its first burst, and the read arbiter serves that burst ahead of
+       the Q read. Up to 14 lines that the job may not need therefore
+       return before Q, and the append and the first KV burst of a job at
+       the largest context come up to 14 cycles later. The later mask
+       bursts already wait behind the other control reads.
    * - Timing at 400 MHz
      - make synth meets 2.5 ns at the slow corner by synthesis' estimate of
        the layout in both variants (9 ps to spare in -B16, 22 ps in -I8),

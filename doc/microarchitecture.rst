@@ -178,7 +178,12 @@ of one burst arrive in order; bursts return in any order.
 
 aw_fetch grants control requests ahead of KV bursts, urgent requests ahead of
 bulk ones, and otherwise in the fixed order aw_csr, aw_mask, aw_ptw,
-aw_append, aw_sched.
+aw_append, aw_sched. An aw_mask burst that does not start at line 0
+(``mask_rd_user`` above 0) is granted only when no other control request of
+its urgency is waiting. The lines of these bursts are needed only for a
+bitmap that reaches them, and ahead of Q they would delay the append and the
+first KV burst. aw_mask still issues its bursts in ascending order, because it
+holds one request at a time.
 
 5. Page stream
 ==============
@@ -402,8 +407,11 @@ arrived. Jobs without append raise it at once. It issues the K and V row
 writes only when all of these hold: ``ptw_tail_valid`` has been seen for the
 job, ``mask_setup_done`` and ``sched_q_done`` are high, and
 ``sched_abort`` is low. Slot ``(context length - 1) mod 64`` of the tail page
-is written (256 bytes per row in -B16, 128 in -I8). ``append_ok`` rises when
-both responses are OK. A source read error, a write error or an abort before
+is written (256 bytes per row in -B16, 128 in -I8). The write engine starts
+in the cycle these conditions hold and sends the rows at one beat a cycle.
+``append_ok`` rises in the cycle of the second ``out_append_bresp_valid``
+when both responses are OK, so aw_fetch can pick the page's first KV burst
+in that cycle. A source read error, a write error or an abort before
 the writes raises ``append_fail``.
 
 10. Protocol models
@@ -520,8 +528,10 @@ the doorbell.
 The first KV burst waits for the whole Q array, because a Q read error must
 stop every later read of the job. Between the descriptor and that burst the
 read data channel carries 67 beats (mask lines, the query page's block-table
-line and Q), so the start of the chain is set by the memory. From the first
-KV burst the pages stream at one beat per cycle, 512 cycles a page.
+line and Q), so the start of the chain is set by the memory. A job whose
+query page is 512 or above reads ``qp / 512`` more mask lines, up to 31
+beats. From the first KV burst the pages stream at one beat per cycle, 512
+cycles a page.
 
 After the last KV beat aw_qk needs 32 cycles to drain its adder trees, aw_smax
 18 cycles for the page header and 260 for the weights, and aw_pv releases the

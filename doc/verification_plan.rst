@@ -131,10 +131,12 @@ operation reads or writes are listed below.
    * - Mask header read and check
      - Mask line 0, for LEN above 0. The start read covers lines 0 to
        ``1 + qp / 512`` (mask_read_lines and mask_read_bursts), and only
-       the header line and the needed leaf lines decide the status
+       the header line and the needed leaf lines decide the status. An
+       error on a line that is not needed is ignored
    * - Reads of the needed leaf lines
-     - With BITMAP set, lines 1 to ``1 + (c - 1) / 8``, where c is the
-       number of set summary bits up to the query page's
+     - With BITMAP set and the header passing its check, lines 1 to
+       ``1 + (c - 1) / 8``, where c is the number of set summary bits up
+       to the query page's
    * - Append source read
      - 8 lines at APADDR, with APPEND set
    * - Q read
@@ -753,8 +755,9 @@ against a reference of its own.
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
        and 255, 64 dilated pages, duplicated globals, empty masks, header
-       checks and leaf read errors). The last-page cases cover DR-06 at the
-       unit.
+       checks, and read errors on needed and unneeded leaf lines, also with
+       the header returning 300 cycles after the other bursts). The
+       last-page cases cover DR-06 at the unit.
    * - model_selftest, model_cases
      - The model's own checks of section 3
 
@@ -1031,7 +1034,11 @@ The checkers and what they assert are listed below.
        bulk jobs hold at most three contexts; a parked job issues no read
    * - aw_mask_sva
      - Pages of a job strictly ascending, none above the query page; one
-       end token per job; credits never negative; next page within 4 cycles
+       end token per job; credits never negative; next token within 4
+       cycles while the context has credit and the output is ready (a
+       counter, a_pg_gap); mask lines 0 to 1 + qp / 512 read once each in
+       the burst split of the interface specification (section 6.3) before
+       the context goes idle
    * - aw_ptw_sva
      - Tokens leave in order and only once; only translated tokens carry a
        fault; round robin of the translation pick among ready contexts

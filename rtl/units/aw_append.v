@@ -118,9 +118,9 @@ module aw_append #(
   localparam SRC_COUNT_W = 4;
   localparam PARTS_W = 2;
   localparam WR_COUNT_W = 2;
-  localparam WD_DEPTH = 2;
-  localparam WD_COUNT_W = 2;
-  localparam [WD_COUNT_W:0] WD_ROOM = WD_DEPTH;
+  localparam WD_DEPTH = 4;
+  localparam WD_COUNT_W = 3;
+  localparam [WD_COUNT_W:0] WD_ROOM = WD_DEPTH - 1;
   localparam BUF_ADDR_W = AW_CTX_W + SRC_BEAT_W + 1;
   localparam BUF_DEPTH = 1 << BUF_ADDR_W;
 
@@ -278,6 +278,8 @@ module aw_append #(
   wire [AW_DATA_W-1:0] buf_rdata;
 
   wire quant_src_ready;
+  // Four entries let the -B16 rows read one beat a cycle, since room is
+  // judged without the pop of the same cycle.
   wire read_room = IS_I8 ? (quant_src_ready && !buf_rd_pend_q) :
       (({1'b0, wd_count} + {{WD_COUNT_W{1'b0}}, buf_rd_pend_q}) < WD_ROOM);
   wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != SRC_BEATS) && read_room;
@@ -347,13 +349,24 @@ module aw_append #(
   // ==========================================================================
   // ---- Write engine ----
   // ==========================================================================
+  // ---- Write conditions ----
+  wire [AW_CTX_NUM-1:0] quant_scale_ready;
+  reg  [AW_CTX_NUM-1:0] ready_to_write;
+
+  always @(*) begin
+    for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
+      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] && quant_scale_ready[ri];
+    end
+  end
+
   reg [AW_CTX_NUM-1:0] queued;
   reg [  AW_CTX_W-1:0] queued_ctx;
 
   always @(*) begin
     queued_ctx = {AW_CTX_W{1'b0}};
     for (qi = AW_CTX_NUM - 1; qi >= 0; qi = qi - 1) begin
-      queued[qi] = (state_q[qi] == ST_QUEUED) && !sched_abort[qi];
+      queued[qi] = ((state_q[qi] == ST_QUEUED) || ((state_q[qi] == ST_WAIT) && ready_to_write[qi])) &&
+          !sched_abort[qi];
       if (queued[qi]) begin
         queued_ctx = qi[AW_CTX_W-1:0];
       end
@@ -424,7 +437,6 @@ module aw_append #(
   assign append_wr_beats = ROW_BEATS;
 
   // ---- -I8 quantizer ----
-  wire [AW_CTX_NUM-1:0] quant_scale_ready;
   wire [AW_CTX_NUM*AW_SAT_W-1:0] quant_sat_count;
 
   generate
@@ -498,14 +510,6 @@ module aw_append #(
   // ==========================================================================
   // ---- Context state ----
   // ==========================================================================
-  reg [AW_CTX_NUM-1:0] ready_to_write;
-
-  always @(*) begin
-    for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
-      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] && quant_scale_ready[ri];
-    end
-  end
-
   // ---- Error report ----
   reg [AW_CTX_W-1:0] err_ctx;
   reg err_is_src;
@@ -606,6 +610,8 @@ module aw_append #(
           ST_WAIT: begin
             if (sched_abort[si]) begin
               state_q[si] <= ST_FAIL;
+            end else if (eng_start && (queued_ctx == si[AW_CTX_W-1:0])) begin
+              state_q[si] <= ST_WRITE;
             end else if (ready_to_write[si]) begin
               state_q[si] <= ST_QUEUED;
             end
@@ -682,7 +688,10 @@ module aw_append #(
 
   always @(*) begin
     for (li = 0; li < AW_CTX_NUM; li = li + 1) begin
-      ok_level[li] = (state_q[li] == ST_OK);
+      // The second response already counts, so the page's first KV burst
+      // can be picked in the cycle it arrives.
+      ok_level[li] = (state_q[li] == ST_OK) ||
+          ((state_q[li] == ST_WRITE) && resp_done && !resp_fail && (resp_ctx == li[AW_CTX_W-1:0]));
       fail_level[li] = (state_q[li] == ST_FAIL);
       busy_level[li] = !((state_q[li] == ST_IDLE) || (state_q[li] == ST_OK) || (state_q[li] == ST_FAIL)) ||
           (parts_out_q[li] != 2'd0) || (parts_left_q[li] != 2'd0) || err_src_pend_q[li] ||

@@ -323,6 +323,16 @@ module aw_fetch #(
   wire [AW_CLIENTS-1:0] client_want = (|(client_valid & client_urgent)) ?
       (client_valid & client_urgent) : client_valid;
 
+  // ---- Later mask bursts last ----
+  // A mask burst that does not start at line 0 goes behind every other
+  // control read of its urgency. These lines are often not needed, and
+  // ahead of Q they would delay the append and the first KV burst.
+  localparam [AW_CLIENTS-1:0] CLIENT_MASK = 1 << AW_CL_MASK;
+
+  wire mask_later = mask_rd_user != {AW_USER_W{1'b0}};
+  wire [AW_CLIENTS-1:0] client_ahead = client_want & ~(mask_later ? CLIENT_MASK : {AW_CLIENTS{1'b0}});
+  wire [AW_CLIENTS-1:0] client_pick = (|client_ahead) ? client_ahead : client_want;
+
   reg [AW_CLIENTS-1:0] client_grant;
   reg [AW_CLIENT_W-1:0] grant_client;
 
@@ -330,7 +340,7 @@ module aw_fetch #(
     client_grant = {AW_CLIENTS{1'b0}};
     grant_client = {AW_CLIENT_W{1'b0}};
     for (i = AW_CLIENTS - 1; i >= 0; i = i - 1) begin
-      if (client_want[i]) begin
+      if (client_pick[i]) begin
         client_grant = {AW_CLIENTS{1'b0}};
         client_grant[i] = 1'b1;
         grant_client = i[AW_CLIENT_W-1:0];
@@ -405,16 +415,27 @@ module aw_fetch #(
     end
   end
 
+  // The ID and length are reset because they reach the AXI ports and must
+  // be known from reset on, not only after the first burst.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_tag_q <= {AW_RD_TAG_W{1'b0}};
+      ar_len_q <= {AW_LEN_W{1'b0}};
+    end else if (ctrl_issue) begin
+      ar_tag_q <= free_tag;
+      ar_len_q <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, grant_beats - 1'b1};
+    end else if (kv_issue) begin
+      ar_tag_q <= free_tag;
+      ar_len_q <= AR_LEN_KV;
+    end
+  end
+
   always @(posedge clk) begin
     if (ctrl_issue) begin
-      ar_tag_q  <= free_tag;
       ar_addr_q <= grant_addr;
-      ar_len_q  <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, grant_beats - 1'b1};
       ar_ctx_q  <= grant_ctx;
     end else if (kv_issue) begin
-      ar_tag_q  <= free_tag;
       ar_addr_q <= slot_addr_q[pick_slot];
-      ar_len_q  <= AR_LEN_KV;
       ar_ctx_q  <= slot_ctx_q[pick_slot];
     end
   end
