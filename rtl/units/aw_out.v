@@ -148,9 +148,10 @@ module aw_out #(
   localparam [KIND_W-1:0] KIND_RESULT = 2'd0;
   localparam [KIND_W-1:0] KIND_RECORD = 2'd1;
   localparam [KIND_W-1:0] KIND_REWRITE = 2'd2;
-  localparam RES_FIFO_DEPTH = 16;
-  localparam RES_FIFO_ADDR_W = 4;
-  localparam RES_HALF_W = AW_DATA_W / 2;
+  localparam RES_FIFO_DEPTH = 32;
+  localparam RES_FIFO_ADDR_W = 5;
+  localparam RES_SLICES = 4;
+  localparam RES_SLICE_W = AW_DATA_W / RES_SLICES;
   // Word, beat and line counts up to 65
   localparam COUNT_W = 7;
   localparam INFLIGHT_W = 3;
@@ -462,56 +463,64 @@ module aw_out #(
     end
   end
 
-  wire                     res_wd_valid;
-  wire                     res_wd_ready;
-  wire [    AW_DATA_W-1:0] res_wd_data;
+  wire                  res_wd_valid;
+  wire                  res_wd_ready;
+  wire [ AW_DATA_W-1:0] res_wd_data;
 
   // ---- Result FIFO ----
-  // Built as two halves that move together, because synthesis builds no
-  // single flop memory over 4,096 bits. The low half gives valid and count.
-  wire [              1:0] half_push_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  wire                     high_pop_valid;
-  wire [RES_FIFO_ADDR_W:0] high_count;
-  // verilator lint_on UNUSEDSIGNAL
+  // Built as four slices that move together, because synthesis builds no
+  // single flop memory over 4,096 bits. Slice 0 gives valid and count.
+  wire [RES_SLICES-1:0] slice_push_ready;
 
-  assign fifo_push_ready = &half_push_ready;
+  assign fifo_push_ready = &slice_push_ready;
 
   aw_lib_fifo #(
-      .WIDTH(RES_HALF_W),
+      .WIDTH(RES_SLICE_W),
       .DEPTH(RES_FIFO_DEPTH)
-  ) u_result_fifo_low (
+  ) u_result_fifo_0 (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(fifo_push),
-      .push_ready(half_push_ready[0]),
-      .push_data (fifo_push_data[RES_HALF_W-1:0]),
+      .push_ready(slice_push_ready[0]),
+      .push_data (fifo_push_data[RES_SLICE_W-1:0]),
       .pop_valid (res_wd_valid),
       .pop_ready (res_wd_ready),
-      .pop_data  (res_wd_data[RES_HALF_W-1:0]),
+      .pop_data  (res_wd_data[RES_SLICE_W-1:0]),
       .count     (fifo_count)
   );
 
-  aw_lib_fifo #(
-      .WIDTH(RES_HALF_W),
-      .DEPTH(RES_FIFO_DEPTH)
-  ) u_result_fifo_high (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(fifo_push),
-      .push_ready(half_push_ready[1]),
-      .push_data (fifo_push_data[AW_DATA_W-1:RES_HALF_W]),
-      .pop_valid (high_pop_valid),
-      .pop_ready (res_wd_ready),
-      .pop_data  (res_wd_data[AW_DATA_W-1:RES_HALF_W]),
-      .count     (high_count)
-  );
+  genvar slice;
+  generate
+    for (slice = 1; slice < RES_SLICES; slice = slice + 1) begin : g_result_slice
+      // verilator lint_off UNUSEDSIGNAL
+      wire                     slice_pop_valid;
+      wire [RES_FIFO_ADDR_W:0] slice_count;
+      // verilator lint_on UNUSEDSIGNAL
+
+      aw_lib_fifo #(
+          .WIDTH(RES_SLICE_W),
+          .DEPTH(RES_FIFO_DEPTH)
+      ) u_result_fifo (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push_valid(fifo_push),
+          .push_ready(slice_push_ready[slice]),
+          .push_data (fifo_push_data[slice*RES_SLICE_W+:RES_SLICE_W]),
+          .pop_valid (slice_pop_valid),
+          .pop_ready (res_wd_ready),
+          .pop_data  (res_wd_data[slice*RES_SLICE_W+:RES_SLICE_W]),
+          .count     (slice_count)
+      );
+    end
+  endgenerate
 
   // ==========================================================================
   // Result bursts
   // ==========================================================================
-  // A burst is requested only once all of its beats wait in the FIFO, so
-  // result data never holds the write channel.
+  // A burst is requested only once all of its beats are in the FIFO or in
+  // the multipliers, which cannot stall. Beats still to come from the PV
+  // stream are not counted, because a burst waiting on them would hold the
+  // write channel.
   reg [AW_ADDR_W-1:0] burst_addr_q;
   reg [COUNT_W-1:0] assigned_q;
 
@@ -520,7 +529,7 @@ module aw_out #(
       {1'b0, burst_addr_q[BOUNDARY_LSB-1:AW_BEAT_SHIFT]};
   wire [COUNT_W-1:0] burst_cap = (beats_left < BURST_MAX) ? beats_left : BURST_MAX;
   wire [COUNT_W-1:0] burst_beats = (lines_to_boundary < burst_cap) ? lines_to_boundary : burst_cap;
-  wire [COUNT_W-1:0] beats_ready = pushed_q - assigned_q;
+  wire [COUNT_W-1:0] beats_ready = pushed_q - assigned_q + {{(COUNT_W - INFLIGHT_W) {1'b0}}, inflight_q};
   wire writes_results = mode_pv || mode_zero;
   wire burst_request = writes_results && (beats_left != {COUNT_W{1'b0}}) && (beats_ready >= burst_beats);
 
