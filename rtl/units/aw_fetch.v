@@ -99,17 +99,17 @@ module aw_fetch #(
   output wire [AW_ID_W-1:0] m_axi_arid;
   output wire [AW_ADDR_W-1:0] m_axi_araddr;
   output wire [AW_LEN_W-1:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
+  output wire [AW_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AW_AXI_BURST_W-1:0] m_axi_arburst;
   output wire m_axi_arlock;
-  output wire [3:0] m_axi_arcache;
-  output wire [2:0] m_axi_arprot;
-  output wire [3:0] m_axi_arqos;
+  output wire [AW_AXI_CACHE_W-1:0] m_axi_arcache;
+  output wire [AW_AXI_PROT_W-1:0] m_axi_arprot;
+  output wire [AW_AXI_QOS_W-1:0] m_axi_arqos;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
   input wire [AW_ID_W-1:0] m_axi_rid;
   input wire [AW_DATA_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [AW_AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire [AW_KV_INFLIGHT_W-1:0] csr_kv_inflight;
   input wire csr_rd_valid;
@@ -185,10 +185,15 @@ module aw_fetch #(
   localparam [AW_KV_INFLIGHT_W-1:0] KV_ONE = 1;
 
   // ---- Fixed read attributes ----
-  localparam [2:0] AR_SIZE = AW_BEAT_SHIFT;
-  localparam [1:0] AR_BURST_INCR = 2'b01;
-  localparam [3:0] AR_CACHE = 4'b0011;
+  localparam [AW_AXI_SIZE_W-1:0] AR_SIZE = AW_BEAT_SHIFT;
+  localparam [AW_AXI_BURST_W-1:0] AR_BURST_INCR = 1;
+  localparam [AW_AXI_CACHE_W-1:0] AR_CACHE = 4'b0011;
   localparam [AW_LEN_W-1:0] AR_LEN_KV = AW_BURST_BEATS - 1;
+  localparam AXI_RESP_ERR_BIT = 1;
+
+  // ---- KV read user field: slot, half, burst ----
+  localparam KV_HALF_BIT = AW_BEAT_IDX_W;
+  localparam KV_SLOT_LSB = AW_BEAT_IDX_W + 1;
   localparam BURST_BYTES_SHIFT = AW_BEAT_SHIFT + AW_BEAT_IDX_W;
 
   integer i;
@@ -448,8 +453,8 @@ module aw_fetch #(
   assign m_axi_arburst      = AR_BURST_INCR;
   assign m_axi_arlock       = 1'b0;
   assign m_axi_arcache      = AR_CACHE;
-  assign m_axi_arprot       = 3'b000;
-  assign m_axi_arqos        = 4'b0000;
+  assign m_axi_arprot       = {AW_AXI_PROT_W{1'b0}};
+  assign m_axi_arqos        = {AW_AXI_QOS_W{1'b0}};
 
   assign fetch_kv_issue     = ar_valid_q && m_axi_arready && ar_kv_q;
   assign fetch_kv_issue_ctx = ar_ctx_q;
@@ -464,7 +469,7 @@ module aw_fetch #(
   wire                   beat_fire = m_axi_rvalid && rst_n;
   wire [AW_RD_TAG_W-1:0] beat_tag = m_axi_rid[AW_RD_TAG_W-1:0];
   wire                   beat_kv = tag_kv_q[beat_tag];
-  wire                   beat_err = m_axi_rresp[1];
+  wire                   beat_err = m_axi_rresp[AXI_RESP_ERR_BIT];
   wire                   kv_done = beat_fire && m_axi_rlast && beat_kv;
 
   // ID bit 5 is always 0, and SLVERR and DECERR are treated alike
@@ -558,8 +563,8 @@ module aw_fetch #(
   assign fetch_rd_beat  = beat_s1;
 
   // ---- Buffer write ----
-  wire [AW_SLOT_W-1:0] s1_slot = user_s1[6:5];
-  wire                 s1_half = user_s1[4];
+  wire [AW_SLOT_W-1:0] s1_slot = user_s1[KV_SLOT_LSB+:AW_SLOT_W];
+  wire                 s1_half = user_s1[KV_HALF_BIT];
   wire [  AW_SLOT_W:0] s1_half_index = {s1_slot, s1_half};
 
   assign fetch_buf_wr_en   = kv_valid_s1;
