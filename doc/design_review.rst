@@ -102,7 +102,7 @@ fails any test that breaks it.
      - The row maximum is the exact FP32 maximum, so the top weight is 1.
        The row sum adds exactly the BF16 weights that aw_pv uses.
      - accuracy_dr07, accuracy_random and their -I8 runs (make test)
-     - Passed (section 2)
+     - Passed
    * - DR-08
      - With q = 0 over 16,384 pages and V = 1.0078125, one FP32 accumulator
        over 2^20 terms has an error of 2^-7.2.
@@ -111,7 +111,8 @@ fails any test that breaks it.
        accumulators, and the row sums are merged the same way.
      - two_level_short (make test). two_level_full and two_level_full_i8
        at full length (make long).
-     - Passed (section 2)
+     - two_level_short passed. two_level_full passed before the
+       latest changes to the latency chain and was not run again.
    * - DR-09
      - With three bulk jobs streaming, an urgent job's control reads queue
        behind bulk Q reads and up to 32 KV bursts, giving 975 to 1,280 cycles
@@ -121,7 +122,7 @@ fails any test that breaks it.
        KV_INFLIGHT resets to 16 and bulk KV issue pauses until the urgent
        job's first KV burst.
      - urgent_start, urgent_start_loaded, urgent_no_pages (make test)
-     - Passed (section 2)
+     - Passed
    * - DR-10
      - Latency measured at the record's write data misses its visibility,
        and measured at its response a one-page job takes about 2,115 cycles.
@@ -131,7 +132,7 @@ fails any test that breaks it.
        before the producer index moves.
      - latency, latency_i8 (P = 1, 2 and 16) and result_write_error
        (make test)
-     - Passed (section 2)
+     - Passed
    * - DR-11
      - Context length 0 gives a query page of (0 - 1) / 64, which underflows,
        and with append it writes outside the block table.
@@ -248,75 +249,10 @@ fails any test that breaks it.
 2. Runs
 =======
 
-Each test above was run in the simulator with the seed of its line in the
-test list. The long runs two_level_full and single_bit_full were started one
-by one in both variants rather than through ``make long``, and max_rise_1000
-was not run. Of the Verilator runs in ``make test``, only urgent_slot_sweep
-and cache_stale_i8 were repeated for this table, and both passed. Both
-protocol models ran to completion with no error (aw_sched_tables in 2,189
-states, aw_slots in 771,244 states). The formal proofs were not run for this
-table.
-
-The figures that the tests measure are listed below. The memory is the
-measurement memory of the interface specification (section 12), and the
-accuracy runs use the random memory of the testbench.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Figure
-     - -B16
-     - -I8
-     - Limit
-   * - Latency, P = 1 (latency)
-     - 1,845
-     - 1,722
-     - 2,020
-   * - Latency, P = 2 (latency)
-     - 2,426
-     - 2,062
-     - 2,540
-   * - Latency, P = 16 (latency)
-     - 9,597
-     - 6,542
-     - 9,820
-   * - Latency, bit at page 16,383 (bitmap_last_page)
-     - 1,845
-     - 1,724
-     - 2,020
-   * - Latency, 256 summary bits, bit at page 16,383 (single_bit_full)
-     - 2,036
-     - 1,916
-     - 2,020
-   * - Latency, P = 16,384 (two_level_full)
-     - 8,391,430
-     - 5,005,833
-     - 8,521,180
-   * - Urgent start, one bulk job left (urgent_start)
-     - 753
-     - no test
-     - 1,000
-   * - Urgent start, three bulk jobs in flight (urgent_start_loaded)
-     - 683, 748, 753
-     - no test
-     - 1,000
-   * - Worst row error in units of 2^-8 (accuracy_random)
-     - 0.644
-     - 0.849
-     - 1
-   * - Worst row error in units of 2^-8 (two_level_full)
-     - 0.000
-     - 0.000
-     - 1
-
-Latencies and urgent starts are in cycles from the doorbell. urgent_start
-rings its urgent job after every bulk job has issued a KV read, and by then
-two of the three bulk jobs have finished, because pages are given to the
-oldest bulk job first. urgent_start_loaded rings three urgent jobs in turn
-while all three bulk jobs are in flight, at the bulk jobs' Q reads, after 16
-KV bursts and after 200.
-
-The -B16 run of single_bit_full fails and is in the known-failing list. Its
-second job sets all 256 summary bits with only the last leaf word nonzero,
-so 32 leaf lines are read at setup before the one page.
+Every test named above is a line of the test list and runs in make test,
+except single_bit_full, single_bit_full_i8 and two_level_full, which run in
+make long. On the current design make test was run whole, with every test
+above passing except latency_append (-B16), which the known issues list
+with its figure. single_bit_full and single_bit_full_i8 were run alone.
+The figures that these tests measure are given once, in the README, section
+Measured results.

@@ -11,7 +11,7 @@ Awasa-ATTN Known Issues
 
 The tests listed in dv/tests/known_failing.txt fail and are reported as
 KNOWN by the make target that runs them. They are listed below with the
-missed figures.
+targets that the design misses.
 
 .. list-table::
    :header-rows: 1
@@ -20,34 +20,36 @@ missed figures.
    * - Item
      - Make target
      - Status
-   * - Unknown control outputs after reset (both variants)
-     - make gls
-     - Started from unknown values, the synthesized netlist leaves reset
-       with m_axi_arid and m_axi_arlen unknown until the first read burst,
-       and m_axi_awid, m_axi_awlen and m_axi_wlast unknown until the first
-       write burst (about 1,800 cycles in the one-page test). Each of
-       them is loaded on the same clock edge as its valid, so no transfer
-       carries an unknown field. The RTL gives the same result in the
-       four-state simulator. The cause is
-       that the address registers of aw_fetch (ar_tag_q, ar_len_q) and of
-       aw_out_wr (awid_q, awlen_q, wlast_q) have no reset. With those five
-       registers reset, the RTL run passes the check.
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,067 cycles from doorbell to record at
-       LEN 64 and 32,768, and 2,076 at LEN 1,048,576, against the budget
-       of 2,020 for P = 1. The query page's KV read must wait for both
-       append write responses, which must wait for the whole Q. The round
-       trips and transfers of the descriptor, the control reads, the append
-       write, the K half and the record take about 1,340 cycles, and the
-       arrays take about 580 cycles for the page, so less than 100 cycles
-       are left for the result beats and every other stage. aw_out
-       requests a result burst only when all 16 of its beats wait in its
-       16-entry result FIFO, so the four result bursts cannot overlap and
-       the 64 result beats take about 87 cycles to leave. A 32-entry FIFO
-       took 21 cycles off in a trial run (2,046, 2,043 and 2,056 cycles),
-       which is still above the budget. The -I8 run takes 1,999
-       to 2,003 cycles and meets its budget.
+     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from doorbell to record at
+       LEN 64, 32,768 and 1,048,576, against the budget of 2,020 for P = 1.
+       The query page's KV read must wait for both append write responses,
+       and the append must wait for the whole Q. The round trips and
+       transfers of the descriptor, the control reads, the append write,
+       the K half and the record take about 1,340 cycles, and the arrays
+       take about 580 cycles for the page, so less than 100 cycles are left
+       for every other stage. aw_out now overlaps its result bursts, which
+       took 33 cycles off. The -I8 run takes 1,976 to 1,978 cycles and meets its
+       budget.
+   * - Timing at 400 MHz
+     - make synth
+     - Synthesis meets 2.5 ns at the slow corner by its estimate of the
+       layout, but its timing of the unbuffered netlist with ideal clocks
+       misses (figures in the README, section Measured results). The
+       multipliers, reciprocal and log2 of aw_out and the multipliers of
+       aw_pv's merge were pipelined further and no longer fail. Most of the
+       failing endpoints are in stage 2 of the FP32 adder (alignment and
+       sum) in aw_pv's array and aw_qk's trees, where a carry-select sum
+       and a sticky bit formed in stage 1 were tried and taken back,
+       because both raised the failing count. The other worst paths lie in
+       the scale multipliers of aw_qk and in aw_smax (the row-maximum
+       compare, the exp2 products and the rescale and -I8 weight
+       multipliers), which can take the split FP32 multiplier of the
+       library. Between runs, changes elsewhere in the design move these
+       figures by tens of picoseconds and by hundreds of endpoints. Every
+       module laid out by make pnr meets 2.5 ns at both corners after
+       place and route (section 3).
 
 2. Limits of the design
 =======================
@@ -66,35 +68,24 @@ The points below are known weaknesses that no failing test shows.
        the Q read. Up to 14 lines that the job may not need therefore
        return before Q, and the append and the first KV burst of a job at
        the largest context come up to 14 cycles later. The later mask
-       bursts already wait behind the other control reads.
-   * - Timing at 400 MHz
-     - make synth meets 2.5 ns at the slow corner by synthesis' estimate of
-       the layout in both variants (9 ps to spare in -B16, 22 ps in -I8),
-       but its timing of the unbuffered netlist with ideal clocks misses.
-       The worst slack is -248 ps with 612 failing endpoints in -B16, and
-       -223 ps with 579 in -I8 (-169 ps at 481 and -244 ps at 261 before
-       the changes below). The multipliers, reciprocal and log2 of aw_out
-       and the multipliers of aw_pv's merge were pipelined further and no
-       longer fail, and the FP32 multiplier rounds both normalizations side
-       by side. About three quarters of the failing endpoints of -B16 and
-       nearly half of those of -I8 are now in stage 2 of the FP32 adder
-       (alignment and sum), in aw_pv's array and merge, aw_qk's trees and
-       aw_out's log-sum-exp adder. Its smallest form, a ripple-carry sum behind a shift
-       register with some 30 loads, meets the estimate but not the
-       unbuffered timing. A carry-select sum and a sticky bit formed in
-       stage 1 were tried there, and both raised the failing count,
-       because synthesis spent the room they gave on smaller adders, so
-       they were taken back. The worst paths lie in aw_qk (scale
-       multipliers), aw_smax (info_same_q, the exp2 products and the
-       rescale and -I8 weight multipliers) and aw_mask (glb_cand_s1 and
-       the bitmap rank). Between runs, changes elsewhere in the design
-       move these figures by tens of picoseconds and by hundreds of
-       endpoints. Every module laid out by make pnr meets 2.5 ns at both
-       corners after place and route (README, section Layout), but
-       aw_pv_merge and aw_pv's full array have not been laid out.
-       Unit by unit (make synth-unit, netlist timing, before the merge of
-       the split multiplier), aw_kvbuf has 1,209 ps to spare and aw_smax
-       misses by 198 ps (VARIANT=0) and 178 ps (VARIANT=1).
+       bursts wait behind the other control reads.
+   * - Dropped pages
+     - A page whose K read failed is skipped by aw_qk and aw_smax at once,
+       but aw_pv can release its V half only when aw_fetch has finished
+       filling it, so the page behind waits until then. A page found to
+       be dropped only in aw_pv (a V read error after aw_qk and aw_smax
+       computed it) still takes its 64 weights from aw_smax, and aw_smax
+       takes its next page only after aw_pv has accepted the dropped
+       page's header.
+   * - Score bank arrays
+     - The three-entry score bank arrays of aw_qk and aw_smax are indexed
+       by two-bit bank numbers, and elaboration warns 42 times that a read
+       can pass the end of an array. The bank numbers stay within 0 to 2 by design,
+       but no checker asserts it.
+   * - Leaf flag at scan start
+     - No test fails when aw_mask's replacement of the leaf flag at the
+       start of a scan (leaf_masked) is removed, because the token stream
+       is the same without it.
 
 3. Checks not run or not complete
 =================================
@@ -109,17 +100,26 @@ only in part.
    * - Check
      - Status
    * - make pnr
-     - Not built. No layout, no routed netlist and no equivalence proof of a
-       routed netlist have been made. The synthesized netlists have run
-       one top-level test each (make gls).
+     - Every unit has been placed and routed at least once, but not whole.
+       The logic of aw_qk outside its rows and Q registers, aw_pv_array at
+       its full 512 lanes, and aw_pv_merge with the rest of aw_pv have not
+       been laid out at any size, because the row count is a shared
+       localparam and no unit parameter reduces it. The layouts were made
+       from the RTL as it stood before the pipelining of aw_out and
+       aw_pv's merge, the mask start read, the skip path and third score
+       bank of the arrays, the subnormal scales and the shorter append
+       path, and have not been made again since. Only -B16 was laid out,
+       except aw_append, which was also laid out in -I8.
+   * - Gate-level runs
+     - The gate-level runs of make gls have no delays, and the bound
+       checkers are left out of them, so only the scoreboard and the check
+       of the control outputs decide. The routed netlists of make pnr are
+       proved equal to their RTL but not simulated.
    * - Long runs
-     - make long was not run as one command. Each of its six runs was run
-       on its own: two_level_full and max_rise_1000 pass in both variants,
-       and single_bit_full passes in -I8 and fails in -B16 as listed above.
-       The two_level_full and max_rise_1000 figures of the README date from
-       before the pipelining of aw_out and aw_pv's merge for 400 MHz, which
-       added 11 to 15 cycles per job in the latency tests, and were not
-       measured again. single_bit_full was run again after it.
+     - make long was not run as one command. single_bit_full was run on
+       the current design in both variants. The two_level_full and
+       max_rise_1000 figures of the README date from before the latest
+       changes to the latency chain, and were not measured again.
    * - Formal proofs
      - The mask order proofs are bounded (depth 25, and depth 22 across
        three bitmap groups). The buffer ownership and mask credit proofs
@@ -130,7 +130,8 @@ only in part.
        equivalent by a tool: an equivalence run on m12 had proved 499 of
        22,064 partitions when it was stopped after 15 minutes.
    * - Tests in one simulator
-     - Every top-level test runs in both simulators. The unit test
-       lib_two_state, which starts chosen modules from random two-state
-       values, runs in the simulator only, and so do the long runs, whose
-       Verilator runs were not tried.
+     - Every top-level test and every unit test but one run in both
+       simulators. lib_two_state runs in the simulator only, because it
+       starts chosen modules from random two-state values, which every
+       Verilator run does for the whole design. The long runs were not
+       tried in Verilator.

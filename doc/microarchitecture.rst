@@ -462,7 +462,10 @@ The chain below was measured in -B16 with the memory of the interface
 specification (section 12) on jobs of one and two pages with a window mask.
 Each cycle counts from the doorbell's W handshake and names the inter-unit
 signal that marks the step. Runs differ by a cycle or two with the phase of
-the doorbell.
+the doorbell. The chain was measured before the arithmetic of aw_out was
+pipelined further and its result bursts were overlapped, which together
+take about 20 cycles off the end of every job. The current totals are
+those of section 11.2.
 
 .. list-table::
    :header-rows: 1
@@ -538,9 +541,9 @@ After the last KV beat aw_qk needs 32 cycles to drain its adder trees, aw_smax
 V half 6 cycles after the last weight. The final stream then starts 17 cycles
 later on a job's first page, and 89 cycles later on any later page, because
 the merge pass (section 7.3) runs before the stream. This pass is the extra
-cost of a job with two pages or more. aw_out takes the 64 words in 84 cycles
-instead of 64, since it requests a result burst only when all 16 beats wait
-in its 16-entry FIFO.
+cost of a job with two pages or more. aw_out takes the 64 words at one a
+cycle, and its result bursts overlap, because a burst is requested once its
+beats are in the 32-entry FIFO or in the multipliers ahead of it.
 
 11.2 Measured latency
 ---------------------
@@ -557,16 +560,16 @@ with the budget ``520 P + 1,500``.
      - -I8
      - Budget
    * - 1
-     - 1,843
-     - 1,724
+     - 1,825
+     - 1,701
      - 2,020
    * - 2
-     - 2,426
-     - 2,063
+     - 2,406
+     - 2,043
      - 2,540
    * - 16
-     - 9,595
-     - 6,542
+     - 9,574
+     - 6,524
      - 9,820
 
 The urgent start measured by ``urgent_start`` is 750 cycles against 1,000.

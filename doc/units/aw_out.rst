@@ -70,9 +70,9 @@ miss the clock in the timing of the netlist. The pipelines are listed below.
      - 17
      - log2, an adder (3 cycles) and a split multiplier (5 cycles)
 
-Result beats enter a 16-beat FIFO. A word is accepted only when the FIFO has
+Result beats enter a 32-beat FIFO. A word is accepted only when the FIFO has
 room for it and for every word still in the multipliers, because the
-arithmetic cannot stall. The FIFO is built as two 256-bit halves that push
+arithmetic cannot stall. The FIFO is built as four 128-bit slices that push
 and pop together, because synthesis builds no single flop memory over 4,096
 bits.
 
@@ -81,8 +81,10 @@ Write bursts
 
 The 65 beats of a job form one contiguous area. They are cut into INCR bursts
 of at most 16 beats that end at every 4 KiB boundary, which gives five bursts
-for any 64-byte aligned address. A burst address is requested only when all
-of its beats wait in the FIFO, so result data never holds the write channel.
+for any 64-byte aligned address. A burst address is requested once all of
+its beats are in the FIFO or in the normalization multipliers, which cannot
+stall, so the bursts overlap and result data never holds the write channel.
+Beats still to come from aw_pv are not counted.
 
 The record follows on ID 0 as one beat at the record address with bits [5:0]
 cleared, with the record in its own 16-byte lane and only that lane's strobes
