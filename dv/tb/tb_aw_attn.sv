@@ -1410,6 +1410,8 @@ module tb_aw_attn;
   longint period_min = 0;
   longint period_max = 0;
 
+  // Both monitors read aw_qk's internals, which a netlist does not have
+`ifndef AW_TB_GLS
   always @(posedge clk) begin
     if (dut.u_attn.u_qk.skip) begin
       drop_cycle     <= tb_cycle;
@@ -1446,6 +1448,7 @@ module tb_aw_attn;
       qk_next_resident <= 1'b0;
     end
   end
+`endif
 
   // An urgent job's failed append drops its tail page, with a bulk job's
   // pages queued behind it. The bulk job rings once the tail page holds its
