@@ -42,7 +42,10 @@ targets that the design misses.
        failing endpoints are in stage 2 of the FP32 adder (alignment and
        sum) in aw_pv's array and aw_qk's trees, where a carry-select sum
        and a sticky bit formed in stage 1 were tried and taken back,
-       because both raised the failing count. The other worst paths lie in
+       because both raised the failing count. The worst -I8 paths are in
+       stage 1 of the same adder in aw_qk's trees, from the output register
+       of one node to the alignment shift count of the next. The other worst
+       paths lie in
        the scale multipliers of aw_qk and in aw_smax (the row-maximum
        compare, the exp2 products and the rescale and -I8 weight
        multipliers), which can take the split FP32 multiplier of the
