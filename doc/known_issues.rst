@@ -22,16 +22,24 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from doorbell to record at
-       LEN 64, 32,768 and 1,048,576, against the budget of 2,020 for P = 1.
-       The query page's KV read must wait for both append write responses,
-       and the append must wait for the whole Q. The round trips and
-       transfers of the descriptor, the control reads, the append write,
-       the K half and the record take about 1,340 cycles, and the arrays
-       take about 580 cycles for the page, so less than 100 cycles are left
-       for every other stage. aw_out now overlaps its result bursts, which
-       took 33 cycles off. The -I8 run takes 1,976 to 1,978 cycles and meets its
-       budget.
+     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from
+       doorbell to record at LEN 64, 32,768 and 1,048,576, against the
+       budget of 2,020 for P = 1.
+       The requirements order the append before the page read: the new
+       token's K and V write responses must return before the job reads
+       its page. With a failing job writing only its record, this leaves
+       five 200-cycle round trips in series (descriptor, control reads,
+       append write, K half, record). A timeline of the LEN 64 run gives
+       486 cycles to the end of Q, 214 to the append write responses, 458
+       for the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
+       results and the record. The idle cycles between these steps add up
+       to about 10. Reading the page before the write responses return
+       took about 210 cycles off in a trial copy of the RTL, but breaks the ordering rule, and both
+       checkers of that rule fire. The -I8 run takes 1,976 to 1,978 cycles
+       and meets its budget. Meeting 2,020 in -B16 needs either a relaxed
+       ordering rule (the job computes with the appended token, which the
+       buffer would then insert) or an aw_qk that starts while its K half
+       fills.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
