@@ -66,12 +66,6 @@ module aw_out #(
   `include "aw_formats.vh"
 
   // ---- Field widths ----
-  localparam AXI_SIZE_W = 3;
-  localparam AXI_BURST_W = 2;
-  localparam AXI_CACHE_W = 4;
-  localparam AXI_PROT_W = 3;
-  localparam AXI_QOS_W = 4;
-  localparam AXI_RESP_W = 2;
   localparam CHUNK_W = 2;
 
   // ---- Ports ----
@@ -82,12 +76,12 @@ module aw_out #(
   output wire [AW_ID_W-1:0] m_axi_awid;
   output wire [AW_ADDR_W-1:0] m_axi_awaddr;
   output wire [AW_LEN_W-1:0] m_axi_awlen;
-  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
-  output wire [AXI_BURST_W-1:0] m_axi_awburst;
+  output wire [AW_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AW_AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awlock;
-  output wire [AXI_CACHE_W-1:0] m_axi_awcache;
-  output wire [AXI_PROT_W-1:0] m_axi_awprot;
-  output wire [AXI_QOS_W-1:0] m_axi_awqos;
+  output wire [AW_AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [AW_AXI_PROT_W-1:0] m_axi_awprot;
+  output wire [AW_AXI_QOS_W-1:0] m_axi_awqos;
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   output wire [AW_DATA_W-1:0] m_axi_wdata;
@@ -96,7 +90,7 @@ module aw_out #(
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   input wire [AW_ID_W-1:0] m_axi_bid;
-  input wire [AXI_RESP_W-1:0] m_axi_bresp;
+  input wire [AW_AXI_RESP_W-1:0] m_axi_bresp;
   input wire csr_tkt_valid;
   output wire out_tkt_ready;
   input wire [AW_CTX_W-1:0] csr_tkt_ctx;

@@ -55,12 +55,6 @@ module aw_out_wr (
   `include "aw_formats.vh"
 
   // ---- Field widths ----
-  localparam AXI_SIZE_W = 3;
-  localparam AXI_BURST_W = 2;
-  localparam AXI_CACHE_W = 4;
-  localparam AXI_PROT_W = 3;
-  localparam AXI_QOS_W = 4;
-  localparam AXI_RESP_W = 2;
   localparam REC_LANE_W = AW_BEAT_SHIFT - $clog2(AW_REC_BYTES);
 
   // ---- Burst kinds on the result ID ----
@@ -75,12 +69,12 @@ module aw_out_wr (
   output wire [AW_ID_W-1:0] m_axi_awid;
   output wire [AW_ADDR_W-1:0] m_axi_awaddr;
   output wire [AW_LEN_W-1:0] m_axi_awlen;
-  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
-  output wire [AXI_BURST_W-1:0] m_axi_awburst;
+  output wire [AW_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AW_AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awlock;
-  output wire [AXI_CACHE_W-1:0] m_axi_awcache;
-  output wire [AXI_PROT_W-1:0] m_axi_awprot;
-  output wire [AXI_QOS_W-1:0] m_axi_awqos;
+  output wire [AW_AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [AW_AXI_PROT_W-1:0] m_axi_awprot;
+  output wire [AW_AXI_QOS_W-1:0] m_axi_awqos;
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   output wire [AW_DATA_W-1:0] m_axi_wdata;
@@ -89,7 +83,7 @@ module aw_out_wr (
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   input wire [AW_ID_W-1:0] m_axi_bid;
-  input wire [AXI_RESP_W-1:0] m_axi_bresp;
+  input wire [AW_AXI_RESP_W-1:0] m_axi_bresp;
   input wire res_aw_valid;
   output wire res_aw_ready;
   input wire [KIND_W-1:0] res_aw_kind;
@@ -117,9 +111,9 @@ module aw_out_wr (
   localparam ORDER_W = 1 + KIND_W + AW_BEATS_W;
   localparam OUTSTANDING_W = 4;
   localparam [OUTSTANDING_W-1:0] OUTSTANDING_MAX = AW_WR_OUTSTANDING;
-  localparam [AXI_SIZE_W-1:0] AXI_SIZE_64B = 3'd6;
-  localparam [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
-  localparam [AXI_CACHE_W-1:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam [AW_AXI_SIZE_W-1:0] AXI_SIZE_64B = 3'd6;
+  localparam [AW_AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam [AW_AXI_CACHE_W-1:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   // ==========================================================================
   // Address channel
@@ -195,8 +189,8 @@ module aw_out_wr (
   assign m_axi_awburst       = AXI_BURST_INCR;
   assign m_axi_awlock        = 1'b0;
   assign m_axi_awcache       = AXI_CACHE_MODIFIABLE;
-  assign m_axi_awprot        = {AXI_PROT_W{1'b0}};
-  assign m_axi_awqos         = {AXI_QOS_W{1'b0}};
+  assign m_axi_awprot        = {AW_AXI_PROT_W{1'b0}};
+  assign m_axi_awqos         = {AW_AXI_QOS_W{1'b0}};
 
   // ==========================================================================
   // Write data in address order
