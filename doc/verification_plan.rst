@@ -236,8 +236,8 @@ V and whose log-sum-exp equals the score, a two-page mean over 65 tokens,
 every descriptor and mask check, fault order, leaf line needs, the lines
 and bursts of the mask start read, appends with each error position, -I8
 quantization and reciprocal rounding, subnormal K and V scales against zero
-scales, and the descriptor layout. It also plants faults in correct memory and expects the
-check to find each one.
+scales, and the descriptor layout. It also plants faults in correct memory and
+expects the check to find each one.
 
 model_cases builds 32 cases from a fixed seed with the model alone and
 compares them with the committed files in dv/tests/cases. A case holds the
@@ -290,7 +290,7 @@ The case kinds are listed below.
 Each top-level test runs on its own fixed seed and passes only when every
 record matches the model and no assertion fires. The tests are listed below,
 with the builds in which each runs and the findings of the design review
-document that each covers. The -I8 run of a test has its own line in the
+that each covers. The -I8 run of a test has its own line in the
 test list, named with the suffix _i8 (one_page_i8).
 
 .. list-table::
@@ -589,13 +589,13 @@ test list, named with the suffix _i8 (one_page_i8).
        line 3 at qp 4,000, and all 33 lines of a 1,048,576-token context
        with 16 lines below the boundary.
      - Both
-     -
+     - MR-02
    * - mask_bitmap_clear
      - BITMAP clear at qp 900 and 2,000 with summary bits and leaf words
        that would select pages, and SLVERR on every leaf line. Status ok
        and only the pattern pages visited.
      - Both
-     -
+     - MR-01
    * - mask_len_zero
      - LEN 0 jobs on both rings beside a streaming job, with SLVERR on
        their first three mask lines. Zero results and no mask line read.
@@ -605,29 +605,30 @@ test list, named with the suffix _i8 (one_page_i8).
      - qp 0, 511, 512, 8,191 and 16,383, each with BITMAP clear and with
        every summary bit up to the query page's set.
      - Both
-     -
+     - MR-01
    * - mask_burst_split
      - A mask descriptor at each of the 32 128-byte offsets of a 4 KiB page
        for qp 511, 512, 8,191 and 16,383, in 128 jobs that visit no page.
      - Both
-     -
+     - MR-02
    * - mask_footprint_edge
      - A mask descriptor in the last 128 bytes of a 4 KiB page whose next
        page answers DECERR, at LEN 1,048,576, with BITMAP clear and with
        eight and nine set summary bits. Ok, ok, and bus error with PAGES 0.
      - Both
-     -
+     - MR-03
    * - append_unneeded_leaf_error
      - Append jobs at qp 624 with SLVERR on line 2. With BITMAP clear the
        job is ok and its token is written. With nine set summary bits it
        ends in bus error with PAGES 0 and no append.
      - Both
-     -
+     - MR-04
    * - latency_append
      - One-page append jobs at LEN 64, 32,768 and 1,048,576 in the
        measurement mode, each within 520 + 1,500 cycles of its doorbell.
+       The -B16 run misses this budget and is on the known failing list.
      - Both
-     - DR-10
+     - DR-10, MR-05
    * - latency_far_page
      - One page (GLOBAL[0] = 0) at LEN 1,048,576, whose block-table line is
        not the query page's, within 520 + 1,500 cycles in the measurement
@@ -649,7 +650,7 @@ test list, named with the suffix _i8 (one_page_i8).
        them. Every record ok, and the third job's results and token equal
        to the model's.
      - Both
-     -
+     - MR-06
    * - i8_subnormal_scales
      - Subnormal K scale on the query page, subnormal V scales on two
        pages, zero K and V scales, and an append into a page whose K and V
@@ -885,20 +886,26 @@ miss it. The exclusions are listed below.
      - Behavioral models of the SRAM macros, replaced by the hard macros in
        layout
    * - Default arm of state_q in aw_pv
-     - Three of the eight encodings are unused and never entered after
-       reset
+     - Two encodings are unused and never entered after reset
    * - Default arm of state_q in aw_pv_merge
      - One of the four encodings is unused and never entered after reset
 
 5.2 Coverage results
 --------------------
 
-The figures below come from ``make coverage`` in CI over the 66 Verilator
-runs of the test list, unit and top-level runs of both variants, all of
-which pass and are merged. The simulator-only unit runs and the long runs
-do not count, because the simulator writes no file that Verilator can
-merge. One run of the whole target with ``JOBS=6`` and
-``VL_BUILD_JOBS=2`` on a shared 8-core machine took 13 minutes 46 seconds.
+The latest run of ``make coverage`` on the current design measured 99.7%
+of lines and 98.8% of branches, and 52 of the 54 cover points with every
+bin hit. It merges every Verilator run of the test list that passes (99
+runs are listed, and the failing -B16 run of latency_append is left out).
+The simulator-only unit run and the long runs do not count, because the
+simulator writes no file that Verilator can merge. The two cover points
+with an empty bin are listed in the known issues (section 1).
+
+The figures of each unit below come from an earlier run over the 66
+Verilator runs that the test list then held, with totals of 99.4% and
+98.7%. The figures of each unit in the latest run are not recorded here.
+That earlier run of the whole target, with ``JOBS=6`` and
+``VL_BUILD_JOBS=2`` on a shared 8-core machine, took 13 minutes 46 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -965,13 +972,8 @@ merge. One run of the whole target with ``JOBS=6`` and
      - 1,573 / 1,594 (98.7%)
      -
 
-Lines and branches meet the target. In that run 52 of the 54 cover points
-had every bin hit. The two others, cg_tail.cp_kscale and cg_tail.cp_vscale,
-missed their subnormal bins. i8_subnormal_scales was added after that run.
-Its own Verilator run with coverage, read by the report script of the
-coverage target, hits every bin of both points, so the two together give
-54 of 54. ``make coverage`` has not been run again since. The uncovered
-code and the stimulus that reaches it are listed below.
+The uncovered code of the earlier run and the stimulus that reaches it are
+listed below. Part of it may be covered by tests added since.
 
 .. list-table::
    :header-rows: 1
@@ -984,7 +986,7 @@ code and the stimulus that reaches it are listed below.
        overflowing reciprocal)
      - -I8 appends with K and V page scales of zero, Inf, NaN, 2^-130 and
        2^120. i8_subnormal_scales appends with subnormal scales, and its
-       effect on these lines has not been measured in a full run.
+       effect on these lines has not been recorded for the unit.
    * - aw_append_quant: divider abort
      - A new tail translation or start on a context while its scale
        division runs (back-to-back -I8 appends on one context)
@@ -1064,7 +1066,20 @@ The checkers and what they assert are listed below.
      - No push when full, no pop when empty; RAM access only with a legal
        address
 
-7. Running
+7. Mutants
+==========
+
+The mutant table (dv/mutants/mutants.tsv) holds 30 one-line faults, drawn
+once across the eleven units, half of them in control logic. Each row gives
+the line, the old and new text, the operator and the test that must catch
+it. ``make mutants`` applies every row to a copy of rtl/ in the build folder
+and runs that test on it. A row counts as killed only when the test fails
+by its own checks, never by a build error or a time-out. Rows m12 and m13
+are waived as equivalent, and the reason column of the table gives the
+argument for each. Neither was proved equivalent by a tool. The result of
+the last run is given in the README, section Measured results.
+
+8. Running
 ==========
 
 The commands below run the model's own checks. Both model tests are lines
