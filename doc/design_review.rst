@@ -2,9 +2,9 @@
 .. design_review.rst : Plan review findings and their tests
 .. ============================================================================
 
-======================
-Awasa-ATTN Plan Review
-======================
+========================
+Awasa-ATTN Design Review
+========================
 
 1. Findings
 ===========
@@ -101,8 +101,11 @@ fails any test that breaks it.
      - High
      - The row maximum is the exact FP32 maximum, so the top weight is 1.
        The row sum adds exactly the BF16 weights that aw_pv uses.
-     - accuracy_dr07, accuracy_random and their -I8 runs (make test)
-     - Passed
+     - accuracy_dr07, accuracy_random and their -I8 runs (make test).
+       max_rise_1000 and max_rise_1000_i8 (make long).
+     - The make test runs passed. max_rise_1000 and max_rise_1000_i8
+       passed before the latest changes to the latency chain and were not
+       run again.
    * - DR-08
      - With q = 0 over 16,384 pages and V = 1.0078125, one FP32 accumulator
        over 2^20 terms has an error of 2^-7.2.
@@ -111,8 +114,9 @@ fails any test that breaks it.
        accumulators, and the row sums are merged the same way.
      - two_level_short (make test). two_level_full and two_level_full_i8
        at full length (make long).
-     - two_level_short passed. two_level_full passed before the
-       latest changes to the latency chain and was not run again.
+     - two_level_short passed. two_level_full and two_level_full_i8
+       passed before the latest changes to the latency chain and were not
+       run again.
    * - DR-09
      - With three bulk jobs streaming, an urgent job's control reads queue
        behind bulk Q reads and up to 32 KV bursts, giving 975 to 1,280 cycles
@@ -235,7 +239,8 @@ fails any test that breaks it.
      - High
      - Not fixed. The missed figure is listed in the known issues.
      - latency_append, latency_append_i8 (make test)
-     - See the known issues
+     - latency_append fails in -B16 and is listed in the known issues.
+       latency_append_i8 passed.
    * - MR-06
      - Lines that a job reads but does not need can lie over another job's
        results or appended token, and the specification gave no order for
@@ -250,9 +255,10 @@ fails any test that breaks it.
 =======
 
 Every test named above is a line of the test list and runs in make test,
-except single_bit_full, single_bit_full_i8 and two_level_full, which run in
-make long. On the current design make test was run whole, with every test
-above passing except latency_append (-B16), which the known issues list
-with its figure. single_bit_full and single_bit_full_i8 were run alone.
-The figures that these tests measure are given once, in the README, section
-Measured results.
+except single_bit_full, two_level_full and max_rise_1000 and their -I8
+lines, which run in make long. On the current design make test was run
+whole, with every test above passing except latency_append (-B16), which
+the known issues list with its figure. Of the long runs, only
+single_bit_full and single_bit_full_i8 were run on the current design, each
+alone. The figures that these tests measure are given once, in the README,
+section Measured results.
