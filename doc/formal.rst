@@ -20,15 +20,17 @@ The RAM macros are replaced by models whose read data is free in every cycle,
 because no property depends on buffer contents.
 
 ``make formal`` runs every task of every .sby file in dv/formal with
-SymbiYosys, up to eight at a time, and fails unless every task ends with
-PASS. A run that fails, ends unknown, errors or passes its time limit
-(900 s) fails the target. Every proof has a cover task that reaches a full
-cycle of the unit under the same assumptions, so the assumptions cannot hide
-a property by excluding all traffic.
+SymbiYosys, ``JOBS`` at a time (the number of cores unless set), and fails
+unless every task ends with PASS. A run that fails, ends unknown, errors or
+passes a time limit fails the target. Each .sby file sets its own limit
+(300 s for the ownership proofs, 540 s for the mask proofs), and the make
+target stops any run after 900 s. Every proof has a cover task that reaches
+a full cycle of the unit under the same assumptions, so the assumptions
+cannot hide a property by excluding all traffic.
 
-Every property below is also written as a concurrent assertion in the
-unit's bound checker (aw_kvbuf_sva or aw_mask_sva), so that it runs in every
-simulation.
+Every property below is also written as a concurrent assertion in a bound
+checker (aw_kvbuf_sva, aw_sched_sva or aw_mask_sva), so that it runs in
+every simulation.
 
 2. Buffer ownership
 ===================
@@ -157,7 +159,7 @@ task shows three tokens of one context held downstream at depth 29.
 ==========
 
 The table below lists every task with its run time as measured by
-``make formal`` on eight cores, all tasks in parallel. The whole target took
+``make formal`` on eight cores, eight tasks at a time. The whole target took
 4 minutes 47 seconds on an otherwise idle machine. Every engine is smtbmc
 with yices.
 
@@ -257,8 +259,9 @@ outside the source tree. The faults and the results are listed below.
    * - aw_mask_credit
      - A context is granted without a credit
      - UNKNOWN, induction step fails a_credit_count, which fails
-       ``make formal``. A bounded run found no trace within 26 steps, because a fifth token of one context needs a whole header
-       read first.
+       ``make formal``. A bounded run found no trace within 26 steps,
+       because a fifth token of one context needs a whole header read
+       first.
 
 6. Limits
 =========
