@@ -669,12 +669,12 @@ bit stays set.
 
 The tests mask_leaf_unneeded, mask_leaf_needed, mask_straddle,
 mask_bitmap_clear, mask_line_extent, mask_burst_split, mask_footprint_edge,
-mask_error_order and append_unneeded_leaf_error check the start read of every job they
-build, and mask_overlap_write that of its job over the result area. Every
-line from 0 to ``1 + qp / 512`` must be read exactly once, in the bursts of
-the split rule and in ascending order. The job whose mask lines lie over a
-KV page is not checked, because the KV reads of that page cover the same
-lines.
+mask_error_order and append_unneeded_leaf_error check the start read of
+every job they build, and mask_overlap_write that of its job over the result
+area. Every line from 0 to ``1 + qp / 512`` must be read exactly once, in
+the bursts of the split rule and in ascending order. The job whose mask
+lines lie over a KV page is not checked, because the KV reads of that page
+cover the same lines.
 
 Every top-level run uses both simulators. Verilator starts every
 register from random values. In the simulator the -B16 runs of one_page,
@@ -840,10 +840,11 @@ filled by i8_subnormal_scales.
 
 ``make coverage`` builds every Verilator run of the test list again with
 line and user coverage, runs it with the seed and arguments of its test and
-merges the coverage files of the runs that pass. A failed run fails the target unless it is on
-the known-issues list. The coverage builds are compiled without C++
-optimization. At the default level the counters make each top-level build
-compile for more than an hour, while the runs are no slower at -O0.
+merges the coverage files of the runs that pass. A failed run fails the
+target unless it is on the known failing list. The coverage builds are
+compiled without C++ optimization. At the default level the counters make
+each top-level build compile for more than an hour, while the runs are no
+slower at -O0.
 
 Verilator places line and branch points only in procedural blocks and
 functions, so a continuous assignment is measured only through its ``?:``
