@@ -1060,6 +1060,18 @@ The checkers and what they assert are listed below.
      - Masked tokens give negative infinity scores; P in [0, 1] and not NaN;
        the row maximum never falls within a job; a dropped page reads and
        writes no score and changes no running maximum
+   * - aw_pv_sva
+     - Tokens 0 to 63 follow each page header in order, and every V read
+       hits a COMPUTING half of the page's own slot, which is released once
+       after its last read. A dropped page reads nothing. The 64 words of
+       a final stream leave in order with last on word 63, and a final
+       stream never touches the accumulator store.
+   * - aw_out_sva
+     - Write address and data held until taken, burst shape and 4 KiB rule,
+       write data in address order with wlast on the last beat, at most 8
+       bursts outstanding and no response without a burst. Result bursts
+       only for PV and ZERO tickets, the record only after the last result
+       burst, and completions in ticket order.
    * - aw_append_sva
      - Append writes only after the query page's translation, the mask,
        leaf, append source and Q reads; no append after an abort
