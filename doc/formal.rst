@@ -163,6 +163,13 @@ The table below lists every task with its run time as measured by
 4 minutes 47 seconds on an otherwise idle machine. Every engine is smtbmc
 with yices.
 
+A later run of ``make formal`` with ``JOBS=1``, on a shared eight-core
+machine with a load average of about 30, failed. Every task passed except
+the credit cover task, which reached its limit of 540 s with its cover
+statement not yet reached. The order proof passed in 534 s, close to the
+same limit, and the other tasks took 3 s to 67 s. The limits of the .sby
+files therefore leave almost no margin on a loaded machine.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 10 24 22 12 14
