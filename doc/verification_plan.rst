@@ -894,13 +894,14 @@ miss it. The exclusions are listed below.
 5.2 Coverage results
 --------------------
 
-The latest run of ``make coverage`` on the current design measured 99.7%
-of lines and 98.8% of branches, and 52 of the 54 cover points with every
-bin hit. It merges every Verilator run of the test list that passes (99
-runs are listed, and the failing -B16 run of latency_append is left out).
-The simulator-only unit run and the long runs do not count, because the
-simulator writes no file that Verilator can merge. The two cover points
-with an empty bin are listed in the known issues (section 1).
+The latest run of ``make coverage`` on the current design meets the line
+and branch targets and leaves two cover points with an empty bin. Its
+figures are given in the README, section Measured results, and the two
+points in the known issues, section 1. It merges every Verilator run of the
+test list that passes (99 runs are listed, and the failing -B16 run of
+latency_append is left out). The simulator-only unit run and the long runs
+do not count, because the simulator writes no file that Verilator can
+merge.
 
 The figures of each unit below come from an earlier run over the 66
 Verilator runs that the test list then held, with totals of 99.4% and
