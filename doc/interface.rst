@@ -1,3 +1,7 @@
+.. ============================================================================
+.. interface.rst : Ports, registers, memory formats and behaviour
+.. ============================================================================
+
 ==================================
 Awasa-ATTN Interface Specification
 ==================================

@@ -1,3 +1,7 @@
+.. ============================================================================
+.. microarchitecture.rst : Units, pipelines and inter-unit protocols
+.. ============================================================================
+
 =====================================
 Awasa-ATTN Microarchitecture
 =====================================
