@@ -41,7 +41,7 @@ format.
 
 The block has one clock, one asynchronous active-low reset, an AXI4-Lite
 slave for the registers, an AXI4 master for memory and a level interrupt.
-The ports are listed below.
+The master port has no region or user signals. The ports are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -59,41 +59,230 @@ The ports are listed below.
      - in
      - 1
      - Asynchronous reset, active low, released synchronously inside
-   * - s_axil_aw*, s_axil_w*, s_axil_b*
-     - 
-     - 
-     - AXI4-Lite write channels: awvalid, awready, awaddr[11:0],
-       awprot[2:0], wvalid, wready, wdata[31:0], wstrb[3:0], bvalid,
-       bready, bresp[1:0]
-   * - s_axil_ar*, s_axil_r*
-     - 
-     - 
-     - AXI4-Lite read channels: arvalid, arready, araddr[11:0],
-       arprot[2:0], rvalid, rready, rdata[31:0], rresp[1:0]
-   * - m_axi_ar*
-     - 
-     - 
-     - arvalid, arready, arid[5:0], araddr[47:0], arlen[7:0],
-       arsize[2:0], arburst[1:0], arlock, arcache[3:0], arprot[2:0],
-       arqos[3:0]
-   * - m_axi_r*
-     - 
-     - 
-     - rvalid, rready, rid[5:0], rdata[511:0], rresp[1:0], rlast
-   * - m_axi_aw*
-     - 
-     - 
-     - awvalid, awready, awid[5:0], awaddr[47:0], awlen[7:0],
-       awsize[2:0], awburst[1:0], awlock, awcache[3:0], awprot[2:0],
-       awqos[3:0]
-   * - m_axi_w*
-     - 
-     - 
-     - wvalid, wready, wdata[511:0], wstrb[63:0], wlast
-   * - m_axi_b*
-     - 
-     - 
-     - bvalid, bready, bid[5:0], bresp[1:0]
+   * - s_axil_awvalid
+     - in
+     - 1
+     - Register write address valid
+   * - s_axil_awready
+     - out
+     - 1
+     - Register write address ready
+   * - s_axil_awaddr
+     - in
+     - 12
+     - Register write byte address
+   * - s_axil_awprot
+     - in
+     - 3
+     - Ignored
+   * - s_axil_wvalid
+     - in
+     - 1
+     - Register write data valid
+   * - s_axil_wready
+     - out
+     - 1
+     - Register write data ready
+   * - s_axil_wdata
+     - in
+     - 32
+     - Register write data
+   * - s_axil_wstrb
+     - in
+     - 4
+     - Register write byte strobes
+   * - s_axil_bvalid
+     - out
+     - 1
+     - Register write response valid
+   * - s_axil_bready
+     - in
+     - 1
+     - Register write response ready
+   * - s_axil_bresp
+     - out
+     - 2
+     - Register write response, always OKAY
+   * - s_axil_arvalid
+     - in
+     - 1
+     - Register read address valid
+   * - s_axil_arready
+     - out
+     - 1
+     - Register read address ready
+   * - s_axil_araddr
+     - in
+     - 12
+     - Register read byte address
+   * - s_axil_arprot
+     - in
+     - 3
+     - Ignored
+   * - s_axil_rvalid
+     - out
+     - 1
+     - Register read data valid
+   * - s_axil_rready
+     - in
+     - 1
+     - Register read data ready
+   * - s_axil_rdata
+     - out
+     - 32
+     - Register read data
+   * - s_axil_rresp
+     - out
+     - 2
+     - Register read response, always OKAY
+   * - m_axi_arvalid
+     - out
+     - 1
+     - Memory read address valid
+   * - m_axi_arready
+     - in
+     - 1
+     - Memory read address ready
+   * - m_axi_arid
+     - out
+     - 6
+     - Read ID
+   * - m_axi_araddr
+     - out
+     - 48
+     - Read byte address
+   * - m_axi_arlen
+     - out
+     - 8
+     - Read burst length
+   * - m_axi_arsize
+     - out
+     - 3
+     - Read beat size
+   * - m_axi_arburst
+     - out
+     - 2
+     - Read burst type
+   * - m_axi_arlock
+     - out
+     - 1
+     - Read lock type
+   * - m_axi_arcache
+     - out
+     - 4
+     - Read memory type
+   * - m_axi_arprot
+     - out
+     - 3
+     - Read protection type
+   * - m_axi_arqos
+     - out
+     - 4
+     - Read quality of service
+   * - m_axi_rvalid
+     - in
+     - 1
+     - Memory read data valid
+   * - m_axi_rready
+     - out
+     - 1
+     - Memory read data ready
+   * - m_axi_rid
+     - in
+     - 6
+     - Read data ID
+   * - m_axi_rdata
+     - in
+     - 512
+     - Read data
+   * - m_axi_rresp
+     - in
+     - 2
+     - Read response
+   * - m_axi_rlast
+     - in
+     - 1
+     - Last beat of a read burst
+   * - m_axi_awvalid
+     - out
+     - 1
+     - Memory write address valid
+   * - m_axi_awready
+     - in
+     - 1
+     - Memory write address ready
+   * - m_axi_awid
+     - out
+     - 6
+     - Write ID
+   * - m_axi_awaddr
+     - out
+     - 48
+     - Write byte address
+   * - m_axi_awlen
+     - out
+     - 8
+     - Write burst length
+   * - m_axi_awsize
+     - out
+     - 3
+     - Write beat size
+   * - m_axi_awburst
+     - out
+     - 2
+     - Write burst type
+   * - m_axi_awlock
+     - out
+     - 1
+     - Write lock type
+   * - m_axi_awcache
+     - out
+     - 4
+     - Write memory type
+   * - m_axi_awprot
+     - out
+     - 3
+     - Write protection type
+   * - m_axi_awqos
+     - out
+     - 4
+     - Write quality of service
+   * - m_axi_wvalid
+     - out
+     - 1
+     - Memory write data valid
+   * - m_axi_wready
+     - in
+     - 1
+     - Memory write data ready
+   * - m_axi_wdata
+     - out
+     - 512
+     - Write data
+   * - m_axi_wstrb
+     - out
+     - 64
+     - Write byte strobes
+   * - m_axi_wlast
+     - out
+     - 1
+     - Last beat of a write burst
+   * - m_axi_bvalid
+     - in
+     - 1
+     - Memory write response valid
+   * - m_axi_bready
+     - out
+     - 1
+     - Memory write response ready
+   * - m_axi_bid
+     - in
+     - 6
+     - Write response ID
+   * - m_axi_bresp
+     - in
+     - 2
+     - Write response
    * - irq
      - out
      - 1
