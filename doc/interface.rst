@@ -488,6 +488,26 @@ irq is high while ``INT_STATUS & INT_ENABLE`` is not zero. When the block sets
 an INT_STATUS bit in the same cycle as software writes 1 to clear it, the bit
 stays set.
 
+4.4 Writes while jobs run
+-------------------------
+
+A register write takes effect in the cycle in which its write response
+becomes valid.
+
+KV_INFLIGHT can be changed at any time. The new limit applies to the KV
+bursts presented after the write response, and KV bursts already
+outstanding are never cancelled. When the limit is lowered below the number
+of KV bursts outstanding, those bursts complete normally and no new KV burst
+is issued until fewer than the new limit are outstanding.
+
+Jobs in flight read KV_BASE_LO, KV_BASE_HI and KV_HEADS whenever they check
+a descriptor or translate a page, and CRING_BASE_LO, CRING_BASE_HI and
+CRING_SIZE whenever a completion entry is reserved. Software must change
+these registers only while CTRL.ENABLE is clear and STATUS.BUSY reads 0.
+Otherwise the descriptor checks, page addresses, scales, results and status
+of the jobs in flight, and the addresses of their records, are undefined.
+Every accepted job still ends with one record.
+
 5. Job submission
 =================
 
@@ -532,6 +552,26 @@ and their records may be posted in any order.
 
 Software must not let an in-flight job append to a page that another
 in-flight, non-dependent job reads. The result of doing so is undefined.
+
+5.4 Shared memory
+-----------------
+
+The reads and writes of different jobs in flight are not ordered against
+each other, apart from those of dependent jobs (section 5.3). Software must
+not let a job write its results over a descriptor that a submission ring
+holds, over the completion ring, or over memory that another job in flight
+reads (its Q array, mask descriptor, block table, scale array, append source
+or KV pages). The data that such a read returns is undefined, and so are the
+results and status of the job that reads it. Every accepted job still ends
+with one record.
+
+Where the result areas of two jobs in flight overlap, each 64-byte line of
+the overlap holds the results of one of the two jobs when both have
+finished, and which one is free.
+
+A job issues its first result write only after every read of its own has
+returned, so its result area may overlap its own Q array, mask descriptor,
+block table, scale array, append source or KV pages.
 
 6. Memory formats
 =================
