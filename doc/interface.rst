@@ -839,7 +839,15 @@ The completion record is 16 bytes. Its fields are listed below.
        otherwise 0. Always 0 in -B16.
    * - [127:96]
      - CYCLES
-     - Clock cycles from the descriptor read to the record write
+     - Clock cycles from the issue of the descriptor read, one cycle
+       before its m_axi_arvalid is first high, to the reservation of the
+       job's completion entry
+
+A job's completion entry is reserved after the job has ended (its last page
+computed, or its failure found), once an entry is free and the write of the
+previous record has been issued. CYCLES therefore includes the waits for a
+free entry and for the writes of earlier jobs, but not the job's own result
+writes, its record write or the record's write response. It wraps at 2^32.
 
 7. Visited pages
 ================
