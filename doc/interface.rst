@@ -889,19 +889,20 @@ are rounded to BF16 with round-to-nearest-even.
 8.2 Arithmetic
 --------------
 
-BF16 inputs that are subnormal are read as zero. Products of two BF16 values
-are exact in FP32. Sums use FP32 with round-to-nearest-even and flush
-subnormal results to zero. The order in which a page's terms are summed is
-not specified. Scores are formed in the log2 domain with
-``c = s x log2(e)`` (times the K scale in -I8). The running row maximum is the
-exact FP32 maximum of the scores. Weights ``P = 2^(score - max)`` are rounded
-to BF16 before they multiply V, and the row sum adds exactly the weights that
-multiply V. In -I8 the weight that multiplies V is ``P x V scale`` rounded
-once to BF16, and the row sum adds that weight times the reciprocal of the V
-scale, or the rounded P where the V scale is zero. A K or V scale that is
-subnormal is read as zero, here and in the append of section 9, so it acts
-exactly as a zero scale of the same kind. Each page is summed from zero and merged
-into the job's running sums.
+BF16 inputs that are subnormal are read as zero. A product of two BF16
+values is exact in FP32 when it lies within the FP32 normal range. A larger
+product becomes an infinity and a smaller one becomes zero. Sums use FP32
+with round-to-nearest-even and flush subnormal results to zero. The order in
+which a page's terms are summed is not specified. Scores are formed in the
+log2 domain with ``c = s x log2(e)`` (times the K scale in -I8). The running
+row maximum is the exact FP32 maximum of the scores. Weights
+``P = 2^(score - max)`` are rounded to BF16 before they multiply V, and the
+row sum adds exactly the weights that multiply V. In -I8 the weight that
+multiplies V is ``P x V scale`` rounded once to BF16, and the row sum adds
+that weight times the reciprocal of the V scale, or the rounded P where the
+V scale is zero. A K or V scale that is subnormal is read as zero, here and
+in the append of section 9, so it acts exactly as a zero scale of the same
+kind. Each page is summed from zero and merged into the job's running sums.
 
 8.3 Accuracy
 ------------
@@ -912,8 +913,22 @@ result row after BF16 rounding, and rows whose FP64 result is all zero are
 compared by absolute error. The log-sum-exp is within 2^-8 absolute or
 2^-12 relative (whichever is larger) of the FP64 value. The absolute term
 follows from the row sum of section 8.2, which adds BF16-rounded weights and
-so carries up to 2^-9 relative error into log(l). exp2 alone has a
-relative error of at most 2^-14 over [-126, 0].
+so carries up to 2^-9 relative error into log(l). exp2 alone has a relative
+error of at most 2^-14 over [-126, 0].
+
+These bounds and the results of sections 8.1 and 8.2 hold for a job whose
+Q elements, valid K and V elements and used K and V scales are finite, and
+whose products, score constant c, scores, row sums and accumulators all stay
+within the FP32 range. In -I8 this requires every dequantized K and V value
+to be finite in FP32. For any other job the results and log-sum-exps are
+undefined and may hold infinities or NaN. Its status and record, and every
+other job, are not affected.
+
+Within that range the row sum l of a row is never 0 once the job has visited
+a token. The score at the row maximum gives ``P = 1`` exactly, so l is
+at least 1 in -B16, and at least 1 to within the BF16 rounding of
+``P x V scale`` in -I8. A row therefore gives zero results and a log-sum-exp
+of negative infinity only in a job without visited tokens (section 8.4).
 
 8.4 Jobs without visited tokens
 -------------------------------
