@@ -762,10 +762,11 @@ over an invalid entry of that page.
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
-page's block-table line (and, in -I8, its scale line), in any order with its mask reads. An
-error on such an early read counts only when a page that the job translates
-uses the line. It caches lines only for the job that read them, so every write that
-software makes before a doorbell is seen by the job it rings for.
+page's block-table line (and, in -I8, its scale line), in any order with its
+mask reads. An error on such an early read counts only when a page that the
+job translates uses the line. It caches lines only for the job that read them,
+so every write that software makes before a doorbell is seen by the job it
+rings for.
 
 6.5 KV page
 -----------
@@ -948,20 +949,20 @@ whether or not the mask visits the page, and an invalid entry is a page fault.
 
 In -B16 the rows are copied. In -I8 each BF16 element x of the K row (V row)
 is written as ``clamp(rne(x x r), -127, 127)`` (a subnormal x is read as
-zero), where r is the correctly
-rounded FP32 reciprocal of the page's K scale (V scale), the product is taken
-exactly and rne rounds to the nearest integer with ties to even. A zero x
-gives 0. A NaN x, or a NaN product (a NaN scale, or an infinite x with an
-infinite scale), gives 0 and counts as a saturation, as does every element
-whose rounded product lies outside -127 to 127 or is infinite. A zero scale
-gives an infinite r, so every nonzero element saturates.
+zero), where r is the correctly rounded FP32 reciprocal of the page's K scale
+(V scale), the product is taken exactly and rne rounds to the nearest integer
+with ties to even. A zero x gives 0. A NaN x, or a NaN product (a NaN scale,
+or an infinite x with an infinite scale), gives 0 and counts as a saturation,
+as does every element whose rounded product lies outside -127 to 127 or is
+infinite. A zero scale gives an infinite r, so every nonzero element
+saturates.
 
-The append is written only after the mask header, the leaf lines that the
-job needs (section 6.3), the append source and Q have been read without error and every visited page up to
-the query page and the query page itself have been translated without fault.
-The query page's KV read is issued only after both append write responses
-have returned. The write responses of the append are awaited before the
-job's record is written.
+The append is written only after the mask header, the leaf lines that the job
+needs (section 6.3), the append source and Q have been read without error and
+every visited page up to the query page and the query page itself have been
+translated without fault. The query page's KV read is issued only after both
+append write responses have returned. The write responses of the append are
+awaited before the job's record is written.
 
 10. Completion status
 =====================
@@ -995,18 +996,18 @@ Every accepted job ends with one of four statuses.
 10.2 Program order
 ------------------
 
-The status and the page count never depend on timing. The operations of a
-job are ordered as follows: the descriptor read, the descriptor check, the
-mask header read and check, the reads of the needed leaf lines, the append source read, the
-Q read, then for each visited page in ascending order its block-table (and
-scale) line read and translation, for the query page of an append job the
-append write, and the page's KV read, then the result writes. An append
-job's query page that is not visited is translated and appended after the
-last visited page. Every job that passes its descriptor check reads Q,
-including a job with LEN 0, which reads no mask descriptor. The status is
+The status and the page count never depend on timing. The operations of a job
+are ordered as follows: the descriptor read, the descriptor check, the mask
+header read and check, the reads of the needed leaf lines, the append source
+read, the Q read, then for each visited page in ascending order its
+block-table (and scale) line read and translation, for the query page of an
+append job the append write, and the page's KV read, then the result writes.
+An append job's query page that is not visited is translated and appended
+after the last visited page. Every job that passes its descriptor check reads
+Q, including a job with LEN 0, which reads no mask descriptor. The status is
 that of the earliest failing operation, and the record's PAGES field is the
-number of visited pages before it (0 for a failure before the first page,
-the number of visited pages for ok and for a result write failure).
+number of visited pages before it (0 for a failure before the first page, the
+number of visited pages for ok and for a result write failure).
 
 A job in error writes nothing but its record, with one exception: if a KV
 read of a page before the query page fails after the append was written, the
