@@ -54,7 +54,7 @@ The units and the storage they hold are listed below.
    * - aw_smax
      - Running row maxima and sums for four contexts, alpha, four exp2
        lanes, P rounding
-     - Score buffer (two banks of 64 x 512 bits)
+     - Score buffer (three banks of 64 x 512 bits, 6 x fakeram7_64x256)
    * - aw_pv
      - 16 x 32 BF16 products into 2,048 page accumulators, 32-lane merge
      - 64 Kbit page accumulator array
