@@ -469,7 +469,7 @@ signal that marks the step. Runs differ by a cycle or two with the phase of
 the doorbell. The chain was measured before the arithmetic of aw_out was
 pipelined further and its result bursts were overlapped, which together
 take about 20 cycles off the end of every job. The current totals are
-those of section 11.2.
+given in the README, section Measured results.
 
 .. list-table::
    :header-rows: 1
@@ -549,34 +549,24 @@ cost of a job with two pages or more. aw_out takes the 64 words at one a
 cycle, and its result bursts overlap, because a burst is requested once its
 beats are in the 32-entry FIFO or in the multipliers ahead of it.
 
-11.2 Measured latency
----------------------
+11.2 Latency budget
+-------------------
 
-The latencies measured by the top-level test ``latency`` are listed below,
-with the budget ``520 P + 1,500``.
+The interface specification (section 12) allows ``520 P + 1,500`` cycles
+from the doorbell to the record. In -B16 the pages stream at 512 cycles each,
+which leaves 8 cycles a page, and the constant has to hold the start of the
+chain up to the first KV burst and its end from the last KV beat to the
+record's write response. The start is set by the memory latency of the
+control reads, and the end by the array drain, the weights of the last page,
+the final stream and the 200-cycle write response. A job of two pages or more
+also pays for the merge pass ahead of its final stream, so the -B16 margin is
+smallest at two pages. In -I8 a page is read in half the beats, so the margin
+grows with P.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Pages
-     - -B16
-     - -I8
-     - Budget
-   * - 1
-     - 1,825
-     - 1,701
-     - 2,020
-   * - 2
-     - 2,406
-     - 2,043
-     - 2,540
-   * - 16
-     - 9,574
-     - 6,524
-     - 9,820
-
-The urgent start measured by ``urgent_start`` is 750 cycles against 1,000.
+The measured latencies (top-level tests latency in -B16 and latency_i8 in
+-I8) and the urgent start (urgent_start and urgent_start_loaded) are given in
+the README, section Measured results. The one-page append job of -B16 misses
+the budget, as Awasa-ATTN Known Issues (section 1) records.
 
 12. Units
 =========
