@@ -423,7 +423,8 @@ the writes raises ``append_fail``.
 
 Two Murphi models check the slot, ownership and ordering rules of this
 document at the smallest size where requests collide. ``make model`` runs
-both (outside CI). Each finishes in about a second.
+both, outside CI. Their state counts and run times are given in the README,
+section Measured results.
 
 The first model (dv/murphi/aw_slots.m) follows the messages between the slot
 allocator, aw_fetch, the buffer halves, the arrays and aw_append. Two jobs of
