@@ -890,20 +890,20 @@ are rounded to BF16 with round-to-nearest-even.
 8.2 Arithmetic
 --------------
 
-BF16 inputs that are subnormal are read as zero. A product of two BF16
-values is exact in FP32 when it lies within the FP32 normal range. A larger
-product becomes an infinity and a smaller one becomes zero. Sums use FP32
-with round-to-nearest-even and flush subnormal results to zero. The order in
-which a page's terms are summed is not specified. Scores are formed in the
-log2 domain with ``c = s x log2(e)`` (times the K scale in -I8). The running
-row maximum is the exact FP32 maximum of the scores. Weights
+BF16 inputs that are subnormal are read as zero. A product of two BF16 values
+is exact in FP32 when its magnitude lies within the FP32 normal range. Above
+that range it becomes an infinity and below it a zero, both with the product's
+sign. Sums use FP32 with round-to-nearest-even and flush subnormal results to
+zero. The order in which a page's terms are summed is not specified. Scores
+are formed in the log2 domain with ``c = s x log2(e)`` (times the K scale in
+-I8). The running row maximum is the exact FP32 maximum of the scores. Weights
 ``P = 2^(score - max)`` are rounded to BF16 before they multiply V, and the
 row sum adds exactly the weights that multiply V. In -I8 the weight that
 multiplies V is ``P x V scale`` rounded once to BF16, and the row sum adds
-that weight times the reciprocal of the V scale, or the rounded P where the
-V scale is zero. A K or V scale that is subnormal is read as zero, here and
-in the append of section 9, so it acts exactly as a zero scale of the same
-kind. Each page is summed from zero and merged into the job's running sums.
+that weight times the reciprocal of the V scale, or the rounded P where the V
+scale is zero. A K or V scale that is subnormal is read as zero, here and in
+the append of section 9, so it acts exactly as a zero scale of the same kind.
+Each page is summed from zero and merged into the job's running sums.
 
 8.3 Accuracy
 ------------
