@@ -1036,8 +1036,9 @@ and PAGES 0. The record's RING and INDEX fields identify the entry.
 Read bursts are INCR with 64-byte beats (arsize 6), 1 to 16 beats, arcache
 0b0011, arprot 0, arlock 0 and arqos 0, and never cross a 4 KiB boundary. A KV
 page is read as 16-beat bursts of 1 KiB, its K half before its V half. At
-most 32 read bursts are outstanding, at most KV_INFLIGHT of them KV bursts.
-Each outstanding burst has its own ID, so data may return in any order,
+most 32 read bursts are outstanding, and at most KV_INFLIGHT of them are KV
+bursts once those left over from a lowered limit have completed (section
+4.4). Each outstanding burst has its own ID, so data may return in any order,
 interleaved between bursts. rready is high outside reset.
 
 Control reads (descriptors, mask lines, block-table and scale lines, append
