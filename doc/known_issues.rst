@@ -147,6 +147,15 @@ only in part.
        three bitmap groups). The buffer ownership and mask credit proofs
        are unbounded. No proof covers the scheduler's ordering of jobs or
        the completion ring.
+   * - Ring index wrap
+     - No test wraps a ring index at 2^16, because that needs 65,536 jobs
+       on one ring. The tests wrap a ring's slot (the index modulo
+       2^SIZE), but not its 16-bit producer and consumer indices.
+   * - Redundant scheduler cycle
+     - The cycle that aw_sched_alloc skips after an allocation
+       (fresh_q) is redundant by the ownership proof, which passes
+       without it (Awasa-ATTN Formal Proofs, section 2). It was kept,
+       and no test or proof can observe it.
    * - Mutants m12 and m13
      - Waived as equivalent with written reasons. Neither was proved
        equivalent by a tool: an equivalence run on m12 had proved 499 of
