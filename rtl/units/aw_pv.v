@@ -2,9 +2,7 @@
 // aw_pv.v : value array and accumulator merge
 // ============================================================================
 
-module aw_pv #(
-    parameter VARIANT = 0
-) (
+module aw_pv (
     clk,
     rst_n,
     smax_pg_valid,
@@ -51,6 +49,14 @@ module aw_pv #(
   `include "aw_codes.vh"
   `include "aw_formats.vh"
 
+  // ---- Parameters ----
+  // ROWS below AW_ROWS is for layout at a reduced size
+  parameter VARIANT = 0;
+  parameter ROWS = AW_ROWS;
+
+  localparam ROW_INFO_W = ROWS * AW_FP_W;
+  localparam WEIGHTS_W = ROWS * AW_BF_W;
+
   // ---- Ports ----
   input wire clk;
   input wire rst_n;
@@ -62,13 +68,13 @@ module aw_pv #(
   input wire smax_pg_first;
   input wire smax_pg_last;
   input wire [AW_COUNT_W-1:0] smax_pg_count;
-  input wire [AW_ROW_FP_W-1:0] smax_pg_alpha;
-  input wire [AW_ROW_FP_W-1:0] smax_pg_m;
+  input wire [ROW_INFO_W-1:0] smax_pg_alpha;
+  input wire [ROW_INFO_W-1:0] smax_pg_m;
   input wire smax_p_valid;
   output wire pv_p_ready;
-  input wire [AW_ROW_BF_W-1:0] smax_p_data;
+  input wire [WEIGHTS_W-1:0] smax_p_data;
   input wire [AW_TOKEN_W-1:0] smax_p_token;
-  input wire [AW_ROW_FP_W-1:0] smax_p_l;
+  input wire [ROW_INFO_W-1:0] smax_p_l;
   input wire [AW_SLOTS-1:0] kvbuf_v_ready;
   input wire [AW_SLOTS-1:0] kvbuf_v_err;
   input wire [AW_CTX_NUM-1:0] sched_ctx_err;
@@ -90,13 +96,13 @@ module aw_pv #(
   output wire [AW_CHUNK_W-1:0] pv_out_chunk;
   output wire [AW_ACC_W-1:0] pv_out_data;
   output wire pv_out_last;
-  output wire [AW_ROW_FP_W-1:0] pv_out_m;
-  output wire [AW_ROW_FP_W-1:0] pv_out_l;
+  output wire [ROW_INFO_W-1:0] pv_out_m;
+  output wire [ROW_INFO_W-1:0] pv_out_l;
 
   `include "aw_arith.vh"
 
   localparam LANES = 32;
-  localparam ACCUM_W = AW_ROWS * LANES * AW_FP_W;
+  localparam ACCUM_W = ROWS * LANES * AW_FP_W;
   localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
   localparam [AW_TOKEN_W-1:0] TOKEN_LAST = {AW_TOKEN_W{1'b1}};
 
@@ -114,25 +120,25 @@ module aw_pv #(
   localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
   localparam [AW_BF_W-1:0] BF16_NEG_ZERO = {1'b1, {(AW_BF_W - 1) {1'b0}}};
 
-  reg  [       ST_W-1:0] state_q;
-  reg  [ AW_CHUNK_W-1:0] phase_q;
-  reg  [ AW_CHUNK_W-1:0] capture_count_q;
-  wire                   merge_free;
+  reg  [      ST_W-1:0] state_q;
+  reg  [AW_CHUNK_W-1:0] phase_q;
+  reg  [AW_CHUNK_W-1:0] capture_count_q;
+  wire                  merge_free;
 
   // ---- Page header ----
-  reg  [  AW_SLOT_W-1:0] page_slot_q;
-  reg  [   AW_CTX_W-1:0] page_ctx_q;
-  reg                    page_first_q;
-  reg                    page_last_q;
-  reg  [ AW_COUNT_W-1:0] page_count_q;
-  reg  [AW_ROW_FP_W-1:0] page_alpha_q;
-  reg  [AW_ROW_FP_W-1:0] page_m_q;
-  reg  [AW_ROW_FP_W-1:0] page_l_q;
-  reg                    page_bare_q;
-  reg                    page_skip_q;
+  reg  [ AW_SLOT_W-1:0] page_slot_q;
+  reg  [  AW_CTX_W-1:0] page_ctx_q;
+  reg                   page_first_q;
+  reg                   page_last_q;
+  reg  [AW_COUNT_W-1:0] page_count_q;
+  reg  [ROW_INFO_W-1:0] page_alpha_q;
+  reg  [ROW_INFO_W-1:0] page_m_q;
+  reg  [ROW_INFO_W-1:0] page_l_q;
+  reg                   page_bare_q;
+  reg                   page_skip_q;
 
-  reg                    open_q;
-  wire                   header_take = smax_pg_valid && open_q && (state_q == ST_IDLE);
+  reg                   open_q;
+  wire                  header_take = smax_pg_valid && open_q && (state_q == ST_IDLE);
 
   always @(posedge clk) begin
     if (header_take) begin
@@ -142,7 +148,7 @@ module aw_pv #(
       page_last_q  <= smax_pg_last;
       page_count_q <= smax_pg_count;
       page_alpha_q <= smax_pg_alpha;
-      page_m_q     <= smax_pg_skip ? {AW_ROW_FP_W{1'b0}} : smax_pg_m;
+      page_m_q     <= smax_pg_skip ? {ROW_INFO_W{1'b0}} : smax_pg_m;
     end
   end
 
@@ -155,7 +161,7 @@ module aw_pv #(
   wire bare_take = (state_q == ST_SKIP) && (phase_q == FIRST_CHUNK);
   reg token_busy_q;
   reg [AW_TOKEN_W-1:0] token_q;
-  reg [AW_ROW_BF_W-1:0] weight_q;
+  reg [WEIGHTS_W-1:0] weight_q;
 
   wire issue = (phase_q == FIRST_CHUNK) ? (weight_take || bare_take) : token_busy_q;
   wire [AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : bare_take ? TOKEN_LAST : token_q;
@@ -170,7 +176,7 @@ module aw_pv #(
       token_q <= TOKEN_LAST;
     end
     if (header_take && smax_pg_skip) begin
-      page_l_q <= {AW_ROW_FP_W{1'b0}};
+      page_l_q <= {ROW_INFO_W{1'b0}};
     end
     if (weight_take && (smax_p_token == TOKEN_LAST)) begin
       page_l_q <= smax_p_l;
@@ -242,7 +248,7 @@ module aw_pv #(
   end
 
   // ---- Weights aligned with the V data ----
-  reg [AW_ROW_BF_W-1:0] weight_s2;
+  reg [WEIGHTS_W-1:0] weight_s2;
 
   always @(posedge clk) begin
     weight_s2 <= weight_q;
@@ -272,11 +278,11 @@ module aw_pv #(
   // ---- Operand register ----
   // Masked tokens multiply +0 by +0, because stale V may hold Inf or NaN.
   // Idle cycles multiply -0 by +0, and the -0 product leaves the sum alone.
-  reg [  AW_ROW_BF_W-1:0] weight_s3;
+  reg [    WEIGHTS_W-1:0] weight_s3;
   reg [LANES*AW_BF_W-1:0] value_s3;
 
   always @(posedge clk) begin
-    for (row = 0; row < AW_ROWS; row = row + 1) begin
+    for (row = 0; row < ROWS; row = row + 1) begin
       weight_s3[row*AW_BF_W+:AW_BF_W] <= !valid_s2  ? BF16_NEG_ZERO :
                                          masked_s2 ? {AW_BF_W{1'b0}} :
                                                      weight_s2[row*AW_BF_W+:AW_BF_W];
@@ -291,7 +297,9 @@ module aw_pv #(
   // ==========================================================================
   wire [ACCUM_W-1:0] accum;
 
-  aw_pv_array u_array (
+  aw_pv_array #(
+      .ROWS(ROWS)
+  ) u_array (
       .clk   (clk),
       .weight(weight_s3),
       .value (value_s3),
@@ -376,7 +384,9 @@ module aw_pv #(
   // ==========================================================================
   // Merge
   // ==========================================================================
-  aw_pv_merge u_merge (
+  aw_pv_merge #(
+      .ROWS(ROWS)
+  ) u_merge (
       .clk            (clk),
       .rst_n          (rst_n),
       .merge_free     (merge_free),

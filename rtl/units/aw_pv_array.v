@@ -13,11 +13,14 @@ module aw_pv_array (
   `include "aw_params.vh"
   `include "aw_arith.vh"
 
+  parameter ROWS = AW_ROWS;
+
   localparam LANES = 32;
-  localparam ACCUM_W = AW_ROWS * LANES * AW_FP_W;
+  localparam WEIGHT_W = ROWS * AW_BF_W;
+  localparam ACCUM_W = ROWS * LANES * AW_FP_W;
 
   input wire clk;
-  input wire [AW_ROW_BF_W-1:0] weight;
+  input wire [WEIGHT_W-1:0] weight;
   input wire [LANES*AW_BF_W-1:0] value;
   input wire clear;
   output wire [ACCUM_W-1:0] accum;
@@ -36,7 +39,7 @@ module aw_pv_array (
   genvar row;
   genvar lane;
   generate
-    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam BIT = (row * LANES + lane) * AW_FP_W;
 

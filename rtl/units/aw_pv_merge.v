@@ -36,12 +36,17 @@ module aw_pv_merge (
   `include "aw_params.vh"
   `include "aw_arith.vh"
 
+  parameter ROWS = AW_ROWS;
+
   localparam LANES = 32;
-  localparam WORDS = 64;
+  localparam WORDS = ROWS * AW_CHUNKS;
   localparam WORD_W = 6;
+  localparam [WORD_W:0] WORD_END = WORDS;
+  localparam [WORD_W-1:0] WORD_LAST = WORDS - 1;
   localparam CHUNK_W = 2;
   localparam STATE_W = 2;
-  localparam CAPTURE_W = AW_ROWS * LANES * AW_FP_W;
+  localparam ROW_INFO_W = ROWS * AW_FP_W;
+  localparam CAPTURE_W = ROWS * LANES * AW_FP_W;
   // Read issue to write-back: store read, operand register, multiply, add
   localparam MERGE_DEPTH = 1 + 1 + AW_LAT_FMUL_SPLIT + AW_LAT_FADD;
 
@@ -56,9 +61,9 @@ module aw_pv_merge (
   input wire [AW_CTX_W-1:0] page_ctx;
   input wire page_first;
   input wire page_last;
-  input wire [AW_ROW_FP_W-1:0] page_alpha;
-  input wire [AW_ROW_FP_W-1:0] page_m;
-  input wire [AW_ROW_FP_W-1:0] page_l;
+  input wire [ROW_INFO_W-1:0] page_alpha;
+  input wire [ROW_INFO_W-1:0] page_m;
+  input wire [ROW_INFO_W-1:0] page_l;
   output wire pv_acc_en;
   output wire pv_acc_we;
   output wire [AW_ACC_ADDR_W-1:0] pv_acc_addr;
@@ -71,8 +76,8 @@ module aw_pv_merge (
   output wire [CHUNK_W-1:0] pv_out_chunk;
   output wire [AW_ACC_W-1:0] pv_out_data;
   output wire pv_out_last;
-  output wire [AW_ROW_FP_W-1:0] pv_out_m;
-  output wire [AW_ROW_FP_W-1:0] pv_out_l;
+  output wire [ROW_INFO_W-1:0] pv_out_m;
+  output wire [ROW_INFO_W-1:0] pv_out_l;
 
   // ---- States ----
   localparam [STATE_W-1:0] ST_FREE = 2'd0;
@@ -87,9 +92,9 @@ module aw_pv_merge (
   reg [AW_CTX_W-1:0] info_ctx_q;
   reg info_first_q;
   reg info_last_q;
-  reg [AW_ROW_FP_W-1:0] info_alpha_q;
-  reg [AW_ROW_FP_W-1:0] info_m_q;
-  reg [AW_ROW_FP_W-1:0] info_l_q;
+  reg [ROW_INFO_W-1:0] info_alpha_q;
+  reg [ROW_INFO_W-1:0] info_m_q;
+  reg [ROW_INFO_W-1:0] info_l_q;
 
   always @(posedge clk) begin
     if (capture_start) begin
@@ -119,7 +124,7 @@ module aw_pv_merge (
 
   always @(posedge clk) begin
     if (capture_valid) begin
-      for (row = 0; row < AW_ROWS; row = row + 1) begin
+      for (row = 0; row < ROWS; row = row + 1) begin
         snap_q[{row[AW_ROW_W-1:0], capture_chunk}*AW_ACC_W+:AW_ACC_W] <=
             capture_data[row*AW_ACC_W+:AW_ACC_W];
       end
@@ -139,7 +144,7 @@ module aw_pv_merge (
   // Merge pass: O = alpha x O + page sum
   // ==========================================================================
   reg [WORD_W:0] read_count_q;
-  wire read_issue = (state_q == ST_MERGE) && !read_count_q[WORD_W];
+  wire read_issue = (state_q == ST_MERGE) && (read_count_q != WORD_END);
 
   reg [MERGE_DEPTH:1] tag_valid_q;
   reg [WORD_W-1:0] tag_word_q[1:MERGE_DEPTH];
@@ -210,7 +215,7 @@ module aw_pv_merge (
   reg out_valid_q;
   reg [WORD_W-1:0] out_word_q;
   wire out_take = out_valid_q && (out_pv_ready || !info_last_q);
-  wire drain_load = (state_q == ST_DRAIN) && !drain_count_q[WORD_W] && (!out_valid_q || out_take);
+  wire drain_load = (state_q == ST_DRAIN) && (drain_count_q != WORD_END) && (!out_valid_q || out_take);
 
   assign snap_rd_addr = (state_q == ST_MERGE) ? tag_word_q[SUM_STAGE] : drain_count_q[WORD_W-1:0];
   assign word_load = (state_q == ST_MERGE) || drain_load;
@@ -224,8 +229,8 @@ module aw_pv_merge (
   // ==========================================================================
   // Control
   // ==========================================================================
-  wire merge_end = writeback && (writeback_word == {WORD_W{1'b1}});
-  wire drain_end = out_take && (out_word_q == {WORD_W{1'b1}});
+  wire merge_end = writeback && (writeback_word == WORD_LAST);
+  wire drain_end = out_take && (out_word_q == WORD_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,7 +289,7 @@ module aw_pv_merge (
   assign pv_out_row = out_word_q[WORD_W-1:CHUNK_W];
   assign pv_out_chunk = out_word_q[CHUNK_W-1:0];
   assign pv_out_data = word_q;
-  assign pv_out_last = (out_word_q == {WORD_W{1'b1}});
+  assign pv_out_last = (out_word_q == WORD_LAST);
   assign pv_out_m = info_m_q;
   assign pv_out_l = info_l_q;
 

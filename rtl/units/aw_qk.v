@@ -2,9 +2,7 @@
 // aw_qk.v : score array and adder trees
 // ============================================================================
 
-module aw_qk #(
-    parameter VARIANT = 0
-) (
+module aw_qk (
     clk,
     rst_n,
     sched_slot_valid,
@@ -55,6 +53,14 @@ module aw_qk #(
   `include "aw_formats.vh"
   `include "aw_arith.vh"
 
+  // ---- Parameters ----
+  // ROWS below AW_ROWS is for layout at a reduced size. The Q load still
+  // reads every row of the Q store, and the rows past ROWS are dropped.
+  parameter VARIANT = 0;
+  parameter ROWS = AW_ROWS;
+
+  localparam SCORES_W = ROWS * AW_FP_W;
+
   // ---- Ports ----
   input wire clk;
   input wire rst_n;
@@ -85,7 +91,7 @@ module aw_qk #(
   output wire qk_sc_wr_en;
   output wire [AW_SCORE_BANK_W-1:0] qk_sc_wr_bank;
   output wire [AW_SCORE_ADDR_W-1:0] qk_sc_wr_addr;
-  output wire [AW_ROW_FP_W-1:0] qk_sc_wr_data;
+  output wire [SCORES_W-1:0] qk_sc_wr_data;
   output wire qk_page_valid;
   input wire smax_page_ready;
   output wire [AW_SCORE_BANK_W-1:0] qk_page_bank;
@@ -96,7 +102,7 @@ module aw_qk #(
   output wire qk_page_last;
   output wire [AW_COUNT_W-1:0] qk_page_count;
   output wire [AW_FP_W-1:0] qk_page_vscale;
-  output wire [AW_ROW_FP_W-1:0] qk_page_max;
+  output wire [SCORES_W-1:0] qk_page_max;
   input wire smax_bank_free;
   input wire [AW_SCORE_BANK_W-1:0] smax_bank_free_id;
 
@@ -442,9 +448,11 @@ module aw_qk #(
   // ==========================================================================
   // Q registers and row arrays
   // ==========================================================================
-  wire [AW_ROWS*AW_DATA_W-1:0] q_chunks;
+  wire [ROWS*AW_DATA_W-1:0] q_chunks;
 
-  aw_qk_qregs u_qregs (
+  aw_qk_qregs #(
+      .ROWS(ROWS)
+  ) u_qregs (
       .clk     (clk),
       .wr_en   (sched_q_rd_valid),
       .wr_word (q_ret_q),
@@ -453,9 +461,9 @@ module aw_qk #(
       .rd_data (q_chunks)
   );
 
-  wire                   hold_pair = tag_q[ST_HOLD][TAG_CHUNK+:AW_CHUNK_W] == PAIR_CHUNK;
-  reg  [    AW_FP_W-1:0] row_c_q;
-  wire [AW_ROW_FP_W-1:0] row_score;
+  wire                hold_pair = tag_q[ST_HOLD][TAG_CHUNK+:AW_CHUNK_W] == PAIR_CHUNK;
+  reg  [ AW_FP_W-1:0] row_c_q;
+  wire [SCORES_W-1:0] row_score;
 
   // The page constant is selected a stage ahead, so the bank select and its
   // fan-out to the 16 scale multipliers sit in a cycle of their own. A
@@ -466,7 +474,7 @@ module aw_qk #(
 
   genvar row;
   generate
-    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
       aw_qk_row u_row (
           .clk      (clk),
           .q_chunk  (q_chunks[row*AW_DATA_W+:AW_DATA_W]),
@@ -492,7 +500,7 @@ module aw_qk #(
   reg score_valid_q;
   reg [AW_SCORE_BANK_W-1:0] score_bank_q;
   reg [AW_TOKEN_W-1:0] score_token_q;
-  reg [AW_ROW_FP_W-1:0] score_q;
+  reg [SCORES_W-1:0] score_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,7 +515,7 @@ module aw_qk #(
   end
 
   always @(posedge clk) begin
-    score_q <= masked ? {AW_ROWS{AW_FP_NEG_INF}} : row_score;
+    score_q <= masked ? {ROWS{AW_FP_NEG_INF}} : row_score;
   end
 
   assign qk_sc_wr_en   = score_valid_q;
@@ -516,12 +524,12 @@ module aw_qk #(
   assign qk_sc_wr_data = score_q;
 
   // ---- Page row maxima ----
-  reg [AW_ROW_FP_W-1:0] max_q[0:AW_SCORE_BANKS-1];
-  wire [AW_ROW_FP_W-1:0] max_old = max_q[score_bank_q];
-  wire [AW_ROW_FP_W-1:0] max_new;
+  reg [SCORES_W-1:0] max_q[0:AW_SCORE_BANKS-1];
+  wire [SCORES_W-1:0] max_old = max_q[score_bank_q];
+  wire [SCORES_W-1:0] max_new;
 
   generate
-    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_max
+    for (row = 0; row < ROWS; row = row + 1) begin : g_max
       aw_fp_max u_max (
           .a     (max_old[row*AW_FP_W+:AW_FP_W]),
           .b     (score_q[row*AW_FP_W+:AW_FP_W]),

@@ -13,7 +13,9 @@ module aw_qk_qregs (
 
   `include "aw_params.vh"
 
-  localparam WORDS = AW_ROWS * AW_CHUNKS;
+  parameter ROWS = AW_ROWS;
+
+  localparam WORDS = ROWS * AW_CHUNKS;
   localparam WORD_W = 6;
 
   input wire clk;
@@ -21,7 +23,7 @@ module aw_qk_qregs (
   input wire [WORD_W-1:0] wr_word;
   input wire [AW_DATA_W-1:0] wr_data;
   input wire [AW_CHUNK_W-1:0] rd_chunk;
-  output wire [AW_ROWS*AW_DATA_W-1:0] rd_data;
+  output wire [ROWS*AW_DATA_W-1:0] rd_data;
 
   // ---- Storage ----
   // Word 4r + j holds row r, dimensions 32j to 32j + 31, as in the Q store.
@@ -43,11 +45,11 @@ module aw_qk_qregs (
   // The chunk is read into a register one cycle before the multipliers use
   // it, because its select fans out to all 8,192 bits. Words are written
   // only while no token is between the K read and the multipliers.
-  reg [AW_ROWS*AW_DATA_W-1:0] rd_data_q;
+  reg [ROWS*AW_DATA_W-1:0] rd_data_q;
 
   genvar row;
   generate
-    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
       always @(posedge clk) begin
         rd_data_q[row*AW_DATA_W+:AW_DATA_W] <= words_q[{row[AW_ROW_W-1:0], rd_chunk}*AW_DATA_W+:AW_DATA_W];
       end
