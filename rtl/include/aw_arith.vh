@@ -23,6 +23,7 @@ localparam [7:0] AW_FP32_BIAS = 8'd127;
 // ---- Pipeline latencies in cycles -----------------------------------------
 localparam AW_LAT_BMUL = 1;
 localparam AW_LAT_FADD = 3;
+localparam AW_LAT_FADD_SPLIT = 4;
 localparam AW_LAT_FMUL = 3;
 localparam AW_LAT_FMUL_SPLIT = 5;
 localparam AW_LAT_EXP2 = 8;

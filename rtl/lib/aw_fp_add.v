@@ -2,7 +2,9 @@
 // aw_fp_add.v : pipelined FP32 adder, round to nearest even
 // ============================================================================
 
-module aw_fp_add (
+module aw_fp_add #(
+    parameter SPLIT = 0
+) (
     clk,
     a,
     b,
@@ -26,8 +28,16 @@ module aw_fp_add (
   localparam SHIFT_W = 5;
   localparam LEAD_W = 5;
 
+  // Special-case flags: NaN, infinity, sign of infinity, sign of exact zero
+  localparam SPECIAL_W = 4;
+
+  // Fields held at each optional stage boundary
+  localparam COMPARE_W = 1 + 2 * SIGN_BIT + 2 * SHIFT_W + 3 + SPECIAL_W;
+  localparam ORDER_W = AW_FP32_EXP_W + 2 * MANT_W + SHIFT_W + 2 + SPECIAL_W;
+  localparam ALIGN_W = AW_FP32_EXP_W + MANT_W + SUM_W + 2 + SPECIAL_W;
+
   // ==========================================================================
-  // Stage 1 : unpack and order by magnitude
+  // Stage 1 : unpack and compare magnitudes
   // ==========================================================================
   wire [AW_FP32_EXP_W-1:0] exponent_a = a[EXP_LSB+:AW_FP32_EXP_W];
   wire [AW_FP32_EXP_W-1:0] exponent_b = b[EXP_LSB+:AW_FP32_EXP_W];
@@ -44,8 +54,6 @@ module aw_fp_add (
   wire [SIGN_BIT-1:0] magnitude_a = zero_a ? {SIGN_BIT{1'b0}} : a[SIGN_BIT-1:0];
   wire [SIGN_BIT-1:0] magnitude_b = zero_b ? {SIGN_BIT{1'b0}} : b[SIGN_BIT-1:0];
   wire a_larger = magnitude_a >= magnitude_b;
-  wire [SIGN_BIT-1:0] larger = a_larger ? magnitude_a : magnitude_b;
-  wire [SIGN_BIT-1:0] smaller = a_larger ? magnitude_b : magnitude_a;
 
   // Both exponent gaps are formed beside the magnitude compare, which only
   // selects one, to keep the subtraction off the compare's path. A zero
@@ -56,32 +64,99 @@ module aw_fp_add (
       gap_a_over_b[SHIFT_W-1:0];
   wire [SHIFT_W-1:0] shift_b_over_a = (|gap_b_over_a[AW_FP32_EXP_W-1:SHIFT_W]) ? {SHIFT_W{1'b1}} :
       gap_b_over_a[SHIFT_W-1:0];
-  wire [SHIFT_W-1:0] shift = a_larger ? shift_a_over_b : shift_b_over_a;
 
-  reg [AW_FP32_EXP_W-1:0] exponent_s1;
-  reg [MANT_W-1:0] larger_s1;
-  reg [MANT_W-1:0] smaller_s1;
-  reg [SHIFT_W-1:0] shift_s1;
-  reg sign_s1;
-  reg subtract_s1;
-  reg nan_s1;
-  reg inf_s1;
-  reg inf_sign_s1;
-  reg zero_sign_s1;
+  // An exact zero is +0 unless both operands are -0
+  wire [SPECIAL_W-1:0] special = {
+    nan_a | nan_b | (inf_a & inf_b & subtract),
+    inf_a | inf_b,
+    inf_a ? a[SIGN_BIT] : b[SIGN_BIT],
+    a[SIGN_BIT] & b[SIGN_BIT]
+  };
 
-  always @(posedge clk) begin
-    exponent_s1  <= larger[EXP_LSB+:AW_FP32_EXP_W];
-    larger_s1    <= {|larger[EXP_LSB+:AW_FP32_EXP_W], larger[AW_FP32_FRAC_W-1:0]};
-    smaller_s1   <= {|smaller[EXP_LSB+:AW_FP32_EXP_W], smaller[AW_FP32_FRAC_W-1:0]};
-    shift_s1     <= shift;
-    sign_s1      <= a_larger ? a[SIGN_BIT] : b[SIGN_BIT];
-    subtract_s1  <= subtract;
-    nan_s1       <= nan_a | nan_b | (inf_a & inf_b & subtract);
-    inf_s1       <= inf_a | inf_b;
-    inf_sign_s1  <= inf_a ? a[SIGN_BIT] : b[SIGN_BIT];
-    // An exact zero is +0 unless both operands are -0
-    zero_sign_s1 <= a[SIGN_BIT] & b[SIGN_BIT];
-  end
+  wire [COMPARE_W-1:0] compare = {
+    a_larger,
+    magnitude_a,
+    magnitude_b,
+    shift_a_over_b,
+    shift_b_over_a,
+    a[SIGN_BIT],
+    b[SIGN_BIT],
+    subtract,
+    special
+  };
+
+  // ---- Compare register, split only ----
+  // SPLIT moves the stage 1 register ahead of the operand swap and adds one
+  // after the alignment, so the compare, the shift and the add each get a
+  // cycle of their own.
+  wire [COMPARE_W-1:0] compare_s1a;
+
+  generate
+    if (SPLIT != 0) begin : g_compare_reg
+      reg [COMPARE_W-1:0] compare_q;
+      always @(posedge clk) begin
+        compare_q <= compare;
+      end
+      assign compare_s1a = compare_q;
+    end else begin : g_compare_wire
+      assign compare_s1a = compare;
+    end
+  endgenerate
+
+  // ---- Order by magnitude ----
+  wire a_larger_s1a;
+  wire [SIGN_BIT-1:0] magnitude_a_s1a;
+  wire [SIGN_BIT-1:0] magnitude_b_s1a;
+  wire [SHIFT_W-1:0] shift_a_over_b_s1a;
+  wire [SHIFT_W-1:0] shift_b_over_a_s1a;
+  wire sign_a_s1a;
+  wire sign_b_s1a;
+  wire subtract_s1a;
+  wire [SPECIAL_W-1:0] special_s1a;
+
+  assign {a_larger_s1a, magnitude_a_s1a, magnitude_b_s1a, shift_a_over_b_s1a, shift_b_over_a_s1a,
+          sign_a_s1a, sign_b_s1a, subtract_s1a, special_s1a} = compare_s1a;
+
+  wire [SIGN_BIT-1:0] larger = a_larger_s1a ? magnitude_a_s1a : magnitude_b_s1a;
+  wire [SIGN_BIT-1:0] smaller = a_larger_s1a ? magnitude_b_s1a : magnitude_a_s1a;
+
+  wire [ORDER_W-1:0] order = {
+    larger[EXP_LSB+:AW_FP32_EXP_W],
+    |larger[EXP_LSB+:AW_FP32_EXP_W],
+    larger[AW_FP32_FRAC_W-1:0],
+    |smaller[EXP_LSB+:AW_FP32_EXP_W],
+    smaller[AW_FP32_FRAC_W-1:0],
+    a_larger_s1a ? shift_a_over_b_s1a : shift_b_over_a_s1a,
+    a_larger_s1a ? sign_a_s1a : sign_b_s1a,
+    subtract_s1a,
+    special_s1a
+  };
+
+  // ---- Stage 1 register, whole adder only ----
+  // The split adder aligns in the cycle after the compare instead.
+  wire [ORDER_W-1:0] order_s1;
+
+  generate
+    if (SPLIT != 0) begin : g_order_wire
+      assign order_s1 = order;
+    end else begin : g_order_reg
+      reg [ORDER_W-1:0] order_q;
+      always @(posedge clk) begin
+        order_q <= order;
+      end
+      assign order_s1 = order_q;
+    end
+  endgenerate
+
+  wire [AW_FP32_EXP_W-1:0] exponent_s1;
+  wire [MANT_W-1:0] larger_s1;
+  wire [MANT_W-1:0] smaller_s1;
+  wire [SHIFT_W-1:0] shift_s1;
+  wire sign_s1;
+  wire subtract_s1;
+  wire [SPECIAL_W-1:0] special_s1;
+
+  assign {exponent_s1, larger_s1, smaller_s1, shift_s1, sign_s1, subtract_s1, special_s1} = order_s1;
 
   // ==========================================================================
   // Stage 2 : align and add
@@ -102,10 +177,39 @@ module aw_fp_add (
   endgenerate
 
   wire sticky_in = |(smaller_s1 & sticky_mask);
-  wire [SUM_W-1:0] aligned = {smaller_top, sticky_in};
-  wire [SUM_W-1:0] larger_ext = {larger_s1, {GRS_W{1'b0}}};
-  wire [SUM_W:0] raw_sum = subtract_s1 ? {1'b0, larger_ext} - {1'b0, aligned} :
-                                         {1'b0, larger_ext} + {1'b0, aligned};
+
+  wire [ALIGN_W-1:0] align = {
+    exponent_s1, larger_s1, smaller_top, sticky_in, sign_s1, subtract_s1, special_s1
+  };
+
+  // ---- Alignment register, split only ----
+  wire [ALIGN_W-1:0] align_s2a;
+
+  generate
+    if (SPLIT != 0) begin : g_align_reg
+      reg [ALIGN_W-1:0] align_q;
+      always @(posedge clk) begin
+        align_q <= align;
+      end
+      assign align_s2a = align_q;
+    end else begin : g_align_wire
+      assign align_s2a = align;
+    end
+  endgenerate
+
+  // ---- Sum ----
+  wire [AW_FP32_EXP_W-1:0] exponent_s2a;
+  wire [MANT_W-1:0] larger_s2a;
+  wire [SUM_W-1:0] aligned_s2a;
+  wire sign_s2a;
+  wire subtract_s2a;
+  wire [SPECIAL_W-1:0] special_s2a;
+
+  assign {exponent_s2a, larger_s2a, aligned_s2a, sign_s2a, subtract_s2a, special_s2a} = align_s2a;
+
+  wire [SUM_W-1:0] larger_ext = {larger_s2a, {GRS_W{1'b0}}};
+  wire [SUM_W:0] raw_sum = subtract_s2a ? {1'b0, larger_ext} - {1'b0, aligned_s2a} :
+                                          {1'b0, larger_ext} + {1'b0, aligned_s2a};
 
   reg [SUM_W:0] sum_s2;
   reg [AW_FP32_EXP_W-1:0] exponent_s2;
@@ -116,13 +220,10 @@ module aw_fp_add (
   reg zero_sign_s2;
 
   always @(posedge clk) begin
-    sum_s2       <= raw_sum;
-    exponent_s2  <= exponent_s1;
-    sign_s2      <= sign_s1;
-    nan_s2       <= nan_s1;
-    inf_s2       <= inf_s1;
-    inf_sign_s2  <= inf_sign_s1;
-    zero_sign_s2 <= zero_sign_s1;
+    sum_s2 <= raw_sum;
+    exponent_s2 <= exponent_s2a;
+    sign_s2 <= sign_s2a;
+    {nan_s2, inf_s2, inf_sign_s2, zero_sign_s2} <= special_s2a;
   end
 
   // ==========================================================================

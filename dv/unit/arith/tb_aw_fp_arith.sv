@@ -23,7 +23,7 @@ module tb_aw_fp_arith;
   logic [AW_BF16_W-1:0] bmul_a, bmul_b;
   logic [AW_FP32_W-1:0] add_a, add_b, mul_a, mul_b, round_value, max_a, max_b, log_x, recip_x;
   wire [AW_FP32_W-1:0] bmul_product, add_sum, mul_product, max_result, log_result, recip_result;
-  wire [AW_FP32_W-1:0] mul_split_product, recip_split_result;
+  wire [AW_FP32_W-1:0] add_split_sum, mul_split_product, recip_split_result;
   wire [AW_BF16_W-1:0] round_result;
 
   aw_fp_bf16_mul u_bmul (
@@ -38,6 +38,15 @@ module tb_aw_fp_arith;
       .a  (add_a),
       .b  (add_b),
       .sum(add_sum)
+  );
+
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_add_split (
+      .clk(clk),
+      .a  (add_a),
+      .b  (add_b),
+      .sum(add_split_sum)
   );
 
   aw_fp_mul u_mul (
@@ -397,6 +406,10 @@ module tb_aw_fp_arith;
         if (k >= 0 && k < VectorCount)
           check_exact("add", add_sum, aw_ref_add(add_a_vec[k], add_b_vec[k]), add_a_vec[k],
                       add_b_vec[k]);
+        k = edge_count - AW_LAT_FADD_SPLIT;
+        if (k >= 0 && k < VectorCount)
+          check_exact("add_split", add_split_sum, aw_ref_add(add_a_vec[k], add_b_vec[k]),
+                      add_a_vec[k], add_b_vec[k]);
         k = edge_count - AW_LAT_FMUL;
         if (k >= 0 && k < VectorCount)
           check_exact("mul", mul_product, aw_ref_mul(mul_a_vec[k], mul_b_vec[k]), mul_a_vec[k],
@@ -441,8 +454,8 @@ module tb_aw_fp_arith;
         ),
         worst_input[unit]
     );
-    if (checked.num() != 9) begin
-      $display("only %0d of 9 units checked", checked.num());
+    if (checked.num() != 10) begin
+      $display("only %0d of 10 units checked", checked.num());
       total_failed++;
     end
 
