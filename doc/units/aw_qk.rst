@@ -74,20 +74,27 @@ The stages of a K read are listed below, counted from the read enable.
        register
    * - 4
      - 16 x 32 BF16 products
-   * - 5 to 20
+   * - 5 to 25
      - Five adder levels of the 32-input tree
-   * - 20 to 26
+   * - 25 to 33
      - Chunk pair sums, then the token sum
-   * - 25
+   * - 32
      - Page constant of the token's bank selected into a register
-   * - 26 to 29
+   * - 33 to 38
      - Multiply by the page constant
-   * - 29
+   * - 38
      - Tail mask
-   * - 30
+   * - 39
      - Score write and row maximum update
-   * - 31
+   * - 40
      - Page offered after token 63
+
+The tree, pair and token adders are the split form of the library's FP32
+adder (4 cycles instead of 3). It registers the magnitude compare ahead of
+the operand swap and the aligned operand ahead of the sum, so the compare,
+the alignment shift and the 28-bit add each take a cycle of their own. The
+page constant and scale multipliers are the split FP32 multiplier (5 cycles
+instead of 3). Both split forms give the same bits as the plain ones.
 
 Score banks
 -----------
@@ -114,7 +121,7 @@ listed below.
      - ``smax_bank_free`` for this bank
 
 aw_smax holds a bank for 257 cycles after the hand-over, which itself comes
-31 cycles after the last K read. With three banks the bank of the next page
+40 cycles after the last K read. With three banks the bank of the next page
 is free by then, so resident pages of one job start every 256 cycles
 (qk_random with banks held 257 cycles, and page_period_i8 at the top level).
 A change of context adds the 64-cycle Q reload.

@@ -111,17 +111,17 @@ module aw_qk #(
   localparam [CYCLE_W-1:0] LAST_READ = I8 ? LAST_CYCLE - 1 : LAST_CYCLE;
   localparam [AW_CHUNK_W-1:0] PAIR_CHUNK = {{(AW_CHUNK_W - 1) {1'b0}}, 1'b1};
   localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
-  localparam SCALE_LAT = I8 ? 2 * AW_LAT_FMUL : AW_LAT_FMUL;
+  localparam SCALE_LAT = I8 ? 2 * AW_LAT_FMUL_SPLIT : AW_LAT_FMUL_SPLIT;
 
   // Stage of each step, counted from the K read
   localparam ST_DATA = AW_KVBUF_RD_LAT;
   localparam ST_CONV = ST_DATA + 1;
   localparam ST_MUL = ST_CONV + 1;
   localparam ST_TREE = ST_MUL + AW_LAT_BMUL;
-  localparam ST_PAIR = ST_TREE + 5 * AW_LAT_FADD;
-  localparam ST_HOLD = ST_PAIR + AW_LAT_FADD;
-  localparam ST_SCALE = ST_HOLD + AW_LAT_FADD;
-  localparam ST_MASK = ST_SCALE + AW_LAT_FMUL;
+  localparam ST_PAIR = ST_TREE + 5 * AW_LAT_FADD_SPLIT;
+  localparam ST_HOLD = ST_PAIR + AW_LAT_FADD_SPLIT;
+  localparam ST_SCALE = ST_HOLD + AW_LAT_FADD_SPLIT;
+  localparam ST_MASK = ST_SCALE + AW_LAT_FMUL_SPLIT;
 
   // Front end
   localparam FE_W = 3;
@@ -339,7 +339,9 @@ module aw_qk #(
 
   // The multipliers run on the held page scales, so their outputs are stable
   // when sampled SCALE_LAT cycles after the pop.
-  aw_fp_mul u_scale_log2e (
+  aw_fp_mul #(
+      .SPLIT(1)
+  ) u_scale_log2e (
       .clk    (clk),
       .a      (page_scale_q),
       .b      (AW_FP_LOG2E),
@@ -348,7 +350,9 @@ module aw_qk #(
 
   generate
     if (I8) begin : g_kscale
-      aw_fp_mul u_kscale (
+      aw_fp_mul #(
+          .SPLIT(1)
+      ) u_kscale (
           .clk    (clk),
           .a      (scale_log2e),
           .b      (page_kscale_q),

@@ -59,7 +59,9 @@ module aw_qk_row (
     chunk_prev_q <= chunk_sum;
   end
 
-  aw_fp_add u_pair (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_pair (
       .clk(clk),
       .a  (chunk_prev_q),
       .b  (chunk_sum),
@@ -72,7 +74,9 @@ module aw_qk_row (
     end
   end
 
-  aw_fp_add u_token (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_token (
       .clk(clk),
       .a  (pair_low_q),
       .b  (pair_sum),
@@ -80,7 +84,9 @@ module aw_qk_row (
   );
 
   // ---- Page constant ----
-  aw_fp_mul u_scale (
+  aw_fp_mul #(
+      .SPLIT(1)
+  ) u_scale (
       .clk    (clk),
       .a      (token_sum),
       .b      (scale),

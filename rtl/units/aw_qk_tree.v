@@ -30,7 +30,9 @@ module aw_qk_tree (
     end
 
     for (i = 0; i < FIRST_LEAF; i = i + 1) begin : g_node
-      aw_fp_add u_add (
+      aw_fp_add #(
+          .SPLIT(1)
+      ) u_add (
           .clk(clk),
           .a  (node[2*i+1]),
           .b  (node[2*i+2]),
