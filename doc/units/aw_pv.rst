@@ -33,13 +33,15 @@ The operand pipeline is listed below.
    * - 3
      - Operand register, 512 BF16 multipliers
    * - 4
-     - FP32 adders (3 cycles) on the page accumulators
+     - Split FP32 adders (4 cycles) on the page accumulators
 
 Each of the 512 lanes (row, dimension within the chunk) keeps its four chunk
-accumulators in a ring made of the adder's three pipeline stages and one hold
-register. Chunk j meets its own running sum every fourth cycle, so no select
-is needed, and the hold register always shows the chunk given by the phase
-counter. The first token of a page adds to +0 instead of the ring, so every
+accumulators in a ring made of the four pipeline stages of the split adder,
+whose output feeds its own input. Chunk j meets its own running sum every
+fourth cycle, so no select is needed, and the adder output always shows the
+chunk given by the phase counter. The adder latency must equal the four
+chunks of a token, which is why the array takes the split adder and has no
+hold register. The first token of a page adds to +0 instead of the ring, so every
 page starts from zero without a clear pass.
 
 Tokens at or past the page's count multiply +0 by +0, because stale V data may
@@ -123,9 +125,9 @@ written before it is read.
    * - Storage
      - Bits
      - Use
-   * - Ring hold registers
+   * - Adder output registers
      - 16,384
-     - One chunk sum per lane, three more in the adder stages
+     - One chunk sum per lane, three more inside the adders
    * - Snapshot
      - 65,536
      - Page sums, then merged output words. Flops, because a capture writes

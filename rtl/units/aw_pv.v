@@ -303,7 +303,7 @@ module aw_pv #(
   // Control
   // ==========================================================================
   // The last chunk enters the adders in stage 4, so from the next cycle the
-  // hold registers show final sums, chunk phase_q in each cycle.
+  // adder outputs show final sums, chunk phase_q in each cycle.
   // A skipped page goes to the merge only when it is the job's last, because
   // aw_out then waits for a final stream, which it drops.
   wire ring_final = valid_s4 && last_s4 && (chunk_s4 == LAST_CHUNK);

@@ -30,9 +30,10 @@ module aw_pv_array (
   end
 
   // ---- Product and accumulate ring per lane ----
-  // Each lane keeps four accumulators in flight: three in the adder pipeline
-  // and one in the hold register, so chunk j meets its own sum every fourth
-  // cycle without a select. An idle cycle adds -0, which changes no value.
+  // Each lane keeps four accumulators in flight, one in each stage of the
+  // split adder, so chunk j meets its own sum every fourth cycle without a
+  // select. The adder latency must therefore equal the chunk count. An idle
+  // cycle adds -0, which changes no value.
   genvar row;
   genvar lane;
   generate
@@ -42,7 +43,6 @@ module aw_pv_array (
 
         wire [AW_FP_W-1:0] product;
         wire [AW_FP_W-1:0] sum;
-        reg  [AW_FP_W-1:0] hold_q;
 
         aw_fp_bf16_mul u_mul (
             .clk    (clk),
@@ -51,18 +51,16 @@ module aw_pv_array (
             .product(product)
         );
 
-        aw_fp_add u_add (
+        aw_fp_add #(
+            .SPLIT(1)
+        ) u_add (
             .clk(clk),
-            .a  (clear_q ? {AW_FP_W{1'b0}} : hold_q),
+            .a  (clear_q ? {AW_FP_W{1'b0}} : sum),
             .b  (product),
             .sum(sum)
         );
 
-        always @(posedge clk) begin
-          hold_q <= sum;
-        end
-
-        assign accum[BIT+:AW_FP_W] = hold_q;
+        assign accum[BIT+:AW_FP_W] = sum;
       end
     end
   endgenerate
