@@ -22,7 +22,7 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from doorbell to record at
+     - A one-page append job takes 2,051, 2,049 and 2,061 cycles from doorbell to record at
        LEN 64, 32,768 and 1,048,576, against the budget of 2,020 for P = 1.
        The query page's KV read must wait for both append write responses,
        and the append must wait for the whole Q. The round trips and
@@ -30,7 +30,8 @@ targets that the design misses.
        the K half and the record take about 1,340 cycles, and the arrays
        take about 580 cycles for the page, so less than 100 cycles are left
        for every other stage. aw_out now overlaps its result bursts, which
-       took 33 cycles off. The -I8 run takes 1,976 to 1,978 cycles and meets its
+       took 33 cycles off, and the split adders and multipliers of aw_qk
+       added 8 to 12. The -I8 run takes 1,986 to 1,989 cycles and meets its
        budget.
    * - Timing at 400 MHz
      - make synth
@@ -39,14 +40,15 @@ targets that the design misses.
        misses (figures in the README, section Measured results). The
        multipliers, reciprocal and log2 of aw_out and the multipliers of
        aw_pv's merge were pipelined further and no longer fail. Most of the
-       failing endpoints are in stage 2 of the FP32 adder (alignment and
-       sum) in aw_pv's array and aw_qk's trees, where a carry-select sum
-       and a sticky bit formed in stage 1 were tried and taken back,
-       because both raised the failing count. The worst -I8 paths are in
-       stage 1 of the same adder in aw_qk's trees, from the output register
-       of one node to the alignment shift count of the next. The other worst
-       paths lie in
-       the scale multipliers of aw_qk and in aw_smax (the row-maximum
+       failing endpoints of the last make synth were in stages 1 and 2 of
+       the FP32 adder in aw_pv's array and aw_qk's trees, and in the scale
+       multipliers of aw_qk. These now take the split adder and the split
+       multiplier, and make synth has not been run since, so the README
+       figures predate them. In unit synthesis of aw_qk no adder or scale
+       multiplier endpoint fails any more, but the BF16 products behind
+       the K chunk register, which drives all 16 rows, fail by up to
+       353 ps at 3,602 endpoints in -B16 (make synth-unit UNIT=aw_qk
+       VARIANT=0). The other worst paths lie in aw_smax (the row-maximum
        compare, the exp2 products and the rescale and -I8 weight
        multipliers), which can take the split FP32 multiplier of the
        library. Between runs, changes elsewhere in the design move these

@@ -464,7 +464,8 @@ Each cycle counts from the doorbell's W handshake and names the inter-unit
 signal that marks the step. Runs differ by a cycle or two with the phase of
 the doorbell. The chain was measured before the arithmetic of aw_out was
 pipelined further and its result bursts were overlapped, which together
-take about 20 cycles off the end of every job. The current totals are
+take about 20 cycles off the end of every job, and before aw_qk took the
+split adders and multipliers, which add 9 cycles. The current totals are
 those of section 11.2.
 
 .. list-table::
@@ -536,7 +537,7 @@ query page is 512 or above reads ``qp / 512`` more mask lines, up to 31
 beats. From the first KV burst the pages stream at one beat per cycle, 512
 cycles a page.
 
-After the last KV beat aw_qk needs 32 cycles to drain its adder trees, aw_smax
+After the last KV beat aw_qk needs 41 cycles to drain its adder trees, aw_smax
 18 cycles for the page header and 260 for the weights, and aw_pv releases the
 V half 6 cycles after the last weight. The final stream then starts 17 cycles
 later on a job's first page, and 89 cycles later on any later page, because
@@ -560,16 +561,16 @@ with the budget ``520 P + 1,500``.
      - -I8
      - Budget
    * - 1
-     - 1,825
-     - 1,701
+     - 1,833
+     - 1,709
      - 2,020
    * - 2
-     - 2,406
-     - 2,043
+     - 2,418
+     - 2,051
      - 2,540
    * - 16
-     - 9,574
-     - 6,524
+     - 9,585
+     - 6,572
      - 9,820
 
 The urgent start measured by ``urgent_start`` is 750 cycles against 1,000.
