@@ -47,8 +47,8 @@ targets that the design misses.
        figures predate them. In unit synthesis of aw_qk no adder or scale
        multiplier endpoint fails any more, but the BF16 products behind
        the K chunk register, which drives all 16 rows, fail by up to
-       353 ps at 3,602 endpoints in -B16 (make synth-unit UNIT=aw_qk
-       VARIANT=0). The other worst paths lie in aw_smax (the row-maximum
+       353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
+       endpoints in -I8 (make synth-unit UNIT=aw_qk). The other worst paths lie in aw_smax (the row-maximum
        compare, the exp2 products and the rescale and -I8 weight
        multipliers), which can take the split FP32 multiplier of the
        library. Between runs, changes elsewhere in the design move these
