@@ -22,24 +22,25 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from
+     - A one-page append job takes 2,051, 2,049 and 2,061 cycles from
        doorbell to record at LEN 64, 32,768 and 1,048,576, against the
        budget of 2,020 for P = 1.
        The requirements order the append before the page read: the new
        token's K and V write responses must return before the job reads
        its page. With a failing job writing only its record, this leaves
        five 200-cycle round trips in series (descriptor, control reads,
-       append write, K half, record). A timeline of the LEN 64 run gives
-       486 cycles to the end of Q, 214 to the append write responses, 458
-       for the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
+       append write, K half, record). A timeline of the LEN 64 run, taken
+       before the split adders of aw_qk added 8 to 12 cycles, gives 486
+       cycles to the end of Q, 214 to the append write responses, 458 for
+       the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
        results and the record. The idle cycles between these steps add up
        to about 10. Reading the page before the write responses return
-       took about 210 cycles off in a trial copy of the RTL, but breaks the ordering rule, and both
-       checkers of that rule fire. The -I8 run takes 1,976 to 1,978 cycles
-       and meets its budget. Meeting 2,020 in -B16 needs either a relaxed
-       ordering rule (the job computes with the appended token, which the
-       buffer would then insert) or an aw_qk that starts while its K half
-       fills.
+       took about 210 cycles off in a trial copy of the RTL, but breaks the
+       ordering rule, and both checkers of that rule fire. The -I8 run
+       takes 1,986 to 1,989 cycles and meets its budget. Meeting 2,020 in
+       -B16 needs either a relaxed ordering rule (the job computes with the
+       appended token, which the buffer would then insert) or an aw_qk that
+       starts while its K half fills.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
@@ -47,14 +48,15 @@ targets that the design misses.
        misses (figures in the README, section Measured results). The
        multipliers, reciprocal and log2 of aw_out and the multipliers of
        aw_pv's merge were pipelined further and no longer fail. Most of the
-       failing endpoints are in stage 2 of the FP32 adder (alignment and
-       sum) in aw_pv's array and aw_qk's trees, where a carry-select sum
-       and a sticky bit formed in stage 1 were tried and taken back,
-       because both raised the failing count. The worst -I8 paths are in
-       stage 1 of the same adder in aw_qk's trees, from the output register
-       of one node to the alignment shift count of the next. The other worst
-       paths lie in
-       the scale multipliers of aw_qk and in aw_smax (the row-maximum
+       failing endpoints of the last make synth were in stages 1 and 2 of
+       the FP32 adder in aw_pv's array and aw_qk's trees, and in the scale
+       multipliers of aw_qk. These now take the split adder and the split
+       multiplier, and make synth has not been run since, so the README
+       figures predate them. In unit synthesis of aw_qk no adder or scale
+       multiplier endpoint fails any more, but the BF16 products behind
+       the K chunk register, which drives all 16 rows, fail by up to
+       353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
+       endpoints in -I8 (make synth-unit UNIT=aw_qk). The other worst paths lie in aw_smax (the row-maximum
        compare, the exp2 products and the rescale and -I8 weight
        multipliers), which can take the split FP32 multiplier of the
        library. Between runs, changes elsewhere in the design move these
