@@ -141,35 +141,55 @@ module aw_fp_exp2 (
     underflow_s5 <= underflow_s4;
   end
 
-  // Low product bits lie below the kept precision
-  // verilator lint_off UNUSEDSIGNAL
-  wire [DELTA_W+SLOPE_W-1:0] rise = delta_s5 * slope_s5;
-  // verilator lint_on UNUSEDSIGNAL
+  // The 18 x 21 product is split on delta into six 3 x 21 parts, and the
+  // parts are added to a in one seven-input sum. The low bits of that sum
+  // only carry into the kept ones, so power equals a plus the truncated
+  // product, as with a whole multiply.
+  localparam PARTS = 6;
+  localparam PART_DELTA_W = DELTA_W / PARTS;
+  localparam PART_W = PART_DELTA_W + SLOPE_W;
+  localparam TOTAL_W = SUM_W + DELTA_W;
 
-  reg  [    AW_EXP2_A_W-1:0] a_s6;
-  reg  [        SLOPE_W-1:0] rise_s6;
-  reg  [      FIX_INT_W-1:0] integer_s6;
-  reg                        nan_s6;
-  reg                        overflow_s6;
-  reg                        underflow_s6;
+  reg     [AW_EXP2_A_W-1:0] a_s6;
+  reg     [     PART_W-1:0] rise_s6      [0:PARTS-1];
+  reg     [  FIX_INT_W-1:0] integer_s6;
+  reg                       nan_s6;
+  reg                       overflow_s6;
+  reg                       underflow_s6;
+  integer                   part;
 
   always @(posedge clk) begin
-    a_s6         <= a_s5;
-    rise_s6      <= rise[DELTA_W+SLOPE_W-1:DELTA_W];
+    a_s6 <= a_s5;
+    for (part = 0; part < PARTS; part = part + 1) begin
+      rise_s6[part] <= delta_s5[part*PART_DELTA_W+:PART_DELTA_W] * slope_s5;
+    end
     integer_s6   <= integer_s5;
     nan_s6       <= nan_s5;
     overflow_s6  <= overflow_s5;
     underflow_s6 <= underflow_s5;
   end
 
-  reg [    SUM_W-1:0] power_s7;
+  // Low sum bits lie below the kept precision
+  // verilator lint_off UNUSEDSIGNAL
+  reg     [TOTAL_W-1:0] total;
+  // verilator lint_on UNUSEDSIGNAL
+  integer               addend;
+
+  always @(*) begin
+    total = {1'b0, a_s6, {DELTA_W{1'b0}}};
+    for (addend = 0; addend < PARTS; addend = addend + 1) begin
+      total = total + ({{(TOTAL_W - PART_W) {1'b0}}, rise_s6[addend]} << (addend * PART_DELTA_W));
+    end
+  end
+
+  reg [SUM_W-1:0] power_s7;
   reg [FIX_INT_W-1:0] integer_s7;
-  reg                 nan_s7;
-  reg                 overflow_s7;
-  reg                 underflow_s7;
+  reg nan_s7;
+  reg overflow_s7;
+  reg underflow_s7;
 
   always @(posedge clk) begin
-    power_s7     <= {1'b0, a_s6} + {{(SUM_W - SLOPE_W) {1'b0}}, rise_s6};
+    power_s7     <= total[TOTAL_W-1:DELTA_W];
     integer_s7   <= integer_s6;
     nan_s7       <= nan_s6;
     overflow_s7  <= overflow_s6;
