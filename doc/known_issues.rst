@@ -22,7 +22,7 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from doorbell to record at
+     - A one-page append job takes 2,043, 2,041 and 2,053 cycles from doorbell to record at
        LEN 64, 32,768 and 1,048,576, against the budget of 2,020 for P = 1.
        The query page's KV read must wait for both append write responses,
        and the append must wait for the whole Q. The round trips and
@@ -30,7 +30,7 @@ targets that the design misses.
        the K half and the record take about 1,340 cycles, and the arrays
        take about 580 cycles for the page, so less than 100 cycles are left
        for every other stage. aw_out now overlaps its result bursts, which
-       took 33 cycles off. The -I8 run takes 1,976 to 1,978 cycles and meets its
+       took 33 cycles off. The -I8 run takes 1,981 to 1,985 cycles and meets its
        budget.
    * - Timing at 400 MHz
      - make synth

@@ -464,8 +464,9 @@ Each cycle counts from the doorbell's W handshake and names the inter-unit
 signal that marks the step. Runs differ by a cycle or two with the phase of
 the doorbell. The chain was measured before the arithmetic of aw_out was
 pipelined further and its result bursts were overlapped, which together
-take about 20 cycles off the end of every job. The current totals are
-those of section 11.2.
+take about 20 cycles off the end of every job, and before aw_smax was
+pipelined further, which adds one cycle to the page header and up to 24
+cycles to a 16-page -I8 job. The current totals are those of section 11.2.
 
 .. list-table::
    :header-rows: 1
@@ -561,15 +562,15 @@ with the budget ``520 P + 1,500``.
      - Budget
    * - 1
      - 1,825
-     - 1,701
+     - 1,705
      - 2,020
    * - 2
-     - 2,406
-     - 2,043
+     - 2,410
+     - 2,051
      - 2,540
    * - 16
-     - 9,574
-     - 6,524
+     - 9,578
+     - 6,548
      - 9,820
 
 The urgent start measured by ``urgent_start`` is 750 cycles against 1,000.

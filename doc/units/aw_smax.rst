@@ -14,10 +14,10 @@ aw_smax takes a page from aw_qk when its issue stage is idle and the previous
 page header has been sent. In the cycle after the take it forms
 ``m_new = max(m_old, page max)`` for every row from registered copies of the
 page fields, with ``m_old`` read as
-negative infinity on a page with ``first`` set, and stores ``m_new`` as the
-context's maximum. The rows whose maximum did not rise are marked a cycle
-later. A header slot of four cycles then passes ``m_old - m_new``
-through the lanes to give alpha. Where ``m_new`` equals ``m_old`` alpha is
+negative infinity on a page with ``first`` set. ``m_new`` is registered, and
+in the next cycle it is stored as the context's maximum and the rows whose
+maximum did not rise are marked. A header slot of four cycles then passes
+``m_old - m_new`` through the lanes to give alpha. Where ``m_new`` equals ``m_old`` alpha is
 exactly 1.0, whatever exp2 returns.
 
 The page header (``smax_pg_*``) is offered when alpha is complete and the
@@ -71,25 +71,37 @@ The stages of one phase are listed below, counted from its issue.
      - Score word captured, bank returned after token 63
    * - 2
      - 2
+     - Lane operands selected by bank and phase
+   * - 3
+     - 3
      - Lane input ``s - m_new`` (``m_old - m_new`` in the header slot)
-   * - 5
-     - 5
+   * - 6
+     - 6
      - exp2
    * - 13
-     - 13
-     - P or alpha, tail mask
-   * - 14
-     - 17
-     - BF16 weight gathered, token pushed after phase 3
-   * - 14
-     - 20
-     - Row-sum term added to the page sum
-   * - 17
      - 23
-     - Page sum complete, ``alpha x l_old`` formed
-   * - 20
-     - 26
+     - ``alpha x l_old`` started
+   * - 14
+     - 14
+     - P or alpha, tail mask
+   * - 15
+     - 20
+     - BF16 weight gathered, token pushed after phase 3
+   * - 15
+     - 25
+     - Row-sum term added to the page sum
+   * - 18
+     - 28
+     - Page sum complete and merged with ``alpha x l_old``
+   * - 21
+     - 31
      - ``l_new`` written
+
+The rescale multiplier and the -I8 weight and unscale multipliers are the
+split FP32 multipliers of the library (5 cycles), and the V scale
+reciprocal is the split reciprocal (11 cycles). The rescale starts two
+cycles before the page sum leaves its adder, so that both reach the merge
+in the same cycle.
 
 A page occupies the issue stage for 260 cycles (one header slot and 64 token
 slots). Tokens go through an 8-entry FIFO to ``smax_p_*``. A token slot

@@ -100,14 +100,16 @@ module aw_smax #(
 
   // Stage of each step, counted from the issue of a phase
   localparam ST_WORD = 1;
-  localparam ST_DIFF = ST_WORD + 1;
+  localparam ST_SELECT = ST_WORD + 1;
+  localparam ST_DIFF = ST_SELECT + 1;
   localparam ST_POWER = ST_DIFF + AW_LAT_FADD + AW_LAT_EXP2;
-  localparam ST_RECIP = ST_POWER + AW_LAT_FMUL + 1;
+  localparam ST_RECIP = ST_POWER + AW_LAT_FMUL_SPLIT + 1;
   localparam ST_WEIGHT = I8 ? ST_RECIP : ST_POWER + 1;
-  localparam ST_TERM = I8 ? ST_RECIP + AW_LAT_FMUL : ST_WEIGHT;
-  localparam ST_MERGE = ST_TERM + AW_LAT_FMUL;
+  localparam ST_TERM = I8 ? ST_RECIP + AW_LAT_FMUL_SPLIT : ST_WEIGHT;
+  localparam ST_MERGE = ST_TERM + AW_LAT_FADD;
+  localparam ST_RESCALE = ST_MERGE - AW_LAT_FMUL_SPLIT;
   localparam ST_LNEW = ST_MERGE + AW_LAT_FADD;
-  localparam RECIP_WAIT = AW_LAT_RECIP + 1;
+  localparam RECIP_WAIT = AW_LAT_RECIP_SPLIT + 1;
 
   // Issue states
   localparam IS_W = 2;
@@ -187,6 +189,7 @@ module aw_smax #(
 
   reg [AW_ROW_FP_W-1:0] m_old_q;
   reg [AW_ROW_FP_W-1:0] page_max_q;
+  reg [AW_ROW_FP_W-1:0] m_new_q;
   reg max_wait_q;
   reg same_wait_q;
   reg [AW_SCORE_BANK_W-1:0] max_bank_q;
@@ -213,18 +216,18 @@ module aw_smax #(
   assign smax_page_ready = alive_q & (is_state_q == IS_IDLE) & ~hdr_busy_q;
 
   // ---- New row maxima ----
-  // The maxima are formed in the cycle after the take, from registered
-  // copies, to keep the page fields' input path short, and compared with
-  // the old ones a cycle later, because the compare behind the maximum does
-  // not fit one cycle. The header reads the maxima no earlier than three
-  // cycles after the take and the compare in its exp2 stage.
-  wire [AW_ROW_FP_W-1:0] m_kept = info_m_q[max_bank_q];
+  // The maxima are formed in the cycle after the take from registered
+  // copies of the page fields, and registered again before they are stored
+  // and compared with the old ones, because the maximum and its fan-out to
+  // every bank and context do not fit one cycle. They are stored at the end
+  // of the second cycle after the take, and the header selects them in the
+  // third, so there is no cycle to spare.
 
   genvar row;
   generate
     for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row_max
       wire [AW_FP_W-1:0] old_value = m_old_q[row*AW_FP_W+:AW_FP_W];
-      wire [AW_FP_W-1:0] kept_value = m_kept[row*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] kept_value = m_new_q[row*AW_FP_W+:AW_FP_W];
 
       aw_fp_max u_max (
           .a     (old_value),
@@ -254,24 +257,28 @@ module aw_smax #(
       max_ctx_q  <= qk_page_ctx;
       vscale_q   <= vscale_read;
     end
+    if (max_wait_q) begin
+      m_new_q <= m_new;
+    end
     if (same_wait_q) begin
       info_same_q[max_bank_q] <= m_same;
-    end
-    if (max_wait_q) begin
-      info_m_q[max_bank_q] <= m_new;
-      m_state_q[max_ctx_q] <= m_new;
+      info_m_q[max_bank_q]    <= m_new_q;
+      m_state_q[max_ctx_q]    <= m_new_q;
     end
   end
 
   // ---- V scale reciprocal ----
   wire [AW_FP_W-1:0] lane_recip;
+  wire [AW_SCORE_BANK_W-1:0] recip_bank = tag_q[ST_RECIP][TAG_BANK+:AW_SCORE_BANK_W];
 
   generate
     if (I8) begin : g_recip
       wire [AW_FP_W-1:0] recip;
       reg  [AW_FP_W-1:0] info_recip_q[0:AW_SCORE_BANKS-1];
 
-      aw_fp_recip u_recip (
+      aw_fp_recip #(
+          .SPLIT(1)
+      ) u_recip (
           .clk   (clk),
           .x     (vscale_q),
           .result(recip)
@@ -283,10 +290,10 @@ module aw_smax #(
         end
       end
 
-      assign lane_recip = info_recip_q[tag_q[ST_RECIP][TAG_BANK+:AW_SCORE_BANK_W]];
+      assign lane_recip = info_recip_q[recip_bank];
     end else begin : g_no_recip
       assign lane_recip = AW_FP_ONE;
-      wire unused_vscale = ^{vscale_q, recip_wait_q[RECIP_WAIT]};
+      wire unused_vscale = ^{vscale_q, recip_wait_q[RECIP_WAIT], recip_bank};
     end
   endgenerate
 
@@ -390,36 +397,40 @@ module aw_smax #(
   // Lanes
   // ==========================================================================
   // Lane k serves row 4 x phase + k.
-  wire [TAG_W-1:0] diff_tag = tag_q[ST_DIFF];
+  wire [TAG_W-1:0] select_tag = tag_q[ST_SELECT];
   wire [TAG_W-1:0] power_tag = tag_q[ST_POWER];
   wire [TAG_W-1:0] weight_tag = tag_q[ST_WEIGHT];
   wire [TAG_W-1:0] term_tag = tag_q[ST_TERM];
-  wire [AW_SCORE_BANK_W-1:0] merge_bank = tag_q[ST_MERGE][TAG_BANK+:AW_SCORE_BANK_W];
   wire [TAG_W-1:0] lnew_tag = tag_q[ST_LNEW];
 
-  wire [AW_ROW_FP_W-1:0] diff_source = diff_tag[TAG_HEADER] ? m_old_q : word_q;
-  wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[diff_tag[TAG_BANK+:AW_SCORE_BANK_W]];
-  wire [PHASE_W-1:0] diff_phase = diff_tag[TAG_PHASE+:PHASE_W];
+  wire [AW_ROW_FP_W-1:0] diff_source = select_tag[TAG_HEADER] ? m_old_q : word_q;
+  wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[select_tag[TAG_BANK+:AW_SCORE_BANK_W]];
+  wire [PHASE_W-1:0] diff_phase = select_tag[TAG_PHASE+:PHASE_W];
 
   wire [AW_SCORE_BANK_W-1:0] power_bank = power_tag[TAG_BANK+:AW_SCORE_BANK_W];
   wire [PHASE_W-1:0] power_phase = power_tag[TAG_PHASE+:PHASE_W];
-  wire [AW_SCORE_BANK_W-1:0] term_bank = term_tag[TAG_BANK+:AW_SCORE_BANK_W];
   wire [PHASE_W-1:0] term_phase = term_tag[TAG_PHASE+:PHASE_W];
-  wire term_direct = ~|info_vscale_q[term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
 
   // ---- Lane operands a stage ahead ----
   // The bank, context and phase selects over the 512-bit page fields take
-  // a cycle of their own before the multipliers. The fields of a bank stay
-  // stable for far longer than one cycle after its last token.
+  // a cycle of their own before the adders and multipliers. The fields of a
+  // bank stay stable for far longer than one cycle after its last token.
+  // The rescale starts ahead of the page sum by the difference of the
+  // multiplier and adder latencies, so that both reach the merge together.
+  wire [AW_SCORE_BANK_W-1:0] early_rescale_bank = tag_q[ST_RESCALE-1][TAG_BANK+:AW_SCORE_BANK_W];
+  wire [PHASE_W-1:0] early_rescale_phase = tag_q[ST_RESCALE-1][TAG_PHASE+:PHASE_W];
+  wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha_q[early_rescale_bank];
+  wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx_q[early_rescale_bank]];
+  wire early_rescale_first = info_first_q[early_rescale_bank];
   wire [AW_SCORE_BANK_W-1:0] early_term_bank = tag_q[ST_TERM-1][TAG_BANK+:AW_SCORE_BANK_W];
+  wire [AW_TOKEN_W-1:0] early_term_token = tag_q[ST_TERM-1][TAG_TOKEN+:AW_TOKEN_W];
   wire [PHASE_W-1:0] early_term_phase = tag_q[ST_TERM-1][TAG_PHASE+:PHASE_W];
-  wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha_q[early_term_bank];
-  wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx_q[early_term_bank]];
   wire [AW_SCORE_BANK_W-1:0] early_power_bank = tag_q[ST_POWER-1][TAG_BANK+:AW_SCORE_BANK_W];
   wire [AW_TOKEN_W-1:0] early_power_token = tag_q[ST_POWER-1][TAG_TOKEN+:AW_TOKEN_W];
 
   reg [LANES*AW_FP_W-1:0] merge_alpha_q;
   reg [LANES*AW_FP_W-1:0] merge_l_old_q;
+  reg term_direct_q;
   reg [AW_FP_W-1:0] lane_vscale_q;
   reg power_mask_q;
 
@@ -427,10 +438,13 @@ module aw_smax #(
   always @(posedge clk) begin
     for (early_lane = 0; early_lane < LANES; early_lane = early_lane + 1) begin
       merge_alpha_q[early_lane*AW_FP_W+:AW_FP_W] <=
-          early_alpha[(early_term_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
+          early_rescale_first ? {AW_FP_W{1'b0}} :
+          early_alpha[(early_rescale_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
       merge_l_old_q[early_lane*AW_FP_W+:AW_FP_W] <=
-          early_l_old[(early_term_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
+          early_rescale_first ? {AW_FP_W{1'b0}} :
+          early_l_old[(early_rescale_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
     end
+    term_direct_q <= ~|info_vscale_q[early_term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
     lane_vscale_q <= info_vscale_q[early_power_bank];
     power_mask_q  <= {1'b0, early_power_token} >= info_count_q[early_power_bank];
   end
@@ -444,23 +458,34 @@ module aw_smax #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [AW_FP_W-1:0] diff_a = diff_source[{diff_phase, lane[LANE_W-1:0]}*AW_FP_W+:AW_FP_W];
       wire [AW_FP_W-1:0] diff_b = diff_m[{diff_phase, lane[LANE_W-1:0]}*AW_FP_W+:AW_FP_W];
+      reg  [AW_FP_W-1:0] diff_a_q;
+      reg  [AW_FP_W-1:0] diff_b_q;
+      reg  [ PHASES-1:0] acc_pick_q;
+
+      // The page-sum operand is picked by a one-hot flop of each lane, because
+      // a decode of the phase in front of the adder does not fit the cycle.
+      always @(posedge clk) begin
+        diff_a_q <= diff_a;
+        diff_b_q <= diff_b;
+        acc_pick_q <= (early_term_token == {AW_TOKEN_W{1'b0}}) ? {PHASES{1'b0}} :
+            {{(PHASES - 1) {1'b0}}, 1'b1} << early_term_phase;
+      end
 
       aw_smax_lane #(
           .VARIANT(VARIANT)
       ) u_lane (
           .clk        (clk),
-          .diff_a     (diff_a),
-          .diff_b     (diff_b),
+          .diff_a     (diff_a_q),
+          .diff_b     (diff_b_q),
           .mask       (power_mask_q),
           .vscale     (lane_vscale_q),
           .recip      (lane_recip),
-          .direct     (term_direct),
+          .direct     (term_direct_q),
           .acc_valid  (term_tag[TAG_VALID] & ~term_tag[TAG_HEADER]),
           .acc_phase  (term_phase),
-          .acc_restart(term_tag[TAG_TOKEN+:AW_TOKEN_W] == {AW_TOKEN_W{1'b0}}),
+          .acc_pick   (acc_pick_q),
           .merge_alpha(merge_alpha_q[lane*AW_FP_W+:AW_FP_W]),
           .merge_l_old(merge_l_old_q[lane*AW_FP_W+:AW_FP_W]),
-          .merge_first(info_first_q[merge_bank]),
           .power      (lane_power[lane*AW_FP_W+:AW_FP_W]),
           .weight     (lane_weight[lane*AW_BF_W+:AW_BF_W]),
           .l_new      (lane_l_new[lane*AW_FP_W+:AW_FP_W])

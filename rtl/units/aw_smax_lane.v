@@ -14,10 +14,9 @@ module aw_smax_lane #(
     direct,
     acc_valid,
     acc_phase,
-    acc_restart,
+    acc_pick,
     merge_alpha,
     merge_l_old,
-    merge_first,
     power,
     weight,
     l_new
@@ -29,6 +28,7 @@ module aw_smax_lane #(
   localparam I8 = (VARIANT == AW_VARIANT_I8);
   localparam PHASES = 4;
   localparam PHASE_W = 2;
+  localparam DIRECT_DELAY = AW_LAT_FMUL_SPLIT + AW_LAT_FMUL_SPLIT + 1;
 
   input wire clk;
   input wire [AW_FP_W-1:0] diff_a;
@@ -39,10 +39,9 @@ module aw_smax_lane #(
   input wire direct;
   input wire acc_valid;
   input wire [PHASE_W-1:0] acc_phase;
-  input wire acc_restart;
+  input wire [PHASES-1:0] acc_pick;
   input wire [AW_FP_W-1:0] merge_alpha;
   input wire [AW_FP_W-1:0] merge_l_old;
-  input wire merge_first;
   output wire [AW_FP_W-1:0] power;
   output wire [AW_BF_W-1:0] weight;
   output wire [AW_FP_W-1:0] l_new;
@@ -86,10 +85,12 @@ module aw_smax_lane #(
       wire    [AW_BF_W-1:0] scaled_bf16;
       reg     [AW_BF_W-1:0] weight_q;
       wire    [AW_FP_W-1:0] unscaled;
-      reg     [AW_BF_W-1:0] direct_q    [1:AW_LAT_FMUL+AW_LAT_FMUL+1];
+      reg     [AW_BF_W-1:0] direct_q    [1:DIRECT_DELAY];
       integer               stage;
 
-      aw_fp_mul u_weight (
+      aw_fp_mul #(
+          .SPLIT(1)
+      ) u_weight (
           .clk    (clk),
           .a      (power_kept),
           .b      (vscale),
@@ -105,7 +106,9 @@ module aw_smax_lane #(
         weight_q <= scaled_bf16;
       end
 
-      aw_fp_mul u_unscale (
+      aw_fp_mul #(
+          .SPLIT(1)
+      ) u_unscale (
           .clk    (clk),
           .a      ({weight_q, {AW_BF_W{1'b0}}}),
           .b      (recip),
@@ -114,13 +117,13 @@ module aw_smax_lane #(
 
       always @(posedge clk) begin
         direct_q[1] <= power_bf16;
-        for (stage = 2; stage <= AW_LAT_FMUL + AW_LAT_FMUL + 1; stage = stage + 1) begin
+        for (stage = 2; stage <= DIRECT_DELAY; stage = stage + 1) begin
           direct_q[stage] <= direct_q[stage-1];
         end
       end
 
       assign weight = weight_q;
-      assign term   = direct ? {direct_q[AW_LAT_FMUL+AW_LAT_FMUL+1], {AW_BF_W{1'b0}}} : unscaled;
+      assign term   = direct ? {direct_q[DIRECT_DELAY], {AW_BF_W{1'b0}}} : unscaled;
 
     end else begin : g_bf16
       reg [AW_BF_W-1:0] weight_q;
@@ -142,14 +145,24 @@ module aw_smax_lane #(
   // Each lane serves four rows, one per phase. A row's next add starts four
   // cycles after its last, one more than the adder latency.
   reg     [    AW_FP_W-1:0] acc_q       [   0:PHASES-1];
+  reg     [    AW_FP_W-1:0] acc_old;
   reg     [AW_LAT_FADD-1:0] acc_valid_q;
   reg     [    PHASE_W-1:0] acc_phase_q [1:AW_LAT_FADD];
   wire    [    AW_FP_W-1:0] acc_sum;
   integer                   delay;
+  integer                   pick;
+
+  // The first token of a page picks no row and adds to zero
+  always @(*) begin
+    acc_old = {AW_FP_W{1'b0}};
+    for (pick = 0; pick < PHASES; pick = pick + 1) begin
+      acc_old = acc_old | ({AW_FP_W{acc_pick[pick]}} & acc_q[pick]);
+    end
+  end
 
   aw_fp_add u_acc (
       .clk(clk),
-      .a  (acc_restart ? {AW_FP_W{1'b0}} : acc_q[acc_phase]),
+      .a  (acc_old),
       .b  (term),
       .sum(acc_sum)
   );
@@ -166,9 +179,13 @@ module aw_smax_lane #(
   end
 
   // ---- Merge into the running sum ----
+  // On a job's first page both rescale operands arrive as zero, so the
+  // merge adds zero to the page sum.
   wire [AW_FP_W-1:0] rescaled;
 
-  aw_fp_mul u_rescale (
+  aw_fp_mul #(
+      .SPLIT(1)
+  ) u_rescale (
       .clk    (clk),
       .a      (merge_alpha),
       .b      (merge_l_old),
@@ -177,7 +194,7 @@ module aw_smax_lane #(
 
   aw_fp_add u_merge (
       .clk(clk),
-      .a  (merge_first ? {AW_FP_W{1'b0}} : rescaled),
+      .a  (rescaled),
       .b  (acc_sum),
       .sum(l_new)
   );
