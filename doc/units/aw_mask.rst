@@ -86,7 +86,10 @@ window page, the next dilated page, the smallest pending global page and
 the lowest set bit of the current leaf. A step takes the smallest candidate
 and advances every source that offered it, so a page named by several
 sources is sent once. A step takes two cycles (candidates, then minimum and
-update) and never depends on the distance between pages. The generator
+update) and never depends on the distance between pages. Both the
+smallest pending global page and the smallest candidate are found by
+comparing every pair at once and selecting the entry that no other is below,
+because a tree of compares does not fit the cycle. The generator
 stays one page ahead, so the ``last`` flag is known when a page is sent.
 The first dilated page, ``qp mod D`` when ``N x D`` exceeds qp, comes from a
 14-cycle restoring remainder at setup.

@@ -128,23 +128,33 @@ module aw_mask_gen (
       {{(AW_PAGE_W - DIL_W - 1) {1'b0}}, div_next};
 
   // ---- Stage 1: candidates of every source ----
+  // The global minimum compares every pair at once and selects the one
+  // entry that wins all its compares, with ties going to the lower index.
+  // A tree of compares does not fit the cycle.
   reg [CAND_W-1:0] glb_min;
-  reg [CAND_W-1:0] glb_level1[0:GLOBALS/2-1];
-  reg [CAND_W-1:0] glb_level2[0:GLOBALS/4-1];
   reg [CAND_W-1:0] glb_cand[0:GLOBALS-1];
+  reg [GLOBALS-1:0] glb_wins;
   integer g;
+  integer other;
 
   always @(*) begin
     for (g = 0; g < GLOBALS; g = g + 1) begin
       glb_cand[g] = glb_pend[g] ? {1'b0, glb_page[g]} : NONE;
     end
-    for (g = 0; g < GLOBALS / 2; g = g + 1) begin
-      glb_level1[g] = (glb_cand[2*g] < glb_cand[2*g+1]) ? glb_cand[2*g] : glb_cand[2*g+1];
+    for (g = 0; g < GLOBALS; g = g + 1) begin
+      glb_wins[g] = 1'b1;
+      for (other = 0; other < GLOBALS; other = other + 1) begin
+        if (other < g) begin
+          glb_wins[g] = glb_wins[g] & (glb_cand[g] < glb_cand[other]);
+        end else if (other > g) begin
+          glb_wins[g] = glb_wins[g] & (glb_cand[g] <= glb_cand[other]);
+        end
+      end
     end
-    for (g = 0; g < GLOBALS / 4; g = g + 1) begin
-      glb_level2[g] = (glb_level1[2*g] < glb_level1[2*g+1]) ? glb_level1[2*g] : glb_level1[2*g+1];
+    glb_min = {CAND_W{1'b0}};
+    for (g = 0; g < GLOBALS; g = g + 1) begin
+      glb_min = glb_min | ({CAND_W{glb_wins[g]}} & glb_cand[g]);
     end
-    glb_min = (glb_level2[0] < glb_level2[1]) ? glb_level2[0] : glb_level2[1];
   end
 
   wire leaf_found;
@@ -196,15 +206,35 @@ module aw_mask_gen (
   end
 
   // ---- Stage 2: smallest candidate ----
-  wire [CAND_W-1:0] min_a = (win_cand_s1 < dil_cand_s1) ? win_cand_s1 : dil_cand_s1;
-  wire [CAND_W-1:0] min_b = (glb_cand_s1 < bmp_cand_s1) ? glb_cand_s1 : bmp_cand_s1;
-  wire [CAND_W-1:0] next_cand = (min_a < min_b) ? min_a : min_b;
-  wire next_none = next_cand[AW_PAGE_W];
-  wire [AW_PAGE_W-1:0] next_page = next_cand[AW_PAGE_W-1:0];
+  // As in stage 1, every pair is compared at once. A source is at the
+  // minimum when no other source is below it, and several can be.
+  wire win_below_dil = win_cand_s1 < dil_cand_s1;
+  wire win_below_glb = win_cand_s1 < glb_cand_s1;
+  wire win_below_bmp = win_cand_s1 < bmp_cand_s1;
+  wire dil_below_win = dil_cand_s1 < win_cand_s1;
+  wire dil_below_glb = dil_cand_s1 < glb_cand_s1;
+  wire dil_below_bmp = dil_cand_s1 < bmp_cand_s1;
+  wire glb_below_win = glb_cand_s1 < win_cand_s1;
+  wire glb_below_dil = glb_cand_s1 < dil_cand_s1;
+  wire glb_below_bmp = glb_cand_s1 < bmp_cand_s1;
+  wire bmp_below_win = bmp_cand_s1 < win_cand_s1;
+  wire bmp_below_dil = bmp_cand_s1 < dil_cand_s1;
+  wire bmp_below_glb = bmp_cand_s1 < glb_cand_s1;
+
+  wire win_at_min = ~dil_below_win & ~glb_below_win & ~bmp_below_win;
+  wire dil_at_min = ~win_below_dil & ~glb_below_dil & ~bmp_below_dil;
+  wire glb_at_min = ~win_below_glb & ~dil_below_glb & ~bmp_below_glb;
+  wire bmp_at_min = ~win_below_bmp & ~dil_below_bmp & ~glb_below_bmp;
+
+  wire next_none = win_cand_s1[AW_PAGE_W] & dil_cand_s1[AW_PAGE_W] & glb_cand_s1[AW_PAGE_W] &
+      bmp_cand_s1[AW_PAGE_W];
+  wire [AW_PAGE_W-1:0] next_page = win_at_min ? win_cand_s1[AW_PAGE_W-1:0] :
+      dil_at_min ? dil_cand_s1[AW_PAGE_W-1:0] : glb_at_min ? glb_cand_s1[AW_PAGE_W-1:0] :
+      bmp_cand_s1[AW_PAGE_W-1:0];
 
   assign step = (phase == PH_RUN) && setup_done && fresh_s1 && known_s1 && !tok_valid && !cancel;
 
-  wire take_bmp = step && !next_none && (bmp_cand_s1 == next_cand);
+  wire take_bmp = step && !next_none && bmp_at_min;
   wire leaf_empties = take_bmp && leaf_rest_zero_s1;
   assign leaf_load = (phase == PH_RUN) && !cancel && leaf_valid && (leaf_empties || (!leaf_ok && !step));
   assign leaf_pop = leaf_load;
@@ -265,14 +295,14 @@ module aw_mask_gen (
         PH_RUN: begin
           if (step) begin
             if (!next_none) begin
-              if (win_cand_s1 == next_cand) begin
-                win_ok <= next_page != qp;
+              if (win_at_min) begin
+                win_ok <= win_cand_s1[AW_PAGE_W-1:0] != qp;
               end
-              if (dil_cand_s1 == next_cand) begin
+              if (dil_at_min) begin
                 dil_ok <= dil_plus_ok_s1;
               end
               for (g = 0; g < GLOBALS; g = g + 1) begin
-                if (glb_page[g] == next_page) begin
+                if (glb_at_min && (glb_page[g] == glb_cand_s1[AW_PAGE_W-1:0])) begin
                   glb_pend[g] <= 1'b0;
                 end
               end
@@ -338,10 +368,10 @@ module aw_mask_gen (
     end
 
     if ((phase == PH_RUN) && step && !next_none) begin
-      if (win_cand_s1 == next_cand) begin
-        win_page <= next_page + 1'b1;
+      if (win_at_min) begin
+        win_page <= win_cand_s1[AW_PAGE_W-1:0] + 1'b1;
       end
-      if (dil_cand_s1 == next_cand) begin
+      if (dil_at_min) begin
         dil_page <= dil_plus_s1;
       end
       pend_page <= next_page;
