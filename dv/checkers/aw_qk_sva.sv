@@ -47,7 +47,13 @@ module aw_qk_sva #(
     input logic [ 31:0] qk_page_vscale,
     input logic [511:0] qk_page_max,
     input logic         smax_bank_free,
-    input logic [  1:0] smax_bank_free_id
+    input logic [  1:0] smax_bank_free_id,
+    input logic [  1:0] cur_bank_q,
+    input logic [  1:0] next_bank_q,
+    input logic [  1:0] hand_bank_q,
+    input logic [  1:0] score_bank_q,
+    input logic [  1:0] release_bank,
+    input logic [  1:0] mask_bank
 );
 
   localparam logic [31:0] NEG_INF = 32'hFF80_0000;
@@ -212,6 +218,27 @@ module aw_qk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       qk_page_valid && !qk_page_skip |-> qk_page_max == row_max[qk_page_bank])
   else $error("aw_qk: page maximum differs from the written scores");
+
+  // ---- Score bank numbers ----
+  // The page fields and bank states are arrays of three, indexed by two-bit
+  // bank numbers. The bank of every tag stage is a delayed copy of
+  // cur_bank_q, and the tags reset to bank 0.
+  a_bank_registers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_bank_q < 2'(BANKS) && next_bank_q < 2'(BANKS) && hand_bank_q < 2'(BANKS) &&
+      score_bank_q < 2'(BANKS))
+  else $error("aw_qk: bank register past bank %0d", BANKS - 1);
+
+  a_tag_banks_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_bank < 2'(BANKS) && mask_bank < 2'(BANKS))
+  else $error("aw_qk: tag bank past bank %0d", BANKS - 1);
+
+  a_port_banks_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!qk_sc_wr_en || qk_sc_wr_bank < 2'(BANKS)) && (!qk_page_valid || qk_page_bank < 2'(BANKS)) &&
+      (!smax_bank_free || smax_bank_free_id < 2'(BANKS)))
+  else $error("aw_qk: bank number past bank %0d at a port", BANKS - 1);
 
   // ---- Progress ----
   c_page_taken :

@@ -41,7 +41,20 @@ module aw_smax_sva #(
     input logic [  5:0] smax_p_token,
     input logic [511:0] smax_p_l,
     input logic         read_now,
-    input logic [  1:0] cur_bank_q
+    input logic [  1:0] cur_bank_q,
+    input logic [  1:0] hdr_bank_q,
+    input logic [  1:0] skip_bank_q,
+    input logic [  1:0] max_bank_q,
+    input logic         max_wait_q,
+    input logic         same_wait_q,
+    input logic [ 11:0] word_tag,
+    input logic [ 11:0] select_tag,
+    input logic [  1:0] power_bank,
+    input logic [  1:0] recip_bank,
+    input logic [  1:0] early_rescale_bank,
+    input logic [  1:0] early_term_bank,
+    input logic [  1:0] early_power_bank,
+    input logic [ 11:0] lnew_tag
 );
 
   localparam logic [31:0] NEG_INF = 32'hFF80_0000;
@@ -285,6 +298,34 @@ module aw_smax_sva #(
       smax_p_l
   ))
   else $error("aw_smax: NaN row sum from finite scores");
+
+  // ---- Score bank numbers ----
+  // The page fields are arrays of three, indexed by two-bit bank numbers.
+  // The tags reset to bank 0 and take their bank from cur_bank_q, so their
+  // banks are checked in every cycle. max_bank_q has no reset and is
+  // checked only while the maxima are formed and stored.
+  a_bank_registers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_bank_q < 2'(BANKS) && hdr_bank_q < 2'(BANKS) && skip_bank_q < 2'(BANKS))
+  else $error("aw_smax: bank register past bank %0d", BANKS - 1);
+
+  a_max_bank_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      max_wait_q || same_wait_q |-> max_bank_q < 2'(BANKS))
+  else $error("aw_smax: maxima stored past bank %0d", BANKS - 1);
+
+  a_tag_banks_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_tag[3:2] < 2'(BANKS) && select_tag[3:2] < 2'(BANKS) && power_bank < 2'(BANKS) &&
+      recip_bank < 2'(BANKS) && early_rescale_bank < 2'(BANKS) && early_term_bank < 2'(BANKS) &&
+      early_power_bank < 2'(BANKS) && lnew_tag[3:2] < 2'(BANKS))
+  else $error("aw_smax: tag bank past bank %0d", BANKS - 1);
+
+  a_port_banks_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!qk_sc_wr_en || qk_sc_wr_bank < 2'(BANKS)) && (!qk_page_valid || qk_page_bank < 2'(BANKS)) &&
+      (!smax_bank_free || smax_bank_free_id < 2'(BANKS)))
+  else $error("aw_smax: bank number past bank %0d at a port", BANKS - 1);
 
   c_stream_stall :
   cover property (@(posedge clk) disable iff (!rst_n) smax_p_valid && !pv_p_ready);
