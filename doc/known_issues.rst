@@ -45,12 +45,13 @@ targets that the design misses.
        because both raised the failing count. The worst -I8 paths are in
        stage 1 of the same adder in aw_qk's trees, from the output register
        of one node to the alignment shift count of the next. The other worst
-       paths lie in
-       the scale multipliers of aw_qk and in aw_smax (the row-maximum
-       compare, the exp2 products and the rescale and -I8 weight
-       multipliers), which can take the split FP32 multiplier of the
-       library. Between runs, changes elsewhere in the design move these
-       figures by tens of picoseconds and by hundreds of endpoints. Every
+       paths lay in the scale multipliers of aw_qk, in aw_smax (the
+       row-maximum compare, the exp2 products and the rescale and -I8
+       weight multipliers) and in the global minimum of aw_mask's page
+       generator. Those of aw_smax and aw_mask were pipelined since, and
+       make synth has not been run again. Between runs, changes elsewhere
+       in the design move these figures by tens of picoseconds and by
+       hundreds of endpoints. Every
        module laid out by make pnr meets 2.5 ns at both corners after
        place and route (section 3).
 
@@ -93,13 +94,21 @@ The points below are known weaknesses that no failing test shows.
        page's header.
    * - Score bank arrays
      - The three-entry score bank arrays of aw_qk and aw_smax are indexed
-       by two-bit bank numbers, and elaboration warns 42 times that a read
-       can pass the end of an array. The bank numbers stay within 0 to 2 by design,
-       but no checker asserts it.
+       by two-bit bank numbers, and elaboration warns that a read can pass
+       the end of an array. The bound checkers of both units assert that
+       every bank register, tag bank and port bank number is below 3 while
+       it is used. The bank of aw_qk's scale stage has no name of its own
+       and is checked through cur_bank_q, of which it is a delayed copy.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
-       start of a scan (leaf_masked) is removed, because the token stream
-       is the same without it.
+       start of a scan (leaf_masked) is removed, because it changes no
+       visited page. Without it, the query page's group keeps its
+       effective bit when its leaf has set bits only above qp. That leaf
+       is then searched and pushed limited to qp, so as zero, and a zero
+       leaf offers no candidate. The replacement saves that search and lets
+       the bitmap end without waiting for the empty leaf, so it acts on
+       timing alone. A test would have to show the empty leaf delaying a
+       token past the 4-cycle rule, and none has been written.
 
 3. Checks not run or not complete
 =================================
