@@ -49,18 +49,19 @@ targets that the design misses.
        multipliers, reciprocal and log2 of aw_out and the multipliers of
        aw_pv's merge were pipelined further and no longer fail. Most of the
        failing endpoints of the last make synth were in stages 1 and 2 of
-       the FP32 adder in aw_pv's array and aw_qk's trees, and in the scale
-       multipliers of aw_qk. These now take the split adder and the split
-       multiplier, and make synth has not been run since, so the README
-       figures predate them. In unit synthesis of aw_qk no adder or scale
+       the FP32 adder in aw_pv's array and aw_qk's trees, in the scale
+       multipliers of aw_qk, in aw_smax (the row-maximum compare, the exp2
+       products and the rescale and -I8 weight multipliers) and in the
+       global minimum of aw_mask's page generator. The adders and scale
+       multipliers now take the split forms of the library, and aw_smax,
+       the exp2 product and the global minimum were pipelined or
+       restructured. In unit synthesis of aw_qk no adder or scale
        multiplier endpoint fails any more, but the BF16 products behind
        the K chunk register, which drives all 16 rows, fail by up to
        353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
-       endpoints in -I8 (make synth-unit UNIT=aw_qk). The other worst paths lie in aw_smax (the row-maximum
-       compare, the exp2 products and the rescale and -I8 weight
-       multipliers), which can take the split FP32 multiplier of the
-       library. Between runs, changes elsewhere in the design move these
-       figures by tens of picoseconds and by hundreds of endpoints. Every
+       endpoints in -I8 (make synth-unit UNIT=aw_qk). Between runs, changes
+       elsewhere in the design move these figures by tens of picoseconds
+       and by hundreds of endpoints. Every
        module laid out by make pnr meets 2.5 ns at both corners after
        place and route (section 3).
 
@@ -103,13 +104,21 @@ The points below are known weaknesses that no failing test shows.
        page's header.
    * - Score bank arrays
      - The three-entry score bank arrays of aw_qk and aw_smax are indexed
-       by two-bit bank numbers, and elaboration warns 42 times that a read
-       can pass the end of an array. The bank numbers stay within 0 to 2 by design,
-       but no checker asserts it.
+       by two-bit bank numbers, and elaboration warns that a read can pass
+       the end of an array. The bound checkers of both units assert that
+       every bank register, tag bank and port bank number is below 3 while
+       it is used. The bank of aw_qk's scale stage has no name of its own
+       and is checked through cur_bank_q, of which it is a delayed copy.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
-       start of a scan (leaf_masked) is removed, because the token stream
-       is the same without it.
+       start of a scan (leaf_masked) is removed, because it changes no
+       visited page. Without it, the query page's group keeps its
+       effective bit when its leaf has set bits only above qp. That leaf
+       is then searched and pushed limited to qp, so as zero, and a zero
+       leaf offers no candidate. The replacement saves that search and lets
+       the bitmap end without waiting for the empty leaf, so it acts on
+       timing alone. A test would have to show the empty leaf delaying a
+       token past the 4-cycle rule, and none has been written.
 
 3. Checks not run or not complete
 =================================

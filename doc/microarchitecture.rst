@@ -469,9 +469,11 @@ Each cycle counts from the doorbell's W handshake and names the inter-unit
 signal that marks the step. Runs differ by a cycle or two with the phase of
 the doorbell. The chain was measured before the arithmetic of aw_out was
 pipelined further and its result bursts were overlapped, which together
-take about 20 cycles off the end of every job, and before aw_qk took the
-split adders and multipliers, which add 9 cycles. The current totals are
-given in the README, section Measured results.
+take about 20 cycles off the end of every job, before aw_qk took the split
+adders and multipliers, which add 9 cycles, and before aw_smax was pipelined
+further, which adds one cycle to the page header and up to 24 cycles to a
+16-page -I8 job. The current totals are given in the README, section
+Measured results.
 
 .. list-table::
    :header-rows: 1
