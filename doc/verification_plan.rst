@@ -558,6 +558,22 @@ test list, named with the suffix _i8 (one_page_i8).
        KV bursts outstanding to 6.
      - -B16
      -
+   * - append_last_slot_unvisited
+     - Appends into slot 63 of a query page that the mask does not visit,
+       at LEN 192 with GLOBAL pages 0 and 1 and at LEN 128 with an empty
+       mask. Each is followed by a job that reads the token back. Status ok
+       with 2 and 0 pages, and the token written.
+     - Both
+     -
+   * - two_parked
+     - A 16-page append job whose first KV burst the memory holds for 3,000
+       cycles, and two jobs rung on its pair after that burst is issued, a
+       reader and an append. STATUS must show both parked while the first
+       job is in flight, with no mask line read by either, and the records
+       must follow the acceptance order. The log gives STATUS on its
+       two_parked line.
+     - Both
+     -
    * - registers
      - From reset: every reset value, RO and unused offsets ignoring writes
        and reading 0, every RW register with four patterns and all 16
@@ -832,7 +848,10 @@ the end of every run. The covergroups are listed below.
 One point of the plan's first draft is not covered. A ring index that
 wraps at 2^16 needs 65,536 jobs on one ring and is left to a long run that
 does not exist yet. The subnormal bins of cp_kscale and cp_vscale are
-filled by i8_subnormal_scales.
+filled by i8_subnormal_scales. The bin of cp_new_page_visited for slot 63
+with the query page not visited is filled by append_last_slot_unvisited,
+and the bin of two or more parked contexts of cg_occupancy.cp_parked by
+two_parked.
 
 5.1 Coverage target
 -------------------

@@ -60,6 +60,8 @@ $(call test, append_write_error,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 60, 
 $(call test, append_special,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 56,   both,      +TEST=append_special)
 $(call test, write_backlog,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 58,   both,      +TEST=write_backlog)
 $(call test, kv_inflight_mid,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 59,   both,      +TEST=kv_inflight_mid)
+$(call test, append_last_slot_unvisited, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,  both,      +TEST=append_last_slot_unvisited)
+$(call test, two_parked,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 90,   both,      +TEST=two_parked)
 
 # ---- Top level, -I8 ----
 $(call test, one_page_i8,               dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 31,   both,      +TEST=one_page)
@@ -78,6 +80,8 @@ $(call test, cring_full_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 48, 
 $(call test, error_ops_i8,              dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 55,   both,      +TEST=error_ops)
 $(call test, append_write_error_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 61,   both,      +TEST=append_write_error)
 $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57,   both,      +TEST=append_special)
+$(call test, append_last_slot_unvisited_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 91, both,   +TEST=append_last_slot_unvisited)
+$(call test, two_parked_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 92,   both,      +TEST=two_parked)
 
 # ---- Compute arrays: dropped pages and the score page period ----
 $(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)

@@ -1382,6 +1382,94 @@ module tb_aw_attn;
     wait_idle();
   endtask
 
+  // Appends into slot 63 of a query page that the mask leaves out, each
+  // followed by a job that reads the token back
+  task automatic test_append_last_slot_unvisited();
+    int unsigned globals[$] = '{0, 1};
+    aw_maskd     masks  [2] = '{env.global_mask(globals), empty_mask()};
+    int unsigned lengths[2] = '{3 * 64, 2 * 64};
+    int unsigned pages  [2] = '{2, 0};
+    tb_mem_cfg.set_random(100, 400, 20);
+    foreach (masks[n]) begin
+      aw_tb_seq s = env.new_seq(lengths[n] / 64 + 1);
+      aw_tb_job j = env.make_job(s, lengths[n], 1'b1, masks[n], 1'b0,
+                                 $sformatf("last_slot_%0d_pages", pages[n]));
+      aw_tb_job reader = env.make_job(s, lengths[n], 1'b0, env.window_mask(1), 1'b0,
+                                      $sformatf("read_last_slot_%0d_pages", pages[n]));
+      int       slot = (j.job.len - 1) % 64;
+      bit       query_visited = 1'b0;
+      foreach (j.visited[i]) if (j.visited[i] == j.qp) query_visited = 1'b1;
+      $display("append_last_slot_unvisited: %s appends into slot %0d of page %0d, %0d pages visited, query page %0s",
+               j.name, slot, j.qp, j.visited.size(), query_visited ? "visited" : "not visited");
+      if (slot != 63 || query_visited || j.visited.size() != pages[n])
+        env.error($sformatf("%s is not an append into slot 63 of an unvisited query page",
+                            j.name));
+
+      submit_one(j);
+      wait_idle();
+      expect_outcome(j, AW_ST_OK, pages[n]);
+      if (j.predicted && !j.exp.append_written)
+        env.error($sformatf("%s: append not predicted", j.name));
+
+      submit_one(reader);
+      wait_idle();
+      expect_outcome(reader, AW_ST_OK, 2);
+    end
+  endtask
+
+  // Two jobs rung on the pair of a running append job, whose first KV burst
+  // the memory holds for PARK_HOLD cycles. Both are parked until its record,
+  // and the second also waits for the first because it appends.
+  localparam int PARK_HOLD = 3000;
+
+  task automatic test_two_parked();
+    int unsigned len = 16 * 64 - 20;
+    aw_tb_job    head = window_job(len, 15, 1'b1, "parked_head");
+    aw_tb_job    reader = env.make_job(head.seq, len, 1'b0, env.window_mask(3), 1'b0,
+                                       "parked_reader");
+    aw_tb_job    next = env.make_job(head.seq, len + 1, 1'b1, env.window_mask(1), 1'b0,
+                                     "parked_append");
+    aw_tb_job    batch[$] = '{reader, next};
+    aw_line_t    held = env.page_addr(head.seq, 0) >> 6;
+    bit   [31:0] status;
+    int          parked = 0;
+    tb_mem_cfg.set_random(100, 400, 20);
+    tb_line_delay[held] = PARK_HOLD;
+
+    submit_one(head);
+    while (head.first_kv_cycle < 0 && !head.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit(batch, 1'b0);
+
+    // Parked count as software sees it
+    while (parked < 2 && !head.done) begin
+      u_axil.read32(AW_REG_STATUS, status);
+      env.cov.sample_occupancy(status);
+      parked = $countones(status[11:8]);
+    end
+    env.drain_log();
+    $display("two_parked: STATUS %h at cycle %0d, %0d contexts busy, %0d parked, head job %0s",
+             status, tb_cycle, $countones(status[3:0]), parked,
+             head.done ? "finished" : "in flight");
+    if (parked < 2 || head.done)
+      env.error($sformatf("%0d contexts parked while the head job was in flight, expected 2",
+                          parked));
+    foreach (batch[i])
+      if (batch[i].mask_line_read.size() != 0)
+        env.error($sformatf("%s read its mask while parked", batch[i].name));
+    tb_line_delay.delete(held);
+
+    wait_idle();
+    expect_outcome(head, AW_ST_OK, 16);
+    foreach (batch[i]) expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+    if (!reader.was_parked || !next.was_parked)
+      env.error("a job rung behind the head job was predicted as not parked");
+    if (reader.record_cycle < head.record_cycle || next.record_cycle < reader.record_cycle)
+      env.error("records of the dependent jobs out of acceptance order");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Compute array tests: dropped pages and the score page period
   // ---------------------------------------------------------------------------
@@ -2888,6 +2976,8 @@ module tb_aw_attn;
       "append_special":            test_append_special();
       "write_backlog":             test_write_backlog();
       "kv_inflight_mid":           test_kv_inflight_mid();
+      "append_last_slot_unvisited": test_append_last_slot_unvisited();
+      "two_parked":                test_two_parked();
       "mask_leaf_unneeded":        test_mask_leaf_unneeded();
       "mask_leaf_needed":          test_mask_leaf_needed();
       "mask_straddle":             test_mask_straddle();
