@@ -54,17 +54,6 @@ targets that the design misses.
        module laid out by make pnr meets 2.5 ns at both corners after
        place and route (section 3).
 
-   * - Cover points
-     - make coverage
-     - Lines (99.7%) and branches (98.8%) of the RTL meet the 90% target,
-       and 52 of the 54 cover points have every bin hit. Both subnormal
-       scale points are now hit. Two bins that earlier runs hit are empty
-       since the latest changes to the latency chain and the append path:
-       an append into slot 63 whose query page is not visited
-       (cg_append.cp_new_page_visited) and two or more parked contexts at a
-       status event (cg_occupancy.cp_parked). No test aims at either, so
-       they were hit by timing, and a directed test is needed for each.
-
 2. Limits of the design
 =======================
 

@@ -988,9 +988,15 @@ Lines and branches meet the target. In that run 52 of the 54 cover points
 had every bin hit. The two others, cg_tail.cp_kscale and cg_tail.cp_vscale,
 missed their subnormal bins. i8_subnormal_scales was added after that run.
 Its own Verilator run with coverage, read by the report script of the
-coverage target, hits every bin of both points, so the two together give
-54 of 54. ``make coverage`` has not been run again since. The uncovered
-code and the stimulus that reaches it are listed below.
+coverage target, hits every bin of both points. A later run of ``make
+coverage`` hit those bins, with 99.7% of lines and 98.8% of branches, but
+left two bins empty that no test aimed at: slot 63 with the query page not
+visited (cg_append.cp_new_page_visited) and two or more parked contexts
+(cg_occupancy.cp_parked). append_last_slot_unvisited and two_parked were
+added for them. Their Verilator runs with coverage in both variants,
+merged and read by the report script, hit both bins. ``make coverage`` has
+not been run with them. The uncovered code and the stimulus that reaches
+it are listed below.
 
 .. list-table::
    :header-rows: 1
