@@ -1443,11 +1443,14 @@ module tb_aw_attn;
     end
     submit(batch, 1'b0);
 
-    // Parked count as software sees it
+    // Parked count as software sees it. The pause between reads leaves the
+    // register read channel to the completion service, which would otherwise
+    // never retire the head job.
     while (parked < 2 && !head.done) begin
       u_axil.read32(AW_REG_STATUS, status);
       env.cov.sample_occupancy(status);
       parked = $countones(status[11:8]);
+      if (parked < 2) repeat (50) @(posedge clk);
     end
     env.drain_log();
     $display("two_parked: STATUS %h at cycle %0d, %0d contexts busy, %0d parked, head job %0s",
