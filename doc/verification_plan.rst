@@ -558,6 +558,22 @@ test list, named with the suffix _i8 (one_page_i8).
        KV bursts outstanding to 6.
      - -B16
      -
+   * - kv_inflight_lower
+     - Three eight-page jobs under KV_INFLIGHT 32 with reads of 350 to 400
+       cycles and no read beat in 40% of cycles. In each of four rounds,
+       once 12 KV bursts are outstanding, KV_INFLIGHT is written to 2, and
+       after six KV bursts under that limit it is written back to 32. The
+       lowering write starts 0 to 3 cycles after a KV burst, one phase a
+       round, so that its response meets a cycle in which a burst is
+       presented. A testbench monitor counts KV bursts by read ID and fails
+       the test when a burst presented in or after the response cycle is
+       issued with 2 or more outstanding. A burst presented earlier is
+       held to the earlier limit, because a read address cannot be
+       withdrawn. Each round also fails unless more than 2 KV bursts were
+       outstanding at the response and a burst was issued under the new
+       limit. The log gives the figures on its KV_LOWER lines.
+     - Both
+     -
    * - registers
      - From reset: every reset value, RO and unused offsets ignoring writes
        and reading 0, every RW register with four patterns and all 16

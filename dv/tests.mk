@@ -60,6 +60,7 @@ $(call test, append_write_error,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 60, 
 $(call test, append_special,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 56,   both,      +TEST=append_special)
 $(call test, write_backlog,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 58,   both,      +TEST=write_backlog)
 $(call test, kv_inflight_mid,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 59,   both,      +TEST=kv_inflight_mid)
+$(call test, kv_inflight_lower,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,   both,      +TEST=kv_inflight_lower +max_cycles=150000)
 
 # ---- Top level, -I8 ----
 $(call test, one_page_i8,               dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 31,   both,      +TEST=one_page)
@@ -78,6 +79,7 @@ $(call test, cring_full_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 48, 
 $(call test, error_ops_i8,              dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 55,   both,      +TEST=error_ops)
 $(call test, append_write_error_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 61,   both,      +TEST=append_write_error)
 $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57,   both,      +TEST=append_special)
+$(call test, kv_inflight_lower_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 90,   both,      +TEST=kv_inflight_lower +max_cycles=150000)
 
 # ---- Compute arrays: dropped pages and the score page period ----
 $(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)

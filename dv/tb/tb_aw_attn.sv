@@ -1383,6 +1383,195 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // KV_INFLIGHT lowered below the KV bursts outstanding
+  // ---------------------------------------------------------------------------
+
+  localparam int KV_LOWER_LIMIT = 2;
+  localparam int KV_LOWER_HOLD_BURSTS = 6;
+  localparam int KV_LOWER_BACKLOG = 12;
+  localparam int KV_LOWER_ROUNDS = 4;
+
+  // KV bursts outstanding, by read ID from the address handshake to the last
+  // beat, and the KV_INFLIGHT value that each one is issued under
+  bit        kv_watch = 1'b0;
+  bit        kv_open_id[64];
+  int        kv_outstanding = 0;
+  int        kv_limit = AW_KV_INFLIGHT_RST;
+  int        kv_presented_limit = AW_KV_INFLIGHT_RST;
+  longint    kv_presented_cycle = 0;
+  bit        kv_ar_wait_q = 1'b0;
+  bit        kv_write_open = 1'b0;
+  bit        kv_response_seen = 1'b0;
+  bit [31:0] kv_write_data;
+  bit [ 3:0] kv_write_strb;
+  longint    kv_write_cycle = -1;
+  int        kv_count_at_write = -1;
+  longint    kv_issue_cycle = -1;
+  int        kv_count_at_issue = -1;
+  int        kv_held_over = 0;
+  int        kv_issued = 0;
+  int        kv_issued_under_low = 0;
+  int        kv_peak_under_low = 0;
+
+  function automatic bit kv_burst(bit [47:0] addr, bit [7:0] len);
+    bit [47:0] line = {addr[47:6], 6'h00};
+    return line >= tb_kv_base &&
+        !(tb_control_line.exists(line >> 6) && !(len == 8'd15 && line[9:0] == 0));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (kv_open_id[i]) kv_open_id[i] = 1'b0;
+      kv_outstanding     = 0;
+      kv_limit           = AW_KV_INFLIGHT_RST;
+      kv_presented_limit = AW_KV_INFLIGHT_RST;
+      kv_ar_wait_q       = 1'b0;
+      kv_write_open      = 1'b0;
+      kv_response_seen   = 1'b0;
+    end else if (kv_watch) begin
+      automatic bit kv_last = m_axi_rvalid && m_axi_rready && m_axi_rlast && kv_open_id[m_axi_rid];
+      automatic bit kv_issue = m_axi_arvalid && m_axi_arready &&
+          kv_burst(m_axi_araddr, m_axi_arlen);
+      // A burst whose last beat moves at this edge no longer counts
+      automatic int kv_before = kv_outstanding - int'(kv_last);
+
+      // KV_INFLIGHT write, in force from its first response cycle
+      if (s_axil_awvalid && s_axil_awready) kv_write_open = s_axil_awaddr == AW_REG_KV_INFLIGHT;
+      if (s_axil_wvalid && s_axil_wready) begin
+        kv_write_data = s_axil_wdata;
+        kv_write_strb = s_axil_wstrb;
+      end
+      if (kv_write_open && s_axil_bvalid && !kv_response_seen) begin
+        automatic int value = kv_write_data[AW_KV_INFLIGHT_LIMIT_LSB+:AW_KV_INFLIGHT_LIMIT_W];
+        kv_response_seen = 1'b1;
+        if (kv_write_strb[0] && value >= 1 && value <= 32 && value != kv_limit) begin
+          kv_limit          = value;
+          kv_write_cycle    = tb_cycle;
+          kv_count_at_write = kv_outstanding;
+          kv_issue_cycle    = -1;
+          kv_count_at_issue = -1;
+          $display("KV_INFLIGHT %0d from cycle %0d with %0d KV bursts outstanding", value,
+                   tb_cycle, kv_outstanding);
+        end
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        kv_write_open    = 1'b0;
+        kv_response_seen = 1'b0;
+      end
+
+      // A read address presented before the response cannot be withdrawn,
+      // so it is held to the limit in force when it was presented.
+      if (m_axi_arvalid && !kv_ar_wait_q) begin
+        kv_presented_limit = kv_limit;
+        kv_presented_cycle = tb_cycle;
+      end
+
+      // Issue against the limit
+      if (kv_issue) begin
+        if (kv_before >= kv_presented_limit)
+          env.error($sformatf(
+                    "KV burst at %h issued at cycle %0d with %0d KV bursts outstanding under KV_INFLIGHT %0d",
+                    m_axi_araddr, tb_cycle, kv_before, kv_presented_limit));
+        if (kv_write_cycle >= 0 && kv_presented_cycle < kv_write_cycle) begin
+          kv_held_over++;
+          $display("KV burst presented before the write issued at cycle %0d with %0d outstanding",
+                   tb_cycle, kv_before);
+        end else begin
+          if (kv_issue_cycle < 0 && kv_write_cycle >= 0) begin
+            kv_issue_cycle    = tb_cycle;
+            kv_count_at_issue = kv_before;
+            $display("next KV burst issued at cycle %0d with %0d KV bursts outstanding", tb_cycle,
+                     kv_before);
+          end
+          if (kv_presented_limit == KV_LOWER_LIMIT) begin
+            kv_issued_under_low++;
+            if (kv_before + 1 > kv_peak_under_low) kv_peak_under_low = kv_before + 1;
+          end
+        end
+      end
+
+      // Outstanding count
+      if (kv_last) begin
+        kv_open_id[m_axi_rid] = 1'b0;
+        kv_outstanding--;
+      end
+      if (kv_issue) begin
+        kv_open_id[m_axi_arid] = 1'b1;
+        kv_outstanding++;
+        kv_issued++;
+      end
+      kv_ar_wait_q = m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  // Three eight-page jobs under KV_INFLIGHT 32 with slow read data. In each
+  // round the limit is lowered to 2 while more KV bursts are outstanding,
+  // held for a few bursts, then raised again.
+  task automatic test_kv_inflight_lower();
+    aw_tb_job batch[$];
+    longint   deadline;
+
+    kv_watch = 1'b1;
+    range_write(AW_REG_KV_INFLIGHT, 1, 32, 32, "KV_INFLIGHT 32");
+    tb_kv_limit = 32;
+    tb_mem_cfg.set_random(350, 400, 0);
+    tb_mem_cfg.r_gap = 40;
+    for (int i = 0; i < 3; i++)
+      batch.push_back(window_job(8 * 64, 7, 1'b0, $sformatf("kv_lower_%0d", i)));
+    submit(batch, 1'b0);
+
+    for (int round = 0; round < KV_LOWER_ROUNDS; round++) begin
+      int     issued_before;
+      int     under_low_before = kv_issued_under_low;
+      longint write_cycle;
+      int     count_at_write;
+      longint issue_cycle;
+      int     count_at_issue;
+
+      // Wait for a deep backlog
+      deadline = tb_cycle + 20000;
+      while (kv_outstanding < KV_LOWER_BACKLOG && env.pending.size() != 0 && tb_cycle < deadline)
+        @(posedge clk);
+
+      // The driver runs without pauses here and the write starts 0 to 3
+      // cycles after a KV burst, so that across the rounds the response
+      // meets every phase of the burst issue.
+      issued_before = kv_issued;
+      while (kv_issued == issued_before && env.pending.size() != 0) @(posedge clk);
+      repeat (round % 4) @(posedge clk);
+      u_axil.delay_max = 0;
+      range_write(AW_REG_KV_INFLIGHT, 1, KV_LOWER_LIMIT, KV_LOWER_LIMIT, "KV_INFLIGHT lowered");
+      u_axil.delay_max = 3;
+
+      // Hold the low limit for a few bursts
+      deadline = tb_cycle + 20000;
+      while (kv_issued_under_low - under_low_before < KV_LOWER_HOLD_BURSTS &&
+             env.pending.size() != 0 && tb_cycle < deadline)
+        @(posedge clk);
+      write_cycle    = kv_write_cycle;
+      count_at_write = kv_count_at_write;
+      issue_cycle    = kv_issue_cycle;
+      count_at_issue = kv_count_at_issue;
+      range_write(AW_REG_KV_INFLIGHT, 1, 32, 32, "KV_INFLIGHT raised");
+
+      $display(
+          "KV_LOWER round=%0d write_count=%0d limit=%0d issue_count=%0d after=%0d under_low=%0d",
+          round, count_at_write, KV_LOWER_LIMIT, count_at_issue, issue_cycle - write_cycle,
+          kv_issued_under_low - under_low_before);
+
+      // The case must really have been reached
+      if (count_at_write <= KV_LOWER_LIMIT)
+        env.error($sformatf("round %0d: only %0d KV bursts outstanding when KV_INFLIGHT became %0d",
+                            round, count_at_write, KV_LOWER_LIMIT));
+      if (issue_cycle < 0 || kv_issued_under_low == under_low_before)
+        env.error($sformatf("round %0d: no KV burst issued under KV_INFLIGHT %0d", round,
+                            KV_LOWER_LIMIT));
+    end
+    wait_idle();
+    $display("KV_LOWER held_over=%0d peak_under_low=%0d", kv_held_over, kv_peak_under_low);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Compute array tests: dropped pages and the score page period
   // ---------------------------------------------------------------------------
 
@@ -2888,6 +3077,7 @@ module tb_aw_attn;
       "append_special":            test_append_special();
       "write_backlog":             test_write_backlog();
       "kv_inflight_mid":           test_kv_inflight_mid();
+      "kv_inflight_lower":         test_kv_inflight_lower();
       "mask_leaf_unneeded":        test_mask_leaf_unneeded();
       "mask_leaf_needed":          test_mask_leaf_needed();
       "mask_straddle":             test_mask_straddle();
