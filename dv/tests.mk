@@ -83,6 +83,7 @@ $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57, 
 $(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)
 $(call test, drop_start_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 63,   both,      +TEST=drop_start)
 $(call test, page_period_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 64,   both,      +TEST=page_period)
+
 # ---- Mask line reads and subnormal scales ----
 #       name                       file list                  top         seed  simulator  plusargs
 $(call test, mask_leaf_unneeded,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=mask_leaf_unneeded)
