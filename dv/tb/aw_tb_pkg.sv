@@ -1248,12 +1248,17 @@ package aw_tb_pkg;
         error($sformatf("%s: append expected but not written", j.name));
     endfunction
 
-    function void final_checks();
+    // A run that checked no record fails, because every test submits at
+    // least one job after its last reset.
+    function void final_checks(int accepted);
       drain_log();
       foreach (pending[i])
       error($sformatf("%s tag %h: no record", pending[i].name, pending[i].job.tag));
       if (tb_log.protocol_errors != 0)
         error($sformatf("%0d memory port protocol errors", tb_log.protocol_errors));
+      if (records == 0) error("no completion record checked");
+      else if (records != accepted)
+        error($sformatf("%0d records checked for %0d jobs accepted", records, accepted));
     endfunction
   endclass
 

@@ -2914,7 +2914,7 @@ module tb_aw_attn;
     repeat (50) @(posedge clk);
     service_on = 1'b0;
     wait (service_idle);
-    env.final_checks();
+    env.final_checks(accepted);
     check_counters();
     env.cov.report();
 `ifdef AW_TB_GLS
