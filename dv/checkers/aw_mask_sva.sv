@@ -308,6 +308,25 @@ module aw_mask_sva (
       gap[0] < GAP_LIMIT && gap[1] < GAP_LIMIT && gap[2] < GAP_LIMIT && gap[3] < GAP_LIMIT)
   else $error("aw_mask: a context waited %0d cycles for its next token", GAP_LIMIT);
 
+  // ---- Worst gap of the run ----
+  int gap_worst = 0;
+  int gap_tokens = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < CTX; c++) if (gap[c] > gap_worst) gap_worst = gap[c];
+      if (pg_fire && gap_open[mask_pg_ctx]) gap_tokens++;
+    end
+  end
+
+  final
+    $display(
+        "aw_mask: worst gap %0d cycles over %0d timed tokens (a_pg_gap limit below %0d)",
+        gap_worst,
+        gap_tokens,
+        GAP_LIMIT
+    );
+
   // ---- Reference set ----
   // The header and every presented leaf are kept per context, and a page is
   // in the reference set when the visited-page rule selects it.
