@@ -270,7 +270,7 @@ model:
 # when SymbiYosys ends with PASS; FAIL, UNKNOWN, ERROR and TIMEOUT fail.
 SBY            ?= sby
 FORMAL_DIR     ?= dv/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1260
 FORMAL_PROOFS  ?= $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby)))
 FORMAL_OUT      = $(abspath $(BUILD))/formal
 

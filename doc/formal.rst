@@ -23,10 +23,12 @@ because no property depends on buffer contents.
 SymbiYosys, ``JOBS`` at a time (the number of cores unless set), and fails
 unless every task ends with PASS. A run that fails, ends unknown, errors or
 passes a time limit fails the target. Each .sby file sets its own limit
-(300 s for the ownership proofs, 540 s for the mask proofs), and the make
-target stops any run after 900 s. Every proof has a cover task that reaches
-a full cycle of the unit under the same assumptions, so the assumptions
-cannot hide a property by excluding all traffic.
+(300 s for the ownership proofs, 720 s for the order proof and 1,200 s for
+the credit proof), and the make target stops any run after 1,260 s. The mask
+limits are over three times the longest task's run time on an idle machine,
+because a loaded machine has taken up to three times as long. Every proof has
+a cover task that reaches a full cycle of the unit under the same assumptions,
+so the assumptions cannot hide a property by excluding all traffic.
 
 Every property below is also written as a concurrent assertion in a bound
 checker (aw_kvbuf_sva, aw_sched_sva or aw_mask_sva), so that it runs in
@@ -153,7 +155,8 @@ tokens of every job, and its cover task shows a whole job of four visited
 pages with a bitmap leaf and a tail token at depth 29. A second task lets
 the query page reach 200, so that leaves of three bitmap groups meet, to
 depth 22. The credit proof closes by k-induction at depth 4, and its cover
-task shows three tokens of one context held downstream at depth 29.
+task shows three tokens of one context held downstream at depth 29 of its
+bound of 33.
 
 4. Results
 ==========
@@ -167,8 +170,14 @@ A later run of ``make formal`` with ``JOBS=1``, on a shared eight-core
 machine with a load average of about 30, failed. Every task passed except
 the credit cover task, which reached its limit of 540 s with its cover
 statement not yet reached. The order proof passed in 534 s, close to the
-same limit, and the other tasks took 3 s to 67 s. The limits of the .sby
-files therefore leave almost no margin on a loaded machine.
+same limit, and the other tasks took 3 s to 67 s. A run with ``JOBS=2`` at a
+load average of 20 to 30 failed the same way, with the credit cover task
+stopped at 542 s while it checked step 29 and the order proof passing in
+447 s. With the bound of the credit cover task lowered from 40 to 33 and
+limits of 900 s (credit) and 720 s (order), a run at a similar load with
+``JOBS=1`` passed every task, the credit cover task in 839 s and the order
+proof in 495 s. The credit limit was then raised to 1,200 s, because 839 s
+left too little margin.
 
 .. list-table::
    :header-rows: 1

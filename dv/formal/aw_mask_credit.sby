@@ -10,8 +10,8 @@ cover
 proof: mode prove
 proof: depth 4
 cover: mode cover
-cover: depth 40
-timeout 540
+cover: depth 33
+timeout 1200
 
 [engines]
 smtbmc yices

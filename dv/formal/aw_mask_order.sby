@@ -14,7 +14,7 @@ groups: mode bmc
 groups: depth 22
 cover: mode cover
 cover: depth 32
-timeout 540
+timeout 720
 
 [engines]
 smtbmc yices
