@@ -288,7 +288,10 @@ The case kinds are listed below.
 ==================
 
 Each top-level test runs on its own fixed seed and passes only when every
-record matches the model and no assertion fires. The tests are listed below,
+record matches the model and no assertion fires. Every test submits at least
+one job after its last reset, so a run also fails when it checked no record
+or when the records it checked differ in number from the jobs it submitted
+since that reset. The tests are listed below,
 with the builds in which each runs and the findings of the design review
 that each covers. The -I8 run of a test has its own line in the
 test list, named with the suffix _i8 (one_page_i8).
