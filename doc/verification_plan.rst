@@ -1043,7 +1043,8 @@ The checkers and what they assert are listed below.
      - Pages of a job strictly ascending, none above the query page; one
        end token per job; credits never negative; next token within 4
        cycles while the context has credit and the output is ready (a
-       counter, a_pg_gap); mask lines 0 to 1 + qp / 512 read once each in
+       counter, a_pg_gap, whose worst value the checker prints at the end
+       of the run); mask lines 0 to 1 + qp / 512 read once each in
        the burst split of the interface specification (section 6.3) before
        the context goes idle
    * - aw_ptw_sva
