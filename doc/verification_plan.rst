@@ -288,7 +288,10 @@ The case kinds are listed below.
 ==================
 
 Each top-level test runs on its own fixed seed and passes only when every
-record matches the model and no assertion fires. The tests are listed below,
+record matches the model and no assertion fires. Every test submits at least
+one job after its last reset, so a run also fails when it checked no record
+or when the records it checked differ in number from the jobs it submitted
+since that reset. The tests are listed below,
 with the builds in which each runs and the findings of the design review
 that each covers. The -I8 run of a test has its own line in the
 test list, named with the suffix _i8 (one_page_i8).
@@ -1084,7 +1087,8 @@ The checkers and what they assert are listed below.
      - Pages of a job strictly ascending, none above the query page; one
        end token per job; credits never negative; next token within 4
        cycles while the context has credit and the output is ready (a
-       counter, a_pg_gap); mask lines 0 to 1 + qp / 512 read once each in
+       counter, a_pg_gap, whose worst value the checker prints at the end
+       of the run); mask lines 0 to 1 + qp / 512 read once each in
        the burst split of the interface specification (section 6.3) before
        the context goes idle
    * - aw_ptw_sva
