@@ -220,11 +220,15 @@ module aw_csr_regs #(
   reg w_full_q;
   reg [AW_CSR_DATA_W-1:0] w_data_q;
   reg [AW_CSR_STRB_W-1:0] w_strb_q;
+  reg b_wait_q;
   reg b_valid_q;
 
+  // The response follows one cycle after the write takes effect. A KV burst
+  // presented with the response was chosen in the cycle before it, so this
+  // holds that burst to a newly written KV_INFLIGHT as well.
   wire aw_fire = s_axil_awvalid & s_axil_awready;
   wire w_fire = s_axil_wvalid & s_axil_wready;
-  wire wr_fire = aw_full_q & w_full_q & (~b_valid_q | s_axil_bready);
+  wire wr_fire = aw_full_q & w_full_q & ~b_wait_q & (~b_valid_q | s_axil_bready);
 
   assign s_axil_awready = live_q & ~aw_full_q;
   assign s_axil_wready  = live_q & ~w_full_q;
@@ -236,6 +240,7 @@ module aw_csr_regs #(
       live_q    <= 1'b0;
       aw_full_q <= 1'b0;
       w_full_q  <= 1'b0;
+      b_wait_q  <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
@@ -249,7 +254,8 @@ module aw_csr_regs #(
       end else if (wr_fire) begin
         w_full_q <= 1'b0;
       end
-      if (wr_fire) begin
+      b_wait_q <= wr_fire;
+      if (b_wait_q) begin
         b_valid_q <= 1'b1;
       end else if (s_axil_bready) begin
         b_valid_q <= 1'b0;
