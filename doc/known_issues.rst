@@ -41,23 +41,6 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
-   * - kv_inflight_lower (both variants)
-     - make test
-     - When KV_INFLIGHT is lowered from 32 to 2, a KV burst that the block
-       presents in the cycle in which the write response becomes valid is
-       issued under the old limit. In round 0 of the -B16 simulator run
-       the response became valid in cycle 1215 with 15 KV bursts
-       outstanding, and a new KV burst (address 0x004000203C00) was
-       presented and accepted in that cycle. The specification puts the
-       new limit in force in the response cycle, so no new KV burst was
-       expected until fewer than 2 were outstanding. Rounds 0 and 2 of
-       each variant fail in this way, and the Verilator runs stop at round
-       0. In rounds 1 and 3 the next KV burst came 685 to 785 cycles later
-       with none outstanding, and the limit then held. Either the block
-       must apply a written limit to the burst that it presents in the
-       response cycle (for example by giving the response one cycle
-       later), or the specification must state that the limit applies
-       from the cycle after the response.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
