@@ -491,12 +491,13 @@ stays set.
 4.4 Writes while jobs run
 -------------------------
 
-A register write takes effect in the cycle in which its write response
-becomes valid.
+A register write takes effect one cycle before its write response becomes
+valid. Every request that the block presents from the response cycle on
+was decided with the new value.
 
-KV_INFLIGHT can be changed at any time. The new limit applies to the KV
-bursts presented after the write response, and KV bursts already
-outstanding are never cancelled. When the limit is lowered below the number
+KV_INFLIGHT can be changed at any time. The new limit applies to every KV
+burst presented in or after the cycle of the write response, and KV bursts
+already outstanding are never cancelled. When the limit is lowered below the number
 of KV bursts outstanding, those bursts complete normally and no new KV burst
 is issued until fewer than the new limit are outstanding.
 

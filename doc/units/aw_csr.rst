@@ -20,6 +20,11 @@ is held low by a flop that reset clears and the first edge after reset sets,
 so an access that starts in the first cycle after reset is accepted one
 cycle later and completes normally. Responses are always OKAY.
 
+The write response becomes valid one cycle after the write takes effect, and
+no write is taken while it waits. aw_fetch picks a burst one cycle before it
+presents it, so the delay keeps a burst that is presented with the response
+from being picked under the old KV_INFLIGHT.
+
 Writes merge the bytes whose strobe is set into the current register value.
 The range rules of KV_HEADS and KV_INFLIGHT apply to the merged field, so a
 partial write that yields a value outside the range is ignored as a whole.
