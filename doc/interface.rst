@@ -492,14 +492,13 @@ stays set.
 -------------------------
 
 A register write takes effect one cycle before its write response becomes
-valid. Every request that the block presents from the response cycle on
-was decided with the new value.
+valid.
 
 KV_INFLIGHT can be changed at any time. The new limit applies to every KV
 burst presented in or after the cycle of the write response, and KV bursts
-already outstanding are never cancelled. When the limit is lowered below the number
-of KV bursts outstanding, those bursts complete normally and no new KV burst
-is issued until fewer than the new limit are outstanding.
+already outstanding are never cancelled. When the limit is lowered below
+the number of KV bursts outstanding, those bursts complete normally and no
+new KV burst is issued until fewer than the new limit are outstanding.
 
 Jobs in flight read KV_BASE_LO, KV_BASE_HI and KV_HEADS whenever they check
 a descriptor or translate a page, and CRING_BASE_LO, CRING_BASE_HI and
