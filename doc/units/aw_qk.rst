@@ -70,8 +70,8 @@ The stages of a K read are listed below, counted from the read enable.
    * - 2
      - Beat captured, ``qk_k_release`` on the last beat
    * - 3
-     - Chunk select (-I8 INT8 to BF16 conversion), Q chunk selected into a
-       register
+     - Chunk select (-I8 INT8 to BF16 conversion) into the K chunk copy of
+       each row, Q chunk selected into a register
    * - 4
      - 16 x 32 BF16 products
    * - 5 to 25
@@ -95,6 +95,11 @@ the operand swap and the aligned operand ahead of the sum, so the compare,
 the alignment shift and the 28-bit add each take a cycle of their own. The
 page constant and scale multipliers are the split FP32 multiplier (5 cycles
 instead of 3). Both split forms give the same bits as the plain ones.
+
+Each row has its own copy of the K chunk register, loaded in the same cycle
+from the same beat, so a chunk bit drives the multiplier of one row instead of
+16. The copies carry the ``keep`` attribute, because synthesis joins equal
+registers and the fan-out would return.
 
 Score banks
 -----------
@@ -147,9 +152,12 @@ aw_qk uses no RAM. Its flops are listed below.
    * - Row maxima
      - 3 x 512
      - one set per score bank
+   * - K chunk copies
+     - 16 x 512
+     - one BF16 chunk per row
    * - Pipeline
-     - about 1,900
-     - K beat, BF16 chunk, scores, tags
+     - about 1,400
+     - K beat, scores, tags
 
 Assertions
 ----------

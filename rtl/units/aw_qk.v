@@ -418,8 +418,8 @@ module aw_qk (
   // ==========================================================================
   // K beat to BF16 chunk
   // ==========================================================================
-  reg [AW_DATA_W-1:0] beat_q;
-  reg [AW_DATA_W-1:0] k_chunk_q;
+  reg  [AW_DATA_W-1:0] beat_q;
+  wire [AW_DATA_W-1:0] k_chunk;
 
   always @(posedge clk) begin
     if (tag_q[ST_DATA][TAG_READ]) begin
@@ -439,13 +439,9 @@ module aw_qk (
           converted[dim*AW_BF_W+:AW_BF_W] = int8_to_bf16(half_beat[dim*AW_INT8_W+:AW_INT8_W]);
         end
       end
-      always @(posedge clk) begin
-        k_chunk_q <= converted;
-      end
+      assign k_chunk = converted;
     end else begin : g_bf16
-      always @(posedge clk) begin
-        k_chunk_q <= beat_q;
-      end
+      assign k_chunk = beat_q;
     end
   endgenerate
 
@@ -479,6 +475,17 @@ module aw_qk (
   genvar row;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      // ---- K chunk copy ----
+      // Each row loads a K chunk register of its own, so that a chunk bit
+      // drives one multiplier instead of 16. The copies are kept apart,
+      // because synthesis would otherwise join the equal registers again.
+      (* keep *)
+      reg [AW_DATA_W-1:0] k_chunk_q;
+
+      always @(posedge clk) begin
+        k_chunk_q <= k_chunk;
+      end
+
       aw_qk_row u_row (
           .clk      (clk),
           .q_chunk  (q_chunks[row*AW_DATA_W+:AW_DATA_W]),
