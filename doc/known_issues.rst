@@ -53,10 +53,14 @@ targets that the design misses.
        multipliers of aw_qk. These now take the split adder and the split
        multiplier, and make synth has not been run since, so the README
        figures predate them. In unit synthesis of aw_qk no adder or scale
-       multiplier endpoint fails any more, but the BF16 products behind
-       the K chunk register, which drives all 16 rows, fail by up to
-       353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
-       endpoints in -I8 (make synth-unit UNIT=aw_qk). The other worst paths lie in aw_smax (the row-maximum
+       multiplier endpoint fails any more. The K chunk register is now
+       copied once per row, and no failing path starts at it. The BF16
+       products still fail by up to 164 ps at 844 endpoints in -B16 and by
+       up to 267 ps at 1,207 endpoints in -I8 (make synth-unit UNIT=aw_qk,
+       the written netlist timed with ideal clocks). Every one of these
+       paths starts at the Q chunk register, which drives 12 loads, and
+       runs through the carry chain of the multiplier itself, so the BF16
+       multiplier needs a second stage. The other worst paths lie in aw_smax (the row-maximum
        compare, the exp2 products and the rescale and -I8 weight
        multipliers), which can take the split FP32 multiplier of the
        library. Between runs, changes elsewhere in the design move these
