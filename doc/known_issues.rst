@@ -56,8 +56,9 @@ targets that the design misses.
        multiplier endpoint fails any more. The K chunk register is now
        copied once per row, and no failing path starts at it. The BF16
        products still fail by up to 164 ps at 844 endpoints in -B16 and by
-       up to 267 ps at 1,207 endpoints in -I8 (make synth-unit UNIT=aw_qk,
-       the written netlist timed with ideal clocks). Every one of these
+       up to 267 ps at 1,207 endpoints in -I8 (worst slack from make
+       synth-unit UNIT=aw_qk, endpoint counts from its written netlist
+       timed again with the unit constraints and ideal clocks). Every one of these
        paths starts at the Q chunk register, which drives 12 loads, and
        runs through the carry chain of the multiplier itself, so the BF16
        multiplier needs a second stage. The other worst paths lie in aw_smax (the row-maximum
