@@ -56,10 +56,15 @@ targets that the design misses.
        multipliers now take the split forms of the library, and aw_smax,
        the exp2 product and the global minimum were pipelined or
        restructured. In unit synthesis of aw_qk no adder or scale
-       multiplier endpoint fails any more, but the BF16 products behind
-       the K chunk register, which drives all 16 rows, fail by up to
-       353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
-       endpoints in -I8 (make synth-unit UNIT=aw_qk). Between runs, changes
+       multiplier endpoint fails any more. The K chunk register is now
+       copied once per row, and no failing path starts at it. The BF16
+       products still fail by up to 164 ps at 844 endpoints in -B16 and by
+       up to 267 ps at 1,207 endpoints in -I8 (worst slack from make
+       synth-unit UNIT=aw_qk, endpoint counts from its written netlist
+       timed again with the unit constraints and ideal clocks). Every one
+       of these paths starts at the Q chunk register, which drives 12
+       loads, and runs through the carry chain of the multiplier itself,
+       so the BF16 multiplier needs a second stage. Between runs, changes
        elsewhere in the design move these figures by tens of picoseconds
        and by hundreds of endpoints. Every
        module laid out by make pnr meets 2.5 ns at both corners after
