@@ -419,7 +419,9 @@ the writes raises ``append_fail``.
 
 Two Murphi models check the slot, ownership and ordering rules of this
 document at the smallest size where requests collide. ``make model`` runs
-both (outside CI). Each finishes in about a second.
+both. The fields of a free slot, an idle read tag and an unused queue entry
+are undefined in both models, so a read of one is an error and idle values
+add no states.
 
 The first model (dv/murphi/aw_slots.m) follows the messages between the slot
 allocator, aw_fetch, the buffer halves, the arrays and aw_append. Two jobs of
@@ -430,10 +432,12 @@ combinations) is chosen at the start. It checks that a half is written only
 while FILLING, that the arrays read the data of their own page and see the
 appended token in the tail page, that each job's pages are computed in
 ascending order, that each job posts exactly one record whose rank follows
-program order, and that no state is stuck. It leaves out the control reads,
-the mask and translation pipelines (a translation is taken at allocation) and
-the urgent rules. With the hold on the tail page removed it finds a read of
-the tail page before the append lands (DR-02).
+program order, and that no state is stuck. Translation runs ahead of slot
+allocation in page order and stops at a job's first error, and queued pages
+that rank above a recorded error get no slot. The append can therefore land,
+or fail, before its page has a slot. It leaves out the control reads, the
+mask pipeline and the urgent rules. With the hold on the tail page removed
+it finds a read of the tail page before the append lands (DR-02).
 
 The second model (dv/murphi/aw_sched_tables.m) steps the slot table, the
 slot queue, the half states and the KV issue rule one clock cycle per rule.

@@ -90,15 +90,13 @@ startstate "reset"
     allocated[j]  := 0;
     computed[j]   := 0;
   endfor;
+  undefine slots;
   for s : slot_t do
-    slots[s].job  := 0;
-    slots[s].page := 0;
     for h : half_t do
-      slots[s].half[h].own    := FREE;
-      slots[s].half[h].issued := false;
+      slots[s].half[h].own := FREE;
     endfor;
   endfor;
-  for i : 0..NSLOT-1 do order[i] := 0; endfor;
+  undefine order;
   order_len := 0;
   qk_pos    := 0;
   inflight  := 0;
@@ -145,8 +143,14 @@ ruleset arrive : boolean; xb : boolean; xu : boolean; ret : 0..NSLOT*2 do
         assert slots[s].page = computed[slots[s].job] "pages computed out of order";
         computed[slots[s].job] := computed[slots[s].job] + 1;
         next_slots[s].half[1].own := FREE;
-        for i : 0..NSLOT-2 do order[i] := order[i+1]; endfor;
-        order[NSLOT-1] := 0;
+        undefine next_slots[s].job;
+        undefine next_slots[s].page;
+        undefine next_slots[s].half[0].issued;
+        undefine next_slots[s].half[1].issued;
+        for i : 0..NSLOT-2 do
+          if i + 1 < order_len then order[i] := order[i+1]; else undefine order[i]; endif;
+        endfor;
+        undefine order[NSLOT-1];
         order_len := order_len - 1;
         qk_pos := qk_pos - 1;
       endif;

@@ -3,8 +3,10 @@
 -- ============================================================================
 --
 -- Two jobs of two pages share two page slots and three read tags. Job 0
--- appends into its last page. Read responses and write responses return in
--- any order. One error scenario is chosen at the start and held.
+-- appends into its last page. Translation runs ahead of slot allocation, so
+-- the append can land before its page has a slot. Read responses and write
+-- responses return in any order. One error scenario is chosen at the start
+-- and held.
 
 const
   NJOB  : 2;
@@ -49,8 +51,9 @@ type
 
 var
   scen        : scen_t;
+  xlated      : array [job_t] of pcount_t;
+  xlate_end   : array [job_t] of boolean;
   next_page   : array [job_t] of pcount_t;
-  stream_end  : array [job_t] of boolean;
   has_err     : array [job_t] of boolean;
   err_rank    : array [job_t] of rank_t;
   err_st      : array [job_t] of st_t;
@@ -118,6 +121,17 @@ begin
   return slots[s].half[0].own = FREE & slots[s].half[1].own = FREE;
 end;
 
+-- a queued page whose KV read ranks above the recorded error gets no slot
+function page_dropped (j : job_t; p : page_t) : boolean;
+begin
+  return has_err[j] & err_rank[j] < p * 4 + 2;
+end;
+
+function stream_end (j : job_t) : boolean;
+begin
+  return xlate_end[j] & next_page[j] = xlated[j];
+end;
+
 function job_quiet (j : job_t) : boolean;
 begin
   for s : slot_t do
@@ -130,8 +144,9 @@ end;
 procedure init_state ();
 begin
   for j : job_t do
+    xlated[j]     := 0;
+    xlate_end[j]  := false;
     next_page[j]  := 0;
-    stream_end[j] := false;
     has_err[j]    := false;
     err_rank[j]   := 15;
     err_st[j]     := ST_OK;
@@ -139,24 +154,18 @@ begin
     last_qk[j]    := 0;
     last_pv[j]    := 0;
   endfor;
+  undefine slots;
   for s : slot_t do
-    slots[s].job  := 0;
-    slots[s].page := 0;
-    slots[s].hold := false;
     for h : half_t do
-      slots[s].half[h].own     := FREE;
-      slots[s].half[h].issued  := false;
-      slots[s].half[h].err     := false;
-      slots[s].half[h].data_ok := false;
+      slots[s].half[h].own := FREE;
     endfor;
   endfor;
-  for i : 0..NSLOT-1 do squeue[i] := 0; endfor;
+  undefine squeue;
   sq_len := 0;
   qk_pos := 0;
+  undefine tags;
   for t : tag_t do
     tags[t].busy := false;
-    tags[t].slot := 0;
-    tags[t].half := 0;
   endfor;
   app_issued := false;
   app_ok     := false;
@@ -172,42 +181,68 @@ ruleset sc : scen_t do
   endstartstate;
 endruleset;
 
--- ---- Translation and slot allocation ----
+-- ---- Translation ----
+
+ruleset j : job_t do
+  rule "translate"
+    !xlate_end[j] & !has_err[j]
+  ==>
+  var p : page_t;
+  begin
+    p := xlated[j];
+    if fault(scen, j, p) then
+      note_err(j, p * 4, ST_FAULT);
+      xlate_end[j] := true;
+    else
+      xlated[j] := p + 1;
+      if xlated[j] = NPAGE then xlate_end[j] := true; endif;
+    endif;
+  endrule;
+
+  rule "translation stops on error"
+    !xlate_end[j] & has_err[j]
+  ==>
+  begin
+    xlate_end[j] := true;
+  endrule;
+endruleset;
+
+-- ---- Slot allocation in page order ----
 
 ruleset j : job_t; s : slot_t do
   rule "allocate"
-    !stream_end[j] & next_page[j] < NPAGE & slot_free(s) & sq_len < NSLOT
+    next_page[j] < xlated[j] & !page_dropped(j, next_page[j])
+    & slot_free(s) & sq_len < NSLOT
   ==>
   var p : page_t;
   begin
     p := next_page[j];
-    if fault(scen, j, p) then
-      note_err(j, p * 4, ST_FAULT);
-      stream_end[j] := true;
-    elsif has_err[j] & err_rank[j] < p * 4 + 2 then
-      stream_end[j] := true;
-    else
-      slots[s].job  := j;
-      slots[s].page := p;
-      slots[s].hold := is_tail(j, p);
-      for h : half_t do
-        slots[s].half[h].own     := FILLING;
-        slots[s].half[h].issued  := false;
-        slots[s].half[h].err     := false;
-        slots[s].half[h].data_ok := false;
-      endfor;
-      squeue[sq_len] := s;
-      sq_len := sq_len + 1;
-      next_page[j] := p + 1;
-      if next_page[j] = NPAGE then stream_end[j] := true; endif;
-    endif;
+    slots[s].job  := j;
+    slots[s].page := p;
+    slots[s].hold := is_tail(j, p);
+    for h : half_t do
+      slots[s].half[h].own    := FILLING;
+      slots[s].half[h].issued := false;
+    endfor;
+    squeue[sq_len] := s;
+    sq_len := sq_len + 1;
+    next_page[j] := p + 1;
+  endrule;
+endruleset;
+
+ruleset j : job_t do
+  rule "drop queued page"
+    next_page[j] < xlated[j] & page_dropped(j, next_page[j])
+  ==>
+  begin
+    next_page[j] := next_page[j] + 1;
   endrule;
 endruleset;
 
 -- ---- Append (job 0) ----
 
 rule "append issue"
-  !app_issued & !app_fail & next_page[0] = NPAGE & !has_err[0]
+  !app_issued & !app_fail & xlated[0] = NPAGE & !has_err[0]
 ==>
 begin
   app_issued := true;
@@ -257,9 +292,9 @@ endruleset;
 
 ruleset s : slot_t do
   rule "kv skip after append failure"
-    slots[s].hold & app_fail
-    & slots[s].half[0].own = FILLING & !slots[s].half[0].issued
+    slots[s].half[0].own = FILLING & !slots[s].half[0].issued
     & slots[s].half[1].own = FILLING & !slots[s].half[1].issued
+    & slots[s].hold & app_fail
   ==>
   begin
     for h : half_t do
@@ -285,12 +320,14 @@ ruleset t : tag_t do
     p := slots[s].page;
     assert slots[s].half[h].own = FILLING "buffer written outside FILLING";
     slots[s].half[h].data_ok := !is_tail(j, p) | app_landed;
-    slots[s].half[h].own := COMPUTING;
+    slots[s].half[h].own     := COMPUTING;
+    slots[s].half[h].err     := kv_err(scen, j, p, h);
     if kv_err(scen, j, p, h) then
-      slots[s].half[h].err := true;
       note_err(j, p * 4 + 2, ST_BUSERR);
     endif;
     tags[t].busy := false;
+    undefine tags[t].slot;
+    undefine tags[t].half;
   endrule;
 endruleset;
 
@@ -308,6 +345,8 @@ begin
   assert p = last_qk[j] "pages of a job out of order in aw_qk";
   last_qk[j] := p + 1;
   slots[s].half[0].own := FREE;
+  undefine slots[s].half[0].err;
+  undefine slots[s].half[0].data_ok;
   qk_pos := qk_pos + 1;
 endrule;
 
@@ -324,8 +363,15 @@ begin
   assert p = last_pv[j] "pages of a job out of order in aw_pv";
   last_pv[j] := p + 1;
   slots[s].half[1].own := FREE;
-  for i : 0..NSLOT-2 do squeue[i] := squeue[i+1]; endfor;
-  squeue[NSLOT-1] := 0;
+  undefine slots[s].half[1].err;
+  undefine slots[s].half[1].data_ok;
+  undefine slots[s].job;
+  undefine slots[s].page;
+  undefine slots[s].hold;
+  for i : 0..NSLOT-2 do
+    if i + 1 < sq_len then squeue[i] := squeue[i+1]; else undefine squeue[i]; endif;
+  endfor;
+  undefine squeue[NSLOT-1];
   sq_len := sq_len - 1;
   qk_pos := qk_pos - 1;
 endrule;
@@ -334,7 +380,7 @@ endrule;
 
 ruleset j : job_t do
   rule "record"
-    !recorded[j] & stream_end[j] & job_quiet(j)
+    !recorded[j] & stream_end(j) & job_quiet(j)
     & (j != 0 | app_ok | app_fail | has_err[0])
   ==>
   begin
