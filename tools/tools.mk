@@ -102,13 +102,20 @@ synth_unit_run = $(GATESYN) --run-record $(6)/run.json -e \
     'report_estimate -path_count $(SYN_UNIT_PATHS)'
 
 # ---- Murphi models ----
-RUMUR    ?= rumur
-MODEL_CC ?= cc
+RUMUR         ?= rumur
+MODEL_CC      ?= cc
+MODEL_THREADS ?= 2
+MODEL_TIMEOUT ?= 300
 
 # model, output folder
-model_run = $(RUMUR) --output $(2)/model.c $(1) && \
+model_run = $(RUMUR) --threads $(MODEL_THREADS) --output $(2)/model.c $(1) && \
     $(MODEL_CC) -O2 -mcx16 -o $(2)/model $(2)/model.c -lpthread && \
-    timeout 300 $(2)/model
+    timeout $(MODEL_TIMEOUT) $(2)/model
+
+# A model passes only with exit code 0 and the pass line. The sed script
+# prints the number of states explored.
+MODEL_PASS   := No error found
+MODEL_STATES := 's/^[[:space:]]*\([0-9][0-9]*\) states, [0-9]* rules fired.*/\1/p'
 
 # ---- Gate-level simulation ----
 # The synthesized netlist runs in four states with the RVT cell models and
