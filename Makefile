@@ -257,13 +257,26 @@ $(MUTANT_OUT)/%/verdict: FORCE
 	$(PYTHON) dv/mutants/run.py judge $(@D) $$(( $$(date +%s) - start )) $(MUTANT_TIMEOUT)
 
 # ---- Murphi models ----
-model:
+# Each model is translated, compiled and checked in a folder of its own. A
+# step that fails, a check that runs past MODEL_TIMEOUT or a log without the
+# pass line fails that model, and the target fails once all have run.
+model: FORCE
 	@test -n "$(strip $(MODELS))" || { echo "no model in dv/murphi"; exit 1; }
-	@for model in $(MODELS); do \
-	  out=$(BUILD)/model/$$(basename $$model .m); mkdir -p $$out; \
+	@failed=0; \
+	for model in $(MODELS); do \
+	  out=$(BUILD)/model/$$(basename $$model .m); rm -rf $$out; mkdir -p $$out; \
 	  echo "model  $$model"; \
-	  $(call model_run,$$model,$$out); \
-	done
+	  start=$$(date +%s); rc=0; \
+	  ( $(call model_run,$$model,$$out) ) > $$out/log 2>&1 || rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  states=$$(sed -n $(MODEL_STATES) $$out/log | tail -n 1); \
+	  if [ $$rc = 0 ] && grep -q '$(MODEL_PASS)' $$out/log && [ -n "$$states" ]; then \
+	    echo "PASS   $$model, $$states states, $$seconds s"; \
+	  else \
+	    echo "FAIL   $$model, exit code $$rc, see $$out/log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # ---- Formal proofs ----
 # Every task of every .sby file in dv/formal is one run. A run passes only
