@@ -122,13 +122,32 @@ KNOWN_FUNCTIONS = \
         *) echo "$(KNOWN_FAIL): $$name is no test"; bad=1;; esac; \
     done < <(known_lines); return $$bad; }
 
+# ---- Goal order ----
+# The goals of a make call without -j run one after another. Where test
+# runs ahead of coverage or mutants in such a call, as in CI, those two take
+# test's runs instead of repeating them. Verilator then builds test's runs
+# with coverage on.
+goals_after = $(if $(2),$(if $(filter $(1),$(firstword $(2))),$(wordlist 2,$(words $(2)),$(2)),$(call goals_after,$(1),$(wordlist 2,$(words $(2)),$(2)))))
+AFTER_TEST   := $(if $(filter -j%,$(MAKEFLAGS)),,$(call goals_after,test,$(MAKECMDGOALS)))
+COVER_REUSE  := $(if $(filter coverage,$(AFTER_TEST)),1)
+MUTANT_REUSE := $(if $(filter mutants,$(AFTER_TEST)),1)
+ifeq ($(COVER_REUSE),1)
+  VL_COVERAGE := 1
+endif
+
 # ---- Tests ----
-# Every run writes PASS or FAIL into its result file. A run that cannot
-# build or start leaves none, and counts as failed.
+# Every run writes PASS or FAIL into its result file and its wall time in
+# seconds beside it. A run that cannot build or start leaves no result, and
+# counts as failed. The top-level Verilator builds take longest, so they
+# start first.
+TOP_BENCH    := tb_aw_attn
+TOP_VL_KEYS   = $(sort $(foreach run,$(filter %.vl,$(TEST_RUNS)),$(if $(filter $(TOP_BENCH),$($(run:%.vl=%).top)),$($(run:%.vl=%).vl_key))))
+
 test:
 	@test -n "$(strip $(TEST_RUNS))" || { echo "dv/tests.mk defines no test"; exit 1; }
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
+	    VL_COVERAGE=$(VL_COVERAGE) $(TOP_VL_KEYS:%=$(BUILD)/vl/%/sim) \
 	    $(TEST_RUNS:%=$(BUILD)/test/%/result) || true
 	@passed=0; failed=0; blocking=0; $(KNOWN_FUNCTIONS); \
 	known_check || blocking=1; \
@@ -159,18 +178,20 @@ long:
 $(BUILD)/test/%.sim/result: FORCE
 	@mkdir -p $(@D)
 	@echo "run    $*.sim"
-	@rc=0; timeout $(TEST_TIMEOUT) \
+	@start=$$(date +%s); rc=0; timeout $(TEST_TIMEOUT) \
 	    $(call sim_run,$($*.list),$($*.top),$($*.seed),$($*.args),$($*.random)) \
 	    > $(@D)/log 2>&1 || rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
 	$(call judge,$(@D),$$rc)
 
 # Verilator runs, one build for each file list and top
 $(BUILD)/test/%.vl/result: $(BUILD)/vl/$$($$*.vl_key)/sim FORCE
 	@mkdir -p $(@D)
 	@echo "run    $*.vl"
-	@rc=0; timeout $(TEST_TIMEOUT) \
+	@start=$$(date +%s); rc=0; timeout $(TEST_TIMEOUT) \
 	    $(call vl_run,$(BUILD)/vl/$($*.vl_key),$($*.seed),$($*.args),$(@D)) \
 	    > $(@D)/log 2>&1 || rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
 	$(call judge,$(@D),$$rc)
 
 $(BUILD)/vl/%/sim: FORCE
@@ -185,29 +206,32 @@ judge = if [ "$(2)" = 0 ] && grep -q 'TEST PASSED' $(1)/log && \
     else echo FAIL > $(1)/result; fi
 
 # ---- Coverage ----
-# Every Verilator run of dv/tests.mk again, from builds of their own with
-# coverage on. The top-level builds take longest, so they start first.
-# Only runs that pass are merged, and each must leave a coverage file. A
-# failed run fails the target unless it is known failing. A shortfall
-# passes only while the known failing list holds a coverage line.
+# Every Verilator run of dv/tests.mk, built with coverage on. After test in
+# the same make call the runs of test are merged. Alone, the target runs
+# them again in a build folder of its own. Only runs that pass are merged,
+# and each must leave a coverage file. A failed run fails the target unless
+# it is known failing. A shortfall passes only while the known failing list
+# holds a coverage line.
 COVER_BUILD      = $(BUILD)/coverage
 COVER_RUNS       = $(filter %.vl,$(TEST_RUNS))
-COVER_TOP        := tb_aw_attn
-COVER_FIRST      = $(sort $(foreach run,$(COVER_RUNS:%.vl=%),$(if $(filter $(COVER_TOP),$($(run).top)),$($(run).vl_key))))
+COVER_RUN_BUILD  = $(if $(COVER_REUSE),$(BUILD),$(COVER_BUILD))
 COVER_EXCLUSIONS := dv/coverage/exclusions.txt
 COVER_POINTS     := dv/coverage/cover_points.txt
 VL_COVER_TOOL    ?= verilator_coverage
 
 coverage: FORCE
 	@test -n "$(strip $(COVER_RUNS))" || { echo "dv/tests.mk defines no Verilator test"; exit 1; }
-	@rm -rf $(COVER_BUILD)/test $(COVER_BUILD)/merged.dat $(COVER_BUILD)/report.txt
+	@rm -rf $(COVER_BUILD)/merged.dat $(COVER_BUILD)/report.txt
+ifneq ($(COVER_REUSE),1)
+	@rm -rf $(COVER_BUILD)/test
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
 	    BUILD=$(COVER_BUILD) VL_COVERAGE=1 \
-	    $(COVER_FIRST:%=$(COVER_BUILD)/vl/%/sim) $(COVER_RUNS:%=$(COVER_BUILD)/test/%/result) || true
-	@$(KNOWN_FUNCTIONS); \
+	    $(TOP_VL_KEYS:%=$(COVER_BUILD)/vl/%/sim) $(COVER_RUNS:%=$(COVER_BUILD)/test/%/result) || true
+endif
+	@mkdir -p $(COVER_BUILD); $(KNOWN_FUNCTIONS); \
 	files=(); failed=(); broken=0; \
 	for run in $(COVER_RUNS); do \
-	  folder=$(COVER_BUILD)/test/$$run; \
+	  folder=$(COVER_RUN_BUILD)/test/$$run; \
 	  if [ "$$(cat $$folder/result 2>/dev/null)" != PASS ]; then \
 	    failed+=($$run); \
 	    known_reason $$run > /dev/null || \
@@ -235,7 +259,9 @@ coverage: FORCE
 # copy of rtl/ that holds the row's change. The copy stands in a root of
 # its own beside links to the rest of the tree, so the file lists and the
 # test rules above serve unchanged. A kill is a failure by the test's own
-# checks, never a build error or a run stopped by MUTANT_TIMEOUT.
+# checks, never a build error or a run stopped by MUTANT_TIMEOUT. Each test
+# also runs on an unchanged copy, except after test in the same make call,
+# where that test's own run and time are judged instead.
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_UNITS   := dv/mutants/enabled.txt
 MUTANT_OUT     := $(abspath $(BUILD))/mutants/run
@@ -245,16 +271,23 @@ mutants: FORCE
 	@rm -rf $(MUTANT_OUT)
 	@$(PYTHON) dv/mutants/run.py prepare $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_OUT)
 	@runs=$$(cat $(MUTANT_OUT)/runs); [ -z "$$runs" ] || \
-	  $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O $$runs || true
+	  $(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
+	      MUTANT_REUSE=$(MUTANT_REUSE) $$runs || true
 	@$(PYTHON) dv/mutants/run.py report $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_OUT)
 
 # One row: its test on the copy, then the verdict
 $(MUTANT_OUT)/%/verdict: FORCE
 	@echo "mutant $*"
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -C $(@D)/root BUILD=$(@D)/build TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
-	    $(@D)/build/test/$$(cat $(@D)/run)/result > $(@D)/make.log 2>&1 || true; \
-	$(PYTHON) dv/mutants/run.py judge $(@D) $$(( $$(date +%s) - start )) $(MUTANT_TIMEOUT)
+	@start=$$(date +%s); run=$$(cat $(@D)/run); taken=$(BUILD)/test/$$run; \
+	if [ "$(MUTANT_REUSE)" = 1 ] && [[ $* == base-* ]] && [ -f $$taken/result ] && [ -f $$taken/seconds ]; then \
+	  mkdir -p $(@D)/build/test/$$run; cp $$taken/result $$taken/log $(@D)/build/test/$$run/; \
+	  seconds=$$(cat $$taken/seconds); \
+	else \
+	  $(MAKE) --no-print-directory -C $(@D)/root BUILD=$(@D)/build TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
+	      $(@D)/build/test/$$run/result > $(@D)/make.log 2>&1 || true; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	fi; \
+	$(PYTHON) dv/mutants/run.py judge $(@D) $$seconds $(MUTANT_TIMEOUT)
 
 # ---- Murphi models ----
 # Each model is translated, compiled and checked in a folder of its own. A
