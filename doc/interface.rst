@@ -1,3 +1,7 @@
+.. ============================================================================
+.. interface.rst : Ports, registers, memory formats and behaviour
+.. ============================================================================
+
 ==================================
 Awasa-ATTN Interface Specification
 ==================================
@@ -40,7 +44,7 @@ format.
 
 The block has one clock, one asynchronous active-low reset, an AXI4-Lite
 slave for the registers, an AXI4 master for memory and a level interrupt.
-The ports are listed below.
+The master port has no region or user signals. The ports are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -58,41 +62,230 @@ The ports are listed below.
      - in
      - 1
      - Asynchronous reset, active low, released synchronously inside
-   * - s_axil_aw*, s_axil_w*, s_axil_b*
-     - 
-     - 
-     - AXI4-Lite write channels: awvalid, awready, awaddr[11:0],
-       awprot[2:0], wvalid, wready, wdata[31:0], wstrb[3:0], bvalid,
-       bready, bresp[1:0]
-   * - s_axil_ar*, s_axil_r*
-     - 
-     - 
-     - AXI4-Lite read channels: arvalid, arready, araddr[11:0],
-       arprot[2:0], rvalid, rready, rdata[31:0], rresp[1:0]
-   * - m_axi_ar*
-     - 
-     - 
-     - arvalid, arready, arid[5:0], araddr[47:0], arlen[7:0],
-       arsize[2:0], arburst[1:0], arlock, arcache[3:0], arprot[2:0],
-       arqos[3:0]
-   * - m_axi_r*
-     - 
-     - 
-     - rvalid, rready, rid[5:0], rdata[511:0], rresp[1:0], rlast
-   * - m_axi_aw*
-     - 
-     - 
-     - awvalid, awready, awid[5:0], awaddr[47:0], awlen[7:0],
-       awsize[2:0], awburst[1:0], awlock, awcache[3:0], awprot[2:0],
-       awqos[3:0]
-   * - m_axi_w*
-     - 
-     - 
-     - wvalid, wready, wdata[511:0], wstrb[63:0], wlast
-   * - m_axi_b*
-     - 
-     - 
-     - bvalid, bready, bid[5:0], bresp[1:0]
+   * - s_axil_awvalid
+     - in
+     - 1
+     - Register write address valid
+   * - s_axil_awready
+     - out
+     - 1
+     - Register write address ready
+   * - s_axil_awaddr
+     - in
+     - 12
+     - Register write byte address
+   * - s_axil_awprot
+     - in
+     - 3
+     - Ignored
+   * - s_axil_wvalid
+     - in
+     - 1
+     - Register write data valid
+   * - s_axil_wready
+     - out
+     - 1
+     - Register write data ready
+   * - s_axil_wdata
+     - in
+     - 32
+     - Register write data
+   * - s_axil_wstrb
+     - in
+     - 4
+     - Register write byte strobes
+   * - s_axil_bvalid
+     - out
+     - 1
+     - Register write response valid
+   * - s_axil_bready
+     - in
+     - 1
+     - Register write response ready
+   * - s_axil_bresp
+     - out
+     - 2
+     - Register write response, always OKAY
+   * - s_axil_arvalid
+     - in
+     - 1
+     - Register read address valid
+   * - s_axil_arready
+     - out
+     - 1
+     - Register read address ready
+   * - s_axil_araddr
+     - in
+     - 12
+     - Register read byte address
+   * - s_axil_arprot
+     - in
+     - 3
+     - Ignored
+   * - s_axil_rvalid
+     - out
+     - 1
+     - Register read data valid
+   * - s_axil_rready
+     - in
+     - 1
+     - Register read data ready
+   * - s_axil_rdata
+     - out
+     - 32
+     - Register read data
+   * - s_axil_rresp
+     - out
+     - 2
+     - Register read response, always OKAY
+   * - m_axi_arvalid
+     - out
+     - 1
+     - Memory read address valid
+   * - m_axi_arready
+     - in
+     - 1
+     - Memory read address ready
+   * - m_axi_arid
+     - out
+     - 6
+     - Read ID
+   * - m_axi_araddr
+     - out
+     - 48
+     - Read byte address
+   * - m_axi_arlen
+     - out
+     - 8
+     - Read burst length
+   * - m_axi_arsize
+     - out
+     - 3
+     - Read beat size
+   * - m_axi_arburst
+     - out
+     - 2
+     - Read burst type
+   * - m_axi_arlock
+     - out
+     - 1
+     - Read lock type
+   * - m_axi_arcache
+     - out
+     - 4
+     - Read memory type
+   * - m_axi_arprot
+     - out
+     - 3
+     - Read protection type
+   * - m_axi_arqos
+     - out
+     - 4
+     - Read quality of service
+   * - m_axi_rvalid
+     - in
+     - 1
+     - Memory read data valid
+   * - m_axi_rready
+     - out
+     - 1
+     - Memory read data ready
+   * - m_axi_rid
+     - in
+     - 6
+     - Read data ID
+   * - m_axi_rdata
+     - in
+     - 512
+     - Read data
+   * - m_axi_rresp
+     - in
+     - 2
+     - Read response
+   * - m_axi_rlast
+     - in
+     - 1
+     - Last beat of a read burst
+   * - m_axi_awvalid
+     - out
+     - 1
+     - Memory write address valid
+   * - m_axi_awready
+     - in
+     - 1
+     - Memory write address ready
+   * - m_axi_awid
+     - out
+     - 6
+     - Write ID
+   * - m_axi_awaddr
+     - out
+     - 48
+     - Write byte address
+   * - m_axi_awlen
+     - out
+     - 8
+     - Write burst length
+   * - m_axi_awsize
+     - out
+     - 3
+     - Write beat size
+   * - m_axi_awburst
+     - out
+     - 2
+     - Write burst type
+   * - m_axi_awlock
+     - out
+     - 1
+     - Write lock type
+   * - m_axi_awcache
+     - out
+     - 4
+     - Write memory type
+   * - m_axi_awprot
+     - out
+     - 3
+     - Write protection type
+   * - m_axi_awqos
+     - out
+     - 4
+     - Write quality of service
+   * - m_axi_wvalid
+     - out
+     - 1
+     - Memory write data valid
+   * - m_axi_wready
+     - in
+     - 1
+     - Memory write data ready
+   * - m_axi_wdata
+     - out
+     - 512
+     - Write data
+   * - m_axi_wstrb
+     - out
+     - 64
+     - Write byte strobes
+   * - m_axi_wlast
+     - out
+     - 1
+     - Last beat of a write burst
+   * - m_axi_bvalid
+     - in
+     - 1
+     - Memory write response valid
+   * - m_axi_bready
+     - out
+     - 1
+     - Memory write response ready
+   * - m_axi_bid
+     - in
+     - 6
+     - Write response ID
+   * - m_axi_bresp
+     - in
+     - 2
+     - Write response
    * - irq
      - out
      - 1
@@ -299,6 +492,26 @@ irq is high while ``INT_STATUS & INT_ENABLE`` is not zero. When the block sets
 an INT_STATUS bit in the same cycle as software writes 1 to clear it, the bit
 stays set.
 
+4.4 Writes while jobs run
+-------------------------
+
+A register write takes effect in the cycle in which its write response
+becomes valid.
+
+KV_INFLIGHT can be changed at any time. The new limit applies to the KV
+bursts presented after the write response, and KV bursts already
+outstanding are never cancelled. When the limit is lowered below the number
+of KV bursts outstanding, those bursts complete normally and no new KV burst
+is issued until fewer than the new limit are outstanding.
+
+Jobs in flight read KV_BASE_LO, KV_BASE_HI and KV_HEADS whenever they check
+a descriptor or translate a page, and CRING_BASE_LO, CRING_BASE_HI and
+CRING_SIZE whenever a completion entry is reserved. Software must change
+these registers only while CTRL.ENABLE is clear and STATUS.BUSY reads 0.
+Otherwise the descriptor checks, page addresses, scales, results and status
+of the jobs in flight, and the addresses of their records, are undefined.
+Every accepted job still ends with one record.
+
 5. Job submission
 =================
 
@@ -343,6 +556,26 @@ and their records may be posted in any order.
 
 Software must not let an in-flight job append to a page that another
 in-flight, non-dependent job reads. The result of doing so is undefined.
+
+5.4 Shared memory
+-----------------
+
+The reads and writes of different jobs in flight are not ordered against
+each other, apart from those of dependent jobs (section 5.3). Software must
+not let a job write its results over a descriptor that a submission ring
+holds, over the completion ring, or over memory that another job in flight
+reads (its Q array, mask descriptor, block table, scale array, append source
+or KV pages). The data that such a read returns is undefined, and so are the
+results and status of the job that reads it. Every accepted job still ends
+with one record.
+
+Where the result areas of two jobs in flight overlap, each 64-byte line of
+the overlap holds the results of one of the two jobs when both have
+finished, and which one is free.
+
+A job issues its first result write only after every read of its own has
+returned, so its result area may overlap its own Q array, mask descriptor,
+block table, scale array, append source or KV pages.
 
 6. Memory formats
 =================
@@ -533,10 +766,11 @@ over an invalid entry of that page.
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
-page's block-table line (and, in -I8, its scale line), in any order with its mask reads. An
-error on such an early read counts only when a page that the job translates
-uses the line. It caches lines only for the job that read them, so every write that
-software makes before a doorbell is seen by the job it rings for.
+page's block-table line (and, in -I8, its scale line), in any order with its
+mask reads. An error on such an early read counts only when a page that the
+job translates uses the line. It caches lines only for the job that read them,
+so every write that software makes before a doorbell is seen by the job it
+rings for.
 
 6.5 KV page
 -----------
@@ -610,7 +844,15 @@ The completion record is 16 bytes. Its fields are listed below.
        otherwise 0. Always 0 in -B16.
    * - [127:96]
      - CYCLES
-     - Clock cycles from the descriptor read to the record write
+     - Clock cycles from the issue of the descriptor read, one cycle
+       before its m_axi_arvalid is first high, to the reservation of the
+       job's completion entry
+
+A job's completion entry is reserved after the job has ended (its last page
+computed, or its failure found), once an entry is free and the write of the
+previous record has been issued. CYCLES therefore includes the waits for a
+free entry and for the writes of earlier jobs, but not the job's own result
+writes, its record write or the record's write response. It wraps at 2^32.
 
 7. Visited pages
 ================
@@ -652,19 +894,20 @@ are rounded to BF16 with round-to-nearest-even.
 8.2 Arithmetic
 --------------
 
-BF16 inputs that are subnormal are read as zero. Products of two BF16 values
-are exact in FP32. Sums use FP32 with round-to-nearest-even and flush
-subnormal results to zero. The order in which a page's terms are summed is
-not specified. Scores are formed in the log2 domain with
-``c = s x log2(e)`` (times the K scale in -I8). The running row maximum is the
-exact FP32 maximum of the scores. Weights ``P = 2^(score - max)`` are rounded
-to BF16 before they multiply V, and the row sum adds exactly the weights that
-multiply V. In -I8 the weight that multiplies V is ``P x V scale`` rounded
-once to BF16, and the row sum adds that weight times the reciprocal of the V
-scale, or the rounded P where the V scale is zero. A K or V scale that is
-subnormal is read as zero, here and in the append of section 9, so it acts
-exactly as a zero scale of the same kind. Each page is summed from zero and merged
-into the job's running sums.
+BF16 inputs that are subnormal are read as zero. A product of two BF16 values
+is exact in FP32 when its magnitude lies within the FP32 normal range. Above
+that range it becomes an infinity and below it a zero, both with the product's
+sign. Sums use FP32 with round-to-nearest-even and flush subnormal results to
+zero. The order in which a page's terms are summed is not specified. Scores
+are formed in the log2 domain with ``c = s x log2(e)`` (times the K scale in
+-I8). The running row maximum is the exact FP32 maximum of the scores. Weights
+``P = 2^(score - max)`` are rounded to BF16 before they multiply V, and the
+row sum adds exactly the weights that multiply V. In -I8 the weight that
+multiplies V is ``P x V scale`` rounded once to BF16, and the row sum adds
+that weight times the reciprocal of the V scale, or the rounded P where the V
+scale is zero. A K or V scale that is subnormal is read as zero, here and in
+the append of section 9, so it acts exactly as a zero scale of the same kind.
+Each page is summed from zero and merged into the job's running sums.
 
 8.3 Accuracy
 ------------
@@ -675,8 +918,22 @@ result row after BF16 rounding, and rows whose FP64 result is all zero are
 compared by absolute error. The log-sum-exp is within 2^-8 absolute or
 2^-12 relative (whichever is larger) of the FP64 value. The absolute term
 follows from the row sum of section 8.2, which adds BF16-rounded weights and
-so carries up to 2^-9 relative error into log(l). exp2 alone has a
-relative error of at most 2^-14 over [-126, 0].
+so carries up to 2^-9 relative error into log(l). exp2 alone has a relative
+error of at most 2^-14 over [-126, 0].
+
+These bounds and the results of sections 8.1 and 8.2 hold for a job whose
+Q elements, valid K and V elements and used K and V scales are finite, and
+whose products, score constant c, scores, row sums and accumulators all stay
+within the FP32 range. In -I8 this requires every dequantized K and V value
+to be finite in FP32. For any other job the results and log-sum-exps are
+undefined and may hold infinities or NaN. Its status and record, and every
+other job, are not affected.
+
+Within that range the row sum l of a row is never 0 once the job has visited
+a token. The score at the row maximum gives ``P = 1`` exactly, so l is
+at least 1 in -B16, and at least 1 to within the BF16 rounding of
+``P x V scale`` in -I8. A row therefore gives zero results and a log-sum-exp
+of negative infinity only in a job without visited tokens (section 8.4).
 
 8.4 Jobs without visited tokens
 -------------------------------
@@ -696,20 +953,20 @@ whether or not the mask visits the page, and an invalid entry is a page fault.
 
 In -B16 the rows are copied. In -I8 each BF16 element x of the K row (V row)
 is written as ``clamp(rne(x x r), -127, 127)`` (a subnormal x is read as
-zero), where r is the correctly
-rounded FP32 reciprocal of the page's K scale (V scale), the product is taken
-exactly and rne rounds to the nearest integer with ties to even. A zero x
-gives 0. A NaN x, or a NaN product (a NaN scale, or an infinite x with an
-infinite scale), gives 0 and counts as a saturation, as does every element
-whose rounded product lies outside -127 to 127 or is infinite. A zero scale
-gives an infinite r, so every nonzero element saturates.
+zero), where r is the correctly rounded FP32 reciprocal of the page's K scale
+(V scale), the product is taken exactly and rne rounds to the nearest integer
+with ties to even. A zero x gives 0. A NaN x, or a NaN product (a NaN scale,
+or an infinite x with an infinite scale), gives 0 and counts as a saturation,
+as does every element whose rounded product lies outside -127 to 127 or is
+infinite. A zero scale gives an infinite r, so every nonzero element
+saturates.
 
-The append is written only after the mask header, the leaf lines that the
-job needs (section 6.3), the append source and Q have been read without error and every visited page up to
-the query page and the query page itself have been translated without fault.
-The query page's KV read is issued only after both append write responses
-have returned. The write responses of the append are awaited before the
-job's record is written.
+The append is written only after the mask header, the leaf lines that the job
+needs (section 6.3), the append source and Q have been read without error and
+every visited page up to the query page and the query page itself have been
+translated without fault. The query page's KV read is issued only after both
+append write responses have returned. The write responses of the append are
+awaited before the job's record is written.
 
 10. Completion status
 =====================
@@ -743,18 +1000,18 @@ Every accepted job ends with one of four statuses.
 10.2 Program order
 ------------------
 
-The status and the page count never depend on timing. The operations of a
-job are ordered as follows: the descriptor read, the descriptor check, the
-mask header read and check, the reads of the needed leaf lines, the append source read, the
-Q read, then for each visited page in ascending order its block-table (and
-scale) line read and translation, for the query page of an append job the
-append write, and the page's KV read, then the result writes. An append
-job's query page that is not visited is translated and appended after the
-last visited page. Every job that passes its descriptor check reads Q,
-including a job with LEN 0, which reads no mask descriptor. The status is
+The status and the page count never depend on timing. The operations of a job
+are ordered as follows: the descriptor read, the descriptor check, the mask
+header read and check, the reads of the needed leaf lines, the append source
+read, the Q read, then for each visited page in ascending order its
+block-table (and scale) line read and translation, for the query page of an
+append job the append write, and the page's KV read, then the result writes.
+An append job's query page that is not visited is translated and appended
+after the last visited page. Every job that passes its descriptor check reads
+Q, including a job with LEN 0, which reads no mask descriptor. The status is
 that of the earliest failing operation, and the record's PAGES field is the
-number of visited pages before it (0 for a failure before the first page,
-the number of visited pages for ok and for a result write failure).
+number of visited pages before it (0 for a failure before the first page, the
+number of visited pages for ok and for a result write failure).
 
 A job in error writes nothing but its record, with one exception: if a KV
 read of a page before the query page fails after the append was written, the
@@ -783,8 +1040,9 @@ and PAGES 0. The record's RING and INDEX fields identify the entry.
 Read bursts are INCR with 64-byte beats (arsize 6), 1 to 16 beats, arcache
 0b0011, arprot 0, arlock 0 and arqos 0, and never cross a 4 KiB boundary. A KV
 page is read as 16-beat bursts of 1 KiB, its K half before its V half. At
-most 32 read bursts are outstanding, at most KV_INFLIGHT of them KV bursts.
-Each outstanding burst has its own ID, so data may return in any order,
+most 32 read bursts are outstanding, and at most KV_INFLIGHT of them are KV
+bursts once those left over from a lowered limit have completed (section
+4.4). Each outstanding burst has its own ID, so data may return in any order,
 interleaved between bursts. rready is high outside reset.
 
 Control reads (descriptors, mask lines, block-table and scale lines, append
@@ -797,12 +1055,15 @@ rules the order of reads is free.
 11.2 Writes
 -----------
 
-Write bursts are INCR with 64-byte beats, 1 to 16 beats, awcache 0b0011,
-and never cross a 4 KiB boundary. Result bursts and completion records use
-ID 0, append writes ID 1. At most 8 write bursts are outstanding. Write data
-follows the order of the write addresses. A record is one beat with the 16
-strobes of its bytes set. The order between result writes of different jobs
-and append writes is free.
+Write bursts are INCR with 64-byte beats (awsize 6), 1 to 16 beats, awcache
+0b0011, awprot 0, awlock 0 and awqos 0, and never cross a 4 KiB boundary.
+Result bursts and completion records use ID 0, append writes ID 1. At most 8
+write bursts are outstanding. Write data follows the order of the write
+addresses, and no beat is presented before the address handshake of its
+burst. Result beats and append beats have all 64 strobes set. A record is one
+beat addressed to its 64-byte line, with the 16 strobes of its bytes set and
+the other 48 clear. The order between result writes of different jobs and
+append writes is free.
 
 12. Performance
 ===============

@@ -1,3 +1,7 @@
+.. ============================================================================
+.. microarchitecture.rst : Units, pipelines and inter-unit protocols
+.. ============================================================================
+
 =====================================
 Awasa-ATTN Microarchitecture
 =====================================
@@ -50,7 +54,7 @@ The units and the storage they hold are listed below.
    * - aw_smax
      - Running row maxima and sums for four contexts, alpha, four exp2
        lanes, P rounding
-     - Score buffer (two banks of 64 x 512 bits)
+     - Score buffer (three banks of 64 x 512 bits, 6 x fakeram7_64x256)
    * - aw_pv
      - 16 x 32 BF16 products into 2,048 page accumulators, 32-lane merge
      - 64 Kbit page accumulator array
@@ -419,9 +423,10 @@ the writes raises ``append_fail``.
 
 Two Murphi models check the slot, ownership and ordering rules of this
 document at the smallest size where requests collide. ``make model`` runs
-both. The fields of a free slot, an idle read tag and an unused queue entry
-are undefined in both models, so a read of one is an error and idle values
-add no states.
+both. Their state counts and run times are given in the README, section
+Measured results. The fields of a free slot, an idle read tag and an unused
+queue entry are undefined in both models, so a read of one is an error and
+idle values add no states.
 
 The first model (dv/murphi/aw_slots.m) follows the messages between the slot
 allocator, aw_fetch, the buffer halves, the arrays and aw_append. Two jobs of
@@ -469,7 +474,7 @@ signal that marks the step. Runs differ by a cycle or two with the phase of
 the doorbell. The chain was measured before the arithmetic of aw_out was
 pipelined further and its result bursts were overlapped, which together
 take about 20 cycles off the end of every job. The current totals are
-those of section 11.2.
+given in the README, section Measured results.
 
 .. list-table::
    :header-rows: 1
@@ -549,34 +554,24 @@ cost of a job with two pages or more. aw_out takes the 64 words at one a
 cycle, and its result bursts overlap, because a burst is requested once its
 beats are in the 32-entry FIFO or in the multipliers ahead of it.
 
-11.2 Measured latency
----------------------
+11.2 Latency budget
+-------------------
 
-The latencies measured by the top-level test ``latency`` are listed below,
-with the budget ``520 P + 1,500``.
+The interface specification (section 12) allows ``520 P + 1,500`` cycles
+from the doorbell to the record. In -B16 the pages stream at 512 cycles each,
+which leaves 8 cycles a page, and the constant has to hold the start of the
+chain up to the first KV burst and its end from the last KV beat to the
+record's write response. The start is set by the memory latency of the
+control reads, and the end by the array drain, the weights of the last page,
+the final stream and the 200-cycle write response. A job of two pages or more
+also pays for the merge pass ahead of its final stream, so the -B16 margin is
+smallest at two pages. In -I8 a page is read in half the beats, so the margin
+grows with P.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Pages
-     - -B16
-     - -I8
-     - Budget
-   * - 1
-     - 1,825
-     - 1,701
-     - 2,020
-   * - 2
-     - 2,406
-     - 2,043
-     - 2,540
-   * - 16
-     - 9,574
-     - 6,524
-     - 9,820
-
-The urgent start measured by ``urgent_start`` is 750 cycles against 1,000.
+The measured latencies (top-level tests latency in -B16 and latency_i8 in
+-I8) and the urgent start (urgent_start and urgent_start_loaded) are given in
+the README, section Measured results. The one-page append job of -B16 misses
+the budget, as Awasa-ATTN Known Issues (section 1) records.
 
 12. Units
 =========
