@@ -142,12 +142,13 @@ endif
 # start first.
 TOP_BENCH    := tb_aw_attn
 TOP_VL_KEYS   = $(sort $(foreach run,$(filter %.vl,$(TEST_RUNS)),$(if $(filter $(TOP_BENCH),$($(run:%.vl=%).top)),$($(run:%.vl=%).vl_key))))
+VL_FIRST     ?= $(TOP_VL_KEYS)
 
 test:
 	@test -n "$(strip $(TEST_RUNS))" || { echo "dv/tests.mk defines no test"; exit 1; }
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) -O \
-	    VL_COVERAGE=$(VL_COVERAGE) $(TOP_VL_KEYS:%=$(BUILD)/vl/%/sim) \
+	    VL_COVERAGE=$(VL_COVERAGE) $(VL_FIRST:%=$(BUILD)/vl/%/sim) \
 	    $(TEST_RUNS:%=$(BUILD)/test/%/result) || true
 	@passed=0; failed=0; blocking=0; $(KNOWN_FUNCTIONS); \
 	known_check || blocking=1; \
@@ -166,13 +167,15 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	exit $$blocking
 
-# Long runs, in a build folder of their own with a longer timeout
+# Long runs, in a build folder of their own with a longer timeout. The
+# simulator runs of two_level_full take longest and start first, ahead of
+# the Verilator builds, in the order of dv/tests.mk.
 LONG_TIMEOUT ?= 14400
 
 long:
 	@test -n "$(strip $(LONG_TESTS))" || { echo "dv/tests.mk defines no long test"; exit 1; }
 	@$(MAKE) --no-print-directory BUILD=$(BUILD)/long TEST_TIMEOUT=$(LONG_TIMEOUT) \
-	    TEST_RUNS='$(LONG_TESTS)' test
+	    TEST_RUNS='$(LONG_TESTS)' VL_FIRST= test
 
 # Simulator runs
 $(BUILD)/test/%.sim/result: FORCE
