@@ -164,5 +164,9 @@ only in part.
      - Every top-level test and every unit test but one run in both
        simulators. lib_two_state runs in the simulator only, because it
        starts chosen modules from random two-state values, which every
-       Verilator run does for the whole design. The long runs were not
-       tried in Verilator.
+       Verilator run does for the whole design. Of the long runs,
+       max_rise_1000 and single_bit_full run in both simulators and
+       two_level_full in the simulator only. Verilator, built at -O0,
+       needed 1,559 s of CPU time for the 513,612 cycles of max_rise_1000
+       (-B16), so the 8.4 million cycles of two_level_full would take about
+       7 hours, beyond the four-hour limit of a long run.

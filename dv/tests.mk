@@ -114,10 +114,13 @@ $(call test, mask_error_order_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 88, 
 $(call test, i8_subnormal_scales,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 72,   both,      +TEST=i8_subnormal_scales)
 
 # ---- Long runs, make long only ----
+# Longest first, because make long starts them in this order. two_level_full
+# runs in the simulator only, because in Verilator it would outlast the limit
+# of a long run (Awasa-ATTN Known Issues, section 3).
 #            name                  file list                  top         seed  simulator  plusargs
-$(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   sim,       +TEST=max_rise_1000)
 $(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   sim,       +TEST=two_level_full)
-$(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   sim,       +TEST=single_bit_full)
-$(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   sim,       +TEST=max_rise_1000)
 $(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
-$(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   sim,       +TEST=single_bit_full)
+$(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   both,      +TEST=max_rise_1000)
+$(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   both,      +TEST=max_rise_1000)
+$(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   both,      +TEST=single_bit_full)
+$(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   both,      +TEST=single_bit_full)
