@@ -22,24 +22,42 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,039, 2,041 and 2,053 cycles from
+     - A one-page append job takes 2,051, 2,049 and 2,061 cycles from
        doorbell to record at LEN 64, 32,768 and 1,048,576, against the
        budget of 2,020 for P = 1.
        The requirements order the append before the page read: the new
        token's K and V write responses must return before the job reads
        its page. With a failing job writing only its record, this leaves
        five 200-cycle round trips in series (descriptor, control reads,
-       append write, K half, record). A timeline of the LEN 64 run gives
-       486 cycles to the end of Q, 214 to the append write responses, 458
-       for the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
+       append write, K half, record). A timeline of the LEN 64 run, taken
+       before the split adders of aw_qk added 8 to 12 cycles, gives 486
+       cycles to the end of Q, 214 to the append write responses, 458 for
+       the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
        results and the record. The idle cycles between these steps add up
        to about 10. Reading the page before the write responses return
-       took about 210 cycles off in a trial copy of the RTL, but breaks the ordering rule, and both
-       checkers of that rule fire. The -I8 run takes 1,976 to 1,978 cycles
-       and meets its budget. Meeting 2,020 in -B16 needs either a relaxed
-       ordering rule (the job computes with the appended token, which the
-       buffer would then insert) or an aw_qk that starts while its K half
-       fills.
+       took about 210 cycles off in a trial copy of the RTL, but breaks the
+       ordering rule, and both checkers of that rule fire. The -I8 run
+       takes 1,986 to 1,989 cycles and meets its budget. Meeting 2,020 in
+       -B16 needs either a relaxed ordering rule (the job computes with the
+       appended token, which the buffer would then insert) or an aw_qk that
+       starts while its K half fills.
+   * - kv_inflight_lower (both variants)
+     - make test
+     - When KV_INFLIGHT is lowered from 32 to 2, a KV burst that the block
+       presents in the cycle in which the write response becomes valid is
+       issued under the old limit. In round 0 of the -B16 simulator run
+       the response became valid in cycle 1215 with 15 KV bursts
+       outstanding, and a new KV burst (address 0x004000203C00) was
+       presented and accepted in that cycle. The specification puts the
+       new limit in force in the response cycle, so no new KV burst was
+       expected until fewer than 2 were outstanding. Rounds 0 and 2 of
+       each variant fail in this way, and the Verilator runs stop at round
+       0. In rounds 1 and 3 the next KV burst came 685 to 785 cycles later
+       with none outstanding, and the limit then held. Either the block
+       must apply a written limit to the burst that it presents in the
+       response cycle (for example by giving the response one cycle
+       later), or the specification must state that the limit applies
+       from the cycle after the response.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
@@ -47,31 +65,22 @@ targets that the design misses.
        misses (figures in the README, section Measured results). The
        multipliers, reciprocal and log2 of aw_out and the multipliers of
        aw_pv's merge were pipelined further and no longer fail. Most of the
-       failing endpoints are in stage 2 of the FP32 adder (alignment and
-       sum) in aw_pv's array and aw_qk's trees, where a carry-select sum
-       and a sticky bit formed in stage 1 were tried and taken back,
-       because both raised the failing count. The worst -I8 paths are in
-       stage 1 of the same adder in aw_qk's trees, from the output register
-       of one node to the alignment shift count of the next. The other worst
-       paths lie in
-       the scale multipliers of aw_qk and in aw_smax (the row-maximum
-       compare, the exp2 products and the rescale and -I8 weight
-       multipliers), which can take the split FP32 multiplier of the
-       library. Between runs, changes elsewhere in the design move these
-       figures by tens of picoseconds and by hundreds of endpoints. Every
+       failing endpoints of the last make synth were in stages 1 and 2 of
+       the FP32 adder in aw_pv's array and aw_qk's trees, in the scale
+       multipliers of aw_qk, in aw_smax (the row-maximum compare, the exp2
+       products and the rescale and -I8 weight multipliers) and in the
+       global minimum of aw_mask's page generator. The adders and scale
+       multipliers now take the split forms of the library, and aw_smax,
+       the exp2 product and the global minimum were pipelined or
+       restructured. In unit synthesis of aw_qk no adder or scale
+       multiplier endpoint fails any more, but the BF16 products behind
+       the K chunk register, which drives all 16 rows, fail by up to
+       353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
+       endpoints in -I8 (make synth-unit UNIT=aw_qk). Between runs, changes
+       elsewhere in the design move these figures by tens of picoseconds
+       and by hundreds of endpoints. Every
        module laid out by make pnr meets 2.5 ns at both corners after
        place and route (section 3).
-
-   * - Cover points
-     - make coverage
-     - Lines (99.7%) and branches (98.8%) of the RTL meet the 90% target,
-       and 52 of the 54 cover points have every bin hit. Both subnormal
-       scale points are now hit. Two bins that earlier runs hit are empty
-       since the latest changes to the latency chain and the append path:
-       an append into slot 63 whose query page is not visited
-       (cg_append.cp_new_page_visited) and two or more parked contexts at a
-       status event (cg_occupancy.cp_parked). No test aims at either, so
-       they were hit by timing, and a directed test is needed for each.
 
 2. Limits of the design
 =======================
@@ -101,13 +110,21 @@ The points below are known weaknesses that no failing test shows.
        page's header.
    * - Score bank arrays
      - The three-entry score bank arrays of aw_qk and aw_smax are indexed
-       by two-bit bank numbers, and elaboration warns 42 times that a read
-       can pass the end of an array. The bank numbers stay within 0 to 2 by design,
-       but no checker asserts it.
+       by two-bit bank numbers, and elaboration warns that a read can pass
+       the end of an array. The bound checkers of both units assert that
+       every bank register, tag bank and port bank number is below 3 while
+       it is used. The bank of aw_qk's scale stage has no name of its own
+       and is checked through cur_bank_q, of which it is a delayed copy.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
-       start of a scan (leaf_masked) is removed, because the token stream
-       is the same without it.
+       start of a scan (leaf_masked) is removed, because it changes no
+       visited page. Without it, the query page's group keeps its
+       effective bit when its leaf has set bits only above qp. That leaf
+       is then searched and pushed limited to qp, so as zero, and a zero
+       leaf offers no candidate. The replacement saves that search and lets
+       the bitmap end without waiting for the empty leaf, so it acts on
+       timing alone. A test would have to show the empty leaf delaying a
+       token past the 4-cycle rule, and none has been written.
 
 3. Checks not run or not complete
 =================================

@@ -558,6 +558,36 @@ test list, named with the suffix _i8 (one_page_i8).
        KV bursts outstanding to 6.
      - -B16
      -
+   * - append_last_slot_unvisited
+     - Appends into slot 63 of a query page that the mask does not visit,
+       at LEN 192 with GLOBAL pages 0 and 1 and at LEN 128 with an empty
+       mask. Each is followed by a job that reads the token back. Status ok
+       with 2 and 0 pages, and the token written.
+     - Both
+     -
+   * - two_parked
+     - A 16-page append job whose first KV burst the memory holds for 3,000
+       cycles, and two jobs rung on its pair after that burst is issued, a
+       reader and an append. STATUS must show both parked while the first
+       job is in flight, with no mask line read by either, and the records
+       must follow the acceptance order. The log gives STATUS on its
+       two_parked line.
+   * - kv_inflight_lower
+     - Three eight-page jobs under KV_INFLIGHT 32 with reads of 350 to 400
+       cycles and no read beat in 40% of cycles. In each of four rounds,
+       once 12 KV bursts are outstanding, KV_INFLIGHT is written to 2, and
+       after six KV bursts under that limit it is written back to 32. The
+       lowering write starts 0 to 3 cycles after a KV burst, one phase a
+       round, so that its response meets a cycle in which a burst is
+       presented. A testbench monitor counts KV bursts by read ID and fails
+       the test when a burst presented in or after the response cycle is
+       issued with 2 or more outstanding. A burst presented earlier is
+       held to the earlier limit, because a read address cannot be
+       withdrawn. Each round also fails unless more than 2 KV bursts were
+       outstanding at the response and a burst was issued under the new
+       limit. The log gives the figures on its KV_LOWER lines.
+     - Both
+     -
    * - registers
      - From reset: every reset value, RO and unused offsets ignoring writes
        and reading 0, every RW register with four patterns and all 16
@@ -833,7 +863,10 @@ the end of every run. The covergroups are listed below.
 One point of the plan's first draft is not covered. A ring index that
 wraps at 2^16 needs 65,536 jobs on one ring and is left to a long run that
 does not exist yet. The subnormal bins of cp_kscale and cp_vscale are
-filled by i8_subnormal_scales.
+filled by i8_subnormal_scales. The bin of cp_new_page_visited for slot 63
+with the query page not visited is filled by append_last_slot_unvisited,
+and the bin of two or more parked contexts of cg_occupancy.cp_parked by
+two_parked.
 
 5.1 Coverage target
 -------------------
@@ -974,8 +1007,19 @@ That earlier run of the whole target, with ``JOBS=6`` and
      - 1,573 / 1,594 (98.7%)
      -
 
-The uncovered code of the earlier run and the stimulus that reaches it are
-listed below. Part of it may be covered by tests added since.
+Lines and branches meet the target. In that run 52 of the 54 cover points
+had every bin hit. The two others, cg_tail.cp_kscale and cg_tail.cp_vscale,
+missed their subnormal bins. i8_subnormal_scales was added after that run.
+Its own Verilator run with coverage, read by the report script of the
+coverage target, hits every bin of both points. A later run of ``make
+coverage`` hit those bins, with 99.7% of lines and 98.8% of branches, but
+left two bins empty that no test aimed at: slot 63 with the query page not
+visited (cg_append.cp_new_page_visited) and two or more parked contexts
+(cg_occupancy.cp_parked). append_last_slot_unvisited and two_parked were
+added for them. Their Verilator runs with coverage in both variants,
+merged and read by the report script, hit both bins. ``make coverage`` has
+not been run with them. The uncovered code and the stimulus that reaches
+it are listed below.
 
 .. list-table::
    :header-rows: 1

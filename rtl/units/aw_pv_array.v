@@ -13,11 +13,14 @@ module aw_pv_array (
   `include "aw_params.vh"
   `include "aw_arith.vh"
 
+  parameter ROWS = AW_ROWS;
+
   localparam LANES = 32;
-  localparam ACCUM_W = AW_ROWS * LANES * AW_FP_W;
+  localparam WEIGHT_W = ROWS * AW_BF_W;
+  localparam ACCUM_W = ROWS * LANES * AW_FP_W;
 
   input wire clk;
-  input wire [AW_ROW_BF_W-1:0] weight;
+  input wire [WEIGHT_W-1:0] weight;
   input wire [LANES*AW_BF_W-1:0] value;
   input wire clear;
   output wire [ACCUM_W-1:0] accum;
@@ -30,19 +33,19 @@ module aw_pv_array (
   end
 
   // ---- Product and accumulate ring per lane ----
-  // Each lane keeps four accumulators in flight: three in the adder pipeline
-  // and one in the hold register, so chunk j meets its own sum every fourth
-  // cycle without a select. An idle cycle adds -0, which changes no value.
+  // Each lane keeps four accumulators in flight, one in each stage of the
+  // split adder, so chunk j meets its own sum every fourth cycle without a
+  // select. The adder latency must therefore equal the chunk count. An idle
+  // cycle adds -0, which changes no value.
   genvar row;
   genvar lane;
   generate
-    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam BIT = (row * LANES + lane) * AW_FP_W;
 
         wire [AW_FP_W-1:0] product;
         wire [AW_FP_W-1:0] sum;
-        reg  [AW_FP_W-1:0] hold_q;
 
         aw_fp_bf16_mul u_mul (
             .clk    (clk),
@@ -51,18 +54,16 @@ module aw_pv_array (
             .product(product)
         );
 
-        aw_fp_add u_add (
+        aw_fp_add #(
+            .SPLIT(1)
+        ) u_add (
             .clk(clk),
-            .a  (clear_q ? {AW_FP_W{1'b0}} : hold_q),
+            .a  (clear_q ? {AW_FP_W{1'b0}} : sum),
             .b  (product),
             .sum(sum)
         );
 
-        always @(posedge clk) begin
-          hold_q <= sum;
-        end
-
-        assign accum[BIT+:AW_FP_W] = hold_q;
+        assign accum[BIT+:AW_FP_W] = sum;
       end
     end
   endgenerate
