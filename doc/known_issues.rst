@@ -44,31 +44,24 @@ targets that the design misses.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
-       layout, but its timing of the unbuffered netlist with ideal clocks
-       misses (figures in the README, section Measured results). The
-       multipliers, reciprocal and log2 of aw_out and the multipliers of
-       aw_pv's merge were pipelined further and no longer fail. Most of the
-       failing endpoints of the last make synth were in stages 1 and 2 of
-       the FP32 adder in aw_pv's array and aw_qk's trees, in the scale
-       multipliers of aw_qk, in aw_smax (the row-maximum compare, the exp2
-       products and the rescale and -I8 weight multipliers) and in the
-       global minimum of aw_mask's page generator. The adders and scale
-       multipliers now take the split forms of the library, and aw_smax,
-       the exp2 product and the global minimum were pipelined or
-       restructured. In unit synthesis of aw_qk no adder or scale
-       multiplier endpoint fails any more. The K chunk register is now
-       copied once per row, and no failing path starts at it. The BF16
-       products still fail by up to 164 ps at 844 endpoints in -B16 and by
-       up to 267 ps at 1,207 endpoints in -I8 (worst slack from make
-       synth-unit UNIT=aw_qk, endpoint counts from its written netlist
-       timed again with the unit constraints and ideal clocks). Every one
-       of these paths starts at the Q chunk register, which drives 12
-       loads, and runs through the carry chain of the multiplier itself,
-       so the BF16 multiplier needs a second stage. Between runs, changes
-       elsewhere in the design move these figures by tens of picoseconds
-       and by hundreds of endpoints. Every
-       module laid out by make pnr meets 2.5 ns at both corners after
-       place and route (section 3).
+       layout (+34 ps -B16, +27 ps -I8), but its timing of the unbuffered
+       netlist with ideal clocks misses by 152 ps at 1,385 endpoints in
+       -B16 and by 138 ps at 1,496 endpoints in -I8. Two rounds of
+       pipelining were made. The first pipelined the multipliers,
+       reciprocal and log2 of aw_out and the multipliers of aw_pv's merge.
+       The second gave the FP32 adder and multiplier split forms, used by
+       aw_qk's trees and scale multipliers and aw_pv's array, pipelined the
+       row maxima, exp2 product and multipliers of aw_smax, compared the
+       global pages of aw_mask's page generator in pairs and copied aw_qk's
+       K chunk register once per row. None of those paths fails now. Most
+       of the failing endpoints left are the BF16 products of aw_qk, from
+       the Q register file through the one-stage BF16 multiplier (worst
+       -103 ps in -B16, -111 ps in -I8), which needs a second stage. The
+       worst paths are the rank of aw_mask_bits' scan (-152 ps), the record
+       assembly of aw_csr's completion ring (-130 ps) and, in -I8, the
+       entry match of aw_ptw (-138 ps) and its page product (-101 ps).
+       Every module laid out by make pnr meets 2.5 ns at both corners
+       after place and route (section 3).
 
 2. Limits of the design
 =======================
