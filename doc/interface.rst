@@ -495,14 +495,14 @@ stays set.
 4.4 Writes while jobs run
 -------------------------
 
-A register write takes effect in the cycle in which its write response
-becomes valid.
+A register write takes effect one cycle before its write response becomes
+valid.
 
-KV_INFLIGHT can be changed at any time. The new limit applies to the KV
-bursts presented after the write response, and KV bursts already
-outstanding are never cancelled. When the limit is lowered below the number
-of KV bursts outstanding, those bursts complete normally and no new KV burst
-is issued until fewer than the new limit are outstanding.
+KV_INFLIGHT can be changed at any time. The new limit applies to every KV
+burst presented in or after the cycle of the write response, and KV bursts
+already outstanding are never cancelled. When the limit is lowered below
+the number of KV bursts outstanding, those bursts complete normally and no
+new KV burst is issued until fewer than the new limit are outstanding.
 
 Jobs in flight read KV_BASE_LO, KV_BASE_HI and KV_HEADS whenever they check
 a descriptor or translate a page, and CRING_BASE_LO, CRING_BASE_HI and

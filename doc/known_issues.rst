@@ -41,23 +41,6 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
-   * - kv_inflight_lower (both variants)
-     - make test
-     - When KV_INFLIGHT is lowered from 32 to 2, a KV burst that the block
-       presents in the cycle in which the write response becomes valid is
-       issued under the old limit. In round 0 of the -B16 simulator run
-       the response became valid in cycle 1215 with 15 KV bursts
-       outstanding, and a new KV burst (address 0x004000203C00) was
-       presented and accepted in that cycle. The specification puts the
-       new limit in force in the response cycle, so no new KV burst was
-       expected until fewer than 2 were outstanding. Rounds 0 and 2 of
-       each variant fail in this way, and the Verilator runs stop at round
-       0. In rounds 1 and 3 the next KV burst came 685 to 785 cycles later
-       with none outstanding, and the limit then held. Either the block
-       must apply a written limit to the burst that it presents in the
-       response cycle (for example by giving the response one cycle
-       later), or the specification must state that the limit applies
-       from the cycle after the response.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
@@ -73,10 +56,15 @@ targets that the design misses.
        multipliers now take the split forms of the library, and aw_smax,
        the exp2 product and the global minimum were pipelined or
        restructured. In unit synthesis of aw_qk no adder or scale
-       multiplier endpoint fails any more, but the BF16 products behind
-       the K chunk register, which drives all 16 rows, fail by up to
-       353 ps at 3,602 endpoints in -B16 and by up to 279 ps at 4,082
-       endpoints in -I8 (make synth-unit UNIT=aw_qk). Between runs, changes
+       multiplier endpoint fails any more. The K chunk register is now
+       copied once per row, and no failing path starts at it. The BF16
+       products still fail by up to 164 ps at 844 endpoints in -B16 and by
+       up to 267 ps at 1,207 endpoints in -I8 (worst slack from make
+       synth-unit UNIT=aw_qk, endpoint counts from its written netlist
+       timed again with the unit constraints and ideal clocks). Every one
+       of these paths starts at the Q chunk register, which drives 12
+       loads, and runs through the carry chain of the multiplier itself,
+       so the BF16 multiplier needs a second stage. Between runs, changes
        elsewhere in the design move these figures by tens of picoseconds
        and by hundreds of endpoints. Every
        module laid out by make pnr meets 2.5 ns at both corners after
