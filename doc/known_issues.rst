@@ -142,11 +142,6 @@ only in part.
        checkers are left out of them, so only the scoreboard and the check
        of the control outputs decide. The routed netlists of make pnr are
        proved equal to their RTL but not simulated.
-   * - Long runs
-     - make long was not run as one command. single_bit_full was run on
-       the current design in both variants. The two_level_full and
-       max_rise_1000 figures of the README date from before the latest
-       changes to the latency chain, and were not measured again.
    * - Formal proofs
      - The mask order proofs are bounded (depth 25, and depth 22 across
        three bitmap groups). The buffer ownership and mask credit proofs

@@ -718,7 +718,8 @@ random and registers start the top level from random values as well.
 
 The runs listed below take from minutes to hours and are left out of
 ``make test``. ``make long`` runs them in both variants in the simulator,
-under a build folder of their own and a timeout of four hours.
+and max_rise_1000 and single_bit_full also in Verilator, under a build
+folder of their own and a timeout of four hours.
 
 .. list-table::
    :header-rows: 1
