@@ -127,21 +127,30 @@ only in part.
    * - Check
      - Status
    * - make pnr
-     - Every unit has been placed and routed at least once, but not whole.
-       The logic of aw_qk outside its rows and Q registers, aw_pv_array at
-       its full 512 lanes, and aw_pv_merge with the rest of aw_pv have not
-       been laid out at any size, because the row count is a shared
-       localparam and no unit parameter reduces it. The layouts were made
-       from the RTL as it stood before the pipelining of aw_out and
-       aw_pv's merge, the mask start read, the skip path and third score
-       bank of the arrays, the subnormal scales and the shorter append
-       path, and have not been made again since. Only -B16 was laid out,
-       except aw_append, which was also laid out in -I8.
+     - Every unit has been laid out, aw_qk and aw_pv with 2 of their 16
+       rows (section Layout of the README). Every layout routes with no
+       DRC violation and meets setup and hold at both corners. Three runs
+       fail, because the equivalence checker ended without a verdict:
+       aw_smax, and aw_qk and aw_pv at two rows. In aw_qk the checker's
+       counterexamples, and in aw_smax its diagnosis, rest on the unknown
+       value that the RTL gives when a 2-bit score bank number reads one of
+       the three-entry page arrays (info_slot_q, info_count_q and others)
+       at index 3. The RTL must keep these reads in range, or the arrays
+       must have four entries. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
+       and its 2-row alpha vector with the full-size addresses, which can
+       pass their end in the same way, and aw_pv_merge alone at two rows,
+       synthesized and not laid out, gave no verdict within 600 s. aw_pv
+       was laid out before aw_pv_array took the split adder, aw_out before
+       a renaming of its field widths that changed no logic, and
+       aw_qk_qregs not since the row parameter was added. aw_pv_array at
+       its full 512 lanes (about 700,000 cells) was not laid out. Only
+       -B16 was laid out, except aw_append, which was also laid out in
+       -I8.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
        of the control outputs decide. The routed netlists of make pnr are
-       proved equal to their RTL but not simulated.
+       not simulated.
    * - Long runs
      - make long was not run as one command. single_bit_full was run on
        the current design in both variants. The two_level_full and
