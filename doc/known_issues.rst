@@ -140,12 +140,10 @@ only in part.
        and its 2-row alpha vector with the full-size addresses, which can
        pass their end in the same way, and aw_pv_merge alone at two rows,
        synthesized and not laid out, gave no verdict within 600 s. aw_pv
-       was laid out before aw_pv_array took the split adder, aw_out before
-       a renaming of its field widths that changed no logic, and
-       aw_qk_qregs not since the row parameter was added. aw_pv_array at
-       its full 512 lanes (about 700,000 cells) was not laid out. Only
-       -B16 was laid out, except aw_append, which was also laid out in
-       -I8.
+       was laid out before aw_pv_array took the split adder, and was not
+       laid out again. aw_pv_array at its full 512 lanes (about 700,000
+       cells) was not laid out. Only -B16 was laid out, except aw_append,
+       which was also laid out in -I8.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
