@@ -105,10 +105,10 @@ elab-%: FORCE
 	$(call elab_run,$(RTL_LISTS)/$*.f,$*,$(BUILD)/elab/$*.json)
 
 # ---- Known failing list ----
-# Shell functions shared by the test and coverage rules. known_reason prints
-# the reason listed for a run or a check and fails when none is listed. A
-# line may name the run (one_page.vl) or the test, which covers both
-# simulators. known_check reports every line that has no reason or names no
+# Shell functions shared by the test, coverage and gate-level rules.
+# known_reason prints the reason listed for a run or a check and fails when
+# none is listed. A line may name the run (one_page.vl) or the test, which
+# covers both simulators. known_check reports every line that has no reason or names no
 # test or check, and then fails.
 KNOWN_FUNCTIONS = \
   known_lines() { sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(KNOWN_FAIL); }; \
@@ -425,11 +425,11 @@ gls-%: FORCE
 	    ! grep -Eq '$(SIM_FAIL_PATTERN)' $$folder/log; then scoreboard=PASS; fi; \
 	if grep -q '^X CHECK PASSED' $$folder/log && ! grep -q '^X CHECK FAILED' $$folder/log; then xcheck=PASS; fi; \
 	{ echo "gls-$*.scoreboard $$scoreboard $${seconds}s"; echo "gls-$*.xcheck $$xcheck"; } > $$folder/result; \
-	known=$$(sed -e 's/#.*//' $(KNOWN_FAIL) | awk 'NF { print $$1 }'); \
+	$(KNOWN_FUNCTIONS); \
 	printf '%-6s gls-%s.scoreboard: %s on the netlist, exit code %s, %s s\n' $$scoreboard $* $(gls.$*) $$rc $$seconds; \
 	printf '%-6s gls-%s.xcheck: %s\n' $$xcheck $* "$$(grep -E '^X CHECK' $$folder/log || echo 'no verdict')"; \
 	for check in scoreboard xcheck; do \
-	  if grep -qxF "gls-$*.$$check" <<< "$$known"; then echo "       gls-$*.$$check is listed as known failing"; fi; \
+	  if known_reason gls-$*.$$check > /dev/null; then echo "       gls-$*.$$check is listed as known failing"; fi; \
 	done; \
 	echo "log    $$folder/log"; \
 	[ $$scoreboard = PASS ] && [ $$xcheck = PASS ]
