@@ -81,15 +81,15 @@ SYN_SUMMARY      := FLOW-040
 
 # ---- Unit synthesis ----
 # The same libraries and settings as synth_run, with the unit's parameter
-# set from the command line.
+# overrides set from the command line.
 SYN_UNIT_PATHS ?= 4
 SYN_PATH_LINE  := ^Path from
 
-# sources, include folder, top, variant, constraints, output folder
+# sources, include folder, top, NAME=VALUE overrides, constraints, output folder
 synth_unit_run = $(GATESYN) --run-record $(6)/run.json -e \
     'read_liberty $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)' \
     'set_dont_use {$(SYN_DONT_USE)}' \
-    'read_rtl -include $(2) -parameter VARIANT=$(4) $(strip $(1))' \
+    'read_rtl -include $(2) $(foreach override,$(4),-parameter $(override)) $(strip $(1))' \
     'set_reset_inputs rst_n' \
     'set_design_rules -same_polarity' \
     'set_thread_count $(SYN_THREADS)' \
