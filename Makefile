@@ -368,18 +368,22 @@ synth-%: FORCE
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(BUILD)/synth/$*/log
 
 # ---- Unit synthesis ----
-# One unit with its submodules and the library, the macros as black boxes
-UNIT       ?=
-VARIANT    ?= 0
-UNIT_SDC   := syn/aw_unit.sdc
-UNIT_OUT    = $(BUILD)/synth-unit/$(UNIT)_v$(VARIANT)
-UNIT_FILES  = $(wildcard rtl/lib/*.v rtl/units/$(UNIT).v rtl/units/$(UNIT)_*.v)
+# One unit or sub-block (aw_qk_row, for example) with the library and every
+# unit file, the macros as black boxes. VARIANT is passed only to a top
+# that declares it. UNIT_PARAMS replaces the overrides (ROWS=2 VARIANT=1).
+UNIT        ?=
+VARIANT     ?= 0
+UNIT_SDC    := syn/aw_unit.sdc
+UNIT_OUT     = $(BUILD)/synth-unit/$(UNIT)_v$(VARIANT)
+UNIT_FILES   = $(sort $(wildcard rtl/lib/*.v rtl/units/*.v))
+UNIT_PARAMS ?= $(if $(shell grep -lE 'parameter +VARIANT\b' rtl/units/$(UNIT).v 2>/dev/null),VARIANT=$(VARIANT))
 
 synth-unit: FORCE
 	@test -f rtl/units/$(UNIT).v || { echo "UNIT=$(UNIT) is no module in rtl/units"; exit 1; }
 	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(UNIT_OUT)
-	@$(call synth_unit_run,$(UNIT_FILES),rtl/include,$(UNIT),$(VARIANT),$(UNIT_SDC),$(UNIT_OUT)) \
+	@echo "synth  $(UNIT) $(or $(UNIT_PARAMS),with no parameter override)"
+	@$(call synth_unit_run,$(UNIT_FILES),rtl/include,$(UNIT),$(UNIT_PARAMS),$(UNIT_SDC),$(UNIT_OUT)) \
 	    > $(UNIT_OUT)/log 2>&1 || { tail -n 20 $(UNIT_OUT)/log; exit 1; }
 	@grep -E '$(SYN_SUMMARY)\]' $(UNIT_OUT)/log
 	@grep -E '$(SYN_PATH_LINE)' $(UNIT_OUT)/log
