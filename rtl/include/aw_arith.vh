@@ -22,6 +22,7 @@ localparam [7:0] AW_FP32_BIAS = 8'd127;
 
 // ---- Pipeline latencies in cycles -----------------------------------------
 localparam AW_LAT_BMUL = 1;
+localparam AW_LAT_BMUL_SPLIT = 2;
 localparam AW_LAT_FADD = 3;
 localparam AW_LAT_FADD_SPLIT = 4;
 localparam AW_LAT_FMUL = 3;

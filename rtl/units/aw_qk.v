@@ -123,7 +123,7 @@ module aw_qk (
   localparam ST_DATA = AW_KVBUF_RD_LAT;
   localparam ST_CONV = ST_DATA + 1;
   localparam ST_MUL = ST_CONV + 1;
-  localparam ST_TREE = ST_MUL + AW_LAT_BMUL;
+  localparam ST_TREE = ST_MUL + AW_LAT_BMUL_SPLIT;
   localparam ST_PAIR = ST_TREE + 5 * AW_LAT_FADD_SPLIT;
   localparam ST_HOLD = ST_PAIR + AW_LAT_FADD_SPLIT;
   localparam ST_SCALE = ST_HOLD + AW_LAT_FADD_SPLIT;

@@ -28,7 +28,9 @@ module aw_qk_row (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      aw_fp_bf16_mul u_mul (
+      aw_fp_bf16_mul #(
+          .SPLIT(1)
+      ) u_mul (
           .clk    (clk),
           .a      (q_chunk[lane*AW_BF_W+:AW_BF_W]),
           .b      (k_chunk[lane*AW_BF_W+:AW_BF_W]),
