@@ -118,6 +118,7 @@ module aw_qk (
   localparam [AW_CHUNK_W-1:0] PAIR_CHUNK = {{(AW_CHUNK_W - 1) {1'b0}}, 1'b1};
   localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
   localparam SCALE_LAT = I8 ? 2 * AW_LAT_FMUL_SPLIT : AW_LAT_FMUL_SPLIT;
+  localparam [AW_SCORE_BANK_W-1:0] LAST_BANK = AW_SCORE_BANKS - 1;
 
   // Stage of each step, counted from the K read
   localparam ST_DATA = AW_KVBUF_RD_LAT;
@@ -184,6 +185,16 @@ module aw_qk (
     end
   endfunction
 
+  // ---- Bank number as an array index ----
+  // Every read of a page array goes through this, so that bank number 3,
+  // which never occurs, reads the last bank instead of past the end.
+  function [AW_SCORE_BANK_W-1:0] bank_index;
+    input [AW_SCORE_BANK_W-1:0] bank;
+    begin
+      bank_index = (bank > LAST_BANK) ? LAST_BANK : bank;
+    end
+  endfunction
+
   // ==========================================================================
   // Front end
   // ==========================================================================
@@ -240,7 +251,7 @@ module aw_qk (
   // The next entry is taken in the last run cycle, so pages of one context
   // run back to back without a bubble.
   assign qk_slot_ready = alive_q & ((fe_state_q == FE_IDLE) | last_cycle) &
-      (bank_state_q[next_bank_q] == BANK_FREE);
+      (bank_state_q[bank_index(next_bank_q)] == BANK_FREE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,7 +424,7 @@ module aw_qk (
   wire [AW_SCORE_BANK_W-1:0] release_bank = tag_q[ST_DATA][TAG_BANK+:AW_SCORE_BANK_W];
 
   assign qk_k_release      = tag_q[ST_DATA][TAG_LAST_READ];
-  assign qk_k_release_slot = info_slot_q[release_bank];
+  assign qk_k_release_slot = info_slot_q[bank_index(release_bank)];
 
   // ==========================================================================
   // K beat to BF16 chunk
@@ -469,7 +480,7 @@ module aw_qk (
   // fan-out to the 16 scale multipliers sit in a cycle of their own. A
   // bank's constant is stable from its pop until the bank is free again.
   always @(posedge clk) begin
-    row_c_q <= info_c_q[tag_q[ST_SCALE-1][TAG_BANK+:AW_SCORE_BANK_W]];
+    row_c_q <= info_c_q[bank_index(tag_q[ST_SCALE-1][TAG_BANK+:AW_SCORE_BANK_W])];
   end
 
   genvar row;
@@ -506,7 +517,7 @@ module aw_qk (
   wire mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:AW_CHUNK_W] == LAST_CHUNK);
   wire [AW_TOKEN_W-1:0] mask_token = mask_tag[TAG_TOKEN+:AW_TOKEN_W];
   wire [AW_SCORE_BANK_W-1:0] mask_bank = mask_tag[TAG_BANK+:AW_SCORE_BANK_W];
-  wire masked = {1'b0, mask_token} >= info_count_q[mask_bank];
+  wire masked = {1'b0, mask_token} >= info_count_q[bank_index(mask_bank)];
 
   reg score_valid_q;
   reg [AW_SCORE_BANK_W-1:0] score_bank_q;
@@ -536,7 +547,7 @@ module aw_qk (
 
   // ---- Page row maxima ----
   reg [SCORES_W-1:0] max_q[0:AW_SCORE_BANKS-1];
-  wire [SCORES_W-1:0] max_old = max_q[score_bank_q];
+  wire [SCORES_W-1:0] max_old = max_q[bank_index(score_bank_q)];
   wire [SCORES_W-1:0] max_new;
 
   generate
@@ -594,15 +605,15 @@ module aw_qk (
     end
   end
 
-  assign qk_page_valid  = page_done_q[hand_bank_q];
+  assign qk_page_valid  = page_done_q[bank_index(hand_bank_q)];
   assign qk_page_bank   = hand_bank_q;
-  assign qk_page_skip   = info_skip_q[hand_bank_q];
-  assign qk_page_slot   = info_slot_q[hand_bank_q];
-  assign qk_page_ctx    = info_ctx_q[hand_bank_q];
-  assign qk_page_first  = info_first_q[hand_bank_q];
-  assign qk_page_last   = info_last_q[hand_bank_q];
-  assign qk_page_count  = info_count_q[hand_bank_q];
-  assign qk_page_vscale = info_vscale_q[hand_bank_q];
-  assign qk_page_max    = max_q[hand_bank_q];
+  assign qk_page_skip   = info_skip_q[bank_index(hand_bank_q)];
+  assign qk_page_slot   = info_slot_q[bank_index(hand_bank_q)];
+  assign qk_page_ctx    = info_ctx_q[bank_index(hand_bank_q)];
+  assign qk_page_first  = info_first_q[bank_index(hand_bank_q)];
+  assign qk_page_last   = info_last_q[bank_index(hand_bank_q)];
+  assign qk_page_count  = info_count_q[bank_index(hand_bank_q)];
+  assign qk_page_vscale = info_vscale_q[bank_index(hand_bank_q)];
+  assign qk_page_max    = max_q[bank_index(hand_bank_q)];
 
 endmodule
