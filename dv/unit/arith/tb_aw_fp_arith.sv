@@ -23,7 +23,7 @@ module tb_aw_fp_arith;
   logic [AW_BF16_W-1:0] bmul_a, bmul_b;
   logic [AW_FP32_W-1:0] add_a, add_b, mul_a, mul_b, round_value, max_a, max_b, log_x, recip_x;
   wire [AW_FP32_W-1:0] bmul_product, add_sum, mul_product, max_result, log_result, recip_result;
-  wire [AW_FP32_W-1:0] add_split_sum, mul_split_product, recip_split_result;
+  wire [AW_FP32_W-1:0] bmul_split_product, add_split_sum, mul_split_product, recip_split_result;
   wire [AW_BF16_W-1:0] round_result;
 
   aw_fp_bf16_mul u_bmul (
@@ -31,6 +31,15 @@ module tb_aw_fp_arith;
       .a      (bmul_a),
       .b      (bmul_b),
       .product(bmul_product)
+  );
+
+  aw_fp_bf16_mul #(
+      .SPLIT(1)
+  ) u_bmul_split (
+      .clk    (clk),
+      .a      (bmul_a),
+      .b      (bmul_b),
+      .product(bmul_split_product)
   );
 
   aw_fp_add u_add (
@@ -402,6 +411,11 @@ module tb_aw_fp_arith;
           check_exact("bf16_mul", bmul_product, aw_ref_bf16_mul(
                       {16'd0, bmul_a_vec[k]}, {16'd0, bmul_b_vec[k]}), {16'd0, bmul_a_vec[k]}, {
                       16'd0, bmul_b_vec[k]});
+        k = edge_count - AW_LAT_BMUL_SPLIT;
+        if (k >= 0 && k < VectorCount)
+          check_exact("bf16_mul_split", bmul_split_product, aw_ref_bf16_mul(
+                      {16'd0, bmul_a_vec[k]}, {16'd0, bmul_b_vec[k]}), {16'd0, bmul_a_vec[k]}, {
+                      16'd0, bmul_b_vec[k]});
         k = edge_count - AW_LAT_FADD;
         if (k >= 0 && k < VectorCount)
           check_exact("add", add_sum, aw_ref_add(add_a_vec[k], add_b_vec[k]), add_a_vec[k],
@@ -454,8 +468,8 @@ module tb_aw_fp_arith;
         ),
         worst_input[unit]
     );
-    if (checked.num() != 10) begin
-      $display("only %0d of 10 units checked", checked.num());
+    if (checked.num() != 11) begin
+      $display("only %0d of 11 units checked", checked.num());
       total_failed++;
     end
 
