@@ -54,9 +54,16 @@ targets that the design misses.
        row maxima, exp2 product and multipliers of aw_smax, compared the
        global pages of aw_mask's page generator in pairs and copied aw_qk's
        K chunk register once per row. None of those paths fails now. Most
-       of the failing endpoints left are the BF16 products of aw_qk, from
-       the Q register file through the one-stage BF16 multiplier (worst
-       -103 ps in -B16, -111 ps in -I8), which needs a second stage. The
+       of the failing endpoints left in those figures were the BF16
+       products of aw_qk, from the Q register file through the one-stage
+       BF16 multiplier (worst -103 ps in -B16, -111 ps in -I8). aw_qk now
+       uses the split BF16 multiplier, which registers the mantissa
+       product ahead of the normalization. make synth has not been run
+       again since, so the figures above predate it. In the netlist that
+       make synth-unit writes for aw_qk_row, timed with its ports at the
+       unit budget of 750 ps, the worst path from the Q chunk port into
+       the first multiplier stage has +152 ps and the worst path out of
+       the products +1,330 ps. The
        worst paths are the rank of aw_mask_bits' scan (-152 ps), the record
        assembly of aw_csr's completion ring (-130 ps) and, in -I8, the
        entry match of aw_ptw (-138 ps) and its page product (-101 ps).
@@ -90,12 +97,14 @@ The points below are known weaknesses that no failing test shows.
        takes its next page only after aw_pv has accepted the dropped
        page's header.
    * - Score bank arrays
-     - The three-entry score bank arrays of aw_qk and aw_smax are indexed
-       by two-bit bank numbers, and elaboration warns that a read can pass
-       the end of an array. The bound checkers of both units assert that
-       every bank register, tag bank and port bank number is below 3 while
-       it is used. The bank of aw_qk's scale stage has no name of its own
-       and is checked through cur_bank_q, of which it is a delayed copy.
+     - The three-entry score bank arrays of aw_smax are indexed by two-bit
+       bank numbers, and elaboration warns that a read can pass the end of
+       an array. aw_qk folds bank number 3 onto bank 2 at every read of its
+       arrays, so its reads are defined for every bank number. The bound
+       checkers of both units assert that every bank register, tag bank
+       and port bank number is below 3 while it is used. The bank of
+       aw_qk's scale stage has no name of its own and is checked through
+       cur_bank_q, of which it is a delayed copy.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
@@ -126,10 +135,12 @@ only in part.
        fail, because the equivalence checker ended without a verdict:
        aw_smax, and aw_qk and aw_pv at two rows. In aw_qk the checker's
        counterexamples, and in aw_smax its diagnosis, rest on the unknown
-       value that the RTL gives when a 2-bit score bank number reads one of
+       value that the RTL gave when a 2-bit score bank number read one of
        the three-entry page arrays (info_slot_q, info_count_q and others)
-       at index 3. The RTL must keep these reads in range, or the arrays
-       must have four entries. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
+       at index 3. aw_qk now keeps these reads in range, and it has the
+       split BF16 multiplier, but neither aw_qk nor aw_qk_row has been laid
+       out again, so the figures of both in the README are those of the
+       earlier RTL. aw_smax still reads past the end of its arrays. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
        and its 2-row alpha vector with the full-size addresses, which can
        pass their end in the same way, and aw_pv_merge alone at two rows,
        synthesized and not laid out, gave no verdict within 600 s. aw_pv

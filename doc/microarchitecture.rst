@@ -474,10 +474,10 @@ signal that marks the step. Runs differ by a cycle or two with the phase of
 the doorbell. The chain was measured before the arithmetic of aw_out was
 pipelined further and its result bursts were overlapped, which together
 take about 20 cycles off the end of every job, before aw_qk took the split
-adders and multipliers, which add 9 cycles, and before aw_smax was pipelined
-further, which adds one cycle to the page header and up to 24 cycles to a
-16-page -I8 job. The current totals are given in the README, section
-Measured results.
+adders and multipliers and the split BF16 multipliers, which add 10 cycles,
+and before aw_smax was pipelined further, which adds one cycle to the page
+header and up to 24 cycles to a 16-page -I8 job. The current totals are
+given in the README, section Measured results.
 
 .. list-table::
    :header-rows: 1
@@ -548,7 +548,7 @@ query page is 512 or above reads ``qp / 512`` more mask lines, up to 31
 beats. From the first KV burst the pages stream at one beat per cycle, 512
 cycles a page.
 
-After the last KV beat aw_qk needs 41 cycles to drain its adder trees, aw_smax
+After the last KV beat aw_qk needs 42 cycles to drain its adder trees, aw_smax
 18 cycles for the page header and 260 for the weights, and aw_pv releases the
 V half 6 cycles after the last weight. The final stream then starts 17 cycles
 later on a job's first page, and 89 cycles later on any later page, because

@@ -72,22 +72,28 @@ The stages of a K read are listed below, counted from the read enable.
    * - 3
      - Chunk select (-I8 INT8 to BF16 conversion) into the K chunk copy of
        each row, Q chunk selected into a register
-   * - 4
-     - 16 x 32 BF16 products
-   * - 5 to 25
+   * - 4 to 6
+     - 16 x 32 BF16 products, mantissa product then normalization
+   * - 6 to 26
      - Five adder levels of the 32-input tree
-   * - 25 to 33
+   * - 26 to 34
      - Chunk pair sums, then the token sum
-   * - 32
+   * - 33
      - Page constant of the token's bank selected into a register
-   * - 33 to 38
+   * - 34 to 39
      - Multiply by the page constant
-   * - 38
-     - Tail mask
    * - 39
-     - Score write and row maximum update
+     - Tail mask
    * - 40
+     - Score write and row maximum update
+   * - 41
      - Page offered after token 63
+
+The BF16 multipliers are the split form of the library's BF16 multiplier
+(2 cycles instead of 1). It registers the 16-bit mantissa product, the
+exponent sum and the special cases, and normalizes in the second cycle, so
+the Q and K chunk registers drive only the multiplier array. The plain form,
+used by aw_pv, gives the same bits a cycle earlier.
 
 The tree, pair and token adders are the split form of the library's FP32
 adder (4 cycles instead of 3). It registers the magnitude compare ahead of
@@ -104,7 +110,10 @@ registers and the fan-out would return.
 Score banks
 -----------
 
-The three score banks are used in turn. Each bank is owned by aw_qk until the
+The three score banks are used in turn. Bank numbers are two bits wide, and
+every read of a per-bank array (page fields, bank states, row maxima) folds
+bank number 3 onto bank 2, so that no read passes the end of an array. Bank
+3 never occurs, as the bound checker asserts. Each bank is owned by aw_qk until the
 page is handed over and by aw_smax until ``smax_bank_free`` returns it, as
 listed below.
 
@@ -126,7 +135,7 @@ listed below.
      - ``smax_bank_free`` for this bank
 
 aw_smax holds a bank for 257 cycles after the hand-over, which itself comes
-40 cycles after the last K read. With three banks the bank of the next page
+41 cycles after the last K read. With three banks the bank of the next page
 is free by then, so resident pages of one job start every 256 cycles
 (qk_random with banks held 257 cycles, and page_period_i8 at the top level).
 A change of context adds the 64-cycle Q reload.
@@ -155,6 +164,9 @@ aw_qk uses no RAM. Its flops are listed below.
    * - K chunk copies
      - 16 x 512
      - one BF16 chunk per row
+   * - Split BF16 multipliers
+     - 16 x 32 x 30
+     - sign, mantissa product, exponent sum and special cases per lane
    * - Pipeline
      - about 1,400
      - K beat, scores, tags
