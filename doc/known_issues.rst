@@ -131,16 +131,14 @@ only in part.
    * - make pnr
      - Every unit has been laid out, aw_qk and aw_pv with 2 of their 16
        rows (section Layout of the README). Every layout routes with no
-       DRC violation and meets setup and hold at both corners. Three runs
+       DRC violation and meets setup and hold at both corners. Two runs
        fail, because the equivalence checker ended without a verdict:
-       aw_smax, and aw_qk and aw_pv at two rows. In aw_qk the checker's
-       counterexamples, and in aw_smax its diagnosis, rest on the unknown
-       value that the RTL gave when a 2-bit score bank number read one of
-       the three-entry page arrays (info_slot_q, info_count_q and others)
-       at index 3. aw_qk now keeps these reads in range, and it has the
-       split BF16 multiplier, but neither aw_qk nor aw_qk_row has been laid
-       out again, so the figures of both in the README are those of the
-       earlier RTL. aw_smax still reads past the end of its arrays. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
+       aw_smax, and aw_pv at two rows. In aw_smax its diagnosis rests on
+       the unknown value that the RTL gives when a 2-bit score bank number
+       reads one of the three-entry arrays at index 3. aw_qk had the same
+       fault and now keeps these reads in range, and its layout at two rows
+       was then proved equal to its RTL. aw_qk_row was not laid out again
+       after aw_qk took the split BF16 multiplier. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
        and its 2-row alpha vector with the full-size addresses, which can
        pass their end in the same way, and aw_pv_merge alone at two rows,
        synthesized and not laid out, gave no verdict within 600 s. aw_pv
