@@ -92,6 +92,7 @@ module aw_smax #(
   localparam LANE_W = 2;
   localparam PHASES = AW_ROWS / LANES;
   localparam PHASE_W = AW_ROW_W - LANE_W;
+  localparam BANK_CODES = 1 << AW_SCORE_BANK_W;
   localparam OUT_DEPTH = 8;
   localparam OUT_COUNT_W = 4;
   localparam OUT_W = AW_ROW_BF_W + AW_TOKEN_W;
@@ -135,7 +136,8 @@ module aw_smax #(
   wire                       read_now;
   wire [          TAG_W-1:0] tag_s0;
   reg  [          TAG_W-1:0] tag_q      [         1:ST_LNEW];
-  wire [      AW_DATA_W-1:0] bank_rdata [0:AW_SCORE_BANKS-1];
+  wire [      AW_DATA_W-1:0] ram_rdata  [0:AW_SCORE_BANKS-1];
+  wire [      AW_DATA_W-1:0] bank_rdata [    0:BANK_CODES-1];
 
   genvar bank;
   generate
@@ -152,7 +154,7 @@ module aw_smax #(
           .we   (write),
           .addr (write ? qk_sc_wr_addr : token_q),
           .wdata(qk_sc_wr_data),
-          .rdata(bank_rdata[bank])
+          .rdata(ram_rdata[bank])
       );
     end
   endgenerate
@@ -182,6 +184,40 @@ module aw_smax #(
   reg [AW_ROW_FP_W-1:0] info_alpha_q[0:AW_SCORE_BANKS-1];
   reg [AW_ROWS-1:0] info_same_q[0:AW_SCORE_BANKS-1];
   reg info_skip_q[0:AW_SCORE_BANKS-1];
+
+  // Read views over every bank number
+  wire [AW_SLOT_W-1:0] info_slot[0:BANK_CODES-1];
+  wire [AW_CTX_W-1:0] info_ctx[0:BANK_CODES-1];
+  wire info_first[0:BANK_CODES-1];
+  wire info_last[0:BANK_CODES-1];
+  wire [AW_COUNT_W-1:0] info_count[0:BANK_CODES-1];
+  wire [AW_FP_W-1:0] info_vscale[0:BANK_CODES-1];
+  wire [AW_ROW_FP_W-1:0] info_m[0:BANK_CODES-1];
+  wire [AW_ROW_FP_W-1:0] info_alpha[0:BANK_CODES-1];
+  wire [AW_ROWS-1:0] info_same[0:BANK_CODES-1];
+  wire info_skip[0:BANK_CODES-1];
+
+  // Bank numbers past the last bank read the last bank, because a read past
+  // the end of an array is unknown to the equivalence checker and left open
+  // to synthesis. No bank number goes there in use.
+  genvar code;
+  generate
+    for (code = 0; code < BANK_CODES; code = code + 1) begin : g_bank_view
+      localparam SOURCE = (code < AW_SCORE_BANKS) ? code : AW_SCORE_BANKS - 1;
+
+      assign bank_rdata[code]  = ram_rdata[SOURCE];
+      assign info_slot[code]   = info_slot_q[SOURCE];
+      assign info_ctx[code]    = info_ctx_q[SOURCE];
+      assign info_first[code]  = info_first_q[SOURCE];
+      assign info_last[code]   = info_last_q[SOURCE];
+      assign info_count[code]  = info_count_q[SOURCE];
+      assign info_vscale[code] = info_vscale_q[SOURCE];
+      assign info_m[code]      = info_m_q[SOURCE];
+      assign info_alpha[code]  = info_alpha_q[SOURCE];
+      assign info_same[code]   = info_same_q[SOURCE];
+      assign info_skip[code]   = info_skip_q[SOURCE];
+    end
+  endgenerate
 
   // Per context
   reg [AW_ROW_FP_W-1:0] m_state_q[0:AW_CTX_NUM-1];
@@ -275,6 +311,8 @@ module aw_smax #(
     if (I8) begin : g_recip
       wire [AW_FP_W-1:0] recip;
       reg  [AW_FP_W-1:0] info_recip_q[0:AW_SCORE_BANKS-1];
+      wire [AW_FP_W-1:0] info_recip  [    0:BANK_CODES-1];
+      genvar recip_code;
 
       aw_fp_recip #(
           .SPLIT(1)
@@ -290,7 +328,13 @@ module aw_smax #(
         end
       end
 
-      assign lane_recip = info_recip_q[recip_bank];
+      for (recip_code = 0; recip_code < BANK_CODES; recip_code = recip_code + 1) begin : g_view
+        localparam SOURCE = (recip_code < AW_SCORE_BANKS) ? recip_code : AW_SCORE_BANKS - 1;
+
+        assign info_recip[recip_code] = info_recip_q[SOURCE];
+      end
+
+      assign lane_recip = info_recip[recip_bank];
     end else begin : g_no_recip
       assign lane_recip = AW_FP_ONE;
       wire unused_vscale = ^{vscale_q, recip_wait_q[RECIP_WAIT], recip_bank};
@@ -404,7 +448,7 @@ module aw_smax #(
   wire [TAG_W-1:0] lnew_tag = tag_q[ST_LNEW];
 
   wire [AW_ROW_FP_W-1:0] diff_source = select_tag[TAG_HEADER] ? m_old_q : word_q;
-  wire [AW_ROW_FP_W-1:0] diff_m = info_m_q[select_tag[TAG_BANK+:AW_SCORE_BANK_W]];
+  wire [AW_ROW_FP_W-1:0] diff_m = info_m[select_tag[TAG_BANK+:AW_SCORE_BANK_W]];
   wire [PHASE_W-1:0] diff_phase = select_tag[TAG_PHASE+:PHASE_W];
 
   wire [AW_SCORE_BANK_W-1:0] power_bank = power_tag[TAG_BANK+:AW_SCORE_BANK_W];
@@ -419,9 +463,9 @@ module aw_smax #(
   // multiplier and adder latencies, so that both reach the merge together.
   wire [AW_SCORE_BANK_W-1:0] early_rescale_bank = tag_q[ST_RESCALE-1][TAG_BANK+:AW_SCORE_BANK_W];
   wire [PHASE_W-1:0] early_rescale_phase = tag_q[ST_RESCALE-1][TAG_PHASE+:PHASE_W];
-  wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha_q[early_rescale_bank];
-  wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx_q[early_rescale_bank]];
-  wire early_rescale_first = info_first_q[early_rescale_bank];
+  wire [AW_ROW_FP_W-1:0] early_alpha = info_alpha[early_rescale_bank];
+  wire [AW_ROW_FP_W-1:0] early_l_old = l_state_q[info_ctx[early_rescale_bank]];
+  wire early_rescale_first = info_first[early_rescale_bank];
   wire [AW_SCORE_BANK_W-1:0] early_term_bank = tag_q[ST_TERM-1][TAG_BANK+:AW_SCORE_BANK_W];
   wire [AW_TOKEN_W-1:0] early_term_token = tag_q[ST_TERM-1][TAG_TOKEN+:AW_TOKEN_W];
   wire [PHASE_W-1:0] early_term_phase = tag_q[ST_TERM-1][TAG_PHASE+:PHASE_W];
@@ -444,9 +488,9 @@ module aw_smax #(
           early_rescale_first ? {AW_FP_W{1'b0}} :
           early_l_old[(early_rescale_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
     end
-    term_direct_q <= ~|info_vscale_q[early_term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
-    lane_vscale_q <= info_vscale_q[early_power_bank];
-    power_mask_q  <= {1'b0, early_power_token} >= info_count_q[early_power_bank];
+    term_direct_q <= ~|info_vscale[early_term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
+    lane_vscale_q <= info_vscale[early_power_bank];
+    power_mask_q  <= {1'b0, early_power_token} >= info_count[early_power_bank];
   end
 
   wire [LANES*AW_FP_W-1:0] lane_power;
@@ -501,7 +545,7 @@ module aw_smax #(
     if (power_tag[TAG_VALID] & power_tag[TAG_HEADER]) begin
       for (index = 0; index < LANES; index = index + 1) begin
         info_alpha_q[power_bank][(power_phase*LANES+index)*AW_FP_W+:AW_FP_W] <=
-            info_same_q[power_bank][power_phase*LANES+index] ? AW_FP_ONE :
+            info_same[power_bank][power_phase*LANES+index] ? AW_FP_ONE :
             lane_power[index*AW_FP_W+:AW_FP_W];
       end
     end
@@ -510,7 +554,7 @@ module aw_smax #(
   // ---- Row sums ----
   wire lnew_write = lnew_tag[TAG_VALID] & ~lnew_tag[TAG_HEADER] &
       (lnew_tag[TAG_TOKEN+:AW_TOKEN_W] == LAST_TOKEN);
-  wire [AW_CTX_W-1:0] lnew_ctx = info_ctx_q[lnew_tag[TAG_BANK+:AW_SCORE_BANK_W]];
+  wire [AW_CTX_W-1:0] lnew_ctx = info_ctx[lnew_tag[TAG_BANK+:AW_SCORE_BANK_W]];
   wire [PHASE_W-1:0] lnew_phase = lnew_tag[TAG_PHASE+:PHASE_W];
 
   always @(posedge clk) begin
@@ -601,7 +645,7 @@ module aw_smax #(
       if (pg_take) begin
         hdr_busy_q <= 1'b0;
         hdr_done_q <= 1'b0;
-        stream_q   <= ~info_skip_q[hdr_bank_q];
+        stream_q   <= ~info_skip[hdr_bank_q];
       end
       if (lnew_write & (lnew_phase == LAST_PHASE)) begin
         l_ready_q <= 1'b1;
@@ -614,14 +658,14 @@ module aw_smax #(
   end
 
   assign smax_pg_valid = hdr_done_q & ~stream_q;
-  assign smax_pg_skip  = info_skip_q[hdr_bank_q];
-  assign smax_pg_slot  = info_slot_q[hdr_bank_q];
-  assign smax_pg_ctx   = info_ctx_q[hdr_bank_q];
-  assign smax_pg_first = info_first_q[hdr_bank_q];
-  assign smax_pg_last  = info_last_q[hdr_bank_q];
-  assign smax_pg_count = info_count_q[hdr_bank_q];
-  assign smax_pg_alpha = info_alpha_q[hdr_bank_q];
-  assign smax_pg_m     = info_m_q[hdr_bank_q];
+  assign smax_pg_skip  = info_skip[hdr_bank_q];
+  assign smax_pg_slot  = info_slot[hdr_bank_q];
+  assign smax_pg_ctx   = info_ctx[hdr_bank_q];
+  assign smax_pg_first = info_first[hdr_bank_q];
+  assign smax_pg_last  = info_last[hdr_bank_q];
+  assign smax_pg_count = info_count[hdr_bank_q];
+  assign smax_pg_alpha = info_alpha[hdr_bank_q];
+  assign smax_pg_m     = info_m[hdr_bank_q];
 
   // The sums change while earlier tokens wait, so they are shown only with
   // token 63 to keep the payload stable.
