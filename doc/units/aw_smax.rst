@@ -137,6 +137,11 @@ Each bank is written only by aw_qk while aw_qk owns it and read only by
 aw_smax while aw_smax holds it, so the single port never sees both in one
 cycle.
 
+The bank numbers are two bits wide. Every read of the three score banks and
+of the page fields goes through a four-entry view in which bank number 3
+reads bank 2, so that no read passes the end of an array. Bank number 3 is
+never used, and the bound checker asserts so.
+
 Assertions
 ----------
 
