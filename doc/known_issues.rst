@@ -90,9 +90,12 @@ The points below are known weaknesses that no failing test shows.
        takes its next page only after aw_pv has accepted the dropped
        page's header.
    * - Score bank arrays
-     - The three-entry score bank arrays of aw_qk and aw_smax are indexed
-       by two-bit bank numbers, and elaboration warns that a read can pass
-       the end of an array. The bound checkers of both units assert that
+     - The three-entry score bank arrays of aw_qk are indexed by two-bit
+       bank numbers, and make elab warns that a read can pass the end of
+       an array (bank_state_q, page_done_q, max_q and the info_* page
+       fields). aw_smax reads its banks and page fields through four-entry
+       views in which bank number 3 reads bank 2, and make elab gives no
+       such warning for it. The bound checkers of both units assert that
        every bank register, tag bank and port bank number is below 3 while
        it is used. The bank of aw_qk's scale stage has no name of its own
        and is checked through cur_bank_q, of which it is a delayed copy.
@@ -128,8 +131,13 @@ only in part.
        counterexamples, and in aw_smax its diagnosis, rest on the unknown
        value that the RTL gives when a 2-bit score bank number reads one of
        the three-entry page arrays (info_slot_q, info_count_q and others)
-       at index 3. The RTL must keep these reads in range, or the arrays
-       must have four entries. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
+       at index 3. The RTL of aw_qk must keep these reads in range, or the
+       arrays must have four entries. aw_smax now reads them through
+       four-entry views (section 2), and synthesis of make pnr
+       UNIT=aw_smax gives 79,539 cells and 19,155 registers. Its layout
+       and proof on that RTL have not been completed, so the aw_smax row
+       of the README gives the layout of the earlier RTL, and the proof of
+       aw_smax is still open. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
        and its 2-row alpha vector with the full-size addresses, which can
        pass their end in the same way, and aw_pv_merge alone at two rows,
        synthesized and not laid out, gave no verdict within 600 s. aw_pv
