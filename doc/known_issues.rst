@@ -97,14 +97,15 @@ The points below are known weaknesses that no failing test shows.
        takes its next page only after aw_pv has accepted the dropped
        page's header.
    * - Score bank arrays
-     - The three-entry score bank arrays of aw_smax are indexed by two-bit
-       bank numbers, and elaboration warns that a read can pass the end of
-       an array. aw_qk folds bank number 3 onto bank 2 at every read of its
-       arrays, so its reads are defined for every bank number. The bound
-       checkers of both units assert that every bank register, tag bank
-       and port bank number is below 3 while it is used. The bank of
-       aw_qk's scale stage has no name of its own and is checked through
-       cur_bank_q, of which it is a delayed copy.
+     - The three-entry score bank arrays of aw_qk and aw_smax are indexed
+       by two-bit bank numbers. aw_qk folds bank number 3 onto bank 2 at
+       every read of its arrays, and aw_smax reads its banks and page
+       fields through four-entry views in which bank number 3 reads bank 2,
+       so every read is defined for every bank number. The bound checkers
+       of both units assert that every bank register, tag bank and port
+       bank number is below 3 while it is used. The bank of aw_qk's scale
+       stage has no name of its own and is checked through cur_bank_q, of
+       which it is a delayed copy.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
