@@ -25,6 +25,16 @@ module aw_pv_array (
   input wire clear;
   output wire [ACCUM_W-1:0] accum;
 
+  // ---- Ring latency check ----
+  // The accumulation ring below works only while the split adder takes
+  // exactly one cycle per chunk, so any other latency instantiates a module
+  // that does not exist and elaboration stops.
+  generate
+    if (AW_LAT_FADD_SPLIT != AW_CHUNKS) begin : g_bad_ring
+      aw_pv_array_adder_latency_not_chunk_count u_bad_ring ();
+    end
+  endgenerate
+
   // ---- Clear aligned with the products ----
   reg clear_q;
 

@@ -39,11 +39,13 @@ module aw_pv_merge (
   parameter ROWS = AW_ROWS;
 
   localparam LANES = 32;
-  localparam WORDS = ROWS * AW_CHUNKS;
-  localparam WORD_W = 6;
-  localparam [WORD_W:0] WORD_END = WORDS;
-  localparam [WORD_W-1:0] WORD_LAST = WORDS - 1;
   localparam CHUNK_W = 2;
+  localparam WORDS = ROWS * AW_CHUNKS;
+  localparam ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam WORD_W = ROW_SEL_W + CHUNK_W;
+  localparam ACC_WORD_W = AW_ACC_ADDR_W - AW_CTX_W;
+  localparam [WORD_W:0] WORD_END = WORDS[WORD_W:0];
+  localparam [WORD_W-1:0] WORD_LAST = WORDS[WORD_W-1:0] - 1'b1;
   localparam STATE_W = 2;
   localparam ROW_INFO_W = ROWS * AW_FP_W;
   localparam CAPTURE_W = ROWS * LANES * AW_FP_W;
@@ -115,6 +117,7 @@ module aw_pv_merge (
   reg     [WORDS*AW_ACC_W-1:0] snap_q;
   reg     [      AW_ACC_W-1:0] word_q;
   wire    [        WORD_W-1:0] snap_rd_addr;
+  wire    [        WORD_W-1:0] snap_rd_word;
   wire                         word_load;
   wire                         writeback;
   wire    [        WORD_W-1:0] writeback_word;
@@ -125,7 +128,7 @@ module aw_pv_merge (
   always @(posedge clk) begin
     if (capture_valid) begin
       for (row = 0; row < ROWS; row = row + 1) begin
-        snap_q[{row[AW_ROW_W-1:0], capture_chunk}*AW_ACC_W+:AW_ACC_W] <=
+        snap_q[{row[ROW_SEL_W-1:0], capture_chunk}*AW_ACC_W+:AW_ACC_W] <=
             capture_data[row*AW_ACC_W+:AW_ACC_W];
       end
     end
@@ -136,7 +139,7 @@ module aw_pv_merge (
 
   always @(posedge clk) begin
     if (word_load) begin
-      word_q <= snap_q[snap_rd_addr*AW_ACC_W+:AW_ACC_W];
+      word_q <= snap_q[snap_rd_word*AW_ACC_W+:AW_ACC_W];
     end
   end
 
@@ -171,8 +174,10 @@ module aw_pv_merge (
   reg [ AW_FP_W-1:0] alpha_s2_q;
   reg [AW_ACC_W-1:0] old_s2_q;
 
+  wire [ROW_SEL_W-1:0] alpha_row;
+
   always @(posedge clk) begin
-    alpha_s1_q <= info_alpha_q[read_count_q[WORD_W-1:CHUNK_W]*AW_FP_W+:AW_FP_W];
+    alpha_s1_q <= info_alpha_q[alpha_row*AW_FP_W+:AW_FP_W];
     alpha_s2_q <= alpha_s1_q;
     old_s2_q   <= sched_acc_rdata;
   end
@@ -219,6 +224,23 @@ module aw_pv_merge (
 
   assign snap_rd_addr = (state_q == ST_MERGE) ? tag_word_q[SUM_STAGE] : drain_count_q[WORD_W-1:0];
   assign word_load = (state_q == ST_MERGE) || drain_load;
+
+  // ---- Reads kept in range ----
+  // Where ROWS is not a power of two the word and row addresses can pass
+  // the last entry, so they are held at it and no read returns an unknown.
+  generate
+    if (WORDS == (1 << WORD_W)) begin : g_exact_reads
+      assign snap_rd_word = snap_rd_addr;
+      assign alpha_row    = read_count_q[WORD_W-1:CHUNK_W];
+    end else begin : g_held_reads
+      localparam [ROW_SEL_W-1:0] ROW_LAST = ROWS[ROW_SEL_W-1:0] - 1'b1;
+
+      wire [ROW_SEL_W-1:0] read_row = read_count_q[WORD_W-1:CHUNK_W];
+
+      assign snap_rd_word = (snap_rd_addr > WORD_LAST) ? WORD_LAST : snap_rd_addr;
+      assign alpha_row    = (read_row > ROW_LAST) ? ROW_LAST : read_row;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (drain_load) begin
@@ -279,14 +301,25 @@ module aw_pv_merge (
   // ==========================================================================
   assign merge_free = (state_q == ST_FREE);
 
+  // ---- Word and row numbers at the full address width ----
+  reg [ACC_WORD_W-1:0] acc_word;
+  reg [  AW_ROW_W-1:0] out_row;
+
+  always @(*) begin
+    acc_word = {ACC_WORD_W{1'b0}};
+    acc_word[WORD_W-1:0] = (state_q == ST_DRAIN) ? out_word_q : read_count_q[WORD_W-1:0];
+    out_row = {AW_ROW_W{1'b0}};
+    out_row[ROW_SEL_W-1:0] = out_word_q[WORD_W-1:CHUNK_W];
+  end
+
   assign pv_acc_en = read_issue || (out_valid_q && !info_last_q);
   assign pv_acc_we = (state_q == ST_DRAIN);
-  assign pv_acc_addr = {info_ctx_q, (state_q == ST_DRAIN) ? out_word_q : read_count_q[WORD_W-1:0]};
+  assign pv_acc_addr = {info_ctx_q, acc_word};
   assign pv_acc_wdata = word_q;
 
   assign pv_out_valid = out_valid_q && info_last_q;
   assign pv_out_ctx = info_ctx_q;
-  assign pv_out_row = out_word_q[WORD_W-1:CHUNK_W];
+  assign pv_out_row = out_row;
   assign pv_out_chunk = out_word_q[CHUNK_W-1:0];
   assign pv_out_data = word_q;
   assign pv_out_last = (out_word_q == WORD_LAST);
