@@ -129,12 +129,14 @@ only in part.
        value that the RTL gives when a 2-bit score bank number reads one of
        the three-entry page arrays (info_slot_q, info_count_q and others)
        at index 3. The RTL must keep these reads in range, or the arrays
-       must have four entries. In aw_pv at two rows, aw_pv_merge reads its 8-word snapshot
-       and its 2-row alpha vector with the full-size addresses, which can
-       pass their end in the same way, and aw_pv_merge alone at two rows,
-       synthesized and not laid out, gave no verdict within 600 s. aw_pv
-       was laid out before aw_pv_array took the split adder, and was not
-       laid out again. aw_pv_array at its full 512 lanes (about 700,000
+       must have four entries. The run of aw_pv at two rows was made while
+       aw_pv_merge read its 8-word snapshot and its 2-row alpha vector with
+       the full-size addresses, which could pass their end in the same way,
+       and before aw_pv_array took the split adder. aw_pv_merge now sizes
+       these addresses from its row count and holds them at the last entry
+       where the count is not a power of two, so no read passes the end.
+       Neither aw_pv nor aw_pv_merge at two rows has been laid out and
+       proved on this RTL. aw_pv_array at its full 512 lanes (about 700,000
        cells) was not laid out. Only -B16 was laid out, except aw_append,
        which was also laid out in -I8.
    * - Gate-level runs

@@ -41,8 +41,11 @@ whose output feeds its own input. Chunk j meets its own running sum every
 fourth cycle, so no select is needed, and the adder output always shows the
 chunk given by the phase counter. The adder latency must equal the four
 chunks of a token, which is why the array takes the split adder and has no
-hold register. The first token of a page adds to +0 instead of the ring, so every
-page starts from zero without a clear pass.
+hold register. aw_pv_array checks this at elaboration: when
+``AW_LAT_FADD_SPLIT`` differs from ``AW_CHUNKS`` it instantiates a module
+that does not exist, so lint, elaboration and synthesis all stop. The first
+token of a page adds to +0 instead of the ring, so every page starts from zero
+without a clear pass.
 
 Tokens at or past the page's count multiply +0 by +0, because stale V data may
 hold infinities or NaN. Idle cycles multiply -0 by +0, and the -0 product
@@ -102,6 +105,13 @@ the product in eight 12 x 6 pieces and joins them over two more cycles. It
 gives the same bits as the plain form and keeps every carry chain of a stage
 near 24 bits, so the 32 lanes meet the clock behind the wide fan-out of
 alpha.
+
+With fewer rows (``ROWS``, used for layout at a reduced size) the snapshot
+holds four words per row, and its word and row addresses are only as wide as
+that needs. The accumulator store address and ``pv_out_row`` keep their full
+width, with the upper bits at zero. Where ``ROWS`` is not a power of two, a
+snapshot or alpha read past the last entry returns the last entry, so no read
+passes the end of its vector.
 
 A page therefore occupies the merge for about 139 cycles, well inside the 256
 cycles of the next page, and a page takes about 270 cycles in the array
