@@ -30,7 +30,7 @@ The units and the storage they hold are listed below.
    * - aw_csr
      - AXI4-Lite registers, two submission rings, descriptor fetch and check,
        parking of dependent jobs, completion ring, interrupt
-     - Four context records (descriptor fields, ring, index, start cycle)
+     - Four context records (descriptor fields, ring, index, cycle count)
    * - aw_sched
      - Job contexts, error ranking, page queues, slot allocation, KV command
        issue, job end and ticket order

@@ -42,10 +42,13 @@ A descriptor read is decided in one cycle and presented in the next on
 client AW_CL_CSR as a one-beat read (user field 0). The urgent ring is taken
 whenever it holds work and a context is free. The bulk ring is taken only
 while fewer than three contexts hold bulk jobs. The lowest free context is used.
-The consumer index moves, the job is counted in CNT_ACCEPTED and its start
-cycle is taken when the read request is accepted. A new decision is made in
-the cycle after that handshake, so one read leaves at most every second
-cycle, and a read is outstanding for every context in state FETCH.
+The consumer index moves, the job is counted in CNT_ACCEPTED and the
+context's cycle count starts when the read request is accepted. The slot
+address of each ring is computed from its consumer index into a register
+of its own, so the decision only selects one of the two. That register
+trails the index by a cycle, so no decision is made in the cycle after the
+handshake, and one read leaves at most every third cycle. A read is
+outstanding for every context in state FETCH.
 
 The context states are listed below.
 
@@ -92,13 +95,21 @@ Job end and tickets
 own ends enter one four-entry queue of context numbers, the scheduler's end
 first when both arrive in one cycle, so tickets follow the order in which
 ends are taken. The head of the queue becomes a ticket when no ticket is
-offered and ``reserved - CRING_CONS`` is below 2^CRING_SIZE. In that cycle
-the reserved index advances and the ticket registers take the mode, the
-result address (OUTADDR bits 47:0), the record address
-``CRING_BASE + 16 x (reserved mod 2^CRING_SIZE)`` and the record. CYCLES
-counts from the accepted descriptor read to the cycle the ticket is built.
-SATURATIONS takes ``append_sat_count`` of the context, and is 0 in -B16 and
-for the unit's own ends.
+offered and the ring is not full. In that cycle the reserved index advances
+and the ticket registers take the mode, the result address (OUTADDR bits
+47:0), the record address ``CRING_BASE + 16 x (reserved mod 2^CRING_SIZE)``
+and the record. CYCLES is the context's cycle count, which is loaded with 1
+in the cycle after the descriptor read is accepted and incremented in every
+cycle after it, so it counts from the accepted read to the cycle the ticket
+is built. SATURATIONS takes ``append_sat_count`` of the context, and is 0 in
+-B16 and for the unit's own ends.
+
+The full flag (``reserved - CRING_CONS`` at or above 2^CRING_SIZE) and the
+record address are registered, so both trail the reserved index and the
+registers by a cycle. No ticket is built in the cycle after a ticket is
+built, so the reserved index they see is always current. A CRING_CONS write
+is seen a cycle late, which can only delay a reservation by that cycle.
+CRING_BASE and CRING_SIZE change only while no job is in flight.
 
 On ``out_rec_done`` the posted record's status, page count and saturation
 count are registered. In the next cycle CRING_PROD advances, the counters
@@ -119,16 +130,20 @@ The unit holds no RAM. The storage is listed below.
      - Size
    * - Descriptor registers
      - 4 x 512 bits
-   * - Context fields (state, ring, index, start cycle, end status, pages,
+   * - Context fields (state, ring, index, cycle count, end status, pages,
        mode, saturations, record index)
      - 4 x about 100 bits
+   * - Slot and record addresses
+     - 3 x 48 bits
    * - Ticket register
      - 228 bits
    * - Register file and counters
      - about 400 bits
 
-The longest paths are the 48-bit ring address additions (request and
-ticket), each alone in its cycle, and the 32-bit counter additions.
+The longest paths are the 48-bit slot and record address additions, each
+from registers to a register of its own, and the 32-bit counter additions.
+Building a ticket only selects the head context's fields, and the ring
+choice only selects a registered slot address.
 
 Checker
 -------
@@ -146,8 +161,9 @@ asserts the properties listed below.
      - Readys and valids low in reset, responses held until taken and
        always OKAY, no response without a request, master valids held
    * - Descriptor reads
-     - Request held stable, one aligned beat, only into a free context, no
-       fourth bulk job, a beat only for a context awaiting one
+     - Request held stable, one aligned beat at the consumer slot of its
+       ring, only into a free context, no fourth bulk job, a beat only for a
+       context awaiting one
    * - Start
      - Only for a job whose good descriptor has returned and that has not
        started, never before an older dependent or unread job, payload
@@ -155,7 +171,8 @@ asserts the properties listed below.
    * - Ends and tickets
      - Ends only for started jobs, ticket held stable, one ticket per
        accepted job, scheduler ends ticketed in their order, record fields
-       and record address
+       (CYCLES counted from the accepted read to the reservation) and
+       record address
    * - Rings
      - Consumer indices move by one and only with a read of work,
        CRING_PROD moves by one and never passes the reserved index, an

@@ -160,9 +160,8 @@ module aw_csr #(
   wire [AW_STATUS_W-1:0] ring_end_status;
   wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
   wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
-  wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_start;
+  wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_age;
   wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
-  wire [AW_CYCLES_W-1:0] ring_cycle;
   wire cring_free;
   wire [AW_CTX_W-1:0] cring_free_ctx;
   wire [AW_RING_IDX_W-1:0] cring_prod;
@@ -274,9 +273,8 @@ module aw_csr #(
       .ring_end_status(ring_end_status),
       .ring_ctx_tag(ring_ctx_tag),
       .ring_ctx_index(ring_ctx_index),
-      .ring_ctx_start(ring_ctx_start),
-      .ring_ctx_out_addr(ring_ctx_out_addr),
-      .ring_cycle(ring_cycle)
+      .ring_ctx_age(ring_ctx_age),
+      .ring_ctx_out_addr(ring_ctx_out_addr)
   );
 
   // ---- Completion ring ----
@@ -294,9 +292,8 @@ module aw_csr #(
       .ring_ctx_tag(ring_ctx_tag),
       .ring_ctx_urgent(ring_urgent),
       .ring_ctx_index(ring_ctx_index),
-      .ring_ctx_start(ring_ctx_start),
+      .ring_ctx_age(ring_ctx_age),
       .ring_ctx_out_addr(ring_ctx_out_addr),
-      .ring_cycle(ring_cycle),
       .sched_end_valid(sched_end_valid),
       .csr_end_ready(csr_end_ready),
       .sched_end_ctx(sched_end_ctx),

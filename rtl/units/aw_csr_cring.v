@@ -16,9 +16,8 @@ module aw_csr_cring #(
     ring_ctx_tag,
     ring_ctx_urgent,
     ring_ctx_index,
-    ring_ctx_start,
+    ring_ctx_age,
     ring_ctx_out_addr,
-    ring_cycle,
     sched_end_valid,
     csr_end_ready,
     sched_end_ctx,
@@ -65,9 +64,8 @@ module aw_csr_cring #(
   input wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
   input wire [AW_CTX_NUM-1:0] ring_ctx_urgent;
   input wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
-  input wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_start;
+  input wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_age;
   input wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
-  input wire [AW_CYCLES_W-1:0] ring_cycle;
   input wire sched_end_valid;
   output wire csr_end_ready;
   input wire [AW_CTX_W-1:0] sched_end_ctx;
@@ -167,15 +165,20 @@ module aw_csr_cring #(
   wire queue_any = (queue_count_q != {QUEUE_W{1'b0}});
 
   // ---- Completion entry reservation ----
-  // An entry is free while reserved - CRING_CONS is below 2^SIZE.
+  // An entry is free while reserved - CRING_CONS is below 2^SIZE. The full
+  // flag is registered and so trails both indices by a cycle. That is safe,
+  // because no entry is reserved in the cycle after a reservation, and a
+  // stale CRING_CONS can only make the ring look fuller.
   reg [AW_RING_IDX_W-1:0] reserved_q;
   reg [AW_RING_IDX_W-1:0] prod_q;
+  reg ring_full_q;
+  reg [AW_ADDR_W-1:0] rec_addr_q;
   reg tkt_valid_q;
 
   wire [AW_RING_IDX_W-1:0] ring_used = reserved_q - regs_cring_cons;
   wire [AW_RING_IDX_W:0] ring_entries = {{AW_RING_IDX_W{1'b0}}, 1'b1} << regs_cring_size;
   wire ring_full = ({1'b0, ring_used} >= ring_entries);
-  wire tkt_load = ~tkt_valid_q & queue_any & ~ring_full;
+  wire tkt_load = ~tkt_valid_q & queue_any & ~ring_full_q;
   wire tkt_fire = tkt_valid_q & out_tkt_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -183,7 +186,9 @@ module aw_csr_cring #(
       queue_head_q  <= {AW_CTX_W{1'b0}};
       queue_count_q <= {QUEUE_W{1'b0}};
       reserved_q    <= {AW_RING_IDX_W{1'b0}};
+      ring_full_q   <= 1'b1;
     end else begin
+      ring_full_q <= ring_full;
       if (tkt_load) begin
         queue_head_q <= queue_head_q + 1'b1;
         reserved_q   <= reserved_q + 1'b1;
@@ -202,12 +207,19 @@ module aw_csr_cring #(
     end
   end
 
+  // ---- Record address ----
+  // Registered like the full flag. CRING_BASE and CRING_SIZE change only
+  // while no job is in flight.
+  always @(posedge clk) begin
+    rec_addr_q <= regs_cring_base +
+        {{(AW_ADDR_W - REC_OFFSET_W) {1'b0}}, rec_offset(reserved_q, regs_cring_size)};
+  end
+
   // ---- Ticket ----
   wire [AW_SAT_W-1:0] head_sat_count = append_sat_count[head_ctx*AW_SAT_W+:AW_SAT_W];
   wire [AW_REC_SAT_W-1:0] head_sat = ((VARIANT == AW_VARIANT_B16) || end_own_q[head_ctx]) ?
       {AW_REC_SAT_W{1'b0}} : {{(AW_REC_SAT_W - AW_SAT_W) {1'b0}}, head_sat_count};
-  wire [AW_CYCLES_W-1:0] head_cycles = ring_cycle -
-      ring_ctx_start[head_ctx*AW_CYCLES_W+:AW_CYCLES_W];
+  wire [AW_CYCLES_W-1:0] head_cycles = ring_ctx_age[head_ctx*AW_CYCLES_W+:AW_CYCLES_W];
 
   reg [AW_REC_W-1:0] head_record;
 
@@ -248,9 +260,7 @@ module aw_csr_cring #(
       tkt_ctx_q <= head_ctx;
       tkt_mode_q <= end_mode_q[head_ctx];
       tkt_out_addr_q <= ring_ctx_out_addr[head_ctx*AW_ADDR_W+:AW_ADDR_W];
-      tkt_rec_addr_q <= regs_cring_base + {{(AW_ADDR_W - REC_OFFSET_W) {1'b0}}, rec_offset(
-          reserved_q, regs_cring_size
-      )};
+      tkt_rec_addr_q <= rec_addr_q;
       tkt_record_q <= head_record;
       sat_q[head_ctx] <= head_sat;
       rec_index_q[head_ctx] <= reserved_q;

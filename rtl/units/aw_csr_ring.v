@@ -43,9 +43,8 @@ module aw_csr_ring #(
     ring_end_status,
     ring_ctx_tag,
     ring_ctx_index,
-    ring_ctx_start,
-    ring_ctx_out_addr,
-    ring_cycle
+    ring_ctx_age,
+    ring_ctx_out_addr
 );
 
   `include "aw_params.vh"
@@ -92,9 +91,8 @@ module aw_csr_ring #(
   output wire [AW_STATUS_W-1:0] ring_end_status;
   output wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
   output wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
-  output wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_start;
+  output wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_age;
   output wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
-  output wire [AW_CYCLES_W-1:0] ring_cycle;
 
   // ---- Context states ----
   localparam STATE_W = 3;
@@ -148,9 +146,8 @@ module aw_csr_ring #(
   reg [AW_CTX_NUM-1:0] older_q[0:AW_CTX_NUM-1];
   reg [AW_CTX_NUM-1:0] match_q[0:AW_CTX_NUM-1];
   reg [AW_RING_IDX_W-1:0] index_q[0:AW_CTX_NUM-1];
-  reg [AW_CYCLES_W-1:0] start_cycle_q[0:AW_CTX_NUM-1];
+  reg [AW_CYCLES_W-1:0] age_q[0:AW_CTX_NUM-1];
   reg [AW_DATA_W-1:0] desc_q[0:AW_CTX_NUM-1];
-  reg [AW_CYCLES_W-1:0] cycle_q;
 
   reg [AW_CTX_NUM-1:0] ctx_idle;
   reg [AW_CTX_NUM-1:0] ctx_unknown;
@@ -190,32 +187,43 @@ module aw_csr_ring #(
     end
   end
 
+  reg read_gap_q;
+  reg [AW_ADDR_W-1:0] uring_addr_q;
+  reg [AW_ADDR_W-1:0] bring_addr_q;
+
   wire any_free = |ctx_idle;
   wire urgent_work = (regs_uring_prod != uring_cons_q);
   wire bulk_work = (regs_bring_prod != bring_cons_q);
   wire bulk_room = (bulk_count < AW_BULK_CTX_MAX[BULK_COUNT_W-1:0]);
   wire take_urgent = regs_enable & any_free & urgent_work;
   wire take_bulk = regs_enable & any_free & ~urgent_work & bulk_work & bulk_room;
-  wire req_load = ~req_valid_q & (take_urgent | take_bulk);
+  wire req_load = ~req_valid_q & ~read_gap_q & (take_urgent | take_bulk);
   wire rd_fire = req_valid_q & fetch_rd_ready;
 
-  wire [AW_ADDR_W-1:0] uring_addr = regs_uring_base +
-      {{(AW_ADDR_W - DESC_OFFSET_W) {1'b0}}, desc_offset(
-      uring_cons_q, regs_uring_size
-  )};
-  wire [AW_ADDR_W-1:0] bring_addr = regs_bring_base +
-      {{(AW_ADDR_W - DESC_OFFSET_W) {1'b0}}, desc_offset(
-      bring_cons_q, regs_bring_size
-  )};
+  // ---- Slot addresses ----
+  // Both slot addresses are registered, so the decision only selects one.
+  // They trail the consumer index by a cycle, so no decision is made in the
+  // cycle after a read is accepted. Base and size change only while the
+  // ring is idle and disabled, so their own one-cycle lag is never seen.
+  always @(posedge clk) begin
+    uring_addr_q <= regs_uring_base + {{(AW_ADDR_W - DESC_OFFSET_W) {1'b0}}, desc_offset(
+        uring_cons_q, regs_uring_size
+    )};
+    bring_addr_q <= regs_bring_base + {{(AW_ADDR_W - DESC_OFFSET_W) {1'b0}}, desc_offset(
+        bring_cons_q, regs_bring_size
+    )};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q  <= 1'b0;
       req_urgent_q <= 1'b0;
       req_ctx_q    <= {AW_CTX_W{1'b0}};
+      read_gap_q   <= 1'b0;
       uring_cons_q <= {AW_RING_IDX_W{1'b0}};
       bring_cons_q <= {AW_RING_IDX_W{1'b0}};
     end else begin
+      read_gap_q <= rd_fire;
       if (req_load) begin
         req_valid_q  <= 1'b1;
         req_urgent_q <= take_urgent;
@@ -234,7 +242,7 @@ module aw_csr_ring #(
 
   always @(posedge clk) begin
     if (req_load) begin
-      req_addr_q  <= take_urgent ? uring_addr : bring_addr;
+      req_addr_q  <= take_urgent ? uring_addr_q : bring_addr_q;
       req_index_q <= take_urgent ? uring_cons_q : bring_cons_q;
     end
   end
@@ -428,8 +436,7 @@ module aw_csr_ring #(
   always @(posedge clk) begin
     for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
       if (rd_fire && (req_ctx_q == c[AW_CTX_W-1:0])) begin
-        index_q[c]       <= req_index_q;
-        start_cycle_q[c] <= cycle_q;
+        index_q[c] <= req_index_q;
       end
       if (fetch_rd_valid && (fetch_rd_ctx == c[AW_CTX_W-1:0])) begin
         desc_q[c] <= fetch_rd_data;
@@ -437,11 +444,16 @@ module aw_csr_ring #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_q <= {AW_CYCLES_W{1'b0}};
-    end else begin
-      cycle_q <= cycle_q + 1'b1;
+  // ---- Job age ----
+  // Each context counts the cycles since its descriptor read was accepted,
+  // so the ticket takes the record's CYCLES without a subtraction.
+  always @(posedge clk) begin
+    for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
+      if (rd_fire && (req_ctx_q == c[AW_CTX_W-1:0])) begin
+        age_q[c] <= {{(AW_CYCLES_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        age_q[c] <= age_q[c] + 1'b1;
+      end
     end
   end
 
@@ -467,14 +479,13 @@ module aw_csr_ring #(
   assign ring_end_valid = end_valid_q;
   assign ring_end_ctx = end_ctx_q;
   assign ring_end_status = end_status_q;
-  assign ring_cycle = cycle_q;
 
   generate
     for (g = 0; g < AW_CTX_NUM; g = g + 1) begin : g_ctx_out
       assign ring_ctx_tag[g*AW_TAG_W+:AW_TAG_W] =
           desc_ok_q[g] ? desc_q[g][AW_DESC_TAG_LSB+:AW_TAG_W] : {AW_TAG_W{1'b0}};
       assign ring_ctx_index[g*AW_RING_IDX_W+:AW_RING_IDX_W] = index_q[g];
-      assign ring_ctx_start[g*AW_CYCLES_W+:AW_CYCLES_W] = start_cycle_q[g];
+      assign ring_ctx_age[g*AW_CYCLES_W+:AW_CYCLES_W] = age_q[g];
       assign ring_ctx_out_addr[g*AW_ADDR_W+:AW_ADDR_W] = desc_q[g][AW_DESC_OUTADDR_LSB+:AW_ADDR_W];
     end
   endgenerate
