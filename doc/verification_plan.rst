@@ -1081,8 +1081,10 @@ The checkers and what they assert are listed below.
        outstanding; a record write follows the last result beat of its job
        on ID 0
    * - aw_csr_sva
-     - One record per accepted job; consumer index moves with the
-       descriptor read; producer index moves after the record's response;
+     - One record per accepted job; descriptor read at the consumer slot;
+       consumer index moves with the descriptor read; record CYCLES from
+       the accepted read to the reservation; producer index moves after the
+       record's response;
        bulk jobs hold at most three contexts; a parked job issues no read
    * - aw_mask_sva
      - Pages of a job strictly ascending, none above the query page; one

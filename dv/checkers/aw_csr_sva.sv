@@ -62,7 +62,11 @@ module aw_csr_sva #(
     input logic         out_rec_done,
     input logic [  1:0] out_rec_done_ctx,
     // Ring state inside the unit
+    input logic [ 47:0] regs_uring_base,
+    input logic [  3:0] regs_uring_size,
     input logic [ 15:0] regs_uring_prod,
+    input logic [ 47:0] regs_bring_base,
+    input logic [  3:0] regs_bring_size,
     input logic [ 15:0] regs_bring_prod,
     input logic [ 15:0] ring_uring_cons,
     input logic [ 15:0] ring_bring_cons,
@@ -136,6 +140,8 @@ module aw_csr_sva #(
   int end_count;
   logic [1:0] tkt_order[CTX];
   int tkt_count;
+  logic [31:0] cycle_count = '0;
+  logic [31:0] accept_cycle[CTX];
 
   function automatic logic dependent(int a, int b);
     return (desc[a][63:32] == desc[b][63:32]) && (desc[a][95:88] == desc[b][95:88]) &&
@@ -146,6 +152,7 @@ module aw_csr_sva #(
 
   always @(posedge clk) begin
     started <= 1'b1;
+    cycle_count <= cycle_count + 32'd1;
     if (!rst_n) begin
       aw_open <= 0;
       w_open <= 0;
@@ -174,6 +181,7 @@ module aw_csr_sva #(
         own_end[csr_rd_ctx] <= 1'b0;
         ticketed[csr_rd_ctx] <= 1'b0;
         ring_index[csr_rd_ctx] <= csr_rd_urgent ? ring_uring_cons : ring_bring_cons;
+        accept_cycle[csr_rd_ctx] <= cycle_count;
         for (int c = 0; c < CTX; c++) older[c][csr_rd_ctx] <= 1'b0;
         older[csr_rd_ctx] <= inflight;
       end
@@ -317,6 +325,13 @@ module aw_csr_sva #(
       regs_cring_base, cring_reserved_q, regs_cring_size, 4
   );
 
+  wire [47:0] rd_addr_expected = csr_rd_urgent ?
+      slot_address(regs_uring_base, ring_uring_cons, regs_uring_size, 6) :
+      slot_address(regs_bring_base, ring_bring_cons, regs_bring_size, 6);
+
+  // The entry was reserved in the previous cycle
+  wire [31:0] cycles_expected = cycle_count - 32'd1 - accept_cycle[csr_tkt_ctx];
+
   // ---- Register port in reset ----
   a_axil_reset_closed :
   assert property (@(posedge clk) started && !rst_n |->
@@ -377,6 +392,11 @@ module aw_csr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       csr_rd_valid |-> csr_rd_beats == 5'd1 && csr_rd_addr[5:0] == 6'd0)
   else $error("aw_csr: descriptor read is not one aligned beat");
+
+  a_rd_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> csr_rd_addr == rd_addr_expected)
+  else $error("aw_csr: descriptor read at %h, expected the consumer slot at %h",
+              $sampled(csr_rd_addr), $sampled(rd_addr_expected));
 
   a_rd_free_context :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !inflight[csr_rd_ctx])
@@ -481,6 +501,14 @@ module aw_csr_sva #(
       live && cring_reserved != cring_reserved_q |->
       csr_tkt_valid && csr_tkt_rec_addr == rec_addr_expected)
   else $error("aw_csr: ticket record address is not the reserved entry");
+
+  a_tkt_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && cring_reserved != cring_reserved_q |->
+      csr_tkt_valid && csr_tkt_record[127:96] == cycles_expected)
+  else
+    $error("aw_csr: record CYCLES %0d of context %0d, expected %0d",
+           $sampled(csr_tkt_record[127:96]), $sampled(csr_tkt_ctx), $sampled(cycles_expected));
 
   // ---- Records ----
   a_done_in_ticket_order :
