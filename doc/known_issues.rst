@@ -57,9 +57,12 @@ targets that the design misses.
        of the failing endpoints left are the BF16 products of aw_qk, from
        the Q register file through the one-stage BF16 multiplier (worst
        -103 ps in -B16, -111 ps in -I8), which needs a second stage. The
-       worst paths are the rank of aw_mask_bits' scan (-152 ps), the record
-       assembly of aw_csr's completion ring (-130 ps) and, in -I8, the
-       entry match of aw_ptw (-138 ps) and its page product (-101 ps).
+       worst paths are the rank of aw_mask_bits' scan (-152 ps) and, in
+       -I8, the entry match of aw_ptw (-138 ps) and its page product
+       (-101 ps). The record assembly of aw_csr's completion ring
+       (-130 ps) was restructured after that run and make synth has not
+       been rerun. The synthesis of make pnr UNIT=aw_csr now meets 2.5 ns
+       with 272 ps to spare by its layout estimate (-B16).
        Every module laid out by make pnr meets 2.5 ns at both corners
        after place and route (section 3).
 
