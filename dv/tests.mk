@@ -63,6 +63,7 @@ $(call test, kv_inflight_mid,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 59, 
 $(call test, append_last_slot_unvisited, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,  both,      +TEST=append_last_slot_unvisited)
 $(call test, two_parked,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 90,   both,      +TEST=two_parked)
 $(call test, kv_inflight_lower,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,   both,      +TEST=kv_inflight_lower +max_cycles=150000)
+$(call test, register_share,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 93,   both,      +TEST=register_share)
 
 # ---- Top level, -I8 ----
 $(call test, one_page_i8,               dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 31,   both,      +TEST=one_page)
@@ -84,6 +85,7 @@ $(call test, append_special_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 57, 
 $(call test, append_last_slot_unvisited_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 91, both,   +TEST=append_last_slot_unvisited)
 $(call test, two_parked_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 92,   both,      +TEST=two_parked)
 $(call test, kv_inflight_lower_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 90,   both,      +TEST=kv_inflight_lower +max_cycles=150000)
+$(call test, register_share_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94,   both,      +TEST=register_share)
 
 # ---- Compute arrays: dropped pages and the score page period ----
 $(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)

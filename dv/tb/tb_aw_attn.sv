@@ -231,6 +231,8 @@ module tb_aw_attn;
   longint          max_cycles;
   bit              service_on = 1'b0;
   bit              service_idle = 1'b1;
+  int              service_pause = 200;
+  int              service_rounds = 0;
   bit       [15:0] last_cring_prod;
   int              accepted;
 
@@ -376,7 +378,7 @@ module tb_aw_attn;
         continue;
       end
       service_idle = 1'b0;
-      for (int n = 0; n < 200 && !irq; n++) @(posedge clk);
+      for (int n = 0; n < service_pause && !irq; n++) @(posedge clk);
       u_axil.read32(AW_REG_STATUS, data);
       if (u_axil.abort) continue;
       env.cov.sample_occupancy(data);
@@ -393,6 +395,7 @@ module tb_aw_attn;
       end
       u_axil.write32(AW_REG_CRING_CONS, env.cring_cons);
       env.drain_log();
+      service_rounds++;
     end
   endtask
 
@@ -1443,9 +1446,7 @@ module tb_aw_attn;
     end
     submit(batch, 1'b0);
 
-    // Parked count as software sees it. The pause between reads leaves the
-    // register read channel to the completion service, which would otherwise
-    // never retire the head job.
+    // Parked count as software sees it
     while (parked < 2 && !head.done) begin
       u_axil.read32(AW_REG_STATUS, status);
       env.cov.sample_occupancy(status);
@@ -3082,6 +3083,89 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Register channel shared by polling and the completion service
+  // ---------------------------------------------------------------------------
+
+  bit share_polling = 1'b0;
+  bit share_poller_idle = 1'b1;
+  int share_polls = 0;
+
+  // STATUS read back to back, with no pause between reads
+  task automatic share_poller();
+    bit [31:0] status;
+    share_poller_idle = 1'b0;
+    while (share_polling) begin
+      u_axil.read32(AW_REG_STATUS, status);
+      env.cov.sample_occupancy(status);
+      share_polls++;
+    end
+    share_poller_idle = 1'b1;
+  endtask
+
+  // A tight STATUS poll beside the completion service, then the service
+  // polling with no pause beside a slow poll. In both halves every job must
+  // retire, each side must keep getting reads, and no read may be passed
+  // by a caller that asked after it (the driver's fairness check).
+  task automatic test_register_share();
+    localparam int JOBS = 6;
+    localparam int SLOW_POLLS = 40;
+    aw_tb_job  batch[$];
+    bit [31:0] status;
+    int        rounds;
+    int        contended;
+    int        polls;
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // Tight poll against the service
+    for (int n = 0; n < JOBS; n++)
+      batch.push_back(window_job($urandom_range(1, 3 * 64), $urandom_range(0, 2), 1'b0,
+                                 $sformatf("share_poll_%0d", n)));
+    rounds = service_rounds;
+    contended = u_axil.contended_reads;
+    share_polling = 1'b1;
+    fork
+      share_poller();
+    join_none
+    submit(batch, 1'b0);
+    wait_idle();
+    share_polling = 1'b0;
+    wait (share_poller_idle);
+    $display("REGISTER_SHARE tight poll: %0d polls, %0d service rounds, %0d contended reads",
+             share_polls, service_rounds - rounds, u_axil.contended_reads - contended);
+    if (service_rounds - rounds < JOBS / 2)
+      env.error($sformatf("%0d service rounds beside a tight poll", service_rounds - rounds));
+    if (share_polls < 100)
+      env.error($sformatf("%0d polls while %0d jobs ran", share_polls, JOBS));
+    if (u_axil.contended_reads - contended < 10)
+      env.error("the poll and the service never met on the read channel");
+
+    // Service without a pause against a slow poll
+    batch.delete();
+    for (int n = 0; n < JOBS; n++)
+      batch.push_back(window_job($urandom_range(1, 3 * 64), $urandom_range(0, 2), 1'b0,
+                                 $sformatf("share_service_%0d", n)));
+    rounds = service_rounds;
+    contended = u_axil.contended_reads;
+    polls = 0;
+    service_pause = 0;
+    submit(batch, 1'b0);
+    for (int n = 0; n < SLOW_POLLS; n++) begin
+      repeat ($urandom_range(20, 80)) @(posedge clk);
+      u_axil.read32(AW_REG_STATUS, status);
+      env.cov.sample_occupancy(status);
+      polls++;
+    end
+    wait_idle();
+    service_pause = 200;
+    $display("REGISTER_SHARE busy service: %0d polls, %0d service rounds, %0d contended reads",
+             polls, service_rounds - rounds, u_axil.contended_reads - contended);
+    if (service_rounds - rounds < SLOW_POLLS)
+      env.error($sformatf("%0d service rounds with no pause", service_rounds - rounds));
+    if (u_axil.contended_reads - contended < SLOW_POLLS / 4)
+      env.error("the service and the poll never met on the read channel");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -3191,6 +3275,7 @@ module tb_aw_attn;
       "max_rise_1000":             test_max_rise_1000();
       "two_level_full":            test_two_level_full();
       "single_bit_full":           test_single_bit_full();
+      "register_share":            test_register_share();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
@@ -3200,6 +3285,7 @@ module tb_aw_attn;
     env.final_checks(accepted);
     check_counters();
     env.cov.report();
+    u_axil.report();
 `ifdef AW_TB_GLS
     // A netlist has no bound checkers, so the scoreboard and driver decide
     $display("CHECKED %0d records", env.records);
