@@ -90,8 +90,8 @@ fails any test that breaks it.
        job can need (0 to 1 + qp / 512) is read at the start of the job in
        one to three bursts, without waiting for the header. The needed leaf
        lines go into the leaf store.
-     - bitmap_last_page, bitmap_last_page_i8 and the directed cases of
-       mask_random (make test). single_bit_full and single_bit_full_i8, with
+     - bitmap_last_page, bitmap_last_page_i8, urgent_start and the
+       directed cases of mask_random (make test). single_bit_full and single_bit_full_i8, with
        all 256 summary bits set (make long).
      - Passed
    * - DR-07
@@ -132,8 +132,8 @@ fails any test that breaks it.
      - The end point is the record's write response. The record follows the
        last result beat on the same ID, and a result write error rewrites it
        before the producer index moves.
-     - latency, latency_i8 (P = 1, 2 and 16) and result_write_error
-       (make test)
+     - latency, latency_i8 (P = 1, 2 and 16), latency_far_page and its
+       -I8 line, and result_write_error (make test)
      - Passed
    * - DR-11
      - Context length 0 gives a query page of (0 - 1) / 64, which underflows,
@@ -141,7 +141,8 @@ fails any test that breaks it.
      - Medium
      - Length 0 visits no page and writes zero results with negative
        infinity. With the append flag it is a bad descriptor.
-     - len_zero, len_zero_append (make test)
+     - len_zero, len_zero_append, mask_len_zero and its -I8 line (make
+       test)
      - Passed
    * - DR-12
      - A later urgent job with the same sequence and head waits at its KV
@@ -254,7 +255,8 @@ fails any test that breaks it.
 
 Every test named above is a line of the test list and runs in make test,
 except single_bit_full, two_level_full and max_rise_1000 and their -I8
-lines, which run in make long. On the current design make test was run
+lines, which run in make long. The two Murphi models, aw_slots and
+aw_sched_tables, run in make model. On the current design make test was run
 whole, with every test above passing except latency_append (-B16), which
 the known issues list with its figure. make long was run as one command
 on the current design, and every long run passed. The figures that these tests measure are given once, in the README,

@@ -69,6 +69,13 @@ memory that then holds the earlier append. When the block posts a record,
 the testbench finds the job by ring and index and runs the model's check on
 the memory.
 
+The register driver serves the callers of each channel (read, write) in
+the order in which they asked, so a test that polls a register cannot
+starve the completion service, and the service cannot starve a test. A
+caller passed by more accesses than were queued ahead of it when it asked
+fails the run at once, while it still waits. Every run prints the number
+of contended accesses and the longest wait on its AXIL_SHARE lines.
+
 2. Reference model
 ==================
 
@@ -575,6 +582,8 @@ test list, named with the suffix _i8 (one_page_i8).
        job is in flight, with no mask line read by either, and the records
        must follow the acceptance order. The log gives STATUS on its
        two_parked line.
+     - Both
+     -
    * - kv_inflight_lower
      - Three eight-page jobs under KV_INFLIGHT 32 with reads of 350 to 400
        cycles and no read beat in 40% of cycles. In each of four rounds,
@@ -589,6 +598,15 @@ test list, named with the suffix _i8 (one_page_i8).
        withdrawn. Each round also fails unless more than 2 KV bursts were
        outstanding at the response and a burst was issued under the new
        limit. The log gives the figures on its KV_LOWER lines.
+     - Both
+     -
+   * - register_share
+     - A STATUS poll with no pause between reads beside the completion
+       service over six jobs, then the service with no pause between
+       rounds beside a poll every 20 to 80 cycles over six more. Every job
+       must retire, the tight poll must complete 100 reads or more and the
+       service rounds must keep pace, and the two must meet on the read
+       channel. The log gives the figures on its REGISTER_SHARE lines.
      - Both
      -
    * - registers
@@ -661,7 +679,7 @@ test list, named with the suffix _i8 (one_page_i8).
        measurement mode, each within 520 + 1,500 cycles of its doorbell.
        The -B16 run misses this budget and is on the known failing list.
      - Both
-     - DR-10, MR-05
+     - MR-05
    * - latency_far_page
      - One page (GLOBAL[0] = 0) at LEN 1,048,576, whose block-table line is
        not the query page's, within 520 + 1,500 cycles in the measurement
@@ -1066,68 +1084,447 @@ it are listed below.
 =================
 
 Each checker is a module ``<unit>_sva`` bound to its unit with ``bind``.
-The checkers and what they assert are listed below.
+Every property is a labelled concurrent assertion, or a cover point where
+its label starts with ``c_``. The checkers, their groups of properties and
+the label of every property are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 16 44 40
 
    * - Checker
      - Assertions
-   * - aw_attn_sva
-     - Top ports: AXI valid held with stable payload until ready; no valid
-       in reset and for two cycles after; rready and bready high outside
-       reset; burst rules of section 11; at most 32 read and 8 write bursts
-       outstanding; a record write follows the last result beat of its job
-       on ID 0
-   * - aw_csr_sva
-     - One record per accepted job; consumer index moves with the
-       descriptor read; producer index moves after the record's response;
-       bulk jobs hold at most three contexts; a parked job issues no read
-   * - aw_mask_sva
-     - Pages of a job strictly ascending, none above the query page; one
-       end token per job; credits never negative; next token within 4
-       cycles while the context has credit and the output is ready (a
-       counter, a_pg_gap, whose worst value the checker prints at the end
-       of the run); mask lines 0 to 1 + qp / 512 read once each in
-       the burst split of the interface specification (section 6.3) before
-       the context goes idle
-   * - aw_ptw_sva
-     - Tokens leave in order and only once; only translated tokens carry a
-       fault; round robin of the translation pick among ready contexts
-   * - aw_sched_sva
-     - Bulk pages hold at most three slots; the lowest error rank is kept;
-       no slot allocated to a page ranked above the recorded error
-   * - aw_fetch_sva
-     - No KV read of a held tail page before both append responses; at most
-       KV_INFLIGHT KV bursts; tags unique; no new bulk KV burst while the
-       bulk pause is high
-   * - aw_kvbuf_sva
-     - Half owner moves only FREE, FILLING, COMPUTING, FREE; writes only to
-       a FILLING half, reads only from a COMPUTING half; error flags follow
-       the last done of each half
-   * - aw_qk_sva, aw_smax_sva
-     - Masked tokens give negative infinity scores; P in [0, 1] and not NaN;
-       the row maximum never falls within a job; a dropped page reads and
-       writes no score and changes no running maximum
-   * - aw_pv_sva
-     - Tokens 0 to 63 follow each page header in order, and every V read
-       hits a COMPUTING half of the page's own slot, which is released once
-       after its last read. A dropped page reads nothing. The 64 words of
-       a final stream leave in order with last on word 63, and a final
-       stream never touches the accumulator store.
-   * - aw_out_sva
-     - Write address and data held until taken, burst shape and 4 KiB rule,
-       write data in address order with wlast on the last beat, at most 8
-       bursts outstanding and no response without a burst. Result bursts
-       only for PV and ZERO tickets, the record only after the last result
-       burst, and completions in ticket order.
+     - Properties
    * - aw_append_sva
-     - Append writes only after the query page's translation, the mask,
-       leaf, append source and Q reads; no append after an abort
-   * - aw_lib_fifo_sva, aw_lib_ram_sp_sva
-     - No push when full, no pop when empty; RAM access only with a legal
-       address
+     - No request in reset, and control known
+     - a_reset_quiet, a_control_known
+   * -
+     - Append source read held until taken, within 8 beats and 4
+       KiB
+     - a_rd_held, a_rd_shape
+   * -
+     - Row write address and data held until taken, full strobes,
+       and a write only after the query page's translation, the
+       mask and needed leaf reads and the Q read, never for an
+       aborted context
+     - a_wr_held, a_wr_shape, a_wd_held,
+       a_wd_strobes, a_write_gate
+   * -
+     - Write responses only for appends outstanding, no overrun of
+       the response, quantizer and write data queues
+     - a_resp_expected, a_resp_room, a_quant_room,
+       a_wd_room
+   * -
+     - No context both ok and failed
+     - a_ok_fail_exclusive
+   * -
+     - Saturation count in range and held after the outcome, error
+       code and rank well formed
+     - a_sat_range, a_sat_held, a_err_shape
+   * - aw_attn_sva
+     - No valid on the master port in reset and for two cycles
+       after, rready and bready low in reset and high outside it
+     - a_reset_ports_closed, a_reset_ready_low,
+       a_ready_high
+   * -
+     - Valid held with a stable payload until ready, burst rules of
+       section 11, at most 32 read and 8 write bursts outstanding
+     - a_ar_held, a_aw_held, a_w_held, a_ar_burst,
+       a_aw_burst, a_reads_open, a_writes_open
+   * -
+     - One ticket per started job, after its page stream ends, and
+       none left open at the end of the run
+     - a_start_idle, a_ticket_after_start,
+       a_ticket_after_stream
+   * -
+     - Pages of a job strictly ascending with consecutive ordinals,
+       none above the query page, no token after the end
+     - a_pages_ascending, a_page_ordinal,
+       a_page_below_query, a_no_token_after_end
+   * -
+     - Slots allocated only when free and with their KV command,
+       bulk jobs on at most three slots, fill writes only to a
+       FILLING half, array reads and releases only of a COMPUTING
+       half
+     - a_alloc_free_slot, a_alloc_with_command,
+       a_free_vector, a_bulk_slots,
+       a_done_while_filling, a_write_while_filling,
+       a_k_read_while_computing,
+       a_v_read_while_computing, a_k_release,
+       a_v_release
+   * -
+     - The held page is the translated tail page, every append
+       write falls on one, and no tail page read precedes both
+       append responses
+     - a_hold_is_tail, a_append_write_known,
+       a_tail_read_after_append
+   * -
+     - Every result write belongs to a ticket, and comes after the
+       last page of an ok job
+     - a_result_write_known,
+       a_result_after_last_page
+   * - aw_csr_sva
+     - Register port closed in reset
+     - a_axil_reset_closed
+   * -
+     - Responses held until taken and only for a request, OKAY on
+       every response, and the testbench's own requests held until
+       taken
+     - a_axil_b_held, a_axil_r_held,
+       a_axil_b_requested, a_axil_r_requested,
+       a_axil_okay, a_axil_aw_held_by_master,
+       a_axil_w_held_by_master,
+       a_axil_ar_held_by_master
+   * -
+     - One aligned beat into a free context, no fourth bulk job,
+       data only for a context that awaits it
+     - a_rd_reset_quiet, a_rd_held, a_rd_shape,
+       a_rd_free_context, a_rd_bulk_limit,
+       a_rd_return_expected
+   * -
+     - Consumer indices move only with a descriptor read, the
+       completion producer index moves by one, never past the
+       reserved entry, and no entry is reserved in a full ring
+     - a_uring_cons_step, a_bring_cons_step,
+       a_cring_prod_behind_reserved,
+       a_cring_prod_step, a_cring_reserve_room
+   * -
+     - A start only for a context waiting to start, never ahead of
+       an earlier dependent job, with the payload of its descriptor
+     - a_start_runnable, a_start_not_parked,
+       a_start_payload
+   * -
+     - An end only for a started job, held until taken
+     - a_end_of_started_job, a_end_held_by_sched
+   * -
+     - One ticket per end, in end order, with the fields and the
+       reserved record address of its job
+     - a_tkt_held, a_tkt_once, a_tkt_order,
+       a_tkt_fields, a_tkt_rec_addr
+   * -
+     - Records done in ticket order, the context freed after its
+       record, STATUS.BUSY equal to the jobs in flight
+     - a_done_in_ticket_order, a_done_frees,
+       a_busy_tracks_jobs
+   * - aw_fetch_sva
+     - Read port quiet in reset, rready high outside it, control
+       known
+     - a_reset_quiet, a_rready_high,
+       a_control_known
+   * -
+     - Address held until taken, fixed attributes, at most 16 beats
+       and no 4 KiB crossing, KV issue flagged only at a 16-beat
+       handshake
+     - a_ar_held, a_ar_fixed, a_ar_4k,
+       a_kv_issue_at_handshake
+   * -
+     - IDs unique while outstanding, read data only for an
+       outstanding ID
+     - a_id_unique, a_rid_known
+   * -
+     - No KV burst at the KV_INFLIGHT limit, count in range
+     - a_kv_limit, a_kv_count_range
+   * -
+     - One grant at a time, only to a requester, control reads
+       ahead of KV bursts
+     - a_grant_onehot, a_grant_valid,
+       a_control_first
+   * -
+     - Return bus valid one-hot
+     - a_return_onehot
+   * -
+     - KV command only for a free, aligned slot, each half done
+       once, no read of a held tail page before append_ok, no burst
+       for an idle slot
+     - a_cmd_free_slot, a_half_once, a_hold_waits,
+       a_issue_busy_slot
+   * - aw_kvbuf_sva
+     - Half owner moves only FREE, FILLING, COMPUTING, FREE, writes
+       only to a FILLING half, reads and releases only of a
+       COMPUTING half
+     - a_alloc_free, a_write_filling,
+       a_k_read_computing, a_v_read_computing,
+       a_k_release_computing,
+       a_v_release_computing, a_done_filling
+   * -
+     - One defined state per half, one owner change per cycle,
+       writer and array never on one half
+     - a_one_owner_state, a_one_owner_event,
+       a_one_owner_port
+   * -
+     - No write or allocation of a half that an array reads
+     - a_no_refill_write, a_no_refill_alloc
+   * -
+     - Unit owner state equal to the shadow, COMPUTING held until
+       release and FREE after it
+     - a_one_owner_unit, a_one_owner_reader,
+       a_computing_held, a_computing_release
+   * -
+     - Free, K ready and V ready flags follow the halves
+     - a_slot_free, a_k_ready, a_v_ready
+   * -
+     - K and V read data equal to the words written
+     - a_k_rdata, a_v_rdata
+   * -
+     - Owner outputs known, slots free in reset
+     - a_control_known, a_reset_free
+   * -
+     - Error flags follow the last done of each half
+     - a_error_flags
+   * - aw_lib_fifo_sva
+     - Control known
+     - a_control_known
+   * -
+     - Count within the depth and following the transfers, no push
+       when full, no pop when empty
+     - a_count_range, a_no_push_when_full,
+       a_no_pop_when_empty, a_count_step
+   * -
+     - Push and pop held until taken
+     - a_push_held, a_pop_held
+   * -
+     - Ports closed in reset
+     - a_reset_closed
+   * - aw_lib_ram_sp_sva
+     - Enable, write enable and address known, address within the
+       depth
+     - a_enable_known, a_access_known,
+       a_address_range
+   * -
+     - Read data equal to the last write, held without a read
+     - a_read_data, a_read_held
+   * - aw_mask_sva
+     - Control known
+     - a_control_known
+   * -
+     - Read requests held until taken and well formed
+     - a_rd_held, a_rd_shape
+   * -
+     - Mask lines 0 to 1 + qp / 512 read once each in the burst
+       split of the interface specification (section 6.3) before
+       the context goes idle
+     - a_rd_extent, a_rd_all_lines
+   * -
+     - Tokens held until taken, only with credit and never more
+       pops than tokens, strictly ascending with their index, count
+       and tail flag, one end token on the last page, only after
+       setup and while busy
+     - a_pg_held, a_pg_credit, a_credit_bound,
+       a_pg_after_end, a_pg_ascending, a_pg_idx,
+       a_pg_count, a_pg_tail, a_pg_closing,
+       a_pg_last_end, a_pg_setup, a_pg_busy
+   * -
+     - Next token within 4 cycles while the context has credit and
+       the output is ready (a_pg_gap, whose worst value the checker
+       prints at the end of the run)
+     - a_pg_gap
+   * -
+     - Every page in the visited set of the header and leaves, none
+       missed, the last page and the tail page given, the end after
+       the leaves, no token for a job without tokens
+     - a_pg_reference, a_pg_complete,
+       a_pg_last_top, a_pg_end_after_leaves,
+       a_pg_last_given, a_pg_tail_given,
+       a_pg_len_zero
+   * -
+     - Error code and rank well formed, no error after setup
+     - a_err_code, a_err_no_setup
+   * -
+     - No valid in reset
+     - a_reset_quiet
+   * - aw_out_sva
+     - Control known
+     - a_control_known
+   * -
+     - Ticket taken only on its handshake
+     - a_ticket_on_handshake
+   * -
+     - Write channels quiet in reset, bready high outside it
+     - a_reset_quiet, a_bready_high
+   * -
+     - Write address and data held until taken
+     - a_aw_stable, a_w_stable
+   * -
+     - Burst attributes and the 4 KiB rule
+     - a_aw_shape, a_no_4k_cross
+   * -
+     - Write data after its address, wlast on the last beat, at
+       most 8 bursts outstanding, no response without a burst
+     - a_w_has_address, a_wlast, a_outstanding,
+       a_b_expected
+   * -
+     - Result bursts only for PV and ZERO tickets, the record only
+       after the last result burst, streams of the ticket's
+       context, no FIFO overrun, completions in ticket order
+     - a_result_mode, a_record_after_results,
+       a_stream_ctx, a_fifo_room, a_done_order
+   * -
+     - Append responses only for append bursts, append bursts of
+       the right length
+     - a_append_response, a_append_beats
+   * -
+     - Cover points of the ticket modes and a full write window
+     - c_mode_none, c_mode_zero, c_mode_pv,
+       c_mode_drop, c_full_window
+   * - aw_ptw_sva
+     - Control known
+     - a_control_known
+   * -
+     - Line reads held until taken, well formed, only for a busy
+       context
+     - a_rd_held, a_rd_shape, a_rd_busy
+   * -
+     - Tokens held until taken, only tokens that came in, in order
+       and once, a fault only on a token that needs translation,
+       scale 1.0 in -B16, only for a busy context
+     - a_pg_held, a_pg_not_invented, a_pg_order,
+       a_pg_fault_code, a_pg_scale_one, a_pg_busy,
+       a_in_busy
+   * -
+     - Round robin of the translation pick among ready contexts
+     - a_pick_fair
+   * -
+     - Tail pulse and fields match the clean tail token
+     - a_tail_pulse, a_tail_fields
+   * -
+     - No valid in reset
+     - a_reset_quiet
+   * - aw_pv_sva
+     - Control known
+     - a_control_known
+   * -
+     - Ports closed in reset
+     - a_reset_closed
+   * -
+     - Output held until taken
+     - a_out_held
+   * -
+     - Tokens 0 to 63 in order after each page header, every V read
+       on a COMPUTING half of the page's own slot and within it,
+       one release after the last read, nothing read for a dropped
+       page
+     - a_header_after_page, a_token_order,
+       a_read_slot, a_read_range, a_release_once
+   * -
+     - The 64 words of a final stream in order from one context,
+       with row maxima and sums unchanged
+     - a_out_order, a_out_ctx, a_out_stable_page
+   * -
+     - No store access during a final stream, store addresses known
+     - a_acc_quiet_in_stream, a_acc_write_known
+   * -
+     - Cover points of last pages, bare pages, output stalls and
+       store writes
+     - c_last_page, c_bare_page, c_out_stall,
+       c_store_write
+   * - aw_qk_sva
+     - Ports closed in reset, control known
+     - a_reset_closed, a_control_known
+   * -
+     - Page, Q request and slot entry held until taken
+     - a_page_held, a_q_request_held,
+       a_slot_entry_held
+   * -
+     - K reads and releases only of a COMPUTING half, no read of a
+       half that ended in error
+     - a_no_read_of_error_half,
+       a_read_computing_half,
+       a_release_computing_half
+   * -
+     - No score write to a bank held by aw_smax, banks returned and
+       handed over once
+     - a_no_write_to_held_bank,
+       a_free_of_held_bank, a_hand_over_owned_bank
+   * -
+     - Scores written in order, banks in turn, a page offered
+       complete, count in range, negative infinity past the count,
+       page maximum equal to the scores
+     - a_score_order, a_banks_in_turn,
+       a_page_complete, a_count_range,
+       a_tail_masked, a_page_max
+   * -
+     - Bank registers, tag banks and port bank numbers below 3
+     - a_bank_registers_in_range,
+       a_tag_banks_in_range, a_port_banks_in_range
+   * -
+     - Cover points of page takes, bank stalls and skipped pages
+     - c_page_taken, c_bank_stall, c_page_skipped
+   * - aw_sched_sva
+     - Control outputs known, ports closed in reset
+     - a_control_known, a_reset_closed
+   * -
+     - Start only of an idle context, end held until taken, only of
+       an active and quiet context, with its whole Q for an ok end,
+       mode matching status, ends in slot order, abort held to the
+       next start and cleared by it
+     - a_start_idle, a_end_held, a_end_active,
+       a_end_quiet, a_end_q_complete,
+       a_end_status_mode, a_end_zero_pages,
+       a_end_ticket_order, a_end_unordered,
+       a_abort_held, a_abort_cleared
+   * -
+     - Q requests held, well formed and for an active context,
+       beats within the array, Q done after every beat
+     - a_rd_held, a_rd_shape, a_rd_active,
+       a_beat_active, a_q_done, a_q_done_rises
+   * -
+     - Grants only for requests, writes ahead of reads, read data
+       two cycles after its grant
+     - a_gnt_requested, a_gnt_given, a_write_first,
+       a_q_rd_latency, a_q_rd_no_extra
+   * -
+     - No overflow, tokens only for an active context, no pop when
+       empty
+     - a_push_room, a_push_active, a_pop_nonempty
+   * -
+     - KV command with its allocation, token and setup, bulk pages
+       on at most three slots, slot queue within its size, slot
+       entries held and flagged, bulk pause only while a slot is
+       free
+     - a_kv_with_alloc, a_kv_ready, a_alloc_pop,
+       a_alloc_setup, a_bulk_limit, a_slotq_room,
+       a_slot_held, a_slot_first, a_fresh_busy,
+       a_pause_slot_free
+   * -
+     - A slot given to one page at a time
+     - a_one_owner
+   * -
+     - No allocation of a slot that the arrays hold
+     - a_no_refill
+   * - aw_smax_sva
+     - Ports closed in reset, control known
+     - a_reset_closed, a_control_known
+   * -
+     - Page header and weights held until taken
+     - a_pg_held, a_p_held
+   * -
+     - No score write to a bank being read, reads and returns only
+       of a held bank after its 64 reads (none for a skipped page),
+       banks in turn
+     - a_no_write_to_held_bank, a_free_held_bank,
+       a_read_held_bank, a_free_after_last_read,
+       a_banks_in_turn
+   * -
+     - Page header between pages with its skip flag, then tokens 0
+       to 63 in order
+     - a_header_between_pages, a_skip_flag,
+       a_tokens_after_header, a_tokens_in_order
+   * -
+     - Running maximum equal to the maximum of the old one and the
+       page maximum, so it never falls, and alpha 1 where it is
+       unchanged
+     - a_max_exact, a_alpha_one
+   * -
+     - No NaN in the header, weights or row sums from finite scores
+     - a_header_no_nan, a_weights_no_nan,
+       a_sums_no_nan
+   * -
+     - Bank registers, maxima bank, tag banks and port bank numbers
+       below 3, and a cover point of stream stalls
+     - a_bank_registers_in_range,
+       a_max_bank_in_range, a_tag_banks_in_range,
+       a_port_banks_in_range, c_stream_stall
+
 
 7. Mutants
 ==========
