@@ -160,6 +160,15 @@ only in part.
      - Waived as equivalent with written reasons. Neither was proved
        equivalent by a tool: an equivalence run on m12 had proved 499 of
        22,064 partitions when it was stopped after 15 minutes.
+   * - Checker gaps
+     - No bound checker asserts that aw_fetch issues no new bulk KV burst
+       while the bulk pause is high, or that aw_sched keeps the lowest
+       error rank of a job and allocates no slot to a page ranked above
+       it, and the weights of aw_smax are checked for NaN but not for the
+       range 0 to 1. No top-level test shows the bulk pause itself.
+       urgent_start and urgent_start_loaded measure its effect (the urgent
+       job's first KV read), and fault_order and error_ops check the error
+       order through the records.
    * - Tests in one simulator
      - Every top-level test and every unit test but one run in both
        simulators. lib_two_state runs in the simulator only, because it
