@@ -120,6 +120,10 @@ $(call test, latency_far_page_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 86, 
 $(call test, mask_error_order_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 88,   both,      +TEST=mask_error_order)
 $(call test, i8_subnormal_scales,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 72,   both,      +TEST=i8_subnormal_scales)
 
+# ---- Inputs outside the FP32 range ----
+$(call test, fp32_overflow,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 93,   both,      +TEST=fp32_overflow)
+$(call test, fp32_overflow_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94,   both,      +TEST=fp32_overflow)
+
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
 # runs in the simulator only, because in Verilator it would outlast the limit

@@ -250,6 +250,13 @@ package aw_tb_pkg;
     int                  mask_line_read [int];
     aw_rd_entry_t        mask_bursts    [$];
 
+    // Result lines written and the last write response among them. A job
+    // built with inputs outside the FP32 range sets results_undefined, and
+    // its result values are then not compared.
+    bit                  results_undefined;
+    bit                  result_line    [int];
+    longint              last_result_cycle   = -1;
+
     // Lines 0 to 1 + qp / 512 of the start read, none for LEN 0
     function int unsigned mask_bytes();
       return AW_BEAT_BYTES * aw_model::mask_read_lines(job);
@@ -687,6 +694,7 @@ package aw_tb_pkg;
     longint             page_sum;
     longint             saturation_sum;
     real                worst_err;
+    int                 undefined_skipped;
     bit          [47:0] next_addr;
     bit          [30:0] next_ppn;
     bit          [31:0] next_seq;
@@ -1074,6 +1082,9 @@ package aw_tb_pkg;
           if (inside_range(w.addr, bytes, j.job.outaddr[47:0], 4160)) begin
             known = 1;
             j.result_writes++;
+            j.last_result_cycle = w.cycle;
+            for (int k = 0; k < w.beats; k++)
+              j.result_line[int'((w.addr - j.job.outaddr[47:0]) >> 6) + k] = 1'b1;
             if (w.id != 0) error($sformatf("result write at %h on ID %0d", w.addr, w.id));
           end else if (is_append_write(j, w.addr, bytes)) begin
             known = 1;
@@ -1194,6 +1205,7 @@ package aw_tb_pkg;
       j.record = rec;
       j.exp.record_addr = addr;
       j.record_cycle = record_write_cycle.exists(addr) ? record_write_cycle[addr] : tb_cycle;
+      if (j.results_undefined) skip_results(j);
       if (!model.check(tb_mem, cfg, j.exp, msg, err))
         error($sformatf("%s tag %h: %s", j.name, j.job.tag, msg));
       if (err > worst_err) worst_err = err;
@@ -1215,6 +1227,23 @@ package aw_tb_pkg;
           j.visited.size(), j.mask.win_en, j.mask.w, j.mask.n, j.mask.d, j.mask.g,
           j.mask.leaves.size());
       predict_ready();
+    endfunction
+
+    // Only the result values of an ok job are left out. Every result line
+    // must still be written, and the record after the last of them.
+    function void skip_results(aw_tb_job j);
+      string missing = "";
+      if (j.exp.status != 0 || !j.exp.writes_results) return;
+      for (int line = 0; line < AW_OUT_BEATS; line++)
+        if (!j.result_line.exists(line)) missing = {missing, $sformatf(" %0d", line)};
+      if (missing != "") error($sformatf("%s: result lines not written:%s", j.name, missing));
+      if (j.record_cycle <= j.last_result_cycle)
+        error($sformatf("%s: record response at cycle %0d, last result response at %0d",
+                        j.name, j.record_cycle, j.last_result_cycle));
+      j.exp.writes_results = 1'b0;
+      undefined_skipped++;
+      $display("[%0d] %s: results and log-sum-exps not compared, undefined for inputs outside the FP32 range",
+               tb_cycle, j.name);
     endfunction
 
     function int unsigned tail_ordinal(aw_tb_job j);

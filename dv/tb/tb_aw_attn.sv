@@ -2288,6 +2288,153 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Jobs outside the FP32 range
+  // ---------------------------------------------------------------------------
+
+  localparam bit [15:0] BF16_MAX = 16'h7F7F;
+  localparam bit [31:0] FP32_MAX = 32'h7F7F_FFFF;
+  localparam bit [31:0] FP32_POS_INF = 32'h7F80_0000;
+  localparam bit [31:0] FP32_NAN = 32'h7FC0_0000;
+
+  function automatic void q_element(aw_tb_job j, int row, int dim, bit [15:0] value);
+    tb_mem.write16(j.job.qaddr[47:0] + 256 * row + 2 * dim, value);
+  endfunction
+
+  // One BF16 element of K (half 0) or V (half 1) of a token, -B16 only
+  function automatic void kv_element(aw_tb_job j, int page, int half, int token, int dim,
+                                     bit [15:0] value);
+    bit [47:0] base = env.page_addr(j.seq, page) + half * env.page_bytes() / 2;
+    tb_mem.write16(base + 256 * token + 2 * dim, value);
+  endfunction
+
+  function automatic void scale_bits(aw_tb_job j, int page, bit [31:0] kscale,
+                                     bit [31:0] vscale);
+    bit [47:0] entry = j.seq.scaddr + 8 * (page * env.cfg.kv_heads + j.seq.head);
+    tb_mem.write32(entry, kscale);
+    tb_mem.write32(entry + 4, vscale);
+  endfunction
+
+  // Four pages whose valid tokens overflow scores, sums and accumulators in
+  // several ways. The query page is left ordinary.
+  function automatic aw_tb_job overflow_data_job();
+    aw_tb_job j = window_job(4 * 64 - 9, 3, 1'b0, "overflow_data");
+    j.results_undefined = 1'b1;
+
+    // Q: products past the range, infinities, a NaN, and sums past the range
+    for (int d = 0; d < 128; d++) begin
+      q_element(j, 0, d, 16'h7F00);
+      q_element(j, 4, d, 16'h7E80);
+    end
+    q_element(j, 1, 3, BF16_POS_INF);
+    q_element(j, 2, 77, BF16_NEG_INF);
+    q_element(j, 3, 0, BF16_NAN);
+
+    if (VARIANT) begin
+      scale_bits(j, 0, FP32_MAX, to_fp32(0.005));
+      scale_bits(j, 1, to_fp32(0.005), FP32_MAX);
+      scale_bits(j, 2, FP32_POS_INF, FP32_NAN);
+    end else begin
+      bit [511:0] line;
+      bit [ 47:0] v_half = env.page_addr(j.seq, 1) + env.page_bytes() / 2;
+      for (int t = 0; t < 8; t++) kv_element(j, 0, 0, t, 0, BF16_MAX);
+      for (int e = 0; e < 32; e++) line[16*e+:16] = BF16_MAX;
+      for (int offset = 0; offset < env.page_bytes() / 2; offset += 64)
+        tb_mem.write_line(v_half + offset, line, '1);
+      kv_element(j, 1, 1, 10, 5, BF16_POS_INF);
+      kv_element(j, 1, 1, 20, 6, BF16_NAN);
+      kv_element(j, 2, 0, 5, 10, BF16_POS_INF);
+      kv_element(j, 2, 0, 6, 11, 16'hFFC1);
+    end
+    return j;
+  endfunction
+
+  // A finite softmax scale whose score constant overflows
+  function automatic aw_tb_job overflow_scale_job();
+    aw_tb_job j = window_job(2 * 64 - 20, 1, 1'b0, "overflow_scale");
+    j.results_undefined = 1'b1;
+    j.job.scale = FP32_MAX;
+    return j;
+  endfunction
+
+  // The FP64 prediction must itself leave the FP32 range, or the job would
+  // not be one whose results may go uncompared. The block's own Inf and NaN
+  // counts are printed for the log.
+  function automatic void expect_out_of_range(aw_tb_job j);
+    int wild_lse = 0;
+    int wild_results = 0;
+    int wild_lse_out = 0;
+    if (!j.predicted) return;
+    foreach (j.exp.lse[r])
+      if (fp_is_nan(j.exp.lse[r]) || j.exp.lse[r] > 3.4028235e38 || j.exp.lse[r] < -3.4028235e38)
+        wild_lse++;
+    if (wild_lse == 0)
+      env.error($sformatf("%s: every FP64 log-sum-exp lies inside the FP32 range", j.name));
+    for (int r = 0; r < 16; r++) begin
+      for (int d = 0; d < 128; d++) begin
+        bit [15:0] element = tb_mem.read16(j.job.outaddr[47:0] + 256 * r + 2 * d);
+        if (element[14:7] == 8'hFF) wild_results++;
+      end
+      if (tb_mem.read32(j.job.outaddr[47:0] + 4096 + 4 * r) ==? 32'b?_11111111_???????????????????????)
+        wild_lse_out++;
+    end
+    $display("OVERFLOW %s: %0d FP64 log-sum-exps outside the FP32 range, block wrote %0d of 2048 results and %0d of 16 log-sum-exps as Inf or NaN",
+             j.name, wild_lse, wild_results, wild_lse_out);
+  endfunction
+
+  // Issues no urgent doorbell until the job has a KV read out
+  task automatic wait_first_kv(aw_tb_job j);
+    while (j.first_kv_cycle < 0 && !j.done) begin
+      repeat (10) @(posedge clk);
+      env.drain_log();
+    end
+    if (j.first_kv_cycle < 0) env.error($sformatf("%s finished without a KV read", j.name));
+  endtask
+
+  // The results of the two overflowing jobs are undefined and are not
+  // compared. Their records, result writes and every other job are.
+  task automatic test_fp32_overflow();
+    aw_tb_job overflow_data;
+    aw_tb_job overflow_scale;
+    aw_tb_job urgent;
+    aw_tb_job batch[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // Overflowing bulk job between two ordinary ones, and an urgent job
+    overflow_data = overflow_data_job();
+    batch = '{window_job(3 * 64 - 5, 2, 1'b0, "before_data"), overflow_data,
+              window_job(2 * 64 - 30, 1, 1'b0, "after_data")};
+    submit(batch, 1'b0);
+    wait_first_kv(overflow_data);
+    urgent = window_job(2 * 64 - 7, 1, 1'b0, "urgent_beside_data");
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    expect_outcome(overflow_data, AW_ST_OK, 4);
+    expect_out_of_range(overflow_data);
+
+    // Overflowing urgent job into three streaming bulk jobs
+    batch = '{window_job(3 * 64, 2, 1'b0, "bulk_0"), window_job(2 * 64 - 1, 1, 1'b0, "bulk_1"),
+              window_job(3 * 64 - 40, 2, 1'b0, "bulk_2")};
+    submit(batch, 1'b0);
+    wait_first_kv(batch[0]);
+    overflow_scale = overflow_scale_job();
+    submit_one(overflow_scale, 1'b1);
+    wait_idle();
+    expect_outcome(overflow_scale, AW_ST_OK, 2);
+    expect_out_of_range(overflow_scale);
+
+    // Four ordinary jobs on the contexts, buffers and arrays used above
+    batch = '{window_job(2 * 64 - 3, 1, 1'b0, "reuse_0"), window_job(64, 0, 1'b0, "reuse_1"),
+              window_job(2 * 64 - 50, 1, 1'b0, "reuse_2")};
+    submit(batch, 1'b0);
+    submit_one(window_job(2 * 64 - 11, 1, 1'b0, "reuse_urgent"), 1'b1);
+    wait_idle();
+
+    if (env.undefined_skipped != 2)
+      env.error($sformatf("results of %0d jobs left uncompared, 2 expected",
+                          env.undefined_skipped));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Records handled by the test itself
   // ---------------------------------------------------------------------------
 
@@ -3185,6 +3332,7 @@ module tb_aw_attn;
       "mask_error_order":          test_mask_error_order();
       "mask_overlap_write":        test_mask_overlap_write();
       "i8_subnormal_scales":       test_i8_subnormal_scales();
+      "fp32_overflow":             test_fp32_overflow();
       "record_write_error":        test_record_write_error();
       "cring_full":                test_cring_full();
       "registers":                 test_registers();
