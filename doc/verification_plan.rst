@@ -226,6 +226,12 @@ below. It returns the worst row error in units of 2^-8.
        any write it made would match no job in flight.
    * - Job in error
      - Its result area is unchanged, except after a result write error
+   * - Job outside the FP32 range
+     - Result and log-sum-exp values are not compared, because the interface
+       specification (section 8.3) leaves them undefined. Only a test can
+       mark a job so, and the log names every job left out. The record is
+       compared as usual, every result line must be written, and the
+       record's write response must come after the last result response.
 
 3. Cross-check of the model
 ===========================
@@ -292,8 +298,8 @@ record matches the model and no assertion fires. Every test submits at least
 one job after its last reset, so a run also fails when it checked no record
 or when the records it checked differ in number from the jobs it submitted
 since that reset. The tests are listed below,
-with the builds in which each runs and the findings of the design review
-that each covers. The -I8 run of a test has its own line in the
+with the builds in which each runs and the findings of the design review,
+or the section of the interface specification, that each covers. The -I8 run of a test has its own line in the
 test list, named with the suffix _i8 (one_page_i8).
 
 .. list-table::
@@ -575,6 +581,8 @@ test list, named with the suffix _i8 (one_page_i8).
        job is in flight, with no mask line read by either, and the records
        must follow the acceptance order. The log gives STATUS on its
        two_parked line.
+     - Both
+     -
    * - kv_inflight_lower
      - Three eight-page jobs under KV_INFLIGHT 32 with reads of 350 to 400
        cycles and no read beat in 40% of cycles. In each of four rounds,
@@ -691,6 +699,21 @@ test list, named with the suffix _i8 (one_page_i8).
        token. Every nonzero append element saturates.
      - -I8
      -
+   * - fp32_overflow
+     - A bulk job whose valid tokens leave the FP32 range, between two
+       ordinary bulk jobs and beside an ordinary urgent job. Its Q holds
+       rows of 2^127 and 2^126, infinite and NaN elements. In -B16 its K
+       holds BF16 maxima, infinities and a NaN, and one V page is all BF16
+       maxima with an infinity and a NaN. In -I8 its pages have K and V
+       scales at the FP32 maximum, an infinite K scale and a NaN V scale.
+       Then an urgent job whose softmax scale is the FP32 maximum, rung
+       while three bulk jobs stream, and four ordinary jobs on the same
+       contexts and arrays. The two overflowing jobs must end ok with every
+       page counted, write all their result lines before the record, and
+       have FP64 log-sum-exps outside the FP32 range. Their results are not
+       compared, and every other job is checked as usual.
+     - Both
+     - Section 8.3
 
 The W1C sweep presents a write of 1 to INT_STATUS.DONE at 20 successive
 cycles around the write response of a record, with DONE already set and
