@@ -19,28 +19,43 @@ are listed below.
 
    * - Stage
      - Work
-   * - I1
-     - Block-table line ``BTADDR / 64 + page / 16``, scale entry
-       ``page x KV_HEADS + head``
+      * - I1
+     - Token as received, with its context's block-table line base and head
    * - I2
-     - Scale line ``SCADDR / 64 + entry / 8``
+     - Block-table line ``BTADDR / 64 + page / 16``, and ``page x
+       KV_HEADS`` as three partial products, one for each 3-bit slice of
+       KV_HEADS
    * - R
-     - Cache lookup and allocation, one line per cycle (two cycles in -I8),
-       push into the context's 4-entry token queue
+     - Scale entry ``page x KV_HEADS + head`` registered on entry, scale
+       line ``SCADDR / 64 + entry / 8`` formed during the block-table
+       lookup. Cache lookup and allocation, one line per cycle (two cycles
+       in -I8), push into the context's 4-entry token queue
    * - T0
      - Pick of a context whose head token has its lines, urgent first,
        otherwise round robin
-   * - T1
-     - Entry and scale words read from the cache lines
+      * - T1
+     - Entry and scale words, and the states of both lines, read from the
+       cache
    * - X1
      - Fault code: BUSERR if a needed line read failed, otherwise PAGE if
        the entry's VALID bit is clear
-   * - X2, X3
-     - ``PPN x KV_HEADS`` as two partial products, then their sum plus head
+      * - X2
+     - ``PPN x KV_HEADS`` reduced from nine partial products to a sum and a
+       carry row by four levels of 3:2 counters
+   * - X3
+     - Sum plus carry plus head
    * - X4
      - ``KV_BASE + index x page size`` modulo 2^48
    * - Out
      - Output register, held until ``sched_pg_ready``
+
+aw_ptw keeps its own copies of KV_HEADS and KV_BASE, one cycle behind the
+registers, because both change only while the block is idle. The tag
+compares of R run for the token in R and for the chosen prefetch side by
+side, and the owner of the lookup port takes its result late.
+``ptw_pg_ready`` is high while I1, I2 or R is empty, so it does not wait
+on the lookup. While all three stay full, a new token is taken at most in
+3 of 4 cycles.
 
 Tokens without ``visit`` or ``tail`` pass through the same queue without a
 lookup. They carry address 0 and scales of 1.0. In -B16 every scale is
@@ -52,19 +67,22 @@ Entry cache
 
 The cache holds 16 lines of 512 bits in flops, each tagged with its context
 and line address and in one of four states: INVALID, PENDING (read in
-flight), READY and FAILED. A start drops every line of its context. A token
-pins its lines from lookup until T0 picks it, and a new line takes the next
-entry after the last allocation that is neither pinned nor PENDING. Line
+flight), READY and FAILED. A start drops every line of its context. A token pins its lines from lookup until it leaves T1, and a new line takes
+the next entry after the last allocation that is neither pinned nor
+PENDING. Line
 reads are one beat, with the entry number in the user field, through a
 4-entry request queue.
 
 Two kinds of prefetch use the lookup port when no token waits in R. After a
-token's block-table line is found, the next line is prefetched if it holds
-entries up to the query page. Every job with LEN above 0 prefetches the query
-page's block-table line at its start, and in -I8 its scale line one cycle
-later. These win arbitration over the Q read, so the line has returned by the
-time the first page token arrives, and the first translation waits on no
-memory read (section 11). A prefetch never reports
+token's block-table line is found, the next line is prefetched, one cycle
+later, if it holds entries up to the query page. Every job with LEN above 0
+prefetches the query page's block-table line one cycle after its start, and
+in -I8 its scale line two cycles after that. The prefetch to try is chosen
+one cycle ahead, block-table lines first, and is tried only while its
+request still stands. The query page's lines are requested within a few
+cycles of the start, so they have returned by the time the first page
+token arrives, and the first translation waits on no memory read (section
+11). A prefetch never reports
 an error. A token whose line is FAILED leaves with
 fault BUSERR, so an error is only reported by a token that needs the line.
 

@@ -133,6 +133,8 @@ module aw_ptw #(
   localparam QUEUE_DEPTH = 4;
   localparam QPTR_W = 2;
   localparam SLOT_IDX_W = 23;
+  localparam SLICE_W = 3;
+  localparam SLICE_PROD_W = AW_PAGE_W + SLICE_W;
   localparam RDQ_W = LINE_IDX_W + LINE_W + AW_CTX_W + 1;
   localparam RDQ_DEPTH = 4;
   localparam RDQ_COUNT_W = 3;
@@ -175,7 +177,25 @@ module aw_ptw #(
   // address's low six bits.
   wire [LINE_W-1:0] start_bt_line = csr_start_desc[AW_DESC_BTADDR_LSB+AW_BEAT_SHIFT+:LINE_W];
   wire [LINE_W-1:0] start_sc_line = csr_start_desc[AW_DESC_SCADDR_LSB+AW_BEAT_SHIFT+:LINE_W];
-  wire [LINE_W-1:0] start_qp_bt = start_bt_line + {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, start_qp[AW_PAGE_W-1:BT_SHIFT]};
+
+  // KV_HEADS changes only while the block is idle. The local copy keeps the
+  // register's fan-out out of the products below.
+  reg [AW_KV_HEADS_W-1:0] kv_heads_q;
+
+  always @(posedge clk) begin
+    kv_heads_q <= csr_kv_heads;
+  end
+
+  // ---- Scale entry from three slice products ----
+  function [SLOT_IDX_W-1:0] slot_sum;
+    input [SLICE_PROD_W-1:0] low;
+    input [SLICE_PROD_W-1:0] mid;
+    input [SLICE_PROD_W-1:0] high;
+    input [AW_HEAD_W-1:0] head_num;
+    slot_sum = {{(SLOT_IDX_W - SLICE_PROD_W) {1'b0}}, low} +
+        {{(SLOT_IDX_W - SLICE_PROD_W - SLICE_W) {1'b0}}, mid, {SLICE_W{1'b0}}} +
+        {high, {(2 * SLICE_W) {1'b0}}} + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, head_num};
+  endfunction
 
   reg [LINE_W-1:0] bt_base[0:CTX-1];
   reg [LINE_W-1:0] sc_base[0:CTX-1];
@@ -198,31 +218,66 @@ module aw_ptw #(
         bt_base[c] <= start_bt_line;
         sc_base[c] <= start_sc_line;
         head[c]    <= start_head;
-        qp_line[c] <= start_qp_bt;
       end
     end
   end
 
-  // ---- Query page scale line (one cycle after start) ----
+  // ---- Query page lines ----
+  // S1 forms the block-table line. The scale entry takes three partial
+  // products in S2 and their sum in S3, where the scale line is formed. No
+  // token of the context can reach R that early.
   reg start_s1;
+  reg start_s2;
+  reg start_s3;
   reg [AW_CTX_W-1:0] start_ctx_s1;
+  reg [AW_CTX_W-1:0] start_ctx_s2;
+  reg [AW_CTX_W-1:0] start_ctx_s3;
   reg start_pages_s1;
-  reg [SLOT_IDX_W-1:0] start_slot_s1;
-  wire [LINE_W-1:0] start_sc_addr_s1 = sc_base[start_ctx_s1] +
-      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, start_slot_s1[SLOT_IDX_W-1:SC_SHIFT]};
+  reg start_pages_s2;
+  reg start_pages_s3;
+  reg [AW_PAGE_W-1:0] start_qp_s1;
+  reg [LINE_W-1:0] start_bt_line_s1;
+  reg [SLICE_PROD_W-1:0] start_prod_low_s2;
+  reg [SLICE_PROD_W-1:0] start_prod_mid_s2;
+  reg [SLICE_PROD_W-1:0] start_prod_high_s2;
+  reg [AW_HEAD_W-1:0] start_head_s2;
+  reg [SLOT_IDX_W-1:0] start_slot_s3;
+  reg [LINE_W-1:0] start_sc_base_s3;
+  wire [LINE_W-1:0] start_qp_bt_s1 = start_bt_line_s1 +
+      {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, start_qp_s1[AW_PAGE_W-1:BT_SHIFT]};
+  wire [LINE_W-1:0] start_sc_addr_s3 = start_sc_base_s3 +
+      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, start_slot_s3[SLOT_IDX_W-1:SC_SHIFT]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_s1 <= 1'b0;
+      start_s2 <= 1'b0;
+      start_s3 <= 1'b0;
     end else begin
       start_s1 <= csr_start_valid;
+      start_s2 <= start_s1;
+      start_s3 <= start_s2;
     end
   end
 
   always @(posedge clk) begin
-    start_ctx_s1   <= csr_start_ctx;
-    start_pages_s1 <= start_pages;
-    start_slot_s1  <= start_qp * csr_kv_heads + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, start_head};
+    start_ctx_s1       <= csr_start_ctx;
+    start_pages_s1     <= start_pages;
+    start_qp_s1        <= start_qp;
+    start_bt_line_s1   <= start_bt_line;
+    start_ctx_s2       <= start_ctx_s1;
+    start_pages_s2     <= start_pages_s1;
+    start_prod_low_s2  <= start_qp_s1 * kv_heads_q[0+:SLICE_W];
+    start_prod_mid_s2  <= start_qp_s1 * kv_heads_q[SLICE_W+:SLICE_W];
+    start_prod_high_s2 <= start_qp_s1 * kv_heads_q[2*SLICE_W+:SLICE_W];
+    start_head_s2      <= head[start_ctx_s1];
+    start_ctx_s3       <= start_ctx_s2;
+    start_pages_s3     <= start_pages_s2;
+    start_slot_s3      <= slot_sum(start_prod_low_s2, start_prod_mid_s2, start_prod_high_s2, start_head_s2);
+    start_sc_base_s3   <= sc_base[start_ctx_s2];
+    if (start_s1) begin
+      qp_line[start_ctx_s1] <= start_qp_bt_s1;
+    end
   end
 
   // ============================================================================
@@ -235,23 +290,32 @@ module aw_ptw #(
   reg [AW_DATA_W-1:0] entry_data[0:LINES-1];
   reg [LINE_IDX_W-1:0] victim_ptr;
 
-  // ---- Lookup port ----
-  reg [AW_CTX_W-1:0] lookup_ctx;
-  reg [LINE_W-1:0] lookup_line;
-  reg [LINES-1:0] lookup_hits;
-  reg lookup_hit;
-  reg [LINE_IDX_W-1:0] lookup_idx;
+  // ---- Tag match ----
+  // The token in R and the prefetch candidate are matched side by side, each
+  // from registers, and the owner of the lookup port picks a result late.
+  // This keeps the port arbitration, which waits on sched_abort, out of the
+  // 16 tag compares.
+  reg [AW_CTX_W-1:0] r_ctx;
+  reg [LINE_W-1:0] r_line;
+  reg [AW_CTX_W-1:0] pf_ctx;
+  reg [LINE_W-1:0] pf_line;
+  reg [LINES-1:0] r_hits;
+  reg [LINES-1:0] pf_hits;
+  reg r_hit;
+  reg pf_hit;
+  reg [LINE_IDX_W-1:0] r_hit_idx;
 
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
-      lookup_hits[i] = (entry_state[i] != EN_INVALID) && (entry_ctx[i] == lookup_ctx) &&
-          (entry_line[i] == lookup_line);
+      r_hits[i] = (entry_state[i] != EN_INVALID) && (entry_ctx[i] == r_ctx) && (entry_line[i] == r_line);
+      pf_hits[i] = (entry_state[i] != EN_INVALID) && (entry_ctx[i] == pf_ctx) && (entry_line[i] == pf_line);
     end
-    lookup_hit = |lookup_hits;
-    lookup_idx = {LINE_IDX_W{1'b0}};
+    r_hit = |r_hits;
+    pf_hit = |pf_hits;
+    r_hit_idx = {LINE_IDX_W{1'b0}};
     for (i = LINES - 1; i >= 0; i = i - 1) begin
-      if (lookup_hits[i]) begin
-        lookup_idx = i[LINE_IDX_W-1:0];
+      if (r_hits[i]) begin
+        r_hit_idx = i[LINE_IDX_W-1:0];
       end
     end
   end
@@ -295,8 +359,8 @@ module aw_ptw #(
   reg i1_last;
   reg i1_tail;
   reg i1_end;
-  reg [LINE_W-1:0] i1_bt_line;
-  reg [SLOT_IDX_W-1:0] i1_slot;
+  reg [LINE_W-1:0] i1_bt_base;
+  reg [AW_HEAD_W-1:0] i1_head;
 
   reg i2_valid;
   reg [AW_CTX_W-1:0] i2_ctx;
@@ -308,20 +372,26 @@ module aw_ptw #(
   reg i2_tail;
   reg i2_end;
   reg [LINE_W-1:0] i2_bt_line;
-  reg [LINE_W-1:0] i2_sc_line;
-  reg [SC_SHIFT-1:0] i2_sc_slot;
+  reg [SLICE_PROD_W-1:0] i2_prod_low;
+  reg [SLICE_PROD_W-1:0] i2_prod_mid;
+  reg [SLICE_PROD_W-1:0] i2_prod_high;
+  reg [AW_HEAD_W-1:0] i2_head;
 
   reg r_valid;
   wire r_done;
   wire i2_move = i2_valid && (!r_valid || r_done);
   wire i1_move = i1_valid && (!i2_valid || i2_move);
-  assign ptw_pg_ready = !i1_valid || i1_move;
+  // Ready leaves out the lookup in R, to keep the tag compares off this
+  // port. A full front end takes its next token one cycle later.
+  assign ptw_pg_ready = !(i1_valid && i2_valid && r_valid);
   wire accept = mask_pg_valid && ptw_pg_ready;
 
-  wire [LINE_W-1:0] in_bt_addr = bt_base[mask_pg_ctx] +
-      {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, mask_pg_page[AW_PAGE_W-1:BT_SHIFT]};
-  wire [LINE_W-1:0] i1_sc_addr = sc_base[i1_ctx] +
-      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, i1_slot[SLOT_IDX_W-1:SC_SHIFT]};
+  // I1 holds the token as it came. I2 takes the block-table line and three
+  // partial products of the scale entry, which is summed on the way into R.
+  // The scale line is formed in R, in the cycle of the block-table lookup.
+  wire [LINE_W-1:0] i1_bt_addr = i1_bt_base +
+      {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, i1_page[AW_PAGE_W-1:BT_SHIFT]};
+  wire [SLOT_IDX_W-1:0] i2_slot = slot_sum(i2_prod_low, i2_prod_mid, i2_prod_high, i2_head);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,8 +421,8 @@ module aw_ptw #(
       i1_last <= mask_pg_last;
       i1_tail <= mask_pg_tail;
       i1_end <= mask_pg_end;
-      i1_bt_line <= in_bt_addr;
-      i1_slot    <= mask_pg_page * csr_kv_heads + {{(SLOT_IDX_W - AW_HEAD_W) {1'b0}}, head[mask_pg_ctx]};
+      i1_bt_base <= bt_base[mask_pg_ctx];
+      i1_head <= head[mask_pg_ctx];
     end
     if (i1_move) begin
       i2_ctx     <= i1_ctx;
@@ -363,16 +433,17 @@ module aw_ptw #(
       i2_last    <= i1_last;
       i2_tail    <= i1_tail;
       i2_end     <= i1_end;
-      i2_bt_line <= i1_bt_line;
-      i2_sc_line <= i1_sc_addr;
-      i2_sc_slot <= i1_slot[SC_SHIFT-1:0];
+      i2_bt_line <= i1_bt_addr;
+      i2_prod_low  <= i1_page * kv_heads_q[0+:SLICE_W];
+      i2_prod_mid  <= i1_page * kv_heads_q[SLICE_W+:SLICE_W];
+      i2_prod_high <= i1_page * kv_heads_q[2*SLICE_W+:SLICE_W];
+      i2_head      <= i1_head;
     end
   end
 
   // ============================================================================
   // ---- Resolve: find or allocate the token's lines ----
   // ============================================================================
-  reg [AW_CTX_W-1:0] r_ctx;
   reg [AW_PAGE_W-1:0] r_page;
   reg [AW_IDX_W-1:0] r_idx;
   reg [AW_COUNT_W-1:0] r_count;
@@ -381,8 +452,11 @@ module aw_ptw #(
   reg r_tail;
   reg r_end;
   reg [LINE_W-1:0] r_bt_line;
-  reg [LINE_W-1:0] r_sc_line;
-  reg [SC_SHIFT-1:0] r_sc_slot;
+  reg [LINE_W-1:0] r_sc_base;
+  reg [SLOT_IDX_W-1:0] r_slot;
+  wire [LINE_W-1:0] r_sc_line = r_sc_base +
+      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, r_slot[SLOT_IDX_W-1:SC_SHIFT]};
+  wire [SC_SHIFT-1:0] r_sc_slot = r_slot[SC_SHIFT-1:0];
   reg r_second;
   reg [LINE_IDX_W-1:0] r_bt_idx;
 
@@ -392,8 +466,8 @@ module aw_ptw #(
   wire r_space = q_fill[r_ctx] != QUEUE_DEPTH[QPTR_W:0];
   wire r_need = r_visit || r_tail;
   wire r_drop = dead[r_ctx] || sched_abort[r_ctx];
-  wire r_found = lookup_hit || can_allocate;
-  wire [LINE_IDX_W-1:0] r_entry = lookup_hit ? lookup_idx : victim_idx;
+  wire r_found = r_hit || can_allocate;
+  wire [LINE_IDX_W-1:0] r_entry = r_hit ? r_hit_idx : victim_idx;
   wire r_lookup = r_valid && !r_drop && r_need && (r_space || (IS_I8 && !r_second));
   wire r_last_line = !IS_I8 || r_second;
   assign r_done = r_valid && (r_drop || (r_space && (!r_need || (r_found && r_last_line))));
@@ -405,48 +479,84 @@ module aw_ptw #(
   reg [CTX-1:0] pf_sc_valid;
   reg [LINE_W-1:0] pf_bt_line[0:CTX-1];
   reg [LINE_W-1:0] pf_sc_line[0:CTX-1];
-  reg pf_pick;
+  reg pf_next;
+  reg pf_next_sc;
+  reg [AW_CTX_W-1:0] pf_next_ctx;
+  reg pf_chosen;
   reg pf_pick_sc;
-  reg [AW_CTX_W-1:0] pf_ctx;
+  wire pf_pick;
 
+  // The prefetch to try is chosen a cycle ahead, block-table lines first,
+  // to keep the choice off the tag compares. It is tried only while its
+  // request still stands, and always with the line now registered.
   always @(*) begin
-    pf_pick = 1'b0;
-    pf_pick_sc = 1'b0;
-    pf_ctx = {AW_CTX_W{1'b0}};
+    pf_next = 1'b0;
+    pf_next_sc = 1'b0;
+    pf_next_ctx = {AW_CTX_W{1'b0}};
     for (c = CTX - 1; c >= 0; c = c - 1) begin
       if (pf_sc_valid[c]) begin
-        pf_pick = 1'b1;
-        pf_pick_sc = 1'b1;
-        pf_ctx = c[AW_CTX_W-1:0];
+        pf_next = 1'b1;
+        pf_next_sc = 1'b1;
+        pf_next_ctx = c[AW_CTX_W-1:0];
       end
     end
     for (c = CTX - 1; c >= 0; c = c - 1) begin
       if (pf_bt_valid[c]) begin
-        pf_pick = 1'b1;
-        pf_pick_sc = 1'b0;
-        pf_ctx = c[AW_CTX_W-1:0];
+        pf_next = 1'b1;
+        pf_next_sc = 1'b0;
+        pf_next_ctx = c[AW_CTX_W-1:0];
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_chosen <= 1'b0;
+    end else begin
+      pf_chosen <= pf_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    pf_pick_sc <= pf_next_sc;
+    pf_ctx     <= pf_next_ctx;
+  end
+
+  assign pf_pick = pf_chosen && (pf_pick_sc ? pf_sc_valid[pf_ctx] : pf_bt_valid[pf_ctx]);
+
+  always @(*) begin
+    pf_line = pf_pick_sc ? pf_sc_line[pf_ctx] : pf_bt_line[pf_ctx];
   end
 
   // The lookup port belongs to the resolve stage. A prefetch uses it only
   // when no token waits there.
   wire pf_lookup = !r_lookup && pf_pick;
-  wire pf_allocate = pf_lookup && !lookup_hit && can_allocate;
+  wire pf_allocate = pf_lookup && !pf_hit && can_allocate;
+  wire [AW_CTX_W-1:0] lookup_ctx = r_lookup ? r_ctx : pf_ctx;
+  wire [LINE_W-1:0] lookup_line = r_lookup ? r_line : pf_line;
+  wire allocate = (r_lookup && !r_hit && can_allocate) || pf_allocate;
+  wire next_line_ok = (r_bt_line < qp_line[r_ctx]);
 
-  always @(*) begin
-    if (r_lookup) begin
-      lookup_ctx  = r_ctx;
-      lookup_line = r_second ? r_sc_line : r_bt_line;
+  // ---- Next-line prefetch, staged ----
+  // The request is registered before it reaches the context's prefetch
+  // register, to keep the lookup result off the 42-bit line enables. An
+  // end token asks for none, because its own clear would win.
+  reg next_valid;
+  reg [AW_CTX_W-1:0] next_ctx;
+  reg [LINE_W-1:0] next_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
     end else begin
-      lookup_ctx  = pf_ctx;
-      lookup_line = pf_pick_sc ? pf_sc_line[pf_ctx] : pf_bt_line[pf_ctx];
+      next_valid <= r_first_done && next_line_ok && !r_end;
     end
   end
 
-  wire allocate = (r_lookup && !lookup_hit && can_allocate) || pf_allocate;
-  wire [LINE_W-1:0] next_line = r_bt_line + 1'b1;
-  wire next_line_ok = (r_bt_line < qp_line[r_ctx]);
+  always @(posedge clk) begin
+    next_ctx  <= r_ctx;
+    next_line <= r_bt_line + 1'b1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,12 +581,16 @@ module aw_ptw #(
       r_tail    <= i2_tail;
       r_end     <= i2_end;
       r_bt_line <= i2_bt_line;
-      r_sc_line <= i2_sc_line;
-      r_sc_slot <= i2_sc_slot;
+      r_sc_base <= sc_base[i2_ctx];
+      r_slot    <= i2_slot;
+      r_line    <= i2_bt_line;
       r_second  <= 1'b0;
     end else if (r_first_done) begin
       r_second <= IS_I8;
       r_bt_idx <= r_entry;
+      if (IS_I8) begin
+        r_line <= r_sc_line;
+      end
     end
   end
 
@@ -492,22 +606,24 @@ module aw_ptw #(
         // needs them, and for other jobs an error on them counts only when a
         // visited page uses the line.
         if (start_hit[c]) begin
-          pf_bt_valid[c] <= start_pages;
+          pf_bt_valid[c] <= 1'b0;
           pf_sc_valid[c] <= 1'b0;
         end else if (dead[c] || sched_abort[c] || (r_valid && r_end && (r_ctx == c[AW_CTX_W-1:0]))) begin
           pf_bt_valid[c] <= 1'b0;
           pf_sc_valid[c] <= 1'b0;
         end else begin
-          if (r_first_done && (r_ctx == c[AW_CTX_W-1:0]) && next_line_ok) begin
+          if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
+            pf_bt_valid[c] <= start_pages_s1;
+          end else if (next_valid && (next_ctx == c[AW_CTX_W-1:0])) begin
             pf_bt_valid[c] <= 1'b1;
           end else if (pf_lookup && !pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
-                       (lookup_hit || can_allocate)) begin
+                       (pf_hit || can_allocate)) begin
             pf_bt_valid[c] <= 1'b0;
           end
-          if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
-            pf_sc_valid[c] <= start_pages_s1 && IS_I8;
+          if (start_s3 && (start_ctx_s3 == c[AW_CTX_W-1:0])) begin
+            pf_sc_valid[c] <= start_pages_s3 && IS_I8;
           end else if (pf_lookup && pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
-                       (lookup_hit || can_allocate)) begin
+                       (pf_hit || can_allocate)) begin
             pf_sc_valid[c] <= 1'b0;
           end
         end
@@ -517,13 +633,13 @@ module aw_ptw #(
 
   always @(posedge clk) begin
     for (c = 0; c < CTX; c = c + 1) begin
-      if (start_hit[c]) begin
-        pf_bt_line[c] <= start_qp_bt;
-      end else if (r_first_done && (r_ctx == c[AW_CTX_W-1:0]) && next_line_ok) begin
+      if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
+        pf_bt_line[c] <= start_qp_bt_s1;
+      end else if (next_valid && (next_ctx == c[AW_CTX_W-1:0])) begin
         pf_bt_line[c] <= next_line;
       end
-      if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
-        pf_sc_line[c] <= start_sc_addr_s1;
+      if (start_s3 && (start_ctx_s3 == c[AW_CTX_W-1:0])) begin
+        pf_sc_line[c] <= start_sc_addr_s3;
       end
     end
   end
@@ -623,6 +739,46 @@ module aw_ptw #(
   end
 
   // ============================================================================
+  // ---- T1 register ----
+  // ============================================================================
+  reg t1_valid;
+  reg [AW_CTX_W-1:0] t1_ctx;
+  reg [AW_PAGE_W-1:0] t1_page;
+  reg [AW_IDX_W-1:0] t1_idx;
+  reg [AW_COUNT_W-1:0] t1_count;
+  reg [AW_TOKEN_FLAGS_W-1:0] t1_flags;
+  reg [LINE_IDX_W-1:0] t1_bt_idx;
+  reg [LINE_IDX_W-1:0] t1_sc_idx;
+  reg [SC_SHIFT-1:0] t1_sc_slot;
+  reg t1_pinned;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid <= 1'b0;
+    end else if (advance) begin
+      t1_valid <= pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      t1_ctx       <= pick_ctx;
+      t1_page      <= q_page[pick_slot];
+      t1_idx       <= q_idx[pick_slot];
+      t1_count     <= q_count[pick_slot];
+      t1_flags     <= q_flags[pick_slot];
+      t1_bt_idx    <= q_bt_idx[pick_slot];
+      t1_sc_idx    <= q_sc_idx[pick_slot];
+      t1_sc_slot   <= q_sc_slot[pick_slot];
+      t1_pinned    <= pick_need;
+    end
+  end
+
+  // The lines stay pinned through T1, so their states hold there.
+  wire t1_bt_failed = entry_state[t1_bt_idx] == EN_FAILED;
+  wire t1_sc_failed = IS_I8 && (entry_state[t1_sc_idx] == EN_FAILED);
+
+  // ============================================================================
   // ---- Entry bookkeeping ----
   // ============================================================================
   wire [LINE_IDX_W-1:0] return_idx = fetch_rd_user[LINE_IDX_W-1:0];
@@ -633,14 +789,17 @@ module aw_ptw #(
   wire unpin_first = IS_I8 && r_valid && r_drop && r_second;
   reg [PIN_W-1:0] pin_add[0:LINES-1];
   reg [PIN_W-1:0] pin_sub[0:LINES-1];
+  // A token gives its pins back as it leaves T1, which reads its lines.
+  // This also keeps the T0 pick out of the pin counters.
+  wire release_pins = advance && t1_valid && t1_pinned;
   reg [AW_RD_TAG_W:0] reads[0:CTX-1];
 
   always @(*) begin
     for (i = 0; i < LINES; i = i + 1) begin
       pin_add[i] = {{(PIN_W - 1) {1'b0}}, pin_first && (r_entry == i[LINE_IDX_W-1:0])} +
           {{(PIN_W - 1) {1'b0}}, r_push && r_need && IS_I8 && (push_sc_idx == i[LINE_IDX_W-1:0])};
-      pin_sub[i] = {{(PIN_W - 1) {1'b0}}, pick && pick_need && (q_bt_idx[pick_slot] == i[LINE_IDX_W-1:0])} +
-          {{(PIN_W - 1) {1'b0}}, pick && pick_need && IS_I8 && (q_sc_idx[pick_slot] == i[LINE_IDX_W-1:0])} +
+      pin_sub[i] = {{(PIN_W - 1) {1'b0}}, release_pins && (t1_bt_idx == i[LINE_IDX_W-1:0])} +
+          {{(PIN_W - 1) {1'b0}}, release_pins && IS_I8 && (t1_sc_idx == i[LINE_IDX_W-1:0])} +
           {{(PIN_W - 1) {1'b0}}, unpin_first && (r_bt_idx == i[LINE_IDX_W-1:0])};
     end
   end
@@ -719,41 +878,6 @@ module aw_ptw #(
   // ============================================================================
   // ---- T1: entry words ----
   // ============================================================================
-  reg t1_valid;
-  reg [AW_CTX_W-1:0] t1_ctx;
-  reg [AW_PAGE_W-1:0] t1_page;
-  reg [AW_IDX_W-1:0] t1_idx;
-  reg [AW_COUNT_W-1:0] t1_count;
-  reg [AW_TOKEN_FLAGS_W-1:0] t1_flags;
-  reg [LINE_IDX_W-1:0] t1_bt_idx;
-  reg [LINE_IDX_W-1:0] t1_sc_idx;
-  reg [SC_SHIFT-1:0] t1_sc_slot;
-  reg t1_bt_failed;
-  reg t1_sc_failed;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t1_valid <= 1'b0;
-    end else if (advance) begin
-      t1_valid <= pick;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance) begin
-      t1_ctx       <= pick_ctx;
-      t1_page      <= q_page[pick_slot];
-      t1_idx       <= q_idx[pick_slot];
-      t1_count     <= q_count[pick_slot];
-      t1_flags     <= q_flags[pick_slot];
-      t1_bt_idx    <= q_bt_idx[pick_slot];
-      t1_sc_idx    <= q_sc_idx[pick_slot];
-      t1_sc_slot   <= q_sc_slot[pick_slot];
-      t1_bt_failed <= entry_state[q_bt_idx[pick_slot]] == EN_FAILED;
-      t1_sc_failed <= IS_I8 && (entry_state[q_sc_idx[pick_slot]] == EN_FAILED);
-    end
-  end
-
   wire [AW_DATA_W-1:0] t1_bt_line = entry_data[t1_bt_idx];
   wire [AW_DATA_W-1:0] t1_sc_line = entry_data[t1_sc_idx];
   wire [AW_BT_ENTRY_W-1:0] t1_bt_entry = t1_bt_line[t1_page[BT_SHIFT-1:0]*AW_BT_ENTRY_W+:AW_BT_ENTRY_W];
@@ -839,6 +963,8 @@ module aw_ptw #(
       busy[c] = (reads[c] != {(AW_RD_TAG_W + 1) {1'b0}}) || pf_bt_valid[c] || pf_sc_valid[c] ||
           (i1_valid && (i1_ctx == c[AW_CTX_W-1:0])) || (i2_valid && (i2_ctx == c[AW_CTX_W-1:0])) ||
           (r_valid && (r_ctx == c[AW_CTX_W-1:0])) || (q_fill[c] != {(QPTR_W + 1) {1'b0}}) ||
+          (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) || (start_s2 && (start_ctx_s2 == c[AW_CTX_W-1:0])) ||
+          (start_s3 && (start_ctx_s3 == c[AW_CTX_W-1:0])) || (next_valid && (next_ctx == c[AW_CTX_W-1:0])) ||
           (t1_valid && (t1_ctx == c[AW_CTX_W-1:0])) || xlate_busy[c];
     end
   end
@@ -848,6 +974,6 @@ module aw_ptw #(
   // Every line read is one beat, so the beat number and last flag carry
   // nothing here. The read queue depth is checked by the bound checker.
   wire ignored_unused = &{1'b0, fetch_rd_last, fetch_rd_beat, fetch_rd_user[AW_USER_W-1:LINE_IDX_W],
-      rdq_count, start_len_less[AW_TOKEN_W-1:0], start_slot_s1[SC_SHIFT-1:0]};
+      rdq_count, start_len_less[AW_TOKEN_W-1:0], start_slot_s3[SC_SHIFT-1:0]};
 
 endmodule

@@ -60,8 +60,7 @@ module aw_ptw_xlate #(
   localparam PROD_W = AW_PPN_W + AW_KV_HEADS_W;
   localparam STAGES = 4;
   localparam TOKEN_W = AW_CTX_W + AW_PAGE_W + AW_IDX_W + AW_COUNT_W + AW_TOKEN_FLAGS_W;
-  localparam HEADS_LOW_W = 5;
-  localparam HEADS_HIGH_W = AW_KV_HEADS_W - HEADS_LOW_W;
+  localparam ROWS = AW_KV_HEADS_W;
 
   // ---- Ports ----
   input wire clk;
@@ -112,6 +111,17 @@ module aw_ptw_xlate #(
 
   localparam PAGE_SHIFT = (VARIANT == AW_VARIANT_I8) ? AW_PAGE_SHIFT_I8 : AW_PAGE_SHIFT_B16;
 
+  // ---- Local copies of KV_HEADS and KV_BASE ----
+  // Both change only while the block is idle. The copies keep the register
+  // file's fan-out out of the product and the address sum.
+  reg [AW_KV_HEADS_W-1:0] kv_heads_q;
+  reg [AW_ADDR_W-1:0] kv_base_q;
+
+  always @(posedge clk) begin
+    kv_heads_q <= csr_kv_heads;
+    kv_base_q  <= csr_kv_base;
+  end
+
   // The whole back end moves together. The output register is the only
   // place a token waits for the scheduler.
   assign advance = !ptw_pg_valid || sched_pg_ready;
@@ -144,22 +154,68 @@ module aw_ptw_xlate #(
     end
   end
 
-  // ---- Stage 2: partial products of PPN x KV_HEADS ----
+  // ---- Stage 2: PPN x KV_HEADS in carry-save form ----
+  // The nine partial products are reduced by four levels of 3:2 counters to
+  // a sum and a carry row. Stage 3 then needs a single carry-propagate add,
+  // which keeps both stages short without a faster adder.
   reg [TOKEN_W-1:0] token_s2;
   reg [AW_FAULT_W-1:0] fault_s2;
-  reg [AW_PPN_W+HEADS_LOW_W-1:0] product_low_s2;
-  reg [AW_PPN_W+HEADS_HIGH_W-1:0] product_high_s2;
+  reg [PROD_W-1:0] sum_s2;
+  reg [PROD_W-1:0] carry_s2;
   reg [AW_HEAD_W-1:0] head_s2;
   reg [AW_SC_ENTRY_W-1:0] scales_s2;
 
+  function [PROD_W-1:0] csa_sum;
+    input [PROD_W-1:0] a;
+    input [PROD_W-1:0] b;
+    input [PROD_W-1:0] d;
+    csa_sum = a ^ b ^ d;
+  endfunction
+
+  function [PROD_W-1:0] csa_carry;
+    input [PROD_W-1:0] a;
+    input [PROD_W-1:0] b;
+    input [PROD_W-1:0] d;
+    csa_carry = ((a & b) | (a & d) | (b & d)) << 1;
+  endfunction
+
+  wire [PROD_W-1:0] row[0:ROWS-1];
+
+  genvar k;
+  generate
+    for (k = 0; k < ROWS; k = k + 1) begin : g_row
+      assign row[k] = {{(PROD_W - AW_PPN_W) {1'b0}}, ppn_s1 & {AW_PPN_W{kv_heads_q[k]}}} << k;
+    end
+  endgenerate
+
+  // Level 1: nine rows to six
+  wire [PROD_W-1:0] l1_sum_a = csa_sum(row[0], row[1], row[2]);
+  wire [PROD_W-1:0] l1_carry_a = csa_carry(row[0], row[1], row[2]);
+  wire [PROD_W-1:0] l1_sum_b = csa_sum(row[3], row[4], row[5]);
+  wire [PROD_W-1:0] l1_carry_b = csa_carry(row[3], row[4], row[5]);
+  wire [PROD_W-1:0] l1_sum_c = csa_sum(row[6], row[7], row[8]);
+  wire [PROD_W-1:0] l1_carry_c = csa_carry(row[6], row[7], row[8]);
+
+  // Level 2: six rows to four
+  wire [PROD_W-1:0] l2_sum_a = csa_sum(l1_sum_a, l1_carry_a, l1_sum_b);
+  wire [PROD_W-1:0] l2_carry_a = csa_carry(l1_sum_a, l1_carry_a, l1_sum_b);
+  wire [PROD_W-1:0] l2_sum_b = csa_sum(l1_carry_b, l1_sum_c, l1_carry_c);
+  wire [PROD_W-1:0] l2_carry_b = csa_carry(l1_carry_b, l1_sum_c, l1_carry_c);
+
+  // Levels 3 and 4: four rows to two
+  wire [PROD_W-1:0] l3_sum = csa_sum(l2_sum_a, l2_carry_a, l2_sum_b);
+  wire [PROD_W-1:0] l3_carry = csa_carry(l2_sum_a, l2_carry_a, l2_sum_b);
+  wire [PROD_W-1:0] l4_sum = csa_sum(l3_sum, l3_carry, l2_carry_b);
+  wire [PROD_W-1:0] l4_carry = csa_carry(l3_sum, l3_carry, l2_carry_b);
+
   always @(posedge clk) begin
     if (advance) begin
-      token_s2        <= token_s1;
-      fault_s2        <= fault_s1;
-      product_low_s2  <= ppn_s1 * csr_kv_heads[HEADS_LOW_W-1:0];
-      product_high_s2 <= ppn_s1 * csr_kv_heads[AW_KV_HEADS_W-1:HEADS_LOW_W];
-      head_s2         <= head_s1;
-      scales_s2       <= scales_s1;
+      token_s2  <= token_s1;
+      fault_s2  <= fault_s1;
+      sum_s2    <= l4_sum;
+      carry_s2  <= l4_carry;
+      head_s2   <= head_s1;
+      scales_s2 <= scales_s1;
     end
   end
 
@@ -171,9 +227,9 @@ module aw_ptw_xlate #(
 
   always @(posedge clk) begin
     if (advance) begin
-      token_s3 <= token_s2;
-      fault_s3 <= fault_s2;
-      index_s3  <= {{HEADS_HIGH_W{1'b0}}, product_low_s2} + {product_high_s2, {HEADS_LOW_W{1'b0}}} + {{(PROD_W - AW_HEAD_W) {1'b0}}, head_s2};
+      token_s3  <= token_s2;
+      fault_s3  <= fault_s2;
+      index_s3  <= sum_s2 + carry_s2 + {{(PROD_W - AW_HEAD_W) {1'b0}}, head_s2};
       scales_s3 <= scales_s2;
     end
   end
@@ -182,7 +238,7 @@ module aw_ptw_xlate #(
   // The page address wraps at 2^48, so the index bits above it are dropped.
   wire [AW_ADDR_W-1:0] index_shifted = {index_s3[AW_ADDR_W-PAGE_SHIFT-1:0], {(PAGE_SHIFT) {1'b0}}};
   wire index_unused = &{1'b0, index_s3[PROD_W-1:AW_ADDR_W-PAGE_SHIFT]};
-  wire [AW_ADDR_W-1:0] page_addr = csr_kv_base + index_shifted;
+  wire [AW_ADDR_W-1:0] page_addr = kv_base_q + index_shifted;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
