@@ -57,9 +57,13 @@ targets that the design misses.
        of the failing endpoints left are the BF16 products of aw_qk, from
        the Q register file through the one-stage BF16 multiplier (worst
        -103 ps in -B16, -111 ps in -I8), which needs a second stage. The
-       worst paths are the rank of aw_mask_bits' scan (-152 ps), the record
-       assembly of aw_csr's completion ring (-130 ps) and, in -I8, the
-       entry match of aw_ptw (-138 ps) and its page product (-101 ps).
+       worst paths are the rank of aw_mask_bits' scan (-152 ps) and the
+       record assembly of aw_csr's completion ring (-130 ps). The entry
+       match of aw_ptw (-138 ps in -I8) and its page product (-101 ps)
+       were restructured after this run, which has not been repeated. In
+       -I8, aw_ptw alone now leaves +98.7 ps in its unbuffered netlist
+       (synthesis step of make pnr UNIT=aw_ptw VARIANT=1), on the
+       block-table line sum of stage I2.
        Every module laid out by make pnr meets 2.5 ns at both corners
        after place and route (section 3).
 
