@@ -68,48 +68,76 @@ module aw_mask_bits (
   reg [GROUPS-1:0] line_in;
 
   // ---- Scan state ----
+  // scan_left marks the summary groups above the last one scanned. The scan
+  // picks the lowest open group one-hot and takes its bit count from a table
+  // of the static summary, so no group number is encoded or decoded on the
+  // way from the scan state to the rank.
   reg scan_on;
-  reg [BYTE_W:0] scan_group;
+  reg [GROUPS-1:0] scan_left;
   reg [LEAVES_W-1:0] scan_rank;
   reg [SLOT_W-1:0] scan_last_line;
 
-  // ---- Next summary group with a set bit ----
+  // ---- Bit count of each summary group ----
   reg [GROUPS-1:0] group_any;
-  reg [GROUPS-1:0] group_open;
-  reg group_found;
-  reg [BYTE_W-1:0] group_next;
+  reg [COUNT_W-1:0] group_size[0:GROUPS-1];
   integer group;
+  integer size_bit;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_any[group]  = |summary[group*BYTE_BITS+:BYTE_BITS];
-      group_open[group] = group_any[group] && ({1'b0, group[BYTE_W-1:0]} >= scan_group);
-    end
-    group_found = |group_open;
-    group_next  = {BYTE_W{1'b0}};
-    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
-      if (group_open[group]) begin
-        group_next = group[BYTE_W-1:0];
+      group_size[group] = {COUNT_W{1'b0}};
+      for (size_bit = 0; size_bit < BYTE_BITS; size_bit = size_bit + 1) begin
+        group_size[group] = group_size[group] + {{(COUNT_W - 1) {1'b0}},
+            summary[group*BYTE_BITS+size_bit]};
       end
     end
   end
 
+  // ---- Lowest open group, one-hot ----
+  wire [GROUPS-1:0] group_open = group_any & scan_left;
+  wire group_found = |group_open;
+  reg [GROUPS-1:0] open_below;
+  reg [GROUPS-1:0] group_pick;
+  integer span;
+
+  always @(*) begin
+    open_below = {group_open[GROUPS-2:0], 1'b0};
+    for (span = 1; span < GROUPS; span = span * 2) begin
+      open_below = open_below | (open_below << span);
+    end
+    group_pick = group_open & ~open_below;
+  end
+
+  // ---- Picked group's bits and count ----
+  reg [BYTE_BITS-1:0] group_bits;
+  reg [  COUNT_W-1:0] group_count;
+
+  always @(*) begin
+    group_bits  = {BYTE_BITS{1'b0}};
+    group_count = {COUNT_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_bits  = group_bits | ({BYTE_BITS{group_pick[group]}} &
+          summary[group*BYTE_BITS+:BYTE_BITS]);
+      group_count = group_count | ({COUNT_W{group_pick[group]}} & group_size[group]);
+    end
+  end
+
   // ---- Deposit of leaf flags onto the group's summary bits ----
-  wire [BYTE_BITS-1:0] group_bits = summary[group_next*BYTE_BITS+:BYTE_BITS];
   wire [SUMMARY_W+BYTE_BITS-1:0] flags_padded = {{BYTE_BITS{1'b0}}, leaf_nonzero};
   wire [BYTE_BITS-1:0] flags_window = scan_rank[RANK_W] ? {BYTE_BITS{1'b0}} :
       flags_padded[{1'b0, scan_rank[RANK_W-1:0]}+:BYTE_BITS];
   reg [BYTE_BITS-1:0] group_effective;
-  reg [COUNT_W-1:0] group_count;
+  reg [COUNT_W-1:0] bits_before;
   integer bit_pos;
 
   always @(*) begin
-    group_count = {COUNT_W{1'b0}};
+    bits_before = {COUNT_W{1'b0}};
     group_effective = {BYTE_BITS{1'b0}};
     for (bit_pos = 0; bit_pos < BYTE_BITS; bit_pos = bit_pos + 1) begin
       if (group_bits[bit_pos]) begin
-        group_effective[bit_pos] = flags_window[group_count[AW_MASK_BIT_SEL_W-1:0]];
-        group_count = group_count + 1'b1;
+        group_effective[bit_pos] = flags_window[bits_before[AW_MASK_BIT_SEL_W-1:0]];
+        bits_before = bits_before + 1'b1;
       end
     end
   end
@@ -159,7 +187,11 @@ module aw_mask_bits (
     if (start_valid) begin
       effective <= {SUMMARY_W{1'b0}};
     end else if (scan_step) begin
-      effective[group_next*BYTE_BITS+:BYTE_BITS] <= group_effective;
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (group_pick[group]) begin
+          effective[group*BYTE_BITS+:BYTE_BITS] <= group_effective;
+        end
+      end
     end else if (clear_valid) begin
       effective[clear_index] <= 1'b0;
     end
@@ -177,7 +209,7 @@ module aw_mask_bits (
     // leaf count was known carries its unlimited flag, so it is replaced
     // here. A line still to come is flagged on arrival.
     if (scan_valid) begin
-      scan_group     <= {(BYTE_W + 1) {1'b0}};
+      scan_left      <= {GROUPS{1'b1}};
       scan_rank      <= {LEAVES_W{1'b0}};
       scan_last_line <= last_rank[RANK_W-1:AW_MASK_LEAF_SEL_W];
       if (scan_qbit && (scan_leaves != {LEAVES_W{1'b0}}) &&
@@ -185,9 +217,13 @@ module aw_mask_bits (
         leaf_nonzero[last_rank] <= leaf_masked[last_rank];
       end
     end else if (scan_step) begin
-      rank_base[group_next] <= scan_rank[RANK_W-1:0];
-      scan_rank             <= scan_rank + {{(LEAVES_W - COUNT_W) {1'b0}}, group_count};
-      scan_group            <= {1'b0, group_next} + 1'b1;
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (group_pick[group]) begin
+          rank_base[group] <= scan_rank[RANK_W-1:0];
+        end
+      end
+      scan_rank <= scan_rank + {{(LEAVES_W - COUNT_W) {1'b0}}, group_count};
+      scan_left <= scan_left & ~group_pick;
     end
   end
 

@@ -174,6 +174,7 @@ module aw_mask_gen (
   reg [CAND_W-1:0] dil_cand_s1;
   reg [CAND_W-1:0] glb_cand_s1;
   reg [CAND_W-1:0] bmp_cand_s1;
+  reg [AW_PAGE_W-1:0] win_plus_s1;
   reg [AW_PAGE_W-1:0] dil_plus_s1;
   reg dil_plus_ok_s1;
   reg [AW_LEAF_W-1:0] leaf_rest_s1;
@@ -189,6 +190,7 @@ module aw_mask_gen (
     dil_cand_s1       <= dil_ok ? {1'b0, dil_page} : NONE;
     glb_cand_s1       <= glb_min;
     bmp_cand_s1       <= (leaf_ok && leaf_found) ? {1'b0, leaf_grp, leaf_index} : NONE;
+    win_plus_s1       <= win_page + 1'b1;
     dil_plus_s1       <= dil_plus[AW_PAGE_W-1:0];
     dil_plus_ok_s1    <= dil_plus <= {1'b0, dil_last};
     leaf_rest_s1      <= leaf_rest;
@@ -369,7 +371,7 @@ module aw_mask_gen (
 
     if ((phase == PH_RUN) && step && !next_none) begin
       if (win_at_min) begin
-        win_page <= win_cand_s1[AW_PAGE_W-1:0] + 1'b1;
+        win_page <= win_plus_s1;
       end
       if (dil_at_min) begin
         dil_page <= dil_plus_s1;

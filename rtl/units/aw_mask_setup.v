@@ -73,10 +73,14 @@ module aw_mask_setup (
   localparam BYTES = AW_MASK_BYTES;
   localparam BYTE_BITS = AW_MASK_BYTE_BITS;
   localparam COUNT_W = AW_MASK_BYTE_COUNT_W;
+  localparam PART_BYTES = 8;
+  localparam PARTS = BYTES / PART_BYTES;
+  localparam PART_COUNT_W = COUNT_W + 3;
   localparam LEAF_SLOTS = AW_MH_LEAVES_PER_BEAT;
   localparam LEAF_SLOT_W = AW_MASK_LEAF_SEL_W;
   localparam BURSTS_W = AW_MASK_BURSTS_W;
   localparam BOUNDARY_BEATS = 1 << (AW_BOUNDARY_SHIFT - AW_BEAT_SHIFT);
+  localparam HIGH_W = AW_ADDR_W - AW_BOUNDARY_SHIFT;
   localparam [AW_RANK_W-1:0] RANK_HEADER = {AW_PH_MASK, {(AW_IDX_W) {1'b0}}, AW_STEP_XLATE};
   localparam [AW_RANK_W-1:0] RANK_LEAVES = {
     AW_PH_MASK, {{(AW_IDX_W - 1) {1'b0}}, 1'b1}, AW_STEP_XLATE
@@ -149,6 +153,7 @@ module aw_mask_setup (
   // ---- Context records ----
   reg [ST_W-1:0] state[0:CTX-1];
   reg [AW_ADDR_W-1:0] base[0:CTX-1];
+  reg [HIGH_W-1:0] base_high_next[0:CTX-1];
   reg [CTX-1:0] urgent;
   reg [GROUP_W-1:0] query_group[0:CTX-1];
   reg [AW_LEAF_W-1:0] query_mask[0:CTX-1];
@@ -203,17 +208,41 @@ module aw_mask_setup (
   end
 
   // ---- Burst of the picked context ----
+  // Every context's next burst is worked out ahead of the pick, which then
+  // only selects one of them. A line offset stays under 4 KiB, so it carries
+  // at most one into the base above the boundary bits, and that part plus
+  // one is kept per context.
+  reg [AW_ADDR_W-1:0] burst_addr[0:CTX-1];
+  reg [AW_BEATS_W-1:0] burst_beats[0:CTX-1];
+  reg [LINE_W:0] burst_after[0:CTX-1];
+  reg [CTX-1:0] burst_final;
+  reg [AW_BOUNDARY_SHIFT:0] burst_low;
+  reg [LINE_W:0] lines_left;
+  reg [LINE_W:0] boundary_left;
+  reg [LINE_W:0] beats_fit;
+
+  always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      burst_low = {1'b0, base[c][AW_BOUNDARY_SHIFT-1:0]} +
+          {{(AW_BOUNDARY_SHIFT + 1 - LINE_W - AW_BEAT_SHIFT) {1'b0}}, next_line[c], {AW_BEAT_SHIFT{1'b0}}};
+      burst_addr[c] = {
+        burst_low[AW_BOUNDARY_SHIFT] ? base_high_next[c] : base[c][AW_ADDR_W-1:AW_BOUNDARY_SHIFT],
+        burst_low[AW_BOUNDARY_SHIFT-1:0]
+      };
+      lines_left = {1'b0, final_line[c]} - {1'b0, next_line[c]} + 1'b1;
+      boundary_left = BOUNDARY_BEATS[LINE_W:0] -
+          {1'b0, burst_low[AW_BOUNDARY_SHIFT-1:AW_BEAT_SHIFT]};
+      beats_fit = (lines_left < boundary_left) ? lines_left : boundary_left;
+      burst_beats[c] = (beats_fit < AW_BURST_BEATS[LINE_W:0]) ?
+          beats_fit[AW_BEATS_W-1:0] : AW_BURST_BEATS[AW_BEATS_W-1:0];
+      burst_after[c] = {1'b0, next_line[c]} + {{(LINE_W + 1 - AW_BEATS_W) {1'b0}}, burst_beats[c]};
+      burst_final[c] = burst_after[c] > {1'b0, final_line[c]};
+    end
+  end
+
   wire [LINE_W-1:0] pick_line = next_line[pick_ctx];
-  wire [AW_ADDR_W-1:0] pick_addr = base[pick_ctx] +
-      {{(AW_ADDR_W - LINE_W - AW_BEAT_SHIFT) {1'b0}}, pick_line, {AW_BEAT_SHIFT{1'b0}}};
-  wire [LINE_W:0] lines_left = {1'b0, final_line[pick_ctx]} - {1'b0, pick_line} + 1'b1;
-  wire [LINE_W:0] boundary_left = BOUNDARY_BEATS[LINE_W:0] -
-      {1'b0, pick_addr[AW_BOUNDARY_SHIFT-1:AW_BEAT_SHIFT]};
-  wire [LINE_W:0] beats_fit = (lines_left < boundary_left) ? lines_left : boundary_left;
-  wire [AW_BEATS_W-1:0] pick_beats = (beats_fit < AW_BURST_BEATS[LINE_W:0]) ?
-      beats_fit[AW_BEATS_W-1:0] : AW_BURST_BEATS[AW_BEATS_W-1:0];
-  wire [LINE_W:0] pick_after = {1'b0, pick_line} + {{(LINE_W + 1 - AW_BEATS_W) {1'b0}}, pick_beats};
-  wire pick_final = pick_after > {1'b0, final_line[pick_ctx]};
+  wire [AW_ADDR_W-1:0] pick_addr = burst_addr[pick_ctx];
+  wire [AW_BEATS_W-1:0] pick_beats = burst_beats[pick_ctx];
   wire load_request = pick && (!mask_rd_valid || fetch_rd_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -247,6 +276,7 @@ module aw_mask_setup (
   // ============================================================================
   reg b1_valid;
   reg [AW_CTX_W-1:0] b1_ctx;
+  reg [GROUP_W-1:0] b1_query_group;
   reg [AW_USER_W-1:0] b1_line;
   reg b1_err;
   reg b1_last;
@@ -262,9 +292,10 @@ module aw_mask_setup (
 
   always @(posedge clk) begin
     if (fetch_rd_valid) begin
-      b1_ctx  <= fetch_rd_ctx;
+      b1_ctx <= fetch_rd_ctx;
+      b1_query_group <= query_group[fetch_rd_ctx];
       b1_line <= fetch_rd_user + {{(AW_USER_W - AW_BEAT_IDX_W) {1'b0}}, fetch_rd_beat};
-      b1_err  <= fetch_rd_err;
+      b1_err <= fetch_rd_err;
       b1_last <= fetch_rd_last;
       b1_data <= fetch_rd_data;
     end
@@ -338,7 +369,7 @@ module aw_mask_setup (
 
   // ---- Summary bits up to the query page and their byte counts ----
   wire [AW_MH_SUMMARY_W-1:0] summary_limit = {AW_MH_SUMMARY_W{1'b1}} >>
-      ({GROUP_W{1'b1}} - query_group[b1_ctx]);
+      ({GROUP_W{1'b1}} - b1_query_group);
   wire [AW_MH_SUMMARY_W-1:0] header_summary = header_bitmap ?
       (header[AW_MH_SUMMARY_LSB+:AW_MH_SUMMARY_W] & summary_limit) : {AW_MH_SUMMARY_W{1'b0}};
   reg [BYTES*COUNT_W-1:0] byte_counts;
@@ -351,6 +382,24 @@ module aw_mask_setup (
       for (bit_pos = 0; bit_pos < BYTE_BITS; bit_pos = bit_pos + 1) begin
         byte_counts[byte_pos*COUNT_W+:COUNT_W] = byte_counts[byte_pos*COUNT_W+:COUNT_W] +
             {{(COUNT_W - 1) {1'b0}}, header_summary[byte_pos*BYTE_BITS+bit_pos]};
+      end
+    end
+  end
+
+  // ---- Part sums of the byte counts ----
+  // The leaf count is summed over two stages, because its full sum in
+  // stage 2 sat ahead of the header check that loads every context.
+  reg [PARTS*PART_COUNT_W-1:0] part_counts;
+  integer part;
+
+  always @(*) begin
+    for (part = 0; part < PARTS; part = part + 1) begin
+      part_counts[part*PART_COUNT_W+:PART_COUNT_W] = {PART_COUNT_W{1'b0}};
+      for (
+          byte_pos = part * PART_BYTES; byte_pos < (part + 1) * PART_BYTES; byte_pos = byte_pos + 1
+      ) begin
+        part_counts[part*PART_COUNT_W+:PART_COUNT_W] = part_counts[part*PART_COUNT_W+:PART_COUNT_W] +
+            {{(PART_COUNT_W - COUNT_W) {1'b0}}, byte_counts[byte_pos*COUNT_W+:COUNT_W]};
       end
     end
   end
@@ -371,7 +420,7 @@ module aw_mask_setup (
   reg [AW_MH_G_W-1:0] h2_globals_n;
   reg [GLOBALS*AW_PAGE_W-1:0] h2_globals;
   reg [AW_MH_SUMMARY_W-1:0] h2_summary;
-  reg [BYTES*COUNT_W-1:0] h2_counts;
+  reg [PARTS*PART_COUNT_W-1:0] h2_counts;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,17 +446,17 @@ module aw_mask_setup (
       h2_globals_n <= header_g;
       h2_globals   <= header_globals;
       h2_summary   <= header_summary;
-      h2_counts    <= byte_counts;
+      h2_counts    <= part_counts;
     end
   end
 
   reg [LEAVES_W-1:0] h2_leaves;
-  integer part;
 
   always @(*) begin
     h2_leaves = {LEAVES_W{1'b0}};
-    for (part = 0; part < BYTES; part = part + 1) begin
-      h2_leaves = h2_leaves + {{(LEAVES_W - COUNT_W) {1'b0}}, h2_counts[part*COUNT_W+:COUNT_W]};
+    for (part = 0; part < PARTS; part = part + 1) begin
+      h2_leaves = h2_leaves +
+          {{(LEAVES_W - PART_COUNT_W) {1'b0}}, h2_counts[part*PART_COUNT_W+:PART_COUNT_W]};
     end
   end
 
@@ -521,7 +570,7 @@ module aw_mask_setup (
         // extent reads
         if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
           reads_open[c] <= !start_len_zero;
-        end else if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && pick_final) begin
+        end else if (load_request && (pick_ctx == c[AW_CTX_W-1:0]) && burst_final[c]) begin
           reads_open[c] <= 1'b0;
         end
 
@@ -568,6 +617,7 @@ module aw_mask_setup (
     for (c = 0; c < CTX; c = c + 1) begin
       if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
         base[c] <= start_addr;
+        base_high_next[c] <= start_addr[AW_ADDR_W-1:AW_BOUNDARY_SHIFT] + 1'b1;
         query_group[c] <= start_qp[AW_PAGE_W-1:GROUP_SHIFT];
         query_mask[c] <= {AW_LEAF_W{1'b1}} >> ({GROUP_SHIFT{1'b1}} - start_qp[GROUP_SHIFT-1:0]);
         leaves[c] <= {LEAVES_W{1'b0}};
@@ -581,7 +631,7 @@ module aw_mask_setup (
           lines[c]  <= h2_lines;
         end
         if (load_request && (pick_ctx == c[AW_CTX_W-1:0])) begin
-          next_line[c] <= pick_after[LINE_W-1:0];
+          next_line[c] <= burst_after[c][LINE_W-1:0];
         end
         if (h2_early_err && (h2_ctx == c[AW_CTX_W-1:0]) &&
             (!early_err[c] || (h2_slot < early_slot[c]))) begin
