@@ -60,6 +60,14 @@ targets that the design misses.
        worst paths are the rank of aw_mask_bits' scan (-152 ps), the record
        assembly of aw_csr's completion ring (-130 ps) and, in -I8, the
        entry match of aw_ptw (-138 ps) and its page product (-101 ps).
+       The scan has since been changed to pick its next summary group
+       one-hot and to take the group's bit count from the stored summary,
+       and the header, burst and window paths of aw_mask were shortened
+       with it. make synth-unit UNIT=aw_mask (either variant) then shows
+       no scan path among the unit's 20 worst, and its worst path, from
+       the sched_abort input into aw_mask_prio256, meets 2.5 ns with
+       36 ps to spare by the estimate of the layout. make synth has not
+       been rerun since, so the block figures above predate the change.
        Every module laid out by make pnr meets 2.5 ns at both corners
        after place and route (section 3).
 
