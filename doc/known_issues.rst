@@ -41,17 +41,6 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
-   * - fp32_overflow (Verilator, both variants)
-     - make test
-     - The test gives a job inputs whose scores, sums and accumulators
-       leave the FP32 range, and first checks that the reference model's
-       FP64 log-sum-exps of that job do leave the range, so that the job's
-       results may go uncompared. In the simulator the check holds and the
-       test passes in both variants. In Verilator the check finds every
-       log-sum-exp inside the range and fails the run. The block's record,
-       status and the other jobs are not what fails. The cause, in the
-       testbench or in the model's handling of infinities and NaN under
-       Verilator, has not been found.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the

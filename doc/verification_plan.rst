@@ -249,7 +249,8 @@ V and whose log-sum-exp equals the score, a two-page mean over 65 tokens,
 every descriptor and mask check, fault order, leaf line needs, the lines
 and bursts of the mask start read, appends with each error position, -I8
 quantization and reciprocal rounding, subnormal K and V scales against zero
-scales, and the descriptor layout. It also plants faults in correct memory and
+scales, the NaN and infinity tests with a query that holds an infinite and
+a NaN element, and the descriptor layout. It also plants faults in correct memory and
 expects the check to find each one.
 
 model_cases builds 32 cases from a fixed seed with the model alone and

@@ -7,8 +7,11 @@ function automatic real fp_inf(bit negative);
   return $bitstoreal({negative, 11'h7FF, 52'd0});
 endfunction
 
+// NaN from its bits, because Verilator folds x != x to false
 function automatic bit fp_is_nan(real x);
-  return x != x;
+  bit [63:0] bits;
+  bits = $realtobits(x);
+  return bits[62:52] == 11'h7FF && bits[51:0] != 0;
 endfunction
 
 function automatic bit fp_is_inf(real x);

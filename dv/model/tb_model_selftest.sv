@@ -848,6 +848,41 @@ module tb_model_selftest;
                 "-I8 append: %0d saturations, expected 64", e.saturations));
   endtask
 
+  // ---- Special values ----
+  // Q row 1 holds +Inf and row 2 a NaN against one token with k[0] = 4.
+  // Neither log-sum-exp may be a number, and the other rows stay finite.
+  task automatic test_special_values();
+    aw_mem    mem;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_expect e;
+    real      nan;
+    bit       finite;
+    nan = fp_inf(1'b0) - fp_inf(1'b0);
+    expect_true(fp_is_nan(nan) && fp_is_nan($bitstoreal(64'h7FF0_0000_0000_0001)),
+                "fp_is_nan finds a NaN");
+    expect_true(!fp_is_nan(fp_inf(1'b0)) && !fp_is_nan(fp_inf(1'b1)) && !fp_is_nan(0.0) &&
+                !fp_is_nan(-3.4028235e38), "fp_is_nan passes infinities and numbers");
+    expect_true(fp_is_inf(fp_inf(1'b1)) && !fp_is_inf(nan) && !fp_is_inf(1.0e300),
+                "fp_is_inf finds an infinity only");
+
+    mem = new();
+    cfg = make_cfg(0);
+    job = make_job(1, 1'b0);
+    window_mask(0).store(mem, MASK_ADDR);
+    map_pages(mem, 1);
+    for (int r = 0; r < 16; r++) put_bf16(mem, Q_ADDR + 48'(256 * r), real'(r + 1));
+    mem.write16(Q_ADDR + 48'(256 * 1), 16'h7F80);
+    mem.write16(Q_ADDR + 48'(256 * 2), 16'h7FC0);
+    put_bf16(mem, page_base(cfg, 100), 4.0);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    finite = 1'b1;
+    for (int r = 0; r < 16; r++)
+      if (r != 1 && r != 2 && (fp_is_nan(e.lse[r]) || fp_is_inf(e.lse[r]))) finite = 1'b0;
+    expect_true((fp_is_nan(e.lse[1]) || fp_is_inf(e.lse[1])) && fp_is_nan(e.lse[2]) && finite,
+                $sformatf("special Q: log-sum-exps %g %g %g", e.lse[0], e.lse[1], e.lse[2]));
+  endtask
+
   // ---- Descriptor packing ----
   task automatic test_packing();
     aw_job         job;
@@ -881,6 +916,7 @@ module tb_model_selftest;
     test_append();
     test_quantize();
     test_subnormal_scales();
+    test_special_values();
     test_packing();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) $display("TEST PASSED");
