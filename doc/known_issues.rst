@@ -44,39 +44,30 @@ targets that the design misses.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
-       layout (+34 ps -B16, +27 ps -I8), but its timing of the unbuffered
-       netlist with ideal clocks misses by 152 ps at 1,385 endpoints in
-       -B16 and by 138 ps at 1,496 endpoints in -I8. Two rounds of
+       layout (+25 ps -B16, +55 ps -I8), but its timing of the unbuffered
+       netlist with ideal clocks misses by 135.8 ps at 57 endpoints in
+       -B16 and by 123.6 ps at 51 endpoints in -I8. Three rounds of
        pipelining were made. The first pipelined the multipliers,
        reciprocal and log2 of aw_out and the multipliers of aw_pv's merge.
        The second gave the FP32 adder and multiplier split forms, used by
        aw_qk's trees and scale multipliers and aw_pv's array, pipelined the
        row maxima, exp2 product and multipliers of aw_smax, compared the
        global pages of aw_mask's page generator in pairs and copied aw_qk's
-       K chunk register once per row. None of those paths fails now. Most
-       of the failing endpoints left in those figures were the BF16
-       products of aw_qk, from the Q register file through the one-stage
-       BF16 multiplier (worst -103 ps in -B16, -111 ps in -I8). aw_qk now
-       uses the split BF16 multiplier, which registers the mantissa
-       product ahead of the normalization. make synth has not been run
-       again since, so the figures above predate it. In the netlist that
-       make synth-unit writes for aw_qk_row, timed with its ports at the
-       unit budget of 750 ps, the worst path from the Q chunk port into
-       the first multiplier stage has +152 ps and the worst path out of
-       the products +1,330 ps. The
-       worst paths are the rank of aw_mask_bits' scan (-152 ps), the record
-       assembly of aw_csr's completion ring (-130 ps) and, in -I8, the
-       entry match of aw_ptw (-138 ps) and its page product (-101 ps).
-       The scan has since been changed to pick its next summary group
-       one-hot and to take the group's bit count from the stored summary,
-       and the header, burst and window paths of aw_mask were shortened
-       with it. make synth-unit UNIT=aw_mask (either variant) then shows
-       no scan path among the unit's 20 worst, and its worst path, from
-       the sched_abort input into aw_mask_prio256, meets 2.5 ns with
-       36 ps to spare by the estimate of the layout. make synth has not
-       been rerun since, so the block figures above predate the change.
-       Every module laid out by make pnr meets 2.5 ns at both corners
-       after place and route (section 3).
+       K chunk register once per row. The third split the BF16 multipliers
+       of aw_qk over two cycles, picked the next group of aw_mask_bits'
+       scan one-hot, kept a cycle counter per context in aw_csr's rings and
+       split the tag match and page products of aw_ptw. These took the
+       failing endpoints from 1,385 and 1,496 to the figures above, and
+       none of their paths fails now. Every endpoint left is in one of
+       three places. In both variants, the second stage of the one-form
+       FP32 adders of aw_pv's merge lanes (55 endpoints in -B16, 18 in
+       -I8, from the order register to the sum) and of aw_smax's lane merge
+       (2 and 5). In -I8 alone, the products and K and V values of the
+       append quantizer (24 endpoints, worst -105 ps) and 4 products of
+       aw_pv_array fed by the weight register. The adders need the split
+       form that aw_qk and aw_pv_array already use, and the quantizer a
+       further stage. Every module laid out by make pnr meets 2.5 ns at
+       both corners after place and route (section 3).
 
 2. Limits of the design
 =======================
@@ -184,8 +175,9 @@ only in part.
      - No bound checker asserts that aw_fetch issues no new bulk KV burst
        while the bulk pause is high, or that aw_sched keeps the lowest
        error rank of a job and allocates no slot to a page ranked above
-       it, and the weights of aw_smax are checked for NaN but not for the
-       range 0 to 1. No top-level test shows the bulk pause itself.
+       it. The weights of aw_smax are checked for NaN in both variants and
+       for the range 0 to 1 in -B16 alone, because a -I8 weight carries the
+       page's V scale. No top-level test shows the bulk pause itself.
        urgent_start and urgent_start_loaded measure its effect (the urgent
        job's first KV read), and fault_order and error_ops check the error
        order through the records.
