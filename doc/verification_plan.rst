@@ -1538,8 +1538,9 @@ the label of every property are listed below.
        unchanged
      - a_max_exact, a_alpha_one
    * -
-     - No NaN in the header, weights or row sums from finite scores
-     - a_header_no_nan, a_weights_no_nan,
+     - No NaN in the header, weights or row sums from finite scores,
+       and -B16 weights within 0 to 1
+     - a_header_no_nan, a_weights_no_nan, a_weights_in_unit,
        a_sums_no_nan
    * -
      - Bank registers, maxima bank, tag banks and port bank numbers

@@ -97,6 +97,14 @@ module aw_smax_sva #(
     return 1'b0;
   endfunction
 
+  function automatic logic any_bf16_above_one(logic [255:0] values);
+    for (int row = 0; row < ROWS; row++) begin
+      if (values[16*row+:16] != 16'h8000 &&
+          (values[16*row+15] || values[16*row+:15] > 15'h3F80)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic any_bf16_nan(logic [255:0] values);
     for (int row = 0; row < ROWS; row++) begin
       if ((values[16*row+7+:8] == 8'hFF) && (values[16*row+:7] != 7'd0)) return 1'b1;
@@ -291,6 +299,16 @@ module aw_smax_sva #(
       smax_p_data
   ))
   else $error("aw_smax: NaN weight from finite scores (token %0d)", smax_p_token);
+
+  // In -I8 the weight carries the V scale, so only -B16 weights are P itself
+  if (VARIANT == 0) begin : g_weight_range
+    a_weights_in_unit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smax_p_valid && stream_good |-> !any_bf16_above_one(
+        smax_p_data
+    ))
+    else $error("aw_smax: weight outside 0 to 1 from finite scores (token %0d)", smax_p_token);
+  end
 
   a_sums_no_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
