@@ -22,7 +22,7 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,051, 2,049 and 2,061 cycles from
+     - A one-page append job takes 2,054, 2,052 and 2,067 cycles from
        doorbell to record at LEN 64, 32,768 and 1,048,576, against the
        budget of 2,020 for P = 1.
        The requirements order the append before the page read: the new
@@ -30,14 +30,15 @@ targets that the design misses.
        its page. With a failing job writing only its record, this leaves
        five 200-cycle round trips in series (descriptor, control reads,
        append write, K half, record). A timeline of the LEN 64 run, taken
-       before the split adders of aw_qk added 8 to 12 cycles, gives 486
+       before the split adders of aw_qk added 8 to 12 cycles and its split
+       BF16 multipliers one more, gives 486
        cycles to the end of Q, 214 to the append write responses, 458 for
        the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
        results and the record. The idle cycles between these steps add up
        to about 10. Reading the page before the write responses return
        took about 210 cycles off in a trial copy of the RTL, but breaks the
        ordering rule, and both checkers of that rule fire. The -I8 run
-       takes 1,986 to 1,989 cycles and meets its budget. Meeting 2,020 in
+       takes 1,992 to 1,994 cycles and meets its budget. Meeting 2,020 in
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
@@ -129,25 +130,12 @@ only in part.
    * - Check
      - Status
    * - make pnr
-     - Every unit has been laid out, aw_qk and aw_pv with 2 of their 16
-       rows (section Layout of the README). Every layout routes with no
-       DRC violation and meets setup and hold at both corners. Two runs
-       fail, because the equivalence checker ended without a verdict:
-       aw_smax, and aw_pv at two rows. In aw_smax its diagnosis rests on
-       the unknown value that the RTL gives when a 2-bit score bank number
-       reads one of the three-entry arrays at index 3. aw_qk had the same
-       fault and now keeps these reads in range, and its layout at two rows
-       was then proved equal to its RTL. aw_qk_row was not laid out again
-       after aw_qk took the split BF16 multiplier. The run of aw_pv at two
-       rows was made while aw_pv_merge read its 8-word snapshot and its
-       2-row alpha vector with the full-size addresses, which could pass
-       their end in the same way, and before aw_pv_array took the split
-       adder. aw_pv_merge now sizes these addresses from its row count and
-       holds them at the last entry where the count is not a power of two,
-       so no read passes the end. Neither aw_pv nor aw_pv_merge at two rows
-       has been laid out and proved on this RTL. aw_pv_array at its full 512 lanes (about 700,000
-       cells) was not laid out. Only -B16 was laid out, except aw_append,
-       which was also laid out in -I8.
+     - Every unit has been laid out and its routed netlist proved equal
+       to its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout
+       of the README). Every layout routes with no DRC violation and meets
+       setup and hold at both corners. aw_pv_array at its full 512 lanes
+       (about 700,000 cells) was not laid out. Only -B16 was laid out,
+       except aw_append and aw_ptw, which were also laid out in -I8.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
