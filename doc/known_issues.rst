@@ -179,3 +179,12 @@ only in part.
        needed 1,559 s of CPU time for the 513,612 cycles of max_rise_1000
        (-B16), so the 8.4 million cycles of two_level_full would take about
        7 hours, beyond the four-hour limit of a long run.
+   * - CI run time
+     - The release asks for a CI run of about 30 minutes. ``.ci/run`` took
+       2,681 s (45 minutes) on the CI host at the last landing, before the
+       four tests fp32_overflow and register_share were added in both
+       variants. Coverage and mutants already take the runs of make test
+       instead of repeating them, so nothing repeated is left to cut. The
+       two top-level Verilator builds take about 9 minutes each (section
+       Build and test of the README), and every top-level test runs in
+       both simulators.
