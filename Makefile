@@ -46,6 +46,7 @@ ifeq ($$(filter $(5),sim verilator both),)
 endif
 TEST_NAMES   += $(1)
 $(8)         += $(if $(filter sim both,$(5)),$(1).sim) $(if $(filter verilator both,$(5)),$(1).vl)
+ALL_RUNS     += $(if $(filter sim both,$(5)),$(1).sim) $(if $(filter verilator both,$(5)),$(1).vl)
 $(1).list    := $(2)
 $(1).top     := $(3)
 $(1).seed    := $(4)
@@ -63,12 +64,14 @@ long_test = $(eval $(call test_template,$(strip $(1)),$(strip $(2)),$(strip $(3)
 TEST_NAMES :=
 TEST_RUNS  :=
 LONG_TESTS :=
+ALL_RUNS   :=
 VL_KEYS    :=
 include dv/tests.mk
 
 # ---- NumPy cross-check of the model ----
 # The cases in dv/tests/cases are written by the model's dump program.
 TEST_RUNS += model_crosscheck.py
+ALL_RUNS  += model_crosscheck.py
 
 $(BUILD)/test/model_crosscheck.py/result: FORCE
 	@mkdir -p $(@D)
@@ -118,7 +121,7 @@ KNOWN_FUNCTIONS = \
   known_check() { local bad=0 name reason; \
     while read -r name reason; do \
       if [ -z "$$reason" ]; then echo "$(KNOWN_FAIL): $$name has no reason"; bad=1; fi; \
-      case " $(TEST_NAMES) $(TEST_RUNS) $(KNOWN_CHECKS) " in *" $$name "*) ;; \
+      case " $(TEST_NAMES) $(ALL_RUNS) $(KNOWN_CHECKS) " in *" $$name "*) ;; \
         *) echo "$(KNOWN_FAIL): $$name is no test"; bad=1;; esac; \
     done < <(known_lines); return $$bad; }
 
