@@ -164,7 +164,16 @@ bound of 33.
 The table below lists every task with its run time as measured by
 ``make formal`` on eight cores, eight tasks at a time. The whole target took
 4 minutes 47 seconds on an otherwise idle machine. Every engine is smtbmc
-with yices.
+with yices, except that of the order proof, which is smtbmc with bitwuzla.
+Once the page generator found its minima by compares of every pair, the
+order proof with yices passed step 22 in 30 s and then needed more than 12
+minutes for steps 23 and 24, past its limit of 720 s, on a machine with a
+load average of 2 to 10. The same run with bitwuzla passed all 25 steps in
+2 minutes 36 seconds, and with the window fault of section 5 planted it
+failed at step 24 (a_ascending), as before. The table gives the run times
+with yices for every task but the three order tasks, whose times are
+those of ``make formal FORMAL_PROOFS=aw_mask_order`` with bitwuzla, at a
+load average of about 4.
 
 A later run of ``make formal`` with ``JOBS=1``, on a shared eight-core
 machine with a load average of about 30, failed. Every task passed except
@@ -218,19 +227,19 @@ left too little margin.
      - Order and reference set
      - bounded, 25
      - PASS
-     - 210 s
+     - 142 s
    * - aw_mask_order
      - groups
      - Order and reference set
      - bounded, 22
      - PASS
-     - 49 s
+     - 20 s
    * - aw_mask_order
      - cover
      - Reachability
      - reached at 29
      - PASS
-     - 34 s
+     - 77 s
    * - aw_mask_credit
      - proof
      - Credits

@@ -17,7 +17,7 @@ cover: depth 32
 timeout 720
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 proof: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=7 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
