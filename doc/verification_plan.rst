@@ -360,6 +360,13 @@ test list, named with the suffix _i8 (one_page_i8).
        the record.
      - -B16
      - DR-03
+   * - kv_error_below_tail_append
+     - A KV read error on page 1 of a four-page append job whose later
+       pages all translate, so the specification leaves the append written
+       or not, and either outcome is accepted. Hits the bin either of the
+       append outcome.
+     - Both
+     - Corner case
    * - bad_mask_append
      - A mask descriptor with a reserved bit set, and one with N = 2 and
        D = 0, each in an append job. Memory holds only the record.

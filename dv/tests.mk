@@ -125,6 +125,8 @@ $(call test, i8_subnormal_scales,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 72, 
 # ---- Inputs outside the FP32 range ----
 $(call test, fp32_overflow,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 93,   both,      +TEST=fp32_overflow)
 $(call test, fp32_overflow_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94,   both,      +TEST=fp32_overflow)
+$(call test, kv_error_below_tail_append, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 95,  both,      +TEST=kv_error_below_tail_append)
+$(call test, kv_error_below_tail_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 96, both,     +TEST=kv_error_below_tail_append)
 
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full

@@ -557,6 +557,17 @@ module tb_aw_attn;
     wait_idle();
   endtask
 
+  // A KV read error on a page below the tail page of an append job. Every
+  // later page translates, so the append may or may not be written.
+  task automatic test_kv_error_below_tail_append();
+    aw_tb_job j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    j = window_job(4 * 64 - 9, 3, 1'b1, "kv_error_below_tail_append");
+    kv_error(j, 1, 64);
+    submit_one(j);
+    wait_idle();
+  endtask
+
   task automatic test_bad_mask_append();
     aw_tb_seq s = env.new_seq(4);
     aw_maskd  m = env.window_mask(2);
@@ -3417,6 +3428,7 @@ module tb_aw_attn;
       "mask_overlap_write":        test_mask_overlap_write();
       "i8_subnormal_scales":       test_i8_subnormal_scales();
       "fp32_overflow":             test_fp32_overflow();
+      "kv_error_below_tail_append": test_kv_error_below_tail_append();
       "record_write_error":        test_record_write_error();
       "cring_full":                test_cring_full();
       "registers":                 test_registers();
