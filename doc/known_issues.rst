@@ -42,14 +42,6 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
-   * - Cover points
-     - make coverage
-     - 53 of the 54 cover points of the verification plan are hit. The
-       bin either of cg_status.cp_append_outcome, a failed append job
-       whose append the specification leaves open because a KV read below
-       the tail page failed, is hit by no Verilator run. No directed test
-       makes that case, and the random runs no longer reach it. Line
-       coverage is 99.7% and branch coverage 99.0%.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
