@@ -1039,11 +1039,23 @@ and PAGES 0. The record's RING and INDEX fields identify the entry.
 
 Read bursts are INCR with 64-byte beats (arsize 6), 1 to 16 beats, arcache
 0b0011, arprot 0, arlock 0 and arqos 0, and never cross a 4 KiB boundary. A KV
-page is read as 16-beat bursts of 1 KiB, its K half before its V half. At
+page is read as 16-beat bursts of 1 KiB in the order of its quarters: tokens
+0 to 31 of K, tokens 32 to 63 of K, then the same two quarters of V. At
 most 32 read bursts are outstanding, and at most KV_INFLIGHT of them are KV
 bursts once those left over from a lowered limit have completed (section
 4.4). Each outstanding burst has its own ID, so data may return in any order,
 interleaved between bursts. rready is high outside reset.
+
+Inside the block each of the four page slots is held as four quarter buffers
+of 32 tokens (K0, K1, V0 and V1), each with its own owner: FREE, FILLING
+(being written from the read data) or COMPUTING (being read by the score or
+value array). The quarter is the page buffer of the requirements' rule that a
+buffer has one owner at a time and is never refilled while an array reads it.
+A slot takes a new page only when all four of its quarters are FREE. A
+quarter becomes FREE only after every read burst issued for it has returned,
+so a beat that returns late, for a page whose job has failed, is never
+written into a slot that holds another page. When the append write of a job
+fails, none of its query page's KV bursts is issued.
 
 Control reads (descriptors, mask lines, block-table and scale lines, append
 source, Q) are issued ahead of KV bursts, and an urgent job's ahead of a bulk

@@ -45,8 +45,9 @@ The units and the storage they hold are listed below.
      - Control-read arbitration, KV burst issue, tag table, read routing
      - 32-entry tag table, per-slot burst counters
    * - aw_kvbuf
-     - Four page buffers with a K half and a V half, owner state per half
-     - 16 x fakeram7_256x256
+     - Four page buffers of four 32-token quarters (K0, K1, V0, V1), owner
+       state per quarter
+     - 64 x fakeram7_64x256 (-B16), 32 (-I8)
    * - aw_qk
      - Q registers, 16 x 32 BF16 products, 16 adder trees, score constant,
        tail masking, page row maxima
@@ -274,48 +275,134 @@ issued no KV burst yet (``fetch_kv_issue``), has not ended its stream without
 one, and a slot is free. The last condition keeps partly read bulk pages
 moving when every slot is taken.
 
-6.2 Half ownership
-------------------
+6.2 Quarter ownership
+---------------------
 
-Each slot has a K half and a V half, each a single-port RAM of 256 x 512 bits
-(two fakeram7_256x256 macros). The owner states of each half are listed
-below.
+Each slot holds one page as four quarter buffers of 32 tokens: K0 (tokens 0
+to 31 of K), K1 (tokens 32 to 63 of K), V0 and V1. Each quarter is its own
+single-port RAM of 512-bit words, 128 words in -B16 (four fakeram7_64x256)
+and 64 in -I8 (two fakeram7_64x256). The quarter is the buffer of the
+ownership rule of the interface specification (section 11.1). The index of a
+quarter within its slot is ``{half, part}``, with half 0 for K and 1 for V
+and part 0 for tokens 0 to 31 (``AW_QTR_K0`` = 0 to ``AW_QTR_V1`` = 3).
+
+The write port and both read ports keep the half-relative word address of
+the earlier design (``AW_BUF_ADDR_W`` = 8 bits, word ``4t + c`` of token t in
+-B16 and ``2t + c`` in -I8). aw_kvbuf selects the quarter from the half and
+the address bit ``AW_QTR_BIT`` (bit 7 in -B16, bit 6 in -I8) and addresses
+the quarter's RAM with the bits below it.
+
+The owner states of each quarter are listed below. A quarter also keeps an
+error flag and a drop flag.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 22 60
+   :widths: 14 22 64
 
    * - State
      - Owner
      - Leaves on
    * - FREE
      - nobody
-     - ``sched_alloc`` of the slot (both halves)
+     - ``sched_alloc`` of the slot (all four quarters to FILLING, flags
+       cleared)
    * - FILLING
      - aw_fetch
-     - ``fetch_half_done`` for the half
+     - ``fetch_qtr_done`` for the quarter: to COMPUTING, or to FREE when its
+       drop flag is set or a drop release meets the done in the same cycle
    * - COMPUTING
-     - aw_qk (K) or aw_pv (V)
-     - ``qk_k_release`` or ``pv_v_release``
+     - aw_qk (K0, K1) or aw_pv (V0, V1)
+     - a release of the quarter (to FREE)
 
-A slot is free when both halves are FREE. Writes are legal only to a FILLING
-half and reads only from a COMPUTING half. Reads return data
-``AW_KVBUF_RD_LAT`` (2) cycles after the enable. A half done with an error
-becomes COMPUTING with its error flag set (``kvbuf_k_err``,
-``kvbuf_v_err``), so that its array releases it unread in slot order.
+``fetch_qtr_done`` closes a quarter. aw_fetch pulses it once per quarter,
+when every burst that it issued for the quarter has returned and it will
+issue no more for it. ``fetch_qtr_err`` is set with it when a beat of the
+quarter returned SLVERR or DECERR, or when the quarter's bursts were
+cancelled (section 6.3). A quarter closed with an error becomes COMPUTING
+with its error flag set, so that its array releases it unread in slot order.
+
+An array releases a quarter with a release pulse, its slot, a two-bit mask of
+the parts released and a drop bit. A plain release (drop 0) names only
+COMPUTING quarters whose last word the array has read, and frees them. A
+drop release (drop 1) names the quarters of a page that the array abandons.
+A COMPUTING quarter named in it goes FREE at once. A FILLING quarter named in
+it stays FILLING, owned by aw_fetch, with its drop flag set, and goes FREE
+when it is closed, so that no late beat can land in a slot allocated to
+another page. Every quarter is released exactly once between its
+allocation and its next one, by the array that owns its half.
+
+A slot is free (``kvbuf_slot_free``) when all four quarters are FREE. Writes
+are legal only to a FILLING quarter and reads only from a COMPUTING quarter
+whose error flag is clear. Reads return data ``AW_KVBUF_RD_LAT`` (2) cycles
+after the enable. The signals between aw_fetch, aw_kvbuf and the arrays are
+listed below. Every ready, error and free output changes in the cycle after
+the event that causes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fetch_buf_wr_en``, ``_slot``, ``_half``, ``_addr``, ``_data``
+     - 1, 2, 1, 8, 512
+     - One KV beat into the addressed quarter (unchanged)
+   * - ``fetch_qtr_done``
+     - 1
+     - Pulse: a quarter is closed
+   * - ``fetch_qtr_slot``
+     - 2
+     - Its slot
+   * - ``fetch_qtr_sel``
+     - 2
+     - Its index ``{half, part}``
+   * - ``fetch_qtr_err``
+     - 1
+     - Closed with a read error or cancelled
+   * - ``kvbuf_k_ready``, ``kvbuf_v_ready``
+     - 8, 8
+     - Bit ``2s + part``: the K (V) quarter of slot s is COMPUTING
+   * - ``kvbuf_k_err``, ``kvbuf_v_err``
+     - 8, 8
+     - Bit ``2s + part``: that quarter is COMPUTING with its error flag set
+   * - ``qk_k_release``, ``pv_v_release``
+     - 1
+     - Release pulse of the K (V) quarters
+   * - ``qk_k_release_slot``, ``pv_v_release_slot``
+     - 2
+     - Their slot
+   * - ``qk_k_release_part``, ``pv_v_release_part``
+     - 2
+     - Mask of the parts released (bit 0 for part 0)
+   * - ``qk_k_release_drop``, ``pv_v_release_drop``
+     - 1
+     - Drop release
+   * - ``kvbuf_slot_free``
+     - 4
+     - All four quarters of the slot are FREE
+
+aw_sched takes ``fetch_qtr_done`` with ``fetch_qtr_err`` as the KV read error
+of the slot's page, as it took the half done before.
 
 6.3 KV reads
 ------------
 
-aw_fetch reads a page as 16-beat bursts, the K half's bursts first. In -B16 a
-half is 16 bursts (256 beats, 16 KiB), in -I8 8 bursts (128 beats, 8 KiB),
-and the V half starts one half size above the page address. Burst ``b``,
-beat ``e`` of a half is written to buffer address ``16b + e``. At most
+aw_fetch reads a page as 16-beat bursts in quarter order, K0, K1, V0, V1. In
+-B16 a quarter is 8 bursts (128 beats, 8 KiB), in -I8 4 bursts (64 beats,
+4 KiB). The V half starts one half size above the page address. Burst ``b``
+of a half, beat ``e``, is written to half address ``16b + e``. At most
 ``KV_INFLIGHT`` KV bursts are outstanding. Among KV bursts the urgent slot
 goes first, otherwise the oldest slot, and non-urgent bursts wait while
 ``sched_bulk_pause`` is high. A page with ``hold`` waits for
-``append_ok[ctx]``. If ``append_fail[ctx]`` rises instead, aw_fetch reports
-both halves done with error and reads nothing.
+``append_ok[ctx]``. If ``append_fail[ctx]`` rises instead, aw_fetch issues
+none of the page's bursts and closes all four quarters with an error, one
+``fetch_qtr_done`` each. Every burst of any other allocated page is issued,
+also when its job is in error, so a quarter is cancelled only in this case.
+aw_fetch keeps a count of the returned bursts of each of its 16 quarters and
+reports closed quarters one per cycle, lowest index first. It takes a new
+command for a slot only after all four of the slot's quarters have been
+reported.
 
 7. Compute pipeline
 ===================
@@ -332,7 +419,14 @@ products per cycle, sums each row's 32 products in a pipelined FP32 tree and
 combines the four chunks. The score is the sum times
 ``c = softmax scale x log2(e)`` (times the K scale in -I8), formed once per
 page. A subnormal K scale is read as zero. Tokens at or past ``count`` get
-negative infinity after the tree. A page takes 256 cycles in both variants.
+negative infinity after the tree. A page takes 256 cycles in both variants
+when its quarters are ready.
+
+aw_qk starts a page once K0 is COMPUTING. After the last read of token 31 it
+releases K0, and it reads token 32 only once K1 is COMPUTING, holding the
+read pipeline until then. With pages streaming at one beat per cycle the
+scores of tokens 0 to 31 are formed while K1 arrives. After the last read of
+token 63 it releases K1.
 
 Scores go to the score buffer in aw_smax (``qk_sc_wr_*``, word = token,
 row ``r`` at bits ``32r``), whose three banks aw_qk fills in turn. At the
@@ -357,32 +451,48 @@ V scale is zero). A subnormal V scale is read as zero.
 7.3 Values
 ----------
 
-aw_pv takes a page header, waits for the V half, and for each token
-multiplies its 16 weights by the token's 128 V values into 2,048 FP32 page
-accumulators that start at zero. Products of tokens at or past ``count`` are
-forced to zero. Each accumulator is updated once every four cycles. After the
-page it releases the V half and merges 32 lanes at a time into the
-accumulator store as ``O = alpha x O + page sum`` (the first page writes
-without reading). On the job's last page the merged words go to aw_out
-instead (``pv_out_*``, word order row-major, four 32-value chunks per row,
-with the row maxima and sums alongside).
+aw_pv takes a page header and waits for V0. For each token it multiplies the
+token's 16 weights by its 128 V values into 2,048 FP32 page accumulators that
+start at zero. Products of tokens at or past ``count`` are forced to zero.
+Each accumulator is updated once every four cycles. It releases V0 after the
+last read of token 31, reads token 32 only once V1 is COMPUTING (the weights
+wait in their stream meanwhile), and releases V1 after the last read of
+token 63. It then merges 32 lanes at a time into the accumulator store as
+``O = alpha x O + page sum`` (the first page writes without reading). On the
+job's last page the merged words go to aw_out instead (``pv_out_*``, word
+order row-major, four 32-value chunks per row, with the row maxima and sums
+alongside).
 
 7.4 Dropped pages
 -----------------
 
-A page is dropped when its result would be discarded: a half of it ended
-with a read error, or its job is in error (``sched_ctx_err``, the contexts
-with a recorded error). aw_qk decides once the K half is ready, aw_smax at
-the take and aw_pv once the V half is ready. aw_qk reads no K beat and
-releases the K half behind the page before it. The page keeps its place in
-the bank order and is offered with ``qk_page_skip``. aw_smax returns the
-bank at once and sends a bare header (``smax_pg_skip``). aw_pv reads no V,
-releases the V half in slot order and merges nothing. The running m and l
-and the accumulator store of every context stay as they were. On a job's
-last page aw_pv still streams 64 words, which aw_out drops. aw_qk takes
-the entry behind a dropped page in the cycle after its skip cycle, and reads
-its first K beat 69 cycles after the skip when the Q of another context must
-be loaded first (drop_start, both variants).
+A page is dropped when its result would be discarded: a quarter of it was
+closed with an error, or its job is in error (``sched_ctx_err``, the contexts
+with a recorded error). A dropped page keeps its place in the slot order and
+releases all its quarters, but no array computes it. The running m and l and
+the accumulator store of every context stay as they were.
+
+aw_qk decides at two points. When it takes an entry, and while it waits for
+K0, the page is dropped if its job is in error or either K quarter is
+COMPUTING with its error flag. aw_qk then reads no K beat, drop-releases K0
+and K1 in one pulse and offers the page with ``qk_page_skip`` in its bank
+turn. At token 32 it drops the page if the job is in error or K1 is
+COMPUTING with its error flag. It then reads no more, drop-releases K1 and
+hands the page over as skipped after the score writes of tokens 0 to 31.
+In either case it does not wait for a FILLING quarter to close. aw_smax
+returns the bank of a skipped page at once and sends a bare header
+(``smax_pg_skip``).
+
+aw_pv decides the same way for V0 and V1. On a bare header, and on a page
+dropped before V0 is read, it drop-releases both V quarters in one pulse. A
+page dropped at token 32 drop-releases V1. A page that aw_smax did not skip
+still sends its 64 weights, which aw_pv takes and discards from the point of
+the drop. Nothing of a dropped page is merged. On a job's last page aw_pv
+still streams 64 words, which aw_out drops.
+
+aw_qk takes the entry behind a dropped page in the cycle after its skip
+cycle, and reads its first K beat 69 cycles after the skip when the Q of
+another context must be loaded first (drop_start, both variants).
 
 7.5 Output
 ----------

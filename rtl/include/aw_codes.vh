@@ -55,6 +55,16 @@ localparam AW_HALF_ST_W           = 2;
 localparam [1:0] AW_HALF_FREE      = 2'd0;
 localparam [1:0] AW_HALF_FILLING   = 2'd1;
 localparam [1:0] AW_HALF_COMPUTING = 2'd2;
+
+// ---- Page buffer quarter owner and index ----
+localparam AW_QTR_ST_W            = 2;
+localparam [1:0] AW_QTR_FREE       = 2'd0;
+localparam [1:0] AW_QTR_FILLING    = 2'd1;
+localparam [1:0] AW_QTR_COMPUTING  = 2'd2;
+localparam [1:0] AW_QTR_K0         = 2'd0;
+localparam [1:0] AW_QTR_K1         = 2'd1;
+localparam [1:0] AW_QTR_V0         = 2'd2;
+localparam [1:0] AW_QTR_V1         = 2'd3;
 localparam AW_HALF_K          = 0;
 localparam AW_HALF_V          = 1;
 

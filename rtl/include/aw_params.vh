@@ -38,6 +38,19 @@ localparam AW_HALF_BURSTS_B16 = 16;
 localparam AW_HALF_BURSTS_I8  = 8;
 localparam AW_KV_BASE_ALIGN   = 15;
 
+// ---- Quarter buffers ----
+// Quarter index {half, part}; the part is bit AW_QTR_BIT of a half address
+localparam AW_QTRS            = 4;
+localparam AW_QTR_W           = 2;
+localparam AW_PARTS           = 2;
+localparam AW_QTR_TOKENS      = 32;
+localparam AW_QTR_BURSTS_B16  = 8;
+localparam AW_QTR_BURSTS_I8   = 4;
+localparam AW_QTR_DEPTH_B16   = 128;
+localparam AW_QTR_DEPTH_I8    = 64;
+localparam AW_QTR_BIT_B16     = 7;
+localparam AW_QTR_BIT_I8      = 6;
+
 // ---- Memory port ----
 localparam AW_ADDR_W          = 48;
 localparam AW_DATA_W          = 512;
