@@ -1013,6 +1013,11 @@ that of the earliest failing operation, and the record's PAGES field is the
 number of visited pages before it (0 for a failure before the first page, the
 number of visited pages for ok and for a result write failure).
 
+After the failing operation a job may still read, in whole bursts, the KV
+pages that it visits after that operation and below any page fault of the
+job, and which of them it reads is free. It never reads its query page after
+its append write has failed.
+
 A job in error writes nothing but its record, with one exception: if a KV
 read of a page before the query page fails after the append was written, the
 appended token stays in memory. A job in error disturbs no other job.
@@ -1061,7 +1066,8 @@ Control reads (descriptors, mask lines, block-table and scale lines, append
 source, Q) are issued ahead of KV bursts, and an urgent job's ahead of a bulk
 job's. From an urgent job's acceptance until its first KV burst is issued, or
 until it is known to have none, no new bulk KV burst is issued while a page
-slot is free. Among KV bursts an urgent job's go first. Apart from these
+slot is free. The pause also ends when an error is recorded for the urgent
+job. Among KV bursts an urgent job's go first. Apart from these
 rules the order of reads is free.
 
 11.2 Writes

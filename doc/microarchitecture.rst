@@ -73,7 +73,7 @@ Every inter-unit signal is named after the unit that drives it
 (``mask_pg_valid`` is driven by aw_mask, ``ptw_pg_ready`` by aw_ptw).
 A transfer on a valid/ready pair happens in a cycle in which both are high.
 A valid, once raised, is held with its payload stable until the transfer.
-Pulses (names without a ready partner, such as ``fetch_half_done``) are
+Pulses (names without a ready partner, such as ``fetch_qtr_done``) are
 one cycle long and cannot be refused. Per-context levels are four-bit vectors
 indexed by context number. All widths and codes come from the include files
 aw_params.vh, aw_codes.vh and aw_formats.vh.
@@ -161,7 +161,7 @@ below it are still read, so that an earlier error can take its place.
 Error sources are: aw_mask (``mask_err_*``, phase MASK), aw_append
 (``append_err_*``, phases APPSRC and PAGE/APPEND), aw_ptw (a token with
 ``ptw_pg_fault`` set, phase PAGE/XLATE), aw_sched's own Q reads (phase Q) and
-``fetch_half_err`` (phase PAGE/KV, with aw_sched mapping the slot to its
+``fetch_qtr_err`` (phase PAGE/KV, with aw_sched mapping the slot to its
 page ordinal).
 
 4. Control reads
@@ -270,10 +270,14 @@ slots. In the allocating cycle aw_sched pulses ``sched_alloc``, transfers a
 KV command to aw_fetch and pushes the slot queue entry for aw_qk. The KV
 command's ``hold`` flag marks the tail page of a job with append.
 
-``sched_bulk_pause`` is high while an urgent job has been started and has
-issued no KV burst yet (``fetch_kv_issue``), has not ended its stream without
-one, and a slot is free. The last condition keeps partly read bulk pages
-moving when every slot is taken.
+``sched_bulk_pause`` is high while an urgent job has been started, has
+issued no KV burst yet (``fetch_kv_issue``), has no recorded error, has not
+ended its stream with its page queue empty and no slot held, and a slot is
+free. The last condition keeps partly read bulk pages moving when every slot
+is taken. The wait ends at a recorded error even while the urgent job holds a
+slot, because that slot may be released only behind bulk pages whose
+remaining bursts the pause would hold (an urgent append job whose append
+write fails, with bulk pages ahead of it in slot order).
 
 6.2 Quarter ownership
 ---------------------
@@ -470,20 +474,24 @@ A page is dropped when its result would be discarded: a quarter of it was
 closed with an error, or its job is in error (``sched_ctx_err``, the contexts
 with a recorded error). A dropped page keeps its place in the slot order and
 releases all its quarters, but no array computes it. The running m and l and
-the accumulator store of every context stay as they were.
+the accumulator store of every other context stay as they were. Those of the
+page's own context may have been updated by aw_smax before aw_pv dropped the
+page, and are never used again, because the job is in error.
 
 aw_qk decides at two points. When it takes an entry, and while it waits for
 K0, the page is dropped if its job is in error or either K quarter is
 COMPUTING with its error flag. aw_qk then reads no K beat, drop-releases K0
 and K1 in one pulse and offers the page with ``qk_page_skip`` in its bank
-turn. At token 32 it drops the page if the job is in error or K1 is
-COMPUTING with its error flag. It then reads no more, drop-releases K1 and
+turn. At token 32, and in every cycle while it waits there for K1, it drops
+the page if the job is in error or K1 is COMPUTING with its error flag, so
+no read ever reaches a quarter closed with an error. It then reads no more, drop-releases K1 and
 hands the page over as skipped after the score writes of tokens 0 to 31.
 In either case it does not wait for a FILLING quarter to close. aw_smax
 returns the bank of a skipped page at once and sends a bare header
 (``smax_pg_skip``).
 
-aw_pv decides the same way for V0 and V1. On a bare header, and on a page
+aw_pv decides the same way for V0 and V1, in every cycle while it waits for
+either. On a bare header, and on a page
 dropped before V0 is read, it drop-releases both V quarters in one pulse. A
 page dropped at token 32 drop-releases V1. A page that aw_smax did not skip
 still sends its 64 weights, which aw_pv takes and discards from the point of
@@ -566,7 +574,7 @@ design review. Either fix alone removes it in this model. Both are kept.
 It leaves out errors, appends and the control reads.
 
 Decisions taken while writing the models are part of this document: a slot
-whose hold page meets an append failure reports both halves done with error
+whose hold page meets an append failure closes all four quarters with an error
 without reading (section 6.3), reads already allocated before an error is
 recorded are still issued, and the arrays process every slot in order even
 when it carries an error, so later slots never wait on it.

@@ -144,19 +144,21 @@ high until the next start. The sources are listed below.
    * - Q beat with ``fetch_rd_err``
      - ``{Q, 0, 0}``
      - Bus error
-   * - ``fetch_half_err``
+   * - ``fetch_qtr_err``
      - ``{PAGE, slot's idx, KV}``
      - Bus error
 
-Ties between sources go to the order of the table. Both halves of a page
-share one rank.
+Ties between sources go to the order of the table. All four quarters of a
+page share one rank.
 
 Bulk pause
 ----------
 
 A context's urgent wait is set at the start of an urgent job and cleared at
-its first ``fetch_kv_issue``, at its end, or once its stream is over (stream
-ended or error recorded) with its queue empty and no slot held.
+its first ``fetch_kv_issue``, at its end, when an error is recorded for it,
+or once its stream has ended with its queue empty and no slot held. The
+recorded error clears the wait even while the job holds a slot, because that
+slot may be released only behind bulk pages whose bursts the pause holds.
 ``sched_bulk_pause`` is high while any context waits and a slot is free. The
 second condition keeps partly read bulk pages moving when every slot is
 taken, so they can free a slot for the urgent job.
