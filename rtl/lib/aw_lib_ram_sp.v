@@ -70,6 +70,40 @@ module aw_lib_ram_sp #(
         );
       end
 
+    end else if ((DEPTH == 128) && MACRO_FIT) begin : g_128x256
+
+      // ---- Two rows of 64-word macros ----
+      // The row of the last read is registered with the macro outputs, so
+      // the read data keeps its value across writes like a single macro.
+      localparam ROW_ADDR_W = ADDR_W - 1;
+
+      reg                row_q;
+      wire [2*WIDTH-1:0] row_rdata;
+
+      always @(posedge clk) begin
+        if (en && !we) begin
+          row_q <= addr[ADDR_W-1];
+        end
+      end
+
+      genvar row;
+      genvar column;
+      for (row = 0; row < 2; row = row + 1) begin : g_row
+        wire row_en = en && (addr[ADDR_W-1] == row);
+        for (column = 0; column < MACROS; column = column + 1) begin : g_column
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(addr[ROW_ADDR_W-1:0]),
+              .wd_in  (wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[row*WIDTH+column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+
+      assign rdata = row_q ? row_rdata[WIDTH+:WIDTH] : row_rdata[0+:WIDTH];
+
     end else begin : g_no_macro
 
       // ---- Unsupported shape ----

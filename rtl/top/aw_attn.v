@@ -266,16 +266,16 @@ module aw_attn #(
   wire fetch_buf_wr_half;
   wire [AW_BUF_ADDR_W-1:0] fetch_buf_wr_addr;
   wire [AW_DATA_W-1:0] fetch_buf_wr_data;
-  wire fetch_half_done;
-  wire [AW_SLOT_W-1:0] fetch_half_slot;
-  wire fetch_half_sel;
-  wire fetch_half_err;
+  wire fetch_qtr_done;
+  wire [AW_SLOT_W-1:0] fetch_qtr_slot;
+  wire [AW_QTR_W-1:0] fetch_qtr_sel;
+  wire fetch_qtr_err;
   wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
   wire [AW_SLOTS-1:0] kvbuf_slot_free;
-  wire [AW_SLOTS-1:0] kvbuf_k_ready;
-  wire [AW_SLOTS-1:0] kvbuf_v_ready;
-  wire [AW_SLOTS-1:0] kvbuf_k_err;
-  wire [AW_SLOTS-1:0] kvbuf_v_err;
+  wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_ready;
+  wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_v_ready;
+  wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_err;
+  wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_v_err;
   wire [AW_DATA_W-1:0] kvbuf_k_rdata;
   wire [AW_DATA_W-1:0] kvbuf_v_rdata;
   wire qk_slot_ready;
@@ -284,6 +284,8 @@ module aw_attn #(
   wire [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
   wire qk_k_release;
   wire [AW_SLOT_W-1:0] qk_k_release_slot;
+  wire [AW_PARTS-1:0] qk_k_release_part;
+  wire qk_k_release_drop;
   wire qk_q_rd_en;
   wire [AW_QSTORE_ADDR_W-1:0] qk_q_rd_addr;
   wire qk_sc_wr_en;
@@ -323,6 +325,8 @@ module aw_attn #(
   wire [AW_BUF_ADDR_W-1:0] pv_buf_rd_addr;
   wire pv_v_release;
   wire [AW_SLOT_W-1:0] pv_v_release_slot;
+  wire [AW_PARTS-1:0] pv_v_release_part;
+  wire pv_v_release_drop;
   wire pv_acc_en;
   wire pv_acc_we;
   wire [AW_ACC_ADDR_W-1:0] pv_acc_addr;
@@ -511,10 +515,10 @@ module aw_attn #(
       .sched_kv_hold(sched_kv_hold),
       .fetch_kv_issue(fetch_kv_issue),
       .fetch_kv_issue_ctx(fetch_kv_issue_ctx),
-      .fetch_half_done(fetch_half_done),
-      .fetch_half_slot(fetch_half_slot),
-      .fetch_half_sel(fetch_half_sel),
-      .fetch_half_err(fetch_half_err),
+      .fetch_qtr_done(fetch_qtr_done),
+      .fetch_qtr_slot(fetch_qtr_slot),
+      .fetch_qtr_sel(fetch_qtr_sel),
+      .fetch_qtr_err(fetch_qtr_err),
       .sched_bulk_pause(sched_bulk_pause),
       .sched_slot_valid(sched_slot_valid),
       .qk_slot_ready(qk_slot_ready),
@@ -722,14 +726,14 @@ module aw_attn #(
       .fetch_buf_wr_half(fetch_buf_wr_half),
       .fetch_buf_wr_addr(fetch_buf_wr_addr),
       .fetch_buf_wr_data(fetch_buf_wr_data),
-      .fetch_half_done(fetch_half_done),
-      .fetch_half_slot(fetch_half_slot),
-      .fetch_half_sel(fetch_half_sel),
-      .fetch_half_err(fetch_half_err),
+      .fetch_qtr_done(fetch_qtr_done),
+      .fetch_qtr_slot(fetch_qtr_slot),
+      .fetch_qtr_sel(fetch_qtr_sel),
+      .fetch_qtr_err(fetch_qtr_err),
       .fetch_ctx_busy(fetch_ctx_busy)
   );
 
-  // ---- Page buffers and half ownership ----
+  // ---- Page buffer quarters and ownership ----
   aw_kvbuf #(
       .VARIANT(VARIANT)
   ) u_kvbuf (
@@ -743,10 +747,10 @@ module aw_attn #(
       .fetch_buf_wr_half(fetch_buf_wr_half),
       .fetch_buf_wr_addr(fetch_buf_wr_addr),
       .fetch_buf_wr_data(fetch_buf_wr_data),
-      .fetch_half_done(fetch_half_done),
-      .fetch_half_slot(fetch_half_slot),
-      .fetch_half_sel(fetch_half_sel),
-      .fetch_half_err(fetch_half_err),
+      .fetch_qtr_done(fetch_qtr_done),
+      .fetch_qtr_slot(fetch_qtr_slot),
+      .fetch_qtr_sel(fetch_qtr_sel),
+      .fetch_qtr_err(fetch_qtr_err),
       .kvbuf_k_ready(kvbuf_k_ready),
       .kvbuf_v_ready(kvbuf_v_ready),
       .kvbuf_k_err(kvbuf_k_err),
@@ -757,12 +761,16 @@ module aw_attn #(
       .kvbuf_k_rdata(kvbuf_k_rdata),
       .qk_k_release(qk_k_release),
       .qk_k_release_slot(qk_k_release_slot),
+      .qk_k_release_part(qk_k_release_part),
+      .qk_k_release_drop(qk_k_release_drop),
       .pv_buf_rd_en(pv_buf_rd_en),
       .pv_buf_rd_slot(pv_buf_rd_slot),
       .pv_buf_rd_addr(pv_buf_rd_addr),
       .kvbuf_v_rdata(kvbuf_v_rdata),
       .pv_v_release(pv_v_release),
-      .pv_v_release_slot(pv_v_release_slot)
+      .pv_v_release_slot(pv_v_release_slot),
+      .pv_v_release_part(pv_v_release_part),
+      .pv_v_release_drop(pv_v_release_drop)
   );
 
   // ---- Score array and adder trees ----
@@ -790,6 +798,8 @@ module aw_attn #(
       .kvbuf_k_rdata(kvbuf_k_rdata),
       .qk_k_release(qk_k_release),
       .qk_k_release_slot(qk_k_release_slot),
+      .qk_k_release_part(qk_k_release_part),
+      .qk_k_release_drop(qk_k_release_drop),
       .qk_q_rd_en(qk_q_rd_en),
       .qk_q_rd_addr(qk_q_rd_addr),
       .sched_q_rd_gnt(sched_q_rd_gnt),
@@ -885,6 +895,8 @@ module aw_attn #(
       .kvbuf_v_rdata(kvbuf_v_rdata),
       .pv_v_release(pv_v_release),
       .pv_v_release_slot(pv_v_release_slot),
+      .pv_v_release_part(pv_v_release_part),
+      .pv_v_release_drop(pv_v_release_drop),
       .pv_acc_en(pv_acc_en),
       .pv_acc_we(pv_acc_we),
       .pv_acc_addr(pv_acc_addr),

@@ -80,10 +80,10 @@ module aw_fetch #(
     fetch_buf_wr_half,
     fetch_buf_wr_addr,
     fetch_buf_wr_data,
-    fetch_half_done,
-    fetch_half_slot,
-    fetch_half_sel,
-    fetch_half_err,
+    fetch_qtr_done,
+    fetch_qtr_slot,
+    fetch_qtr_sel,
+    fetch_qtr_err,
     fetch_ctx_busy
 );
 
@@ -167,21 +167,23 @@ module aw_fetch #(
   output wire fetch_buf_wr_half;
   output wire [AW_BUF_ADDR_W-1:0] fetch_buf_wr_addr;
   output wire [AW_DATA_W-1:0] fetch_buf_wr_data;
-  output wire fetch_half_done;
-  output wire [AW_SLOT_W-1:0] fetch_half_slot;
-  output wire fetch_half_sel;
-  output wire fetch_half_err;
+  output wire fetch_qtr_done;
+  output wire [AW_SLOT_W-1:0] fetch_qtr_slot;
+  output wire [AW_QTR_W-1:0] fetch_qtr_sel;
+  output wire fetch_qtr_err;
   output wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
 
   // ---- Variant shape ----
   localparam HALF_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_HALF_BURSTS_I8 : AW_HALF_BURSTS_B16;
+  localparam QTR_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_QTR_BURSTS_I8 : AW_QTR_BURSTS_B16;
   localparam HALF_SHIFT = (VARIANT == AW_VARIANT_I8) ? 3 : 4;
   localparam PAGE_BURSTS = 2 * HALF_BURSTS;
   localparam IDX_W = 6;
-  localparam HCNT_W = 5;
-  localparam HALVES = 2 * AW_SLOTS;
+  localparam QCNT_W = 4;
+  localparam QTRS = AW_QTRS * AW_SLOTS;
+  localparam QTR_INDEX_W = AW_SLOT_W + AW_QTR_W;
   localparam [IDX_W-1:0] IDX_END = PAGE_BURSTS;
-  localparam [HCNT_W-1:0] HCNT_FULL = HALF_BURSTS;
+  localparam [QCNT_W-1:0] QCNT_LAST = QTR_BURSTS - 1;
   localparam [AW_KV_INFLIGHT_W-1:0] KV_ONE = 1;
 
   // ---- Fixed read attributes ----
@@ -247,18 +249,18 @@ module aw_fetch #(
   reg [IDX_W-1:0] slot_idx_q[0:AW_SLOTS-1];
   reg [AW_SLOTS-1:0] slot_older_q[0:AW_SLOTS-1];
 
-  // ---- Half state, index {slot, half} ----
-  reg [HCNT_W-1:0] half_count_q[0:HALVES-1];
-  reg [HALVES-1:0] half_err_q;
-  reg [HALVES-1:0] half_pend_q;
-  reg [HALVES-1:0] half_sent_q;
+  // ---- Quarter state, index {slot, half, part} ----
+  reg [QCNT_W-1:0] qtr_count_q[0:QTRS-1];
+  reg [QTRS-1:0] qtr_err_q;
+  reg [QTRS-1:0] qtr_pend_q;
+  reg [QTRS-1:0] qtr_sent_q;
 
   // ---- Command accept ----
   wire kv_take = sched_kv_valid && fetch_kv_ready;
 
   // Ready is a level that depends on no input, because the scheduler's
   // valid waits on it. A slot is always released here before its buffer
-  // halves are free again, so a command always names a free slot.
+  // quarters are free again, so a command always names a free slot.
   assign fetch_kv_ready = run_q && !(&slot_active_q);
 
   // ---- Slot eligibility ----
@@ -563,9 +565,10 @@ module aw_fetch #(
   assign fetch_rd_beat  = beat_s1;
 
   // ---- Buffer write ----
-  wire [AW_SLOT_W-1:0] s1_slot = user_s1[KV_SLOT_LSB+:AW_SLOT_W];
-  wire                 s1_half = user_s1[KV_HALF_BIT];
-  wire [  AW_SLOT_W:0] s1_half_index = {s1_slot, s1_half};
+  wire [  AW_SLOT_W-1:0] s1_slot = user_s1[KV_SLOT_LSB+:AW_SLOT_W];
+  wire                   s1_half = user_s1[KV_HALF_BIT];
+  wire                   s1_part = user_s1[HALF_SHIFT-1];
+  wire [QTR_INDEX_W-1:0] s1_qtr_index = {s1_slot, s1_half, s1_part};
 
   assign fetch_buf_wr_en   = kv_valid_s1;
   assign fetch_buf_wr_slot = s1_slot;
@@ -574,63 +577,67 @@ module aw_fetch #(
   assign fetch_buf_wr_data = data_s1;
 
   // ==========================================================================
-  // ---- Half completion ----
+  // ---- Quarter close ----
   // ==========================================================================
-  reg [AW_SLOT_W:0] emit_index;
+  // Closed quarters are reported one a cycle, lowest index first.
+  reg [QTR_INDEX_W-1:0] emit_index;
 
   always @(*) begin
-    emit_index = {(AW_SLOT_W + 1) {1'b0}};
-    for (i = HALVES - 1; i >= 0; i = i - 1) begin
-      if (half_pend_q[i]) begin
-        emit_index = i[AW_SLOT_W:0];
+    emit_index = {QTR_INDEX_W{1'b0}};
+    for (i = QTRS - 1; i >= 0; i = i - 1) begin
+      if (qtr_pend_q[i]) begin
+        emit_index = i[QTR_INDEX_W-1:0];
       end
     end
   end
 
-  wire emit = |half_pend_q;
+  wire                 emit = |qtr_pend_q;
+  wire [AW_SLOT_W-1:0] emit_slot = emit_index[QTR_INDEX_W-1:AW_QTR_W];
+  wire [  AW_QTRS-1:0] emit_slot_sent = qtr_sent_q[emit_slot*AW_QTRS+:AW_QTRS];
+  wire [  AW_QTRS-1:0] emit_onehot = 1'b1 << emit_index[AW_QTR_W-1:0];
 
-  reg half_done_q;
-  reg [AW_SLOT_W-1:0] half_slot_q;
-  reg half_sel_q;
-  reg half_err_out_q;
+  reg                  qtr_done_q;
+  reg  [AW_SLOT_W-1:0] qtr_slot_q;
+  reg  [ AW_QTR_W-1:0] qtr_sel_q;
+  reg                  qtr_err_out_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_done_q    <= 1'b0;
-      half_slot_q    <= {AW_SLOT_W{1'b0}};
-      half_sel_q     <= 1'b0;
-      half_err_out_q <= 1'b0;
+      qtr_done_q    <= 1'b0;
+      qtr_slot_q    <= {AW_SLOT_W{1'b0}};
+      qtr_sel_q     <= {AW_QTR_W{1'b0}};
+      qtr_err_out_q <= 1'b0;
     end else begin
-      half_done_q <= emit;
+      qtr_done_q <= emit;
       if (emit) begin
-        half_slot_q    <= emit_index[AW_SLOT_W:1];
-        half_sel_q     <= emit_index[0];
-        half_err_out_q <= half_err_q[emit_index];
+        qtr_slot_q    <= emit_slot;
+        qtr_sel_q     <= emit_index[AW_QTR_W-1:0];
+        qtr_err_out_q <= qtr_err_q[emit_index];
       end
     end
   end
 
-  assign fetch_half_done = half_done_q;
-  assign fetch_half_slot = half_slot_q;
-  assign fetch_half_sel  = half_sel_q;
-  assign fetch_half_err  = half_err_out_q;
+  assign fetch_qtr_done = qtr_done_q;
+  assign fetch_qtr_slot = qtr_slot_q;
+  assign fetch_qtr_sel  = qtr_sel_q;
+  assign fetch_qtr_err  = qtr_err_out_q;
 
-  // ---- Slot and half state ----
+  // ---- Slot and quarter state ----
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_active_q <= {AW_SLOTS{1'b0}};
       slot_urgent_q <= {AW_SLOTS{1'b0}};
       slot_hold_q   <= {AW_SLOTS{1'b0}};
-      half_err_q    <= {HALVES{1'b0}};
-      half_pend_q   <= {HALVES{1'b0}};
-      half_sent_q   <= {HALVES{1'b0}};
+      qtr_err_q     <= {QTRS{1'b0}};
+      qtr_pend_q    <= {QTRS{1'b0}};
+      qtr_sent_q    <= {QTRS{1'b0}};
       for (i = 0; i < AW_SLOTS; i = i + 1) begin
         slot_ctx_q[i]   <= {AW_CTX_W{1'b0}};
         slot_idx_q[i]   <= {IDX_W{1'b0}};
         slot_older_q[i] <= {AW_SLOTS{1'b0}};
       end
-      for (i = 0; i < HALVES; i = i + 1) begin
-        half_count_q[i] <= {HCNT_W{1'b0}};
+      for (i = 0; i < QTRS; i = i + 1) begin
+        qtr_count_q[i] <= {QCNT_W{1'b0}};
       end
     end else begin
 
@@ -639,54 +646,52 @@ module aw_fetch #(
         slot_idx_q[pick_slot] <= pick_idx + 1'b1;
       end
 
-      // append failed, nothing is read
+      // append failed, nothing is read and all four quarters close
       for (i = 0; i < AW_SLOTS; i = i + 1) begin
         if (slot_fail[i]) begin
-          slot_idx_q[i]      <= IDX_END;
-          half_err_q[2*i]    <= 1'b1;
-          half_err_q[2*i+1]  <= 1'b1;
-          half_pend_q[2*i]   <= 1'b1;
-          half_pend_q[2*i+1] <= 1'b1;
+          slot_idx_q[i] <= IDX_END;
+          for (j = 0; j < AW_QTRS; j = j + 1) begin
+            qtr_err_q[i*AW_QTRS+j]  <= 1'b1;
+            qtr_pend_q[i*AW_QTRS+j] <= 1'b1;
+          end
         end
       end
 
       // beats back
       if (kv_valid_s1) begin
         if (err_s1) begin
-          half_err_q[s1_half_index] <= 1'b1;
+          qtr_err_q[s1_qtr_index] <= 1'b1;
         end
         if (last_s1) begin
-          half_count_q[s1_half_index] <= half_count_q[s1_half_index] + 1'b1;
-          if (half_count_q[s1_half_index] == HCNT_FULL - 1'b1) begin
-            half_pend_q[s1_half_index] <= 1'b1;
+          qtr_count_q[s1_qtr_index] <= qtr_count_q[s1_qtr_index] + 1'b1;
+          if (qtr_count_q[s1_qtr_index] == QCNT_LAST) begin
+            qtr_pend_q[s1_qtr_index] <= 1'b1;
           end
         end
       end
 
-      // half reported
+      // quarter reported, the slot ends with its fourth
       if (emit) begin
-        half_pend_q[emit_index] <= 1'b0;
-        half_sent_q[emit_index] <= 1'b1;
-        if (half_sent_q[{emit_index[AW_SLOT_W:1], ~emit_index[0]}]) begin
-          slot_active_q[emit_index[AW_SLOT_W:1]] <= 1'b0;
+        qtr_pend_q[emit_index] <= 1'b0;
+        qtr_sent_q[emit_index] <= 1'b1;
+        if (&(emit_slot_sent | emit_onehot)) begin
+          slot_active_q[emit_slot] <= 1'b0;
         end
       end
 
       // new command
       if (kv_take) begin
-        slot_active_q[sched_kv_slot]        <= 1'b1;
-        slot_urgent_q[sched_kv_slot]        <= sched_kv_urgent;
-        slot_hold_q[sched_kv_slot]          <= sched_kv_hold;
-        slot_ctx_q[sched_kv_slot]           <= sched_kv_ctx;
-        slot_idx_q[sched_kv_slot]           <= {IDX_W{1'b0}};
-        half_count_q[{sched_kv_slot, 1'b0}] <= {HCNT_W{1'b0}};
-        half_count_q[{sched_kv_slot, 1'b1}] <= {HCNT_W{1'b0}};
-        half_err_q[{sched_kv_slot, 1'b0}]   <= 1'b0;
-        half_err_q[{sched_kv_slot, 1'b1}]   <= 1'b0;
-        half_pend_q[{sched_kv_slot, 1'b0}]  <= 1'b0;
-        half_pend_q[{sched_kv_slot, 1'b1}]  <= 1'b0;
-        half_sent_q[{sched_kv_slot, 1'b0}]  <= 1'b0;
-        half_sent_q[{sched_kv_slot, 1'b1}]  <= 1'b0;
+        slot_active_q[sched_kv_slot] <= 1'b1;
+        slot_urgent_q[sched_kv_slot] <= sched_kv_urgent;
+        slot_hold_q[sched_kv_slot]   <= sched_kv_hold;
+        slot_ctx_q[sched_kv_slot]    <= sched_kv_ctx;
+        slot_idx_q[sched_kv_slot]    <= {IDX_W{1'b0}};
+        for (j = 0; j < AW_QTRS; j = j + 1) begin
+          qtr_count_q[{sched_kv_slot, j[AW_QTR_W-1:0]}] <= {QCNT_W{1'b0}};
+          qtr_err_q[{sched_kv_slot, j[AW_QTR_W-1:0]}]   <= 1'b0;
+          qtr_pend_q[{sched_kv_slot, j[AW_QTR_W-1:0]}]  <= 1'b0;
+          qtr_sent_q[{sched_kv_slot, j[AW_QTR_W-1:0]}]  <= 1'b0;
+        end
         for (i = 0; i < AW_SLOTS; i = i + 1) begin
           slot_older_q[sched_kv_slot][i] <= 1'b0;
           slot_older_q[i][sched_kv_slot] <= (i[AW_SLOT_W-1:0] != sched_kv_slot) && slot_active_q[i];
@@ -732,8 +737,8 @@ module aw_fetch #(
     if (|rd_valid_s1) begin
       ctx_busy[ctx_s1] = 1'b1;
     end
-    if (half_done_q) begin
-      ctx_busy[slot_ctx_q[half_slot_q]] = 1'b1;
+    if (qtr_done_q) begin
+      ctx_busy[slot_ctx_q[qtr_slot_q]] = 1'b1;
     end
   end
 

@@ -76,10 +76,10 @@ module aw_sched #(
     sched_kv_hold,
     fetch_kv_issue,
     fetch_kv_issue_ctx,
-    fetch_half_done,
-    fetch_half_slot,
-    fetch_half_sel,
-    fetch_half_err,
+    fetch_qtr_done,
+    fetch_qtr_slot,
+    fetch_qtr_sel,
+    fetch_qtr_err,
     sched_bulk_pause,
     sched_slot_valid,
     qk_slot_ready,
@@ -179,10 +179,10 @@ module aw_sched #(
   output wire sched_kv_hold;
   input wire fetch_kv_issue;
   input wire [AW_CTX_W-1:0] fetch_kv_issue_ctx;
-  input wire fetch_half_done;
-  input wire [AW_SLOT_W-1:0] fetch_half_slot;
-  input wire fetch_half_sel;
-  input wire fetch_half_err;
+  input wire fetch_qtr_done;
+  input wire [AW_SLOT_W-1:0] fetch_qtr_slot;
+  input wire [AW_QTR_W-1:0] fetch_qtr_sel;
+  input wire fetch_qtr_err;
   output wire sched_bulk_pause;
   output wire sched_slot_valid;
   input wire qk_slot_ready;
@@ -238,13 +238,13 @@ module aw_sched #(
 
   // verilator lint_off UNUSEDSIGNAL
   // Fields used by other units. The burst's context comes back on
-  // fetch_rd_ctx as well as in the user field, and both halves of a page
-  // share one error rank.
+  // fetch_rd_ctx as well as in the user field, and all four quarters of a
+  // page share one error rank.
   wire [AW_DATA_W-1:0] unused_desc = csr_start_desc;
   wire [AW_PAGE_W-1:0] unused_page = ptw_pg_page;
   wire unused_rd_last = fetch_rd_last;
   wire [AW_USER_W-1:0] unused_rd_user = fetch_rd_user;
-  wire unused_half_sel = fetch_half_sel;
+  wire [AW_QTR_W-1:0] unused_qtr_sel = fetch_qtr_sel;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---- Q read and Q store ----
@@ -380,9 +380,9 @@ module aw_sched #(
       .append_err_rank   (append_err_rank),
       .q_err_valid       (q_err_valid),
       .q_err_ctx         (q_err_ctx),
-      .fetch_half_done   (fetch_half_done),
-      .fetch_half_slot   (fetch_half_slot),
-      .fetch_half_err    (fetch_half_err),
+      .fetch_qtr_done    (fetch_qtr_done),
+      .fetch_qtr_slot    (fetch_qtr_slot),
+      .fetch_qtr_err     (fetch_qtr_err),
       .q_busy            (q_busy),
       .mask_ctx_busy     (mask_ctx_busy),
       .ptw_ctx_busy      (ptw_ctx_busy),

@@ -44,9 +44,9 @@ module aw_sched_ctx (
     append_err_rank,
     q_err_valid,
     q_err_ctx,
-    fetch_half_done,
-    fetch_half_slot,
-    fetch_half_err,
+    fetch_qtr_done,
+    fetch_qtr_slot,
+    fetch_qtr_err,
     q_busy,
     mask_ctx_busy,
     ptw_ctx_busy,
@@ -120,9 +120,9 @@ module aw_sched_ctx (
   input wire [AW_RANK_W-1:0] append_err_rank;
   input wire q_err_valid;
   input wire [AW_CTX_W-1:0] q_err_ctx;
-  input wire fetch_half_done;
-  input wire [AW_SLOT_W-1:0] fetch_half_slot;
-  input wire fetch_half_err;
+  input wire fetch_qtr_done;
+  input wire [AW_SLOT_W-1:0] fetch_qtr_slot;
+  input wire fetch_qtr_err;
   input wire [AW_CTX_NUM-1:0] q_busy;
   input wire [AW_CTX_NUM-1:0] mask_ctx_busy;
   input wire [AW_CTX_NUM-1:0] ptw_ctx_busy;
@@ -169,7 +169,7 @@ module aw_sched_ctx (
   reg [SRCS*AW_STATUS_W-1:0] src_code_s1;
   reg [SRCS*AW_RANK_W-1:0] src_rank_s1;
 
-  wire [AW_SLOT_W-1:0] kv_slot = fetch_half_slot;
+  wire [AW_SLOT_W-1:0] kv_slot = fetch_qtr_slot;
   wire [AW_CTX_W-1:0] kv_ctx = slot_ctx[kv_slot*AW_CTX_W+:AW_CTX_W];
   wire [AW_IDX_W-1:0] kv_idx = slot_idx[kv_slot*AW_IDX_W+:AW_IDX_W];
   wire [AW_STATUS_W-1:0] fault_code = (ptw_pg_fault == AW_FAULT_PAGE) ? AW_ST_FAULT : AW_ST_BUSERR;
@@ -199,7 +199,7 @@ module aw_sched_ctx (
   assign src_code[SRC_Q*AW_STATUS_W+:AW_STATUS_W]      = AW_ST_BUSERR;
   assign src_rank[SRC_Q*AW_RANK_W+:AW_RANK_W]          = {AW_PH_Q, {AW_IDX_W{1'b0}}, AW_STEP_XLATE};
 
-  assign src_valid[SRC_KV]                             = fetch_half_done && fetch_half_err;
+  assign src_valid[SRC_KV]                             = fetch_qtr_done && fetch_qtr_err;
   assign src_ctx[SRC_KV*AW_CTX_W+:AW_CTX_W]            = kv_ctx;
   assign src_code[SRC_KV*AW_STATUS_W+:AW_STATUS_W]     = AW_ST_BUSERR;
   assign src_rank[SRC_KV*AW_RANK_W+:AW_RANK_W]         = {AW_PH_PAGE, kv_idx, AW_STEP_KV};
@@ -328,10 +328,12 @@ module aw_sched_ctx (
             last_alloc_q[ctx] <= 1'b1;
           end
 
-          // The urgent job stops waiting at its first KV burst, or once its
-          // stream is over with nothing left in a slot or in its queue.
-          if (issue_hit || end_hit ||
-              ((end_seen_q[ctx] || err_valid_q[ctx]) && pgq_empty[ctx] && !ctx_slot_held[ctx])) begin
+          // The urgent job stops waiting at its first KV burst, at an error,
+          // or once its stream is over with nothing left in a slot or in its
+          // queue. A slot it holds at an error may be released only behind
+          // bulk pages that the pause would hold.
+          if (issue_hit || end_hit || err_hit ||
+              (end_seen_q[ctx] && pgq_empty[ctx] && !ctx_slot_held[ctx])) begin
             urgent_wait_q[ctx] <= 1'b0;
           end
         end
