@@ -37,7 +37,7 @@ module aw_attn_sva #(
     input logic         ptw_tail_valid,
     input logic [  1:0] ptw_tail_ctx,
     input logic [ 47:0] ptw_tail_addr,
-    // Slots and buffer halves
+    // Slots and buffer quarters
     input logic         sched_alloc,
     input logic [  1:0] sched_alloc_slot,
     input logic         sched_kv_valid,
@@ -50,17 +50,25 @@ module aw_attn_sva #(
     input logic         fetch_buf_wr_en,
     input logic [  1:0] fetch_buf_wr_slot,
     input logic         fetch_buf_wr_half,
-    input logic         fetch_half_done,
-    input logic [  1:0] fetch_half_slot,
-    input logic         fetch_half_sel,
+    input logic [  7:0] fetch_buf_wr_addr,
+    input logic         fetch_qtr_done,
+    input logic [  1:0] fetch_qtr_slot,
+    input logic [  1:0] fetch_qtr_sel,
+    input logic         fetch_qtr_err,
     input logic         qk_buf_rd_en,
     input logic [  1:0] qk_buf_rd_slot,
+    input logic [  7:0] qk_buf_rd_addr,
     input logic         qk_k_release,
     input logic [  1:0] qk_k_release_slot,
+    input logic [  1:0] qk_k_release_part,
+    input logic         qk_k_release_drop,
     input logic         pv_buf_rd_en,
     input logic [  1:0] pv_buf_rd_slot,
+    input logic [  7:0] pv_buf_rd_addr,
     input logic         pv_v_release,
     input logic [  1:0] pv_v_release_slot,
+    input logic [  1:0] pv_v_release_part,
+    input logic         pv_v_release_drop,
     // Ports
     input logic         s_axil_awready,
     input logic         s_axil_wready,
@@ -312,20 +320,20 @@ module aw_attn_sva #(
   int mask_tokens = 0;
   int tokens = 0;
   int allocs = 0;
-  int halves_done = 0;
+  int quarters_done = 0;
   int tickets = 0;
   int records_done = 0;
 
   always @(posedge clk) begin
     if (rst_n_sync) begin
-      starts       <= starts + int'(start);
-      mask_offers  <= mask_offers + int'(mask_pg_valid);
-      mask_tokens  <= mask_tokens + int'(mask_pg_valid && ptw_pg_ready);
-      tokens       <= tokens + int'(pg_fire);
-      allocs       <= allocs + int'(sched_alloc);
-      halves_done  <= halves_done + int'(fetch_half_done);
-      tickets      <= tickets + int'(tkt_fire);
-      records_done <= records_done + int'(out_rec_done);
+      starts        <= starts + int'(start);
+      mask_offers   <= mask_offers + int'(mask_pg_valid);
+      mask_tokens   <= mask_tokens + int'(mask_pg_valid && ptw_pg_ready);
+      tokens        <= tokens + int'(pg_fire);
+      allocs        <= allocs + int'(sched_alloc);
+      quarters_done <= quarters_done + int'(fetch_qtr_done);
+      tickets       <= tickets + int'(tkt_fire);
+      records_done  <= records_done + int'(out_rec_done);
     end
   end
 
@@ -397,26 +405,56 @@ module aw_attn_sva #(
     $error("aw_attn: token for context %0d after its stream ended", $sampled(ptw_pg_ctx));
   end
 
-  // ---- Buffer half owners ----
-  logic [1:0] half_state[4] [2];
-  logic [1:0] slot_ctx  [4];
+  // ---- Buffer quarter owners ----
+  // Quarter {half, part} of a slot. A drop release of a FILLING quarter
+  // marks it, and it goes FREE at its close.
+  localparam int QTR_BIT = (VARIANT == AW_VARIANT_I8) ? AW_QTR_BIT_I8 : AW_QTR_BIT_B16;
+
+  logic [1:0] qtr_state                                                [4] [4];
+  logic       qtr_err                                                  [4] [4];
+  logic       qtr_drop                                                 [4] [4];
+  logic [1:0] slot_ctx                                                 [4];
+
+  wire  [1:0] wr_qtr = {fetch_buf_wr_half, fetch_buf_wr_addr[QTR_BIT]};
+  wire  [1:0] k_rd_qtr = {1'b0, qk_buf_rd_addr[QTR_BIT]};
+  wire  [1:0] v_rd_qtr = {1'b1, pv_buf_rd_addr[QTR_BIT]};
+
+  function automatic logic release_of(int slot, int qtr);
+    if (qtr < 2) return qk_k_release && qk_k_release_slot == slot && qk_k_release_part[qtr%2];
+    return pv_v_release && pv_v_release_slot == slot && pv_v_release_part[qtr%2];
+  endfunction
+
+  function automatic logic drop_of(int slot, int qtr);
+    return release_of(slot, qtr) && (qtr < 2 ? qk_k_release_drop : pv_v_release_drop);
+  endfunction
 
   always @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
       for (int s = 0; s < 4; s++) begin
-        half_state[s][0] <= AW_HALF_FREE;
-        half_state[s][1] <= AW_HALF_FREE;
-        slot_ctx[s]      <= '0;
+        for (int q = 0; q < 4; q++) begin
+          qtr_state[s][q] <= AW_QTR_FREE;
+          qtr_err[s][q]   <= 1'b0;
+          qtr_drop[s][q]  <= 1'b0;
+        end
+        slot_ctx[s] <= '0;
       end
     end else begin
-      if (sched_alloc) begin
-        half_state[sched_alloc_slot][0] <= AW_HALF_FILLING;
-        half_state[sched_alloc_slot][1] <= AW_HALF_FILLING;
-        slot_ctx[sched_alloc_slot]      <= sched_kv_ctx;
+      for (int s = 0; s < 4; s++) begin
+        for (int q = 0; q < 4; q++) begin
+          if (sched_alloc && sched_alloc_slot == s) begin
+            qtr_state[s][q] <= AW_QTR_FILLING;
+            qtr_err[s][q]   <= 1'b0;
+            qtr_drop[s][q]  <= 1'b0;
+          end else if (fetch_qtr_done && fetch_qtr_slot == s && fetch_qtr_sel == q) begin
+            qtr_state[s][q] <= (qtr_drop[s][q] || drop_of(s, q)) ? AW_QTR_FREE : AW_QTR_COMPUTING;
+            qtr_err[s][q]   <= fetch_qtr_err;
+          end else if (release_of(s, q)) begin
+            if (qtr_state[s][q] == AW_QTR_COMPUTING) qtr_state[s][q] <= AW_QTR_FREE;
+            else qtr_drop[s][q] <= 1'b1;
+          end
+        end
       end
-      if (fetch_half_done) half_state[fetch_half_slot][fetch_half_sel] <= AW_HALF_COMPUTING;
-      if (qk_k_release) half_state[qk_k_release_slot][AW_HALF_K] <= AW_HALF_FREE;
-      if (pv_v_release) half_state[pv_v_release_slot][AW_HALF_V] <= AW_HALF_FREE;
+      if (sched_alloc) slot_ctx[sched_alloc_slot] <= sched_kv_ctx;
     end
   end
 
@@ -428,7 +466,8 @@ module aw_attn_sva #(
     bulk_slots = '0;
     ctx_holds_slot = '0;
     for (int s = 0; s < 4; s++) begin
-      slot_held[s] = half_state[s][0] != AW_HALF_FREE || half_state[s][1] != AW_HALF_FREE;
+      slot_held[s] = qtr_state[s][0] != AW_QTR_FREE || qtr_state[s][1] != AW_QTR_FREE ||
+          qtr_state[s][2] != AW_QTR_FREE || qtr_state[s][3] != AW_QTR_FREE;
       if (slot_held[s]) begin
         ctx_holds_slot[slot_ctx[s]] = 1'b1;
         if (!ctx_urgent[slot_ctx[s]]) bulk_slots = bulk_slots + 3'd1;
@@ -470,52 +509,68 @@ module aw_attn_sva #(
 
   a_done_while_filling :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      fetch_half_done |-> half_state[fetch_half_slot][fetch_half_sel] == AW_HALF_FILLING)
+      fetch_qtr_done |-> qtr_state[fetch_qtr_slot][fetch_qtr_sel] == AW_QTR_FILLING)
   else begin
     failures++;
-    $error("aw_attn: slot %0d half %0d done while not filling", $sampled(fetch_half_slot),
-           $sampled(fetch_half_sel));
+    $error("aw_attn: slot %0d quarter %0d closed while not filling", $sampled(fetch_qtr_slot),
+           $sampled(fetch_qtr_sel));
   end
 
   a_write_while_filling :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      fetch_buf_wr_en |-> half_state[fetch_buf_wr_slot][fetch_buf_wr_half] == AW_HALF_FILLING)
+      fetch_buf_wr_en |-> qtr_state[fetch_buf_wr_slot][wr_qtr] == AW_QTR_FILLING)
   else begin
     failures++;
-    $error("aw_attn: write into slot %0d half %0d while not filling", $sampled(fetch_buf_wr_slot),
-           $sampled(fetch_buf_wr_half));
+    $error("aw_attn: write into slot %0d quarter %0d while not filling",
+           $sampled(fetch_buf_wr_slot), $sampled(wr_qtr));
   end
 
   a_k_read_while_computing :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      qk_buf_rd_en |-> half_state[qk_buf_rd_slot][AW_HALF_K] == AW_HALF_COMPUTING)
+      qk_buf_rd_en |-> qtr_state[qk_buf_rd_slot][k_rd_qtr] == AW_QTR_COMPUTING &&
+      !qtr_err[qk_buf_rd_slot][k_rd_qtr])
   else begin
     failures++;
-    $error("aw_attn: K read of slot %0d while not computing", $sampled(qk_buf_rd_slot));
+    $error("aw_attn: K read of slot %0d quarter %0d while not computing or in error",
+           $sampled(qk_buf_rd_slot), $sampled(k_rd_qtr));
   end
 
   a_v_read_while_computing :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      pv_buf_rd_en |-> half_state[pv_buf_rd_slot][AW_HALF_V] == AW_HALF_COMPUTING)
+      pv_buf_rd_en |-> qtr_state[pv_buf_rd_slot][v_rd_qtr] == AW_QTR_COMPUTING &&
+      !qtr_err[pv_buf_rd_slot][v_rd_qtr])
   else begin
     failures++;
-    $error("aw_attn: V read of slot %0d while not computing", $sampled(pv_buf_rd_slot));
+    $error("aw_attn: V read of slot %0d quarter %0d while not computing or in error",
+           $sampled(pv_buf_rd_slot), $sampled(v_rd_qtr));
   end
 
-  a_k_release :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      qk_k_release |-> half_state[qk_k_release_slot][AW_HALF_K] == AW_HALF_COMPUTING)
-  else begin
-    failures++;
-    $error("aw_attn: K half of slot %0d released while not computing", $sampled(qk_k_release_slot));
-  end
+  // A plain release frees COMPUTING quarters. A drop release names owned
+  // quarters that are not yet marked dropped.
+  for (genvar q = 0; q < 2; q++) begin : g_release
+    a_k_release :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        qk_k_release && qk_k_release_part[q] |->
+        (qk_k_release_drop ? (qtr_state[qk_k_release_slot][q] != AW_QTR_FREE &&
+                              !qtr_drop[qk_k_release_slot][q]) :
+                             qtr_state[qk_k_release_slot][q] == AW_QTR_COMPUTING))
+    else begin
+      failures++;
+      $error("aw_attn: K%0d of slot %0d released in the wrong state", q, $sampled(
+                                                                             qk_k_release_slot));
+    end
 
-  a_v_release :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      pv_v_release |-> half_state[pv_v_release_slot][AW_HALF_V] == AW_HALF_COMPUTING)
-  else begin
-    failures++;
-    $error("aw_attn: V half of slot %0d released while not computing", $sampled(pv_v_release_slot));
+    a_v_release :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        pv_v_release && pv_v_release_part[q] |->
+        (pv_v_release_drop ? (qtr_state[pv_v_release_slot][2+q] != AW_QTR_FREE &&
+                              !qtr_drop[pv_v_release_slot][2+q]) :
+                             qtr_state[pv_v_release_slot][2+q] == AW_QTR_COMPUTING))
+    else begin
+      failures++;
+      $error("aw_attn: V%0d of slot %0d released in the wrong state", q, $sampled(
+                                                                             pv_v_release_slot));
+    end
   end
 
   // ---- Tail page held until its append responses (DR-02) ----

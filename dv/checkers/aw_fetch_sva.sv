@@ -35,9 +35,16 @@ module aw_fetch_sva #(
     input logic [ 3:0] append_ok,
     input logic        fetch_kv_issue,
     input logic        fetch_buf_wr_en,
-    input logic        fetch_half_done,
-    input logic [ 1:0] fetch_half_slot,
-    input logic        fetch_half_sel,
+    input logic [ 1:0] fetch_buf_wr_slot,
+    input logic        fetch_buf_wr_half,
+    input logic [ 7:0] fetch_buf_wr_addr,
+    input logic        fetch_qtr_done,
+    input logic [ 1:0] fetch_qtr_slot,
+    input logic [ 1:0] fetch_qtr_sel,
+    input logic        fetch_qtr_err,
+    input logic [ 3:0] fetch_ctx_busy,
+    input logic        kv_valid_s1,
+    input logic        err_s1,
     input logic        kv_issue,
     input logic [ 1:0] pick_slot,
     input logic [ 5:0] kv_count_q
@@ -53,7 +60,7 @@ module aw_fetch_sva #(
   a_reset_quiet :
   assert property (@(posedge clk) started && !rst_n |->
       !m_axi_arvalid && !m_axi_rready && fetch_rd_ready == '0 && !fetch_kv_ready &&
-      fetch_rd_valid == '0 && !fetch_buf_wr_en && !fetch_half_done)
+      fetch_rd_valid == '0 && !fetch_buf_wr_en && !fetch_qtr_done)
   else $error("aw_fetch: port active in reset");
 
   a_rready_high :
@@ -71,7 +78,7 @@ module aw_fetch_sva #(
         fetch_rd_valid,
         fetch_kv_ready,
         fetch_buf_wr_en,
-        fetch_half_done,
+        fetch_qtr_done,
         fetch_kv_issue
       }
   ))
@@ -153,27 +160,52 @@ module aw_fetch_sva #(
   else $error("aw_fetch: return bus valid not one-hot");
 
   // ---- Slot shadow ----
-  logic [3:0] slot_busy_q;
-  logic [3:0] slot_hold_q;
-  logic [1:0] slot_ctx_q  [4];
-  logic [7:0] half_done_q;
+  // Quarter {slot, half, part} is entry 4s + 2h + p. A slot is busy from
+  // its command until its fourth quarter is reported.
+  localparam int QTR_BIT = (VARIANT == 1) ? 6 : 7;
+  localparam int QTR_BEATS = (VARIANT == 1) ? 64 : 128;
+
+  logic [ 3:0] slot_busy_q;
+  logic [ 3:0] slot_hold_q;
+  logic [ 1:0] slot_ctx_q                                                                  [ 4];
+  logic [15:0] qtr_done_q;
+  logic [15:0] qtr_full_q;
+  logic [15:0] qtr_beat_err_q;
+  logic [ 7:0] qtr_beats_q                                                                 [16];
+
+  wire  [ 3:0] wr_qtr = {fetch_buf_wr_slot, fetch_buf_wr_half, fetch_buf_wr_addr[QTR_BIT]};
+  wire  [ 3:0] done_qtr = {fetch_qtr_slot, fetch_qtr_sel};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy_q <= '0;
-      slot_hold_q <= '0;
-      half_done_q <= '0;
+      slot_busy_q    <= '0;
+      slot_hold_q    <= '0;
+      qtr_done_q     <= '0;
+      qtr_full_q     <= '0;
+      qtr_beat_err_q <= '0;
+      for (int index = 0; index < 16; index++) qtr_beats_q[index] <= '0;
     end else begin
-      if (fetch_half_done) begin
-        half_done_q[{fetch_half_slot, fetch_half_sel}] <= 1'b1;
-        if (half_done_q[{fetch_half_slot, !fetch_half_sel}]) slot_busy_q[fetch_half_slot] <= 1'b0;
+      if (fetch_buf_wr_en) begin
+        qtr_beats_q[wr_qtr] <= qtr_beats_q[wr_qtr] + 8'd1;
+        if (int'(qtr_beats_q[wr_qtr]) == QTR_BEATS - 1) qtr_full_q[wr_qtr] <= 1'b1;
+        if (kv_valid_s1 && err_s1) qtr_beat_err_q[wr_qtr] <= 1'b1;
+      end
+      if (fetch_qtr_done) begin
+        qtr_done_q[done_qtr] <= 1'b1;
+        if ((qtr_done_q[fetch_qtr_slot*4+:4] | (4'b0001 << fetch_qtr_sel)) == 4'b1111) begin
+          slot_busy_q[fetch_qtr_slot] <= 1'b0;
+        end
       end
       if (sched_kv_valid && fetch_kv_ready) begin
         slot_busy_q[sched_kv_slot] <= 1'b1;
         slot_hold_q[sched_kv_slot] <= sched_kv_hold;
-        slot_ctx_q[sched_kv_slot] <= sched_kv_ctx;
-        half_done_q[{sched_kv_slot, 1'b0}] <= 1'b0;
-        half_done_q[{sched_kv_slot, 1'b1}] <= 1'b0;
+        slot_ctx_q[sched_kv_slot]  <= sched_kv_ctx;
+        for (int part = 0; part < 4; part++) begin
+          qtr_done_q[sched_kv_slot*4+part]     <= 1'b0;
+          qtr_full_q[sched_kv_slot*4+part]     <= 1'b0;
+          qtr_beat_err_q[sched_kv_slot*4+part] <= 1'b0;
+          qtr_beats_q[sched_kv_slot*4+part]    <= '0;
+        end
       end
     end
   end
@@ -183,10 +215,58 @@ module aw_fetch_sva #(
       sched_kv_valid && fetch_kv_ready |-> !slot_busy_q[sched_kv_slot] && sched_kv_addr[9:0] == '0)
   else $error("aw_fetch: command taken for a busy slot or an unaligned page");
 
-  a_half_once :
+  // ---- Quarter close ----
+  // A quarter closes once, after all its beats, or with none when the
+  // append of its hold page failed. Its error is a beat error or that
+  // cancellation.
+  a_qtr_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_half_done |-> slot_busy_q[fetch_half_slot] && !half_done_q[{fetch_half_slot, fetch_half_sel}])
-  else $error("aw_fetch: half done twice or for an idle slot");
+      fetch_qtr_done |-> slot_busy_q[fetch_qtr_slot] && !qtr_done_q[done_qtr])
+  else $error("aw_fetch: quarter %0d closed twice or for an idle slot", done_qtr);
+
+  a_qtr_close_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_qtr_done |-> qtr_full_q[done_qtr] ||
+      (qtr_beats_q[done_qtr] == '0 && slot_hold_q[fetch_qtr_slot]))
+  else $error("aw_fetch: quarter %0d closed after %0d beats", done_qtr, qtr_beats_q[done_qtr]);
+
+  a_qtr_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_qtr_done |-> fetch_qtr_err == (qtr_beat_err_q[done_qtr] || !qtr_full_q[done_qtr]))
+  else $error("aw_fetch: quarter %0d closed with a wrong error flag", done_qtr);
+
+  a_qtr_no_late_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_buf_wr_en |-> slot_busy_q[fetch_buf_wr_slot] && !qtr_done_q[wr_qtr] && !qtr_full_q[wr_qtr])
+  else $error("aw_fetch: beat for quarter %0d after its close", wr_qtr);
+
+  // A quarter whose last beat was written two cycles ago is reported
+  // unless a lower one is.
+  logic [15:0] full_open_q;
+  wire  [15:0] below_done = (16'd1 << done_qtr) - 16'd1;
+
+  always @(posedge clk) begin
+    full_open_q <= qtr_full_q & ~qtr_done_q & ~({16{fetch_qtr_done}} & (16'd1 << done_qtr));
+  end
+
+  a_qtr_lowest_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_qtr_done |-> (full_open_q & below_done) == '0)
+  else $error("aw_fetch: quarter %0d reported ahead of a lower closed one", done_qtr);
+
+  // ---- Pending closes keep the context busy ----
+  logic [3:0] busy_ctx;
+
+  always_comb begin
+    busy_ctx = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (slot_busy_q[slot]) busy_ctx[slot_ctx_q[slot]] = 1'b1;
+    end
+  end
+
+  a_ctx_busy_close :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy_ctx & ~fetch_ctx_busy) == '0)
+  else $error("aw_fetch: context not busy while a slot of it has quarters to close");
 
   a_hold_waits :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,4 +2,4 @@
 // aw_kvbuf_bind.sv : Checker bind for aw_kvbuf
 // ============================================================================
 
-bind aw_kvbuf aw_kvbuf_sva u_aw_kvbuf_sva (.*);
+bind aw_kvbuf aw_kvbuf_sva #(.VARIANT(VARIANT)) u_aw_kvbuf_sva (.*);

@@ -96,10 +96,10 @@ module aw_sched_sva #(
     input logic                  sched_kv_hold,
     input logic                  fetch_kv_issue,
     input logic [     CTX_W-1:0] fetch_kv_issue_ctx,
-    input logic                  fetch_half_done,
-    input logic [    SLOT_W-1:0] fetch_half_slot,
-    input logic                  fetch_half_sel,
-    input logic                  fetch_half_err,
+    input logic                  fetch_qtr_done,
+    input logic [    SLOT_W-1:0] fetch_qtr_slot,
+    input logic [           1:0] fetch_qtr_sel,
+    input logic                  fetch_qtr_err,
     input logic                  sched_bulk_pause,
     input logic                  sched_slot_valid,
     input logic                  qk_slot_ready,
@@ -472,9 +472,9 @@ module aw_sched_sva #(
       sched_bulk_pause |-> (kvbuf_slot_free & ~held) != 0)
   else $error("aw_sched: bulk pause with every slot taken");
 
-  // ---- One owner per buffer half ----
-  // A slot goes to one page at a time: it is allocated only while both
-  // halves are free and no earlier page of it is still held.
+  // ---- One owner per buffer quarter ----
+  // A slot goes to one page at a time: it is allocated only while all four
+  // quarters are free and no earlier page of it is still held.
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_alloc |-> kvbuf_slot_free[sched_alloc_slot] && !held[sched_alloc_slot])
@@ -493,8 +493,8 @@ module aw_sched_sva #(
                   ptw_pg_tail, ptw_pg_end, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale, ptw_pg_fault,
                   mask_err_valid, mask_err_ctx, mask_err_code, mask_err_rank, append_err_valid,
                   append_err_ctx, append_err_code, append_err_rank, sched_kv_addr, sched_kv_hold,
-                  fetch_kv_issue, fetch_kv_issue_ctx, fetch_half_done, fetch_half_slot,
-                  fetch_half_sel, fetch_half_err, qk_q_rd_addr, sched_q_rd_data, pv_acc_en,
+                  fetch_kv_issue, fetch_kv_issue_ctx, fetch_qtr_done, fetch_qtr_slot,
+                  fetch_qtr_sel, fetch_qtr_err, qk_q_rd_addr, sched_q_rd_data, pv_acc_en,
                   pv_acc_we, pv_acc_addr, pv_acc_wdata, sched_acc_rdata, sched_slot_count,
                   sched_slot_scale, sched_slot_kscale, sched_slot_vscale, sched_rd_urgent,
                   sched_rd_user};

@@ -261,10 +261,10 @@ module tb_aw_attn;
         last_cring_prod);
 `ifndef AW_TB_GLS
     $display(
-        "  inside: %0d starts, %0d cycles with a mask token offered, %0d mask and %0d translated page tokens, %0d slot allocations, %0d halves filled, %0d tickets, %0d records",
+        "  inside: %0d starts, %0d cycles with a mask token offered, %0d mask and %0d translated page tokens, %0d slot allocations, %0d quarters filled, %0d tickets, %0d records",
         dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.mask_offers,
         dut.u_attn.u_aw_attn_sva.mask_tokens, dut.u_attn.u_aw_attn_sva.tokens,
-        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
+        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.quarters_done,
         dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.records_done);
 `endif
     $error("watchdog: %s did not finish within %0d cycles", test_name, max_cycles);
@@ -3452,9 +3452,9 @@ module tb_aw_attn;
     checker_failures = 0;
 `else
     $display(
-        "CHECKED %0d starts, %0d page tokens, %0d slot allocations, %0d halves, %0d tickets, %0d tail reads, %0d records",
+        "CHECKED %0d starts, %0d page tokens, %0d slot allocations, %0d quarters, %0d tickets, %0d tail reads, %0d records",
         dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.tokens,
-        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
+        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.quarters_done,
         dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.tail_reads_checked, env.records);
     checker_failures = dut.u_attn.u_aw_attn_sva.failures;
 `endif

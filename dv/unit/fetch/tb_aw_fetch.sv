@@ -13,11 +13,12 @@ module tb_aw_fetch #(
 
   // ---- Shape ----
   localparam int HALF_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_HALF_BURSTS_I8 : AW_HALF_BURSTS_B16;
+  localparam int QTR_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_QTR_BURSTS_I8 : AW_QTR_BURSTS_B16;
   localparam int PAGE_BURSTS = 2 * HALF_BURSTS;
   localparam longint CTL_REGION = 64'h0000_0100_0000_0000;
   localparam longint KV_REGION = 64'h0000_0200_0000_0000;
   localparam int BEAT_DEADLINE = 4;
-  localparam int HALF_DEADLINE = 40;
+  localparam int QTR_DEADLINE = 40;
   localparam int DRAIN_LIMIT = 40000;
 
   logic clk = 1'b0;
@@ -80,10 +81,10 @@ module tb_aw_fetch #(
   logic fetch_buf_wr_half;
   logic [AW_BUF_ADDR_W-1:0] fetch_buf_wr_addr;
   logic [AW_DATA_W-1:0] fetch_buf_wr_data;
-  logic fetch_half_done;
-  logic [AW_SLOT_W-1:0] fetch_half_slot;
-  logic fetch_half_sel;
-  logic fetch_half_err;
+  logic fetch_qtr_done;
+  logic [AW_SLOT_W-1:0] fetch_qtr_slot;
+  logic [AW_QTR_W-1:0] fetch_qtr_sel;
+  logic fetch_qtr_err;
   logic [AW_CTX_NUM-1:0] fetch_ctx_busy;
 
   aw_fetch #(
@@ -164,10 +165,10 @@ module tb_aw_fetch #(
       .fetch_buf_wr_half (fetch_buf_wr_half),
       .fetch_buf_wr_addr (fetch_buf_wr_addr),
       .fetch_buf_wr_data (fetch_buf_wr_data),
-      .fetch_half_done   (fetch_half_done),
-      .fetch_half_slot   (fetch_half_slot),
-      .fetch_half_sel    (fetch_half_sel),
-      .fetch_half_err    (fetch_half_err),
+      .fetch_qtr_done    (fetch_qtr_done),
+      .fetch_qtr_slot    (fetch_qtr_slot),
+      .fetch_qtr_sel     (fetch_qtr_sel),
+      .fetch_qtr_err     (fetch_qtr_err),
       .fetch_ctx_busy    (fetch_ctx_busy)
   );
 
@@ -225,6 +226,7 @@ module tb_aw_fetch #(
     int user;
     int slot;
     int half;
+    int qtr;
     int burst;
     bit [15:0] err_mask;
     bit [15:0] dec_mask;
@@ -241,6 +243,7 @@ module tb_aw_fetch #(
     logic [AW_DATA_W-1:0] data;
     int slot;
     int half;
+    int qtr;
     int buf_addr;
     longint t;
   } beat_t;
@@ -263,10 +266,11 @@ module tb_aw_fetch #(
   bit sl_urgent[AW_SLOTS];
   bit sl_hold[AW_SLOTS];
   int sl_next[AW_SLOTS];
-  int sl_ret[AW_SLOTS][2];
-  bit sl_err[AW_SLOTS][2];
-  bit sl_done[AW_SLOTS][2];
-  longint sl_ready_t[AW_SLOTS][2];
+  int sl_ret[AW_SLOTS][AW_QTRS];
+  bit sl_err[AW_SLOTS][AW_QTRS];
+  bit sl_done[AW_SLOTS][AW_QTRS];
+  bit sl_closed[AW_SLOTS][AW_QTRS];
+  longint sl_ready_t[AW_SLOTS][AW_QTRS];
   longint sl_accept_t[AW_SLOTS];
 
   // ---- Append per context ----
@@ -317,7 +321,8 @@ module tb_aw_fetch #(
   int cov_out_of_order = 0;
   int cov_interleave = 0;
   int cov_limit_wait = 0;
-  int cov_halves = 0;
+  int cov_quarters = 0;
+  int cov_contended = 0;
   int cov_ctl_beats = 0;
   int cov_resets = 0;
   int cov_urgent_first = 0;
@@ -378,7 +383,7 @@ module tb_aw_fetch #(
       if (rst_n === 1'b0 && now > 2) begin
         if (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0 || fetch_rd_ready !== '0 ||
             fetch_kv_ready !== 1'b0 || fetch_rd_valid !== '0 || fetch_buf_wr_en !== 1'b0 ||
-            fetch_half_done !== 1'b0 || fetch_kv_issue !== 1'b0)
+            fetch_qtr_done !== 1'b0 || fetch_kv_issue !== 1'b0)
           fail("port active in reset");
       end
       reset_left--;
@@ -450,9 +455,9 @@ module tb_aw_fetch #(
         void'(expq.pop_front());
       end
 
-      // ---- Half done ----
-      if (fetch_half_done) check_half();
-      check_half_deadline();
+      // ---- Quarter close ----
+      if (fetch_qtr_done) check_qtr();
+      check_qtr_deadline();
 
       // ---- Selection state seen by the design in the last cycle ----
       for (int s = 0; s < AW_SLOTS; s++) elig_now[s] = slot_elig(s, append_ok, sched_bulk_pause);
@@ -487,6 +492,14 @@ module tb_aw_fetch #(
           else begin
             append_fail[c] <= 1'b1;
             ap_fail_t[c] = now;
+            for (int s = 0; s < AW_SLOTS; s++) begin
+              if (sl_active[s] && sl_hold[s] && sl_ctx[s] == c && sl_next[s] == 0) begin
+                for (int q = 0; q < AW_QTRS; q++) begin
+                  sl_closed[s][q]  = 1;
+                  sl_ready_t[s][q] = now + 1;
+                end
+              end
+            end
           end
         end
       end
@@ -582,6 +595,7 @@ module tb_aw_fetch #(
       b.slot  = (s < 0) ? 0 : s;
       b.ctx   = (s < 0) ? 0 : sl_ctx[s];
       b.half  = int'((addr - sl_base[b.slot]) >> 10) / HALF_BURSTS;
+      b.qtr   = int'((addr - sl_base[b.slot]) >> 10) / QTR_BURSTS;
       b.burst = int'((addr - sl_base[b.slot]) >> 10) % HALF_BURSTS;
       if (!fetch_kv_issue || fetch_kv_issue_ctx != b.ctx)
         fail("fetch_kv_issue missing at KV handshake");
@@ -628,6 +642,7 @@ module tb_aw_fetch #(
     x.data = pattern(b.addr + 64 * b.beat);
     x.slot = b.slot;
     x.half = b.half;
+    x.qtr = b.qtr;
     x.buf_addr = 16 * b.burst + b.beat;
     x.t = now + 1;
     expq.push_back(x);
@@ -663,10 +678,13 @@ module tb_aw_fetch #(
              x.buf_addr
              ));
       if (fetch_buf_wr_data !== x.data) fail("buffer write data wrong");
-      if (x.err) sl_err[x.slot][x.half] = 1;
+      if (x.err) sl_err[x.slot][x.qtr] = 1;
       if (x.last) begin
-        sl_ret[x.slot][x.half]++;
-        if (sl_ret[x.slot][x.half] == HALF_BURSTS) sl_ready_t[x.slot][x.half] = now;
+        sl_ret[x.slot][x.qtr]++;
+        if (sl_ret[x.slot][x.qtr] == QTR_BURSTS) begin
+          sl_closed[x.slot][x.qtr]  = 1;
+          sl_ready_t[x.slot][x.qtr] = now;
+        end
       end
     end else begin
       cov_ctl_beats++;
@@ -689,25 +707,45 @@ module tb_aw_fetch #(
     end
   endtask
 
-  // ---- Half done pulse ----
-  task automatic check_half();
-    int s = fetch_half_slot;
-    int h = fetch_half_sel;
+  // ---- Quarter close pulse ----
+  // A quarter closes when its last burst is back, or at once with an error
+  // when the append of its hold page failed before any burst. Closed
+  // quarters are reported lowest index {slot, quarter} first.
+  task automatic check_qtr();
+    int s = fetch_qtr_slot;
+    int q = fetch_qtr_sel;
     bit failed = sl_hold[s] && ap_state[sl_ctx[s]] == 3 && sl_next[s] == 0;
-    if (!sl_active[s] || sl_done[s][h]) begin
-      fail($sformatf("half done for slot %0d half %0d twice or unused", s, h));
+    bit contended;
+    if (!sl_active[s] || sl_done[s][q]) begin
+      fail($sformatf("close of slot %0d quarter %0d twice or unused", s, q));
       return;
     end
-    if (!failed && sl_ret[s][h] != HALF_BURSTS)
-      fail($sformatf("slot %0d half %0d done early", s, h));
-    if (fetch_half_err != (failed || sl_err[s][h]))
+    if (!failed && sl_ret[s][q] != QTR_BURSTS)
+      fail($sformatf("slot %0d quarter %0d closed early", s, q));
+    if (failed && sl_ret[s][q] != 0)
+      fail($sformatf("cancelled quarter %0d of slot %0d was read", q, s));
+    if (fetch_qtr_err != (failed || sl_err[s][q]))
       fail($sformatf(
-           "slot %0d half %0d error %0d, expected %0d", s, h, fetch_half_err, failed || sl_err[s][h]
+           "slot %0d quarter %0d error %0d, expected %0d",
+           s,
+           q,
+           fetch_qtr_err,
+           failed || sl_err[s][q]
            ));
+    contended = 0;
+    for (int t = 0; t < AW_SLOTS * AW_QTRS; t++) begin
+      int ts = t / AW_QTRS;
+      int tq = t % AW_QTRS;
+      if (t == s * AW_QTRS + q || !sl_active[ts] || !sl_closed[ts][tq] || sl_done[ts][tq]) continue;
+      if (t < s * AW_QTRS + q && now - sl_ready_t[ts][tq] >= 2)
+        fail($sformatf("slot %0d quarter %0d reported ahead of slot %0d quarter %0d", s, q, ts, tq));
+      contended = 1;
+    end
+    cov_contended += contended;
     if (failed) cov_append_fail++;
-    sl_done[s][h] = 1;
-    cov_halves++;
-    if (sl_done[s][0] && sl_done[s][1]) begin
+    sl_done[s][q] = 1;
+    cov_quarters++;
+    if (sl_done[s][0] && sl_done[s][1] && sl_done[s][2] && sl_done[s][3]) begin
       sl_active[s] = 0;
       if (sl_hold[s]) begin
         if (ap_state[sl_ctx[s]] == 2) cov_append_ok++;
@@ -718,15 +756,17 @@ module tb_aw_fetch #(
     end
   endtask
 
-  task automatic check_half_deadline();
+  task automatic check_qtr_deadline();
     for (int s = 0; s < AW_SLOTS; s++) begin
-      for (int h = 0; h < 2; h++) begin
-        if (sl_active[s] && !sl_done[s][h] && sl_ret[s][h] == HALF_BURSTS && now - sl_ready_t[s][h] > HALF_DEADLINE)
-          fail($sformatf("slot %0d half %0d never reported", s, h));
+      for (int q = 0; q < AW_QTRS; q++) begin
+        if (sl_active[s] && !sl_done[s][q] && sl_ret[s][q] == QTR_BURSTS &&
+            now - sl_ready_t[s][q] > QTR_DEADLINE)
+          fail($sformatf("slot %0d quarter %0d never reported", s, q));
       end
       if (sl_active[s] && sl_hold[s] && ap_state[sl_ctx[s]] == 3 && sl_next[s] == 0 &&
-          !(sl_done[s][0] && sl_done[s][1]) && now - ap_fail_t[sl_ctx[s]] > HALF_DEADLINE)
-        fail($sformatf("slot %0d not reported after append_fail", s));
+          !(sl_done[s][0] && sl_done[s][1] && sl_done[s][2] && sl_done[s][3]) &&
+          now - ap_fail_t[sl_ctx[s]] > QTR_DEADLINE)
+        fail($sformatf("slot %0d not closed after append_fail", s));
     end
   endtask
 
@@ -741,10 +781,11 @@ module tb_aw_fetch #(
     sl_hold[s] = sched_kv_hold;
     sl_next[s] = 0;
     sl_accept_t[s] = now;
-    for (int h = 0; h < 2; h++) begin
-      sl_ret[s][h]  = 0;
-      sl_err[s][h]  = 0;
-      sl_done[s][h] = 0;
+    for (int q = 0; q < AW_QTRS; q++) begin
+      sl_ret[s][q]    = 0;
+      sl_err[s][q]    = 0;
+      sl_done[s][q]   = 0;
+      sl_closed[s][q] = 0;
     end
     if (sched_kv_hold) begin
       ap_state[sched_kv_ctx] = 1;
@@ -874,8 +915,9 @@ module tb_aw_fetch #(
     $display("errors injected: control %0d, KV %0d, DECERR %0d; appends ok %0d failed %0d",
              cov_ctl_err, cov_kv_err, cov_dec, cov_append_ok, cov_append_fail);
     $display(
-        "pause waits %0d, limit waits %0d, halves %0d, control beats %0d, urgent first %0d, resets %0d",
-        cov_paused_wait, cov_limit_wait, cov_halves, cov_ctl_beats, cov_urgent_first, cov_resets);
+        "pause waits %0d, limit waits %0d, quarters %0d, control beats %0d, urgent first %0d, resets %0d",
+        cov_paused_wait, cov_limit_wait, cov_quarters, cov_ctl_beats, cov_urgent_first, cov_resets);
+    $display("closes with another quarter waiting to be reported %0d", cov_contended);
     $display("later mask bursts passed %0d", cov_mask_later);
     if (max_out != AW_RD_TAGS) fail("never held all 32 tags busy");
     if (cov_ctl_err == 0 || cov_kv_err == 0 || cov_dec == 0) fail("error injection not exercised");
@@ -885,7 +927,8 @@ module tb_aw_fetch #(
     if (cov_limit_wait == 0) fail("KV limit never held a burst");
     if (cov_urgent_first == 0) fail("urgent grant never exercised");
     if (cov_mask_later == 0) fail("later mask burst never waited behind another client");
-    if (cov_halves < 40) fail("too few page halves filled");
+    if (cov_quarters < 80) fail("too few page quarters filled");
+    if (cov_contended == 0) fail("quarter closes never met");
 
     if (errors == 0) $display("TEST PASSED");
     else begin

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_aw_fetch_i8.sv : Random fetch test with -I8 page halves
+// tb_aw_fetch_i8.sv : Random fetch test with -I8 page quarters
 // ============================================================================
 
 `timescale 1ns / 1ps
