@@ -824,8 +824,8 @@ against a reference of its own.
        the smallest normal), with write stalls, against the append rules of
        section 9
    * - fetch_random, fetch_random_i8
-     - aw_fetch read issue, client routing and KV fill with -B16 and -I8
-       page halves, random for 40,000 cycles
+     - aw_fetch read issue, client routing, KV fill and quarter closes
+       with -B16 and -I8 page quarters, random for 40,000 cycles
    * - qk_random, qk_random_i8
      - aw_qk scores, tail mask and page period in -B16 and -I8. Back-to-back
        pages within the page period of 256 cycles, the same with each score
@@ -1172,9 +1172,11 @@ the label of every property are listed below.
        a_page_below_query, a_no_token_after_end
    * -
      - Slots allocated only when free and with their KV command,
-       bulk jobs on at most three slots, fill writes only to a
-       FILLING half, array reads and releases only of a COMPUTING
-       half
+       bulk jobs on at most three slots, closes and fill writes only
+       of a FILLING quarter, array reads only of a COMPUTING quarter
+       closed without error, plain releases only of a COMPUTING
+       quarter, drop releases only of an owned quarter not yet
+       dropped
      - a_alloc_free_slot, a_alloc_with_command,
        a_free_vector, a_bulk_slots,
        a_done_while_filling, a_write_while_filling,
@@ -1263,34 +1265,50 @@ the label of every property are listed below.
      - Return bus valid one-hot
      - a_return_onehot
    * -
-     - KV command only for a free, aligned slot, each half done
-       once, no read of a held tail page before append_ok, no burst
-       for an idle slot
-     - a_cmd_free_slot, a_half_once, a_hold_waits,
-       a_issue_busy_slot
-   * - aw_kvbuf_sva
-     - Half owner moves only FREE, FILLING, COMPUTING, FREE, writes
-       only to a FILLING half, reads and releases only of a
-       COMPUTING half
-     - a_alloc_free, a_write_filling,
-       a_k_read_computing, a_v_read_computing,
-       a_k_release_computing,
-       a_v_release_computing, a_done_filling
+     - KV command only for a free, aligned slot, no read of a held
+       tail page before append_ok, no burst for an idle slot
+     - a_cmd_free_slot, a_hold_waits, a_issue_busy_slot
    * -
-     - One defined state per half, one owner change per cycle,
-       writer and array never on one half
+     - Each quarter closed once, after all its beats or cancelled
+       with none, with the error of a beat or the cancellation, no
+       beat after the close, lower closed quarters reported first,
+       context busy until its slot's four closes are reported
+     - a_qtr_once, a_qtr_close_full, a_qtr_err,
+       a_qtr_no_late_beat, a_qtr_lowest_first,
+       a_ctx_busy_close
+   * - aw_kvbuf_sva
+     - Quarter owner moves only FREE, FILLING, COMPUTING, FREE or,
+       when dropped, FILLING, FREE. Slots allocated only with four
+       FREE quarters, writes only to a FILLING quarter and never to
+       a FREE one, reads only of a COMPUTING quarter closed without
+       error, closes only of a FILLING quarter
+     - a_alloc_free, a_write_filling, a_write_not_free,
+       a_k_read_computing, a_v_read_computing,
+       a_k_read_clean, a_v_read_clean, a_done_filling
+   * -
+     - Plain releases only of COMPUTING quarters, drop releases
+       only of owned ones, every quarter released exactly once per
+       allocation, no empty release mask
+     - a_k_release_computing, a_v_release_computing,
+       a_drop_release_owned, a_release_once,
+       a_release_before_alloc, a_release_mask
+   * -
+     - One defined state per quarter, no allocation meeting a close
+       or release, writer and array never on one quarter
      - a_one_owner_state, a_one_owner_event,
        a_one_owner_port
    * -
-     - No write or allocation of a half that an array reads
+     - No write or allocation of a quarter that an array reads
      - a_no_refill_write, a_no_refill_alloc
    * -
-     - Unit owner state equal to the shadow, COMPUTING held until
-       release and FREE after it
-     - a_one_owner_unit, a_one_owner_reader,
-       a_computing_held, a_computing_release
+     - Unit owner state and drop flag equal to the shadow,
+       COMPUTING held until release and FREE after it, a dropped
+       quarter FREE after its close
+     - a_one_owner_unit, a_drop_flag, a_one_owner_reader,
+       a_computing_held, a_computing_release,
+       a_dropped_close
    * -
-     - Free, K ready and V ready flags follow the halves
+     - Free, K ready and V ready flags follow the quarters
      - a_slot_free, a_k_ready, a_v_ready
    * -
      - K and V read data equal to the words written
@@ -1299,7 +1317,7 @@ the label of every property are listed below.
      - Owner outputs known, slots free in reset
      - a_control_known, a_reset_free
    * -
-     - Error flags follow the last done of each half
+     - Error flags follow the close of each COMPUTING quarter
      - a_error_flags
    * - aw_lib_fifo_sva
      - Control known

@@ -37,18 +37,21 @@ A slot is eligible while it has bursts left, the number of outstanding KV
 bursts is below ``csr_kv_inflight``, its command is urgent or
 ``sched_bulk_pause`` is low, and, for a ``hold`` page, ``append_ok`` of its
 context is high. A ``hold`` page whose context shows ``append_fail`` before
-its first burst reads nothing and reports both halves done with error.
+its first burst reads nothing and closes all four quarters with an error.
+Every other allocated page is read in full, also when its job is in error.
 ``fetch_kv_issue`` is the AR handshake of a KV burst, in the same cycle.
 
 ``fetch_kv_ready`` is high outside reset while any slot is idle, and
 depends on no input, because aw_sched's valid waits on it. A command must
 name an idle slot. This always holds, because aw_fetch releases a slot with
-its second done pulse, before the slot's buffer halves can be free again.
+the close of its fourth quarter, before the slot's quarters can be free
+again.
 
 Every burst is INCR with 64-byte beats, arcache 0b0011 and arprot, arlock
 and arqos 0. A KV burst is 16 beats at ``page + 1 KiB x n`` for
-n = 0 to 31 (-B16) or 0 to 15 (-I8), so the K half is read before the V half
-and no burst crosses 4 KiB.
+n = 0 to 31 (-B16) or 0 to 15 (-I8). The bursts of a slot leave in this
+order, so its quarters are read in the order K0, K1, V0, V1, eight bursts
+each in -B16 and four in -I8, and no burst crosses 4 KiB.
 
 Return
 ------
@@ -56,13 +59,23 @@ Return
 The R beat indexes the tag table by its ID. The beat leaves one cycle later
 on the client bus (``fetch_rd_*``, one client valid at a time) or as a
 buffer write (``fetch_buf_wr_*`` at address ``16 x burst + beat``).
-``fetch_rd_err`` and the half error are set by SLVERR and DECERR. A half
-counts its returned bursts, and when the last one is back a done pulse is
-queued. Done pulses leave one per cycle, at most eight cycles after their
-half completed, and a slot takes a new command after both of its pulses.
+``fetch_rd_err`` and the quarter's error are set by SLVERR and DECERR.
+
+Quarter close
+-------------
+
+Each of the 16 quarters ``{slot, half, part}`` counts its returned bursts.
+When the last one is back the quarter is closed, and a close is queued. A
+cancelled ``hold`` page queues the close of its four quarters at once, with
+the error set. Queued closes leave on ``fetch_qtr_done``, ``fetch_qtr_slot``,
+``fetch_qtr_sel`` and ``fetch_qtr_err`` one per cycle, lowest index
+``4 x slot + quarter`` first, in the second cycle after the last beat's
+buffer write when no lower close waits. A slot takes a new command only
+after all four of its quarters were reported.
 
 ``fetch_ctx_busy`` is high for a context with an outstanding tag, an active
-slot, a beat in the return register or a done pulse on the port.
+slot (which covers its queued closes), a beat in the return register or a
+close on the port.
 
 Storage
 -------
@@ -80,8 +93,8 @@ The unit holds only flops, listed below.
        beat counter
    * - Slot table (4 entries)
      - Context, urgent, hold, next burst address and number, age order
-   * - Half table (8 entries)
-     - Returned bursts, error, done pending, done sent
+   * - Quarter table (16 entries)
+     - Returned bursts, error, close queued, close reported
 
 Checker
 -------
@@ -92,12 +105,18 @@ reset and every port quiet in reset, no ARID reused while outstanding, no R
 beat without an outstanding ID, KV issue below the limit and only with no
 control request waiting, no ``hold`` page burst without ``append_ok``, one
 client granted at a time and only a requesting one, one return valid at a
-time, commands only for a free slot, and each half reported once.
+time, and commands only for a free slot. For the quarter closes it asserts
+that each quarter is reported once (``a_qtr_once``), after all its beats or
+with none when its page was cancelled (``a_qtr_close_full``), with the error
+of a beat or of the cancellation (``a_qtr_err``), that no beat follows the
+close (``a_qtr_no_late_beat``), that a closed quarter is reported ahead of
+every higher one (``a_qtr_lowest_first``), and that a context with a slot
+whose quarters are not all reported is busy (``a_ctx_busy_close``).
 
 Unit testbench
 --------------
 
-tb_aw_fetch (tb_aw_fetch_i8 for the -I8 halves) drives the five client
+tb_aw_fetch (tb_aw_fetch_i8 for the -I8 quarters) drives the five client
 ports and the KV command port with random traffic against an AXI slave
 model that returns bursts out of order and interleaved, with 10 to 400
 cycles of latency and SLVERR or DECERR on random beats. Every beat carries a
@@ -106,7 +125,9 @@ mid-traffic with a request in the first cycle after it, long latency until
 all 32 tags are busy, pages only, a limit of 1 with bulk pause toggling, and
 random limit changes. The testbench checks the routing, data, user, context,
 beat number, last and error flag of every beat, every buffer write address,
-the half-done pulses and their errors, the grant order, the KV limit, bulk
-pause, the ``hold`` rule with ``append_ok`` and ``append_fail``, and
-``fetch_ctx_busy``. It fails unless all 32 tags were busy at once and every
-error, append outcome, pause and limit case occurred.
+the burst order of each slot, the quarter closes with their errors and
+their order, the cancellation of a ``hold`` page on ``append_fail`` (four
+closes with an error and no burst), the grant order, the KV limit, bulk
+pause, the ``hold`` rule with ``append_ok``, and ``fetch_ctx_busy``. It
+fails unless all 32 tags were busy at once, two quarter closes met at least
+once, and every error, append outcome, pause and limit case occurred.
