@@ -50,12 +50,6 @@ localparam [1:0] AW_MODE_ZERO = 2'd1;
 localparam [1:0] AW_MODE_PV   = 2'd2;
 localparam [1:0] AW_MODE_DROP = 2'd3;
 
-// ---- Page buffer half owner ----
-localparam AW_HALF_ST_W           = 2;
-localparam [1:0] AW_HALF_FREE      = 2'd0;
-localparam [1:0] AW_HALF_FILLING   = 2'd1;
-localparam [1:0] AW_HALF_COMPUTING = 2'd2;
-
 // ---- Page buffer quarter owner and index ----
 localparam AW_QTR_ST_W            = 2;
 localparam [1:0] AW_QTR_FREE       = 2'd0;

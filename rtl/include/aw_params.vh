@@ -86,7 +86,6 @@ localparam AW_CSR_BYTE_W      = 2;
 localparam AW_SLOTS           = 4;
 localparam AW_SLOT_W          = 2;
 localparam AW_BUF_ADDR_W      = 8;
-localparam AW_BUF_DEPTH       = 256;
 localparam AW_KVBUF_RD_LAT    = 2;
 localparam AW_QSTORE_DEPTH    = 256;
 localparam AW_QSTORE_ADDR_W   = 8;
