@@ -17,8 +17,8 @@ module aw_qk_sva #(
     input logic [ 31:0] sched_slot_scale,
     input logic [ 31:0] sched_slot_kscale,
     input logic [ 31:0] sched_slot_vscale,
-    input logic [  3:0] kvbuf_k_ready,
-    input logic [  3:0] kvbuf_k_err,
+    input logic [  7:0] kvbuf_k_ready,
+    input logic [  7:0] kvbuf_k_err,
     input logic [  3:0] sched_ctx_err,
     input logic         qk_buf_rd_en,
     input logic [  1:0] qk_buf_rd_slot,
@@ -26,6 +26,8 @@ module aw_qk_sva #(
     input logic [511:0] kvbuf_k_rdata,
     input logic         qk_k_release,
     input logic [  1:0] qk_k_release_slot,
+    input logic [  1:0] qk_k_release_part,
+    input logic         qk_k_release_drop,
     input logic         qk_q_rd_en,
     input logic [  7:0] qk_q_rd_addr,
     input logic         sched_q_rd_gnt,
@@ -59,6 +61,10 @@ module aw_qk_sva #(
   localparam logic [31:0] NEG_INF = 32'hFF80_0000;
   localparam int ROWS = 16;
   localparam int BANKS = 3;
+  localparam int SLOTS = 4;
+  localparam int QTR_BIT = (VARIANT == 1) ? 6 : 7;
+  localparam logic [8:0] K0_END = (VARIANT == 1) ? 9'd64 : 9'd128;
+  localparam logic [8:0] K1_END = (VARIANT == 1) ? 9'd128 : 9'd256;
 
   wire slot_take = sched_slot_valid && qk_slot_ready;
   wire page_take = qk_page_valid && smax_page_ready;
@@ -118,22 +124,135 @@ module aw_qk_sva #(
   ))
   else $error("aw_qk: slot entry withdrawn or changed before ready");
 
-  // ---- K half ownership ----
-  // A half that ended with a read error is released unread
-  a_no_read_of_error_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      qk_buf_rd_en |-> !kvbuf_k_err[qk_buf_rd_slot])
-  else $error("aw_qk: K read of slot %0d, whose half ended with an error", qk_buf_rd_slot);
+  // ---- K quarter ownership ----
+  // Per slot: taken by aw_qk and not yet fully released, the parts released,
+  // a drop seen and the next word address to read. A slot holds one page at
+  // a time, so the slot names the page.
+  wire rd_part = qk_buf_rd_addr[QTR_BIT];
+  wire [2:0] rd_qtr = {qk_buf_rd_slot, rd_part};
+  wire plain_release = qk_k_release && !qk_k_release_drop;
+  wire drop_release = qk_k_release && qk_k_release_drop;
+
+  logic [SLOTS-1:0] taken;
+  logic [1:0] released[SLOTS];
+  logic [SLOTS-1:0] dropped;
+  logic [8:0] read_next[SLOTS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken   <= '0;
+      dropped <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        released[slot]  <= '0;
+        read_next[slot] <= '0;
+      end
+    end else begin
+      if (qk_buf_rd_en) read_next[qk_buf_rd_slot] <= {1'b0, qk_buf_rd_addr} + 9'd1;
+      if (qk_k_release) begin
+        released[qk_k_release_slot] <= released[qk_k_release_slot] | qk_k_release_part;
+        if (qk_k_release_drop) dropped[qk_k_release_slot] <= 1'b1;
+        if ((released[qk_k_release_slot] | qk_k_release_part) == 2'b11)
+          taken[qk_k_release_slot] <= 1'b0;
+      end
+      if (slot_take) begin
+        taken[sched_slot_id]     <= 1'b1;
+        released[sched_slot_id]  <= '0;
+        dropped[sched_slot_id]   <= 1'b0;
+        read_next[sched_slot_id] <= '0;
+      end
+    end
+  end
+
+  // Pages are read in the order of their entries. A page leaves the order
+  // after its last read or with its drop release, which may come in the
+  // cycle of the next page's first read.
+  logic [1:0] order[SLOTS];
+  logic [2:0] order_count;
+  wire head_dropped = order_count != 0 && drop_release && qk_k_release_slot == order[0];
+  wire [1:0] read_slot_expected = head_dropped ? order[1] : order[0];
+  wire [2:0] order_left = order_count - 3'(head_dropped);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_count <= '0;
+    end else begin
+      automatic logic [2:0] count = order_count;
+      if (head_dropped ||
+          (qk_buf_rd_en && {1'b0, qk_buf_rd_addr} == K1_END - 9'd1 && count != 0)) begin
+        for (int entry = 0; entry < SLOTS - 1; entry++) order[entry] <= order[entry+1];
+        count = count - 3'd1;
+      end
+      if (slot_take && count < 3'(SLOTS)) begin
+        order[count[1:0]] <= sched_slot_id;
+        count = count + 3'd1;
+      end
+      order_count <= count;
+    end
+  end
+
+  // Error flags are set only on computing quarters
+  a_err_only_computing :
+  assert property (@(posedge clk) disable iff (!rst_n) (kvbuf_k_err & ~kvbuf_k_ready) == '0)
+  else $error("aw_qk: K error flag on a quarter that is not computing");
 
   a_read_computing_half :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_buf_rd_en |-> kvbuf_k_ready[rd_qtr])
+  else $error("aw_qk: K read of slot %0d part %0d, which is not computing", qk_buf_rd_slot, rd_part);
+
+  a_no_read_of_error_half :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_buf_rd_en |-> !kvbuf_k_err[rd_qtr])
+  else $error("aw_qk: K read of slot %0d part %0d, closed with an error", qk_buf_rd_slot, rd_part);
+
+  a_read_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_buf_rd_en |-> kvbuf_k_ready[qk_buf_rd_slot])
-  else $error("aw_qk: K read of slot %0d that is not computing", qk_buf_rd_slot);
+      qk_buf_rd_en |-> order_left != 0 && qk_buf_rd_slot == read_slot_expected &&
+                       taken[qk_buf_rd_slot])
+  else $error("aw_qk: K read of slot %0d, not the page in turn", qk_buf_rd_slot);
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_buf_rd_en |-> {1'b0, qk_buf_rd_addr} == read_next[qk_buf_rd_slot] &&
+                       {1'b0, qk_buf_rd_addr} < K1_END)
+  else $error("aw_qk: K read of word %0d out of order", qk_buf_rd_addr);
+
+  a_no_read_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_buf_rd_en |-> !dropped[qk_buf_rd_slot] && !released[qk_buf_rd_slot][rd_part])
+  else $error("aw_qk: K read of slot %0d after its release or drop", qk_buf_rd_slot);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_k_release |-> taken[qk_k_release_slot] && qk_k_release_part != 2'b00 &&
+                       (released[qk_k_release_slot] & qk_k_release_part) == 2'b00)
+  else $error("aw_qk: K quarter of slot %0d released twice or unowned", qk_k_release_slot);
+
+  // A slot is taken again only after both its K quarters were released
+  a_released_before_retake :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_take |-> !taken[sched_slot_id])
+  else $error("aw_qk: slot %0d taken again before its K quarters were released", sched_slot_id);
 
   a_release_computing_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_k_release |-> kvbuf_k_ready[qk_k_release_slot])
-  else $error("aw_qk: release of slot %0d that is not computing", qk_k_release_slot);
+      plain_release |-> (kvbuf_k_ready[2*qk_k_release_slot+:2] & qk_k_release_part) ==
+                        qk_k_release_part)
+  else $error("aw_qk: plain release of slot %0d, which is not computing", qk_k_release_slot);
+
+  a_plain_release_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plain_release |-> qk_k_release_part == 2'b01 && read_next[qk_k_release_slot] >= K0_END ||
+                        qk_k_release_part == 2'b10 && read_next[qk_k_release_slot] == K1_END)
+  else $error("aw_qk: plain release of slot %0d before the last read", qk_k_release_slot);
+
+  // A page is dropped at its take (both parts) or at token 32 (K1)
+  a_drop_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_release |-> qk_k_release_part == 2'b11 && read_next[qk_k_release_slot] == 9'd0 ||
+                       qk_k_release_part == 2'b10 && read_next[qk_k_release_slot] == K0_END)
+  else $error("aw_qk: drop release of slot %0d with parts %b", qk_k_release_slot, qk_k_release_part);
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_take |-> order_left < 3'(SLOTS))
+  else $error("aw_qk: more than %0d entries in flight", SLOTS);
 
   // ---- Score bank ownership ----
   // Banks are filled and handed over in turn. A skipped page takes its turn
@@ -145,6 +264,8 @@ module aw_qk_sva #(
   logic [5:0] next_addr;
   logic [1:0] write_bank;
   logic [1:0] hand_bank;
+  logic cut_short;
+  wire next_page_early = qk_sc_wr_addr == 6'd0 && next_addr == 6'd32 && cut_short;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,7 +274,10 @@ module aw_qk_sva #(
       next_addr  <= '0;
       write_bank <= '0;
       hand_bank  <= '0;
+      cut_short  <= 1'b0;
     end else begin
+      if (drop_release && qk_k_release_part == 2'b10) cut_short <= 1'b1;
+      if (qk_sc_wr_en && next_page_early) cut_short <= 1'b0;
       if (qk_sc_wr_en) begin
         writes[qk_sc_wr_bank] <= writes[qk_sc_wr_bank] + 7'd1;
         next_addr <= qk_sc_wr_addr + 6'd1;
@@ -187,9 +311,10 @@ module aw_qk_sva #(
   else $error("aw_qk: bank %0d handed over twice", qk_page_bank);
 
   // ---- Page contents ----
+  // A page dropped at token 32 ends after token 31
   a_score_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_sc_wr_en |-> (qk_sc_wr_addr == next_addr) && (qk_sc_wr_bank < BANKS) &&
+      qk_sc_wr_en |-> (qk_sc_wr_addr == next_addr || next_page_early) && (qk_sc_wr_bank < BANKS) &&
                       ((qk_sc_wr_addr == 6'd0) || (qk_sc_wr_bank == write_bank)))
   else $error("aw_qk: score write out of order (bank %0d token %0d)", qk_sc_wr_bank, qk_sc_wr_addr);
 
@@ -197,9 +322,11 @@ module aw_qk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) qk_page_valid |-> qk_page_bank == hand_bank)
   else $error("aw_qk: bank %0d handed over out of turn", qk_page_bank);
 
+  // A page dropped at token 32 keeps the scores of tokens 0 to 31
   a_page_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qk_page_valid |-> writes[qk_page_bank] == (qk_page_skip ? 7'd0 : 7'd64))
+      qk_page_valid |-> qk_page_skip ? writes[qk_page_bank] inside {7'd0, 7'd32} :
+                                       writes[qk_page_bank] == 7'd64)
   else $error("aw_qk: page offered after %0d score writes", writes[qk_page_bank]);
 
   a_count_range :
@@ -251,7 +378,16 @@ module aw_qk_sva #(
   c_page_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) page_take && qk_page_skip);
 
-  wire unused = ^{slot_take, kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data, qk_buf_rd_addr,
-                  sched_ctx_err};
+  c_drop_at_take :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_release && qk_k_release_part == 2'b11);
+
+  c_drop_at_k1 :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_release && qk_k_release_part == 2'b10);
+
+  c_k1_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      order_count != 0 && read_next[order[0]] == K0_END && !kvbuf_k_ready[{order[0], 1'b1}]);
+
+  wire unused = ^{kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data, sched_ctx_err};
 
 endmodule

@@ -24,6 +24,8 @@ module aw_qk (
     kvbuf_k_rdata,
     qk_k_release,
     qk_k_release_slot,
+    qk_k_release_part,
+    qk_k_release_drop,
     qk_q_rd_en,
     qk_q_rd_addr,
     sched_q_rd_gnt,
@@ -74,8 +76,8 @@ module aw_qk (
   input wire [AW_FP_W-1:0] sched_slot_scale;
   input wire [AW_FP_W-1:0] sched_slot_kscale;
   input wire [AW_FP_W-1:0] sched_slot_vscale;
-  input wire [AW_SLOTS-1:0] kvbuf_k_ready;
-  input wire [AW_SLOTS-1:0] kvbuf_k_err;
+  input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_ready;
+  input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_err;
   input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire qk_buf_rd_en;
   output wire [AW_SLOT_W-1:0] qk_buf_rd_slot;
@@ -83,6 +85,8 @@ module aw_qk (
   input wire [AW_DATA_W-1:0] kvbuf_k_rdata;
   output wire qk_k_release;
   output wire [AW_SLOT_W-1:0] qk_k_release_slot;
+  output wire [AW_PARTS-1:0] qk_k_release_part;
+  output wire qk_k_release_drop;
   output wire qk_q_rd_en;
   output wire [AW_QSTORE_ADDR_W-1:0] qk_q_rd_addr;
   input wire sched_q_rd_gnt;
@@ -115,6 +119,8 @@ module aw_qk (
   localparam CYCLE_W = AW_TOKEN_W + AW_CHUNK_W;
   localparam LAST_CYCLE = AW_PAGE_TOKENS * AW_CHUNKS - 1;
   localparam [CYCLE_W-1:0] LAST_READ = I8 ? LAST_CYCLE - 1 : LAST_CYCLE;
+  localparam [CYCLE_W-1:0] HALF_CYCLE = AW_QTR_TOKENS * AW_CHUNKS - 1;
+  localparam [CYCLE_W-1:0] K0_LAST_READ = I8 ? HALF_CYCLE - 1 : HALF_CYCLE;
   localparam [AW_CHUNK_W-1:0] PAIR_CHUNK = {{(AW_CHUNK_W - 1) {1'b0}}, 1'b1};
   localparam [AW_CHUNK_W-1:0] LAST_CHUNK = {AW_CHUNK_W{1'b1}};
   localparam SCALE_LAT = I8 ? 2 * AW_LAT_FMUL_SPLIT : AW_LAT_FMUL_SPLIT;
@@ -137,6 +143,8 @@ module aw_qk (
   localparam [FE_W-1:0] FE_WAIT = 3'd2;
   localparam [FE_W-1:0] FE_RUN = 3'd3;
   localparam [FE_W-1:0] FE_SKIP = 3'd4;
+  localparam [FE_W-1:0] FE_HOLD = 3'd5;
+  localparam [FE_W-1:0] FE_DROP = 3'd6;
 
   // Score bank owner
   localparam BANK_W = 2;
@@ -147,8 +155,11 @@ module aw_qk (
   // Tag fields
   localparam TAG_VALID = 0;
   localparam TAG_READ = 1;
-  localparam TAG_LAST_READ = 2;
-  localparam TAG_BANK = 3;
+  localparam TAG_RELEASE = 2;
+  localparam TAG_PART = 3;
+  localparam TAG_DROP = TAG_PART + AW_PARTS;
+  localparam TAG_SKIP_END = TAG_DROP + 1;
+  localparam TAG_BANK = TAG_SKIP_END + 1;
   localparam TAG_CHUNK = TAG_BANK + AW_SCORE_BANK_W;
   localparam TAG_TOKEN = TAG_CHUNK + AW_CHUNK_W;
   localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
@@ -241,12 +252,18 @@ module aw_qk (
   wire run = (fe_state_q == FE_RUN);
   wire last_cycle = run & (cycle_q == LAST_CYCLE);
 
-  // A page is skipped unread when its K half ended with a read error or its
-  // job is already in error, because its result would be dropped.
-  wire pop_skip = sched_ctx_err[sched_slot_ctx] | (kvbuf_k_ready[sched_slot_id] &
-      kvbuf_k_err[sched_slot_id]);
-  wire wait_skip = sched_ctx_err[cur_ctx_q] | kvbuf_k_err[cur_slot_q];
+  // A page is dropped unread when a K quarter of it was closed with an error
+  // or its job is already in error, because its result would be discarded.
+  // Past token 31 only K1 and the job are checked.
+  wire [AW_PARTS-1:0] pop_k_err = kvbuf_k_err[sched_slot_id*AW_PARTS+:AW_PARTS];
+  wire [AW_PARTS-1:0] cur_k_ready = kvbuf_k_ready[cur_slot_q*AW_PARTS+:AW_PARTS];
+  wire [AW_PARTS-1:0] cur_k_err = kvbuf_k_err[cur_slot_q*AW_PARTS+:AW_PARTS];
+  wire pop_drop = sched_ctx_err[sched_slot_ctx] | (|pop_k_err);
+  wire wait_drop = sched_ctx_err[cur_ctx_q] | (|cur_k_err);
+  wire k1_drop = sched_ctx_err[cur_ctx_q] | cur_k_err[1];
+  wire half_cycle = run & (cycle_q == HALF_CYCLE);
   wire skip = (fe_state_q == FE_SKIP);
+  wire drop = (fe_state_q == FE_DROP);
 
   // The next entry is taken in the last run cycle, so pages of one context
   // run back to back without a bubble.
@@ -279,12 +296,12 @@ module aw_qk (
         q_req_q     <= {(Q_WORD_W + 1) {1'b0}};
         q_ret_q     <= {Q_WORD_W{1'b0}};
         cycle_q     <= {CYCLE_W{1'b0}};
-        if (pop_skip & kvbuf_k_ready[sched_slot_id]) begin
+        if (pop_drop) begin
           fe_state_q <= FE_SKIP;
-        end else if (reload & ~pop_skip) begin
+        end else if (reload) begin
           q_loaded_q <= 1'b0;
           fe_state_q <= FE_LOAD;
-        end else if (kvbuf_k_ready[sched_slot_id] & ~pop_skip) begin
+        end else if (kvbuf_k_ready[sched_slot_id*AW_PARTS]) begin
           fe_state_q <= FE_RUN;
         end else begin
           fe_state_q <= FE_WAIT;
@@ -306,20 +323,40 @@ module aw_qk (
           end
 
           FE_WAIT: begin
-            if (kvbuf_k_ready[cur_slot_q]) begin
+            if (wait_drop) begin
+              fe_state_q <= FE_SKIP;
+            end else if (cur_k_ready[0]) begin
               cycle_q    <= {CYCLE_W{1'b0}};
-              fe_state_q <= wait_skip ? FE_SKIP : FE_RUN;
+              fe_state_q <= FE_RUN;
             end
           end
 
-          FE_SKIP: begin
+          FE_SKIP, FE_DROP: begin
             fe_state_q <= FE_IDLE;
           end
 
+          // Token 32 is read only once K1 is computing. The decision is
+          // taken in the last cycle of token 31 from the port values, so
+          // the read enable stays a register output.
           FE_RUN: begin
-            cycle_q <= cycle_q + 1'b1;
-            if (last_cycle) begin
-              fe_state_q <= FE_IDLE;
+            if (half_cycle & k1_drop) begin
+              fe_state_q <= FE_DROP;
+            end else begin
+              cycle_q <= cycle_q + 1'b1;
+              if (half_cycle & ~cur_k_ready[1]) begin
+                fe_state_q <= FE_HOLD;
+              end
+              if (last_cycle) begin
+                fe_state_q <= FE_IDLE;
+              end
+            end
+          end
+
+          FE_HOLD: begin
+            if (k1_drop) begin
+              fe_state_q <= FE_DROP;
+            end else if (cur_k_ready[1]) begin
+              fe_state_q <= FE_RUN;
             end
           end
 
@@ -397,11 +434,18 @@ module aw_qk (
   // ==========================================================================
   // Tag pipeline
   // ==========================================================================
-  // A skipped page sends a lone last-read tag, so that its K half is
-  // released behind the reads of the page before it.
+  // Releases ride on the tags, so that each follows the read data of the
+  // quarter and the releases of the pages ahead. A page dropped at token 32
+  // also marks its bank complete from the tag, behind its last score write.
+  wire release_k0 = run & (cycle_q == K0_LAST_READ);
+  wire release_k1 = run & (cycle_q == LAST_READ);
+
   assign tag_s0[TAG_VALID] = run;
   assign tag_s0[TAG_READ] = read_now;
-  assign tag_s0[TAG_LAST_READ] = (run & (cycle_q == LAST_READ)) | skip;
+  assign tag_s0[TAG_RELEASE] = release_k0 | release_k1 | skip | drop;
+  assign tag_s0[TAG_PART+:AW_PARTS] = {release_k1 | skip | drop, release_k0 | skip};
+  assign tag_s0[TAG_DROP] = skip | drop;
+  assign tag_s0[TAG_SKIP_END] = drop;
   assign tag_s0[TAG_BANK+:AW_SCORE_BANK_W] = cur_bank_q;
   assign tag_s0[TAG_CHUNK+:AW_CHUNK_W] = cycle_q[AW_CHUNK_W-1:0];
   assign tag_s0[TAG_TOKEN+:AW_TOKEN_W] = cycle_q[CYCLE_W-1:AW_CHUNK_W];
@@ -423,8 +467,10 @@ module aw_qk (
   // ---- K release ----
   wire [AW_SCORE_BANK_W-1:0] release_bank = tag_q[ST_DATA][TAG_BANK+:AW_SCORE_BANK_W];
 
-  assign qk_k_release      = tag_q[ST_DATA][TAG_LAST_READ];
+  assign qk_k_release      = tag_q[ST_DATA][TAG_RELEASE];
   assign qk_k_release_slot = info_slot_q[bank_index(release_bank)];
+  assign qk_k_release_part = tag_q[ST_DATA][TAG_PART+:AW_PARTS];
+  assign qk_k_release_drop = tag_q[ST_DATA][TAG_DROP];
 
   // ==========================================================================
   // K beat to BF16 chunk
@@ -520,6 +566,7 @@ module aw_qk (
   wire masked = {1'b0, mask_token} >= info_count_q[bank_index(mask_bank)];
 
   reg score_valid_q;
+  reg skip_end_q;
   reg [AW_SCORE_BANK_W-1:0] score_bank_q;
   reg [AW_TOKEN_W-1:0] score_token_q;
   reg [SCORES_W-1:0] score_q;
@@ -527,10 +574,12 @@ module aw_qk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       score_valid_q <= 1'b0;
+      skip_end_q    <= 1'b0;
       score_bank_q  <= {AW_SCORE_BANK_W{1'b0}};
       score_token_q <= {AW_TOKEN_W{1'b0}};
     end else begin
       score_valid_q <= mask_token_end;
+      skip_end_q    <= mask_tag[TAG_SKIP_END];
       score_bank_q  <= mask_bank;
       score_token_q <= mask_token;
     end
@@ -571,8 +620,9 @@ module aw_qk (
   // ==========================================================================
   wire page_end = score_valid_q & (&score_token_q);
 
-  // A skipped page is complete at once and is handed over in its turn, with
-  // no scores in its bank.
+  // A page dropped before its first read is complete at once, and one
+  // dropped at token 32 once the scores of tokens 0 to 31 are written. Either
+  // is handed over as skipped in its turn.
   integer bank;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,6 +643,10 @@ module aw_qk (
       if (skip) begin
         page_done_q[cur_bank_q] <= 1'b1;
         info_skip_q[cur_bank_q] <= 1'b1;
+      end
+      if (skip_end_q) begin
+        page_done_q[score_bank_q] <= 1'b1;
+        info_skip_q[score_bank_q] <= 1'b1;
       end
       if (page_hand) begin
         page_done_q[hand_bank_q]  <= 1'b0;

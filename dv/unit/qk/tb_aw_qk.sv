@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_aw_qk.sv : Score array scores, tail mask, skips and page period
+// tb_aw_qk.sv : Score array scores, quarter releases, drops and page period
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -12,12 +12,20 @@ module tb_aw_qk #(
 
   localparam bit I8 = (VARIANT == AW_VARIANT_I8);
   localparam int K_BEATS = I8 ? 128 : 256;
+  localparam int QTR_WORDS = K_BEATS / AW_PARTS;
+  localparam int QTR_BIT = I8 ? AW_QTR_BIT_I8 : AW_QTR_BIT_B16;
   localparam int PAGE_PERIOD = 256;
   localparam int PERIOD_PAGES = 12;
-  localparam int RANDOM_JOBS = 60;
+  localparam int RANDOM_JOBS = 100;
   localparam int BANKS = AW_SCORE_BANKS;
   localparam int SKIP_PAGES_MIN = 10;
+  localparam int DROP_WAIT_MAX = 6;
   localparam real LOG2E = 1.4426950408889634;
+
+  // Quarter owner states of the buffer model
+  localparam int Q_FREE = 0;
+  localparam int Q_FILLING = 1;
+  localparam int Q_COMPUTING = 2;
 
   logic clk = 1'b0;
   always #1.25 clk = ~clk;
@@ -42,8 +50,8 @@ module tb_aw_qk #(
   logic [AW_FP_W-1:0] sched_slot_scale;
   logic [AW_FP_W-1:0] sched_slot_kscale;
   logic [AW_FP_W-1:0] sched_slot_vscale;
-  logic [AW_SLOTS-1:0] kvbuf_k_ready = '0;
-  logic [AW_SLOTS-1:0] kvbuf_k_err = '0;
+  logic [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_ready = '0;
+  logic [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_err = '0;
   logic [AW_CTX_NUM-1:0] sched_ctx_err;
   logic qk_buf_rd_en;
   logic [AW_SLOT_W-1:0] qk_buf_rd_slot;
@@ -51,6 +59,8 @@ module tb_aw_qk #(
   logic [AW_DATA_W-1:0] kvbuf_k_rdata;
   logic qk_k_release;
   logic [AW_SLOT_W-1:0] qk_k_release_slot;
+  logic [AW_PARTS-1:0] qk_k_release_part;
+  logic qk_k_release_drop;
   logic qk_q_rd_en;
   logic [AW_QSTORE_ADDR_W-1:0] qk_q_rd_addr;
   logic sched_q_rd_gnt;
@@ -98,6 +108,8 @@ module tb_aw_qk #(
       .kvbuf_k_rdata    (kvbuf_k_rdata),
       .qk_k_release     (qk_k_release),
       .qk_k_release_slot(qk_k_release_slot),
+      .qk_k_release_part(qk_k_release_part),
+      .qk_k_release_drop(qk_k_release_drop),
       .qk_q_rd_en       (qk_q_rd_en),
       .qk_q_rd_addr     (qk_q_rd_addr),
       .sched_q_rd_gnt   (sched_q_rd_gnt),
@@ -128,11 +140,19 @@ module tb_aw_qk #(
   int grant_pct = 100;
   int take_pct = 100;
   int offer_pct = 100;
-  int ready_delay_max = 0;
+  int k0_delay_max = 0;
+  int k1_lag_min = 0;
+  int k1_lag_max = 0;
+  int k1_early_pct = 0;
+  int k1_take_pct = 0;
+  int k1_take_lag_min = 0;
+  int k1_take_lag_max = 0;
   int hold_min = 4;
   int hold_max = 4;
   int error_pct = 0;
   int job_error_pct = 0;
+  int late_error_pct = 0;
+  int late_error_max = 0;
   int subnormal_pct = 0;
   int errors = 0;
 
@@ -146,24 +166,9 @@ module tb_aw_qk #(
   endfunction
 
   // ==========================================================================
-  // ---- Q store and K buffers ----
+  // ---- Q store ----
   // ==========================================================================
   logic [AW_DATA_W-1:0] q_store[AW_CTX_NUM][AW_ROWS*4];
-  logic [AW_DATA_W-1:0] k_buf[AW_SLOTS][256];
-  // The stimulus task and the clocked blocks below both write these flags,
-  // so they are unpacked: Verilator commits a nonblocking write to one bit
-  // of a packed vector by copying the whole vector, which would undo a
-  // blocking write of another bit in the same time step.
-  bit slot_busy[AW_SLOTS] = '{default: 1'b0};
-  bit ctx_err[AW_CTX_NUM] = '{default: 1'b0};
-
-  for (genvar c = 0; c < AW_CTX_NUM; c++) begin : g_ctx_err
-    assign sched_ctx_err[c] = ctx_err[c];
-  end
-
-  logic [AW_SLOTS-1:0] slot_err = '0;
-  logic [AW_CTX_W-1:0] slot_ctx[AW_SLOTS];
-  longint ready_at[AW_SLOTS];
 
   // Q words return two cycles after their grant, in order
   logic [AW_QSTORE_ADDR_W-1:0] q_addr_d1;
@@ -183,6 +188,41 @@ module tb_aw_qk #(
   assign sched_q_rd_valid = q_take_d2;
   assign sched_q_rd_data  = q_store[q_addr_d2[7:6]][q_addr_d2[5:0]];
 
+  // ==========================================================================
+  // ---- K quarter buffers ----
+  // ==========================================================================
+  // Each slot holds K0 and K1 with an owner state, a planned close cycle and
+  // error, the error flag once closed and the drop flag. The stimulus task
+  // allocates a slot when both its quarters are free, and the clocked model
+  // below closes and releases quarters. Ready and error outputs change in
+  // the cycle after the event, as in aw_kvbuf.
+  logic [AW_DATA_W-1:0] k_buf[AW_SLOTS][256];
+  int qtr_state[AW_SLOTS][AW_PARTS] = '{default: Q_FREE};
+  bit qtr_drop[AW_SLOTS][AW_PARTS];
+  bit qtr_err_plan[AW_SLOTS][AW_PARTS];
+  bit qtr_err[AW_SLOTS][AW_PARTS];
+  bit qtr_released[AW_SLOTS][AW_PARTS];
+  longint close_at[AW_SLOTS][AW_PARTS];
+  int slot_page[AW_SLOTS] = '{default: -1};
+  logic [AW_CTX_W-1:0] slot_ctx[AW_SLOTS];
+  int slot_gen[AW_SLOTS];
+  bit drop_allowed[AW_SLOTS];
+
+  // Job error of each context: set at once, at a planned cycle, or shortly
+  // after a quarter of its current job closes with an error. A late close
+  // of a dropped quarter from an earlier job leaves the context alone.
+  bit ctx_err[AW_CTX_NUM] = '{default: 1'b0};
+  longint ctx_err_at[AW_CTX_NUM] = '{default: -1};
+  int ctx_gen[AW_CTX_NUM] = '{default: 0};
+
+  for (genvar c = 0; c < AW_CTX_NUM; c++) begin : g_ctx_err
+    assign sched_ctx_err[c] = ctx_err[c];
+  end
+
+  function automatic bit slot_free(int slot);
+    return (qtr_state[slot][0] == Q_FREE) && (qtr_state[slot][1] == Q_FREE);
+  endfunction
+
   // K reads return AW_KVBUF_RD_LAT (two) cycles after the enable
   logic [AW_SLOT_W-1:0] k_slot_d1;
   logic [AW_BUF_ADDR_W-1:0] k_addr_d1;
@@ -193,21 +233,253 @@ module tb_aw_qk #(
     kvbuf_k_rdata <= k_buf[k_slot_d1][k_addr_d1];
   end
 
-  // A K half becomes ready after its delay and stays ready until released.
-  // A half with a read error shows its flag from the same edge, and its job
-  // is in error from then on.
-  always @(posedge clk) begin
-    for (int s = 0; s < AW_SLOTS; s++) begin
-      if (slot_busy[s] && !kvbuf_k_ready[s] && (cycle >= ready_at[s])) begin
-        kvbuf_k_ready[s] <= 1'b1;
-        kvbuf_k_err[s]   <= slot_err[s];
-        if (slot_err[s]) ctx_err[slot_ctx[s]] <= 1'b1;
+  // ==========================================================================
+  // ---- Page records ----
+  // ==========================================================================
+  typedef struct {
+    int slot;
+    logic [AW_CTX_W-1:0] ctx;
+    bit first;
+    bit handed;
+    bit skipped;
+    bit taken;
+    bit finished;
+    int reads[AW_PARTS];
+    int releases;
+    bit [AW_PARTS-1:0] plain_parts;
+    bit [AW_PARTS-1:0] drop_parts;
+    longint k0_wait_from;
+    longint k0_read_at;
+    bit k1_late;
+    int drop_wait;
+  } track_t;
+
+  track_t track[int];
+  int next_id = 0;
+  int check_from = 0;
+
+  // Counts of the cases the random phase must reach
+  int early_starts = 0;
+  int k1_holds = 0;
+  int drops_take = 0;
+  int drops_k1 = 0;
+  int drops_k1_err_wait = 0;
+  int drops_job = 0;
+  int drops_job_k1 = 0;
+  int drops_filling = 0;
+
+  function automatic track_t new_track(int slot, logic [AW_CTX_W-1:0] ctx, bit first);
+    track_t record;
+    record.slot         = slot;
+    record.ctx          = ctx;
+    record.first        = first;
+    record.handed       = 1'b0;
+    record.skipped      = 1'b0;
+    record.taken        = 1'b0;
+    record.finished     = 1'b0;
+    record.reads[0]     = 0;
+    record.reads[1]     = 0;
+    record.releases     = 0;
+    record.plain_parts  = '0;
+    record.drop_parts   = '0;
+    record.k0_wait_from = -1;
+    record.k0_read_at   = -1;
+    record.k1_late      = 1'b0;
+    record.drop_wait    = 0;
+    return record;
+  endfunction
+
+  // ==========================================================================
+  // ---- Buffer model and release checks ----
+  // ==========================================================================
+  int fe_order[$];
+  bit q_loaded = 1'b0;
+  logic [AW_CTX_W-1:0] q_ctx;
+  int loading_id = -1;
+  int q_returns = 0;
+
+  task automatic check_read();
+    int slot;
+    int part;
+    int word;
+    int id;
+    slot = int'(qk_buf_rd_slot);
+    part = int'(qk_buf_rd_addr[QTR_BIT]);
+    word = int'(qk_buf_rd_addr) % QTR_WORDS;
+    id   = slot_page[slot];
+    if (qtr_state[slot][part] != Q_COMPUTING)
+      fail($sformatf("K read of slot %0d part %0d, which is not computing", slot, part));
+    if (qtr_err[slot][part])
+      fail($sformatf("K read of slot %0d part %0d, closed with an error", slot, part));
+    if ((id < 0) || !track[id].taken) begin
+      fail($sformatf("K read of slot %0d, whose page was not taken", slot));
+      return;
+    end
+    if ((fe_order.size() == 0) || (fe_order[0] != id))
+      fail($sformatf("K read of slot %0d out of page order", slot));
+    if (track[id].reads[part] != word)
+      fail($sformatf("K read of slot %0d word %0d out of order", slot, qk_buf_rd_addr));
+    if (track[id].drop_parts != '0) fail($sformatf("K read of slot %0d after its drop", slot));
+    if ((part == 0) && (word == 0) && (qtr_state[slot][1] != Q_COMPUTING)) early_starts++;
+    if ((part == 1) && (word == 0) && (cycle - track[id].k0_read_at > (I8 ? 2 : 1))) k1_holds++;
+    track[id].reads[part]++;
+    if ((part == 0) && (track[id].reads[0] == QTR_WORDS)) begin
+      track[id].k0_read_at = cycle;
+      track[id].k1_late = (qtr_state[slot][1] == Q_FILLING);
+    end
+    if ((part == 1) && (track[id].reads[1] == QTR_WORDS)) track[id].finished = 1'b1;
+  endtask
+
+  task automatic check_release();
+    int slot;
+    int id;
+    bit any_err;
+    slot = int'(qk_k_release_slot);
+    id   = slot_page[slot];
+    if ((id < 0) || !track[id].taken) begin
+      fail($sformatf("K release of slot %0d, whose page was not taken", slot));
+      return;
+    end
+    if (qk_k_release_part == '0) fail($sformatf("K release of slot %0d with no part", slot));
+    any_err = qtr_err[slot][0] || qtr_err[slot][1];
+    for (int part = 0; part < AW_PARTS; part++) begin
+      if (!qk_k_release_part[part]) continue;
+      if (qtr_released[slot][part])
+        fail($sformatf("K quarter %0d of slot %0d released twice", part, slot));
+      qtr_released[slot][part] = 1'b1;
+      if (qtr_state[slot][part] == Q_FREE)
+        fail($sformatf("K quarter %0d of slot %0d released while free", part, slot));
+      if (!qk_k_release_drop) begin
+        if (qtr_state[slot][part] != Q_COMPUTING)
+          fail($sformatf("plain release of K quarter %0d of slot %0d before it closed", part, slot));
+        if (track[id].reads[part] != QTR_WORDS)
+          fail($sformatf("plain release of K quarter %0d of slot %0d after %0d reads", part, slot,
+                         track[id].reads[part]));
+        qtr_state[slot][part] = Q_FREE;
+      end else begin
+        if (track[id].reads[part] != 0)
+          fail($sformatf("drop release of K quarter %0d of slot %0d after reads", part, slot));
+        if (qtr_state[slot][part] == Q_COMPUTING) begin
+          qtr_state[slot][part] = Q_FREE;
+        end else if (qtr_state[slot][part] == Q_FILLING) begin
+          qtr_drop[slot][part] = 1'b1;
+          drops_filling++;
+        end
       end
     end
-    if (qk_k_release) begin
-      kvbuf_k_ready[qk_k_release_slot] <= 1'b0;
-      kvbuf_k_err[qk_k_release_slot]   <= 1'b0;
-      slot_busy[qk_k_release_slot]     <= 1'b0;
+    track[id].releases++;
+    if (qk_k_release_drop) begin
+      track[id].drop_parts |= qk_k_release_part;
+      track[id].finished = 1'b1;
+      if (!drop_allowed[slot])
+        fail($sformatf("drop release of slot %0d with neither a job nor a quarter error", slot));
+      if (qk_k_release_part == 2'b11) drops_take++;
+      if (qk_k_release_part == 2'b10) drops_k1++;
+      if ((qk_k_release_part == 2'b10) && qtr_err[slot][1] && track[id].k1_late)
+        drops_k1_err_wait++;
+      if (!any_err) drops_job++;
+      if (!any_err && (qk_k_release_part == 2'b10)) drops_job_k1++;
+    end else begin
+      track[id].plain_parts |= qk_k_release_part;
+    end
+  endtask
+
+  // The page in the front end must be dropped within DROP_WAIT_MAX cycles
+  // once its drop condition holds while it waits for K0 (after its Q load)
+  // or for K1.
+  task automatic check_drop_wait();
+    int id;
+    int slot;
+    bit k0_wait;
+    bit k1_wait;
+    bit drop_k0;
+    bit drop_k1;
+    if (fe_order.size() == 0) return;
+    id = fe_order[0];
+    slot = track[id].slot;
+    k0_wait = (track[id].reads[0] == 0) && (track[id].k0_wait_from >= 0) &&
+        (cycle > track[id].k0_wait_from);
+    k1_wait = (track[id].reads[0] == QTR_WORDS) && (track[id].reads[1] == 0);
+    drop_k0 = sched_ctx_err[track[id].ctx] || (|kvbuf_k_err[slot*AW_PARTS+:AW_PARTS]);
+    drop_k1 = sched_ctx_err[track[id].ctx] || kvbuf_k_err[slot*AW_PARTS+1];
+    if ((k0_wait && drop_k0) || (k1_wait && drop_k1)) track[id].drop_wait++;
+    else track[id].drop_wait = 0;
+    if (track[id].drop_wait > DROP_WAIT_MAX)
+      fail($sformatf("page of slot %0d kept waiting for a quarter after its drop condition", slot));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // a drop is allowed once its condition was seen at the ports
+      for (int s = 0; s < AW_SLOTS; s++) begin
+        if ((slot_page[s] >= 0) &&
+            (sched_ctx_err[slot_ctx[s]] || (|kvbuf_k_err[s*AW_PARTS+:AW_PARTS])))
+          drop_allowed[s] = 1'b1;
+      end
+
+      if (qk_k_release) check_release();
+      while ((fe_order.size() != 0) && track[fe_order[0]].finished) void'(fe_order.pop_front());
+      if (qk_buf_rd_en) check_read();
+
+      // slot take and Q load, by the reload rule of the specification
+      if (sched_slot_valid && qk_slot_ready) begin
+        int id;
+        bit drop_now;
+        id = slot_page[sched_slot_id];
+        drop_now = sched_ctx_err[sched_slot_ctx] ||
+            (|kvbuf_k_err[sched_slot_id*AW_PARTS+:AW_PARTS]);
+        track[id].taken = 1'b1;
+        track[id].k0_wait_from = cycle;
+        fe_order.push_back(id);
+        if (chance(k1_take_pct) && (qtr_state[sched_slot_id][1] == Q_FILLING))
+          close_at[sched_slot_id][1] = cycle + $urandom_range(k1_take_lag_max, k1_take_lag_min);
+        if (!drop_now && (sched_slot_first || !q_loaded || (sched_slot_ctx != q_ctx))) begin
+          q_loaded = 1'b0;
+          loading_id = id;
+          q_returns = 0;
+          track[id].k0_wait_from = -1;
+        end
+      end
+      if (sched_q_rd_valid) begin
+        q_returns++;
+        if ((q_returns == AW_ROWS * 4) && (loading_id >= 0)) begin
+          q_loaded = 1'b1;
+          q_ctx = track[loading_id].ctx;
+          track[loading_id].k0_wait_from = cycle;
+          loading_id = -1;
+        end
+      end
+      while ((fe_order.size() != 0) && track[fe_order[0]].finished) void'(fe_order.pop_front());
+      check_drop_wait();
+
+      // closes
+      for (int s = 0; s < AW_SLOTS; s++) begin
+        for (int p = 0; p < AW_PARTS; p++) begin
+          if ((qtr_state[s][p] == Q_FILLING) && (cycle >= close_at[s][p])) begin
+            if (qtr_drop[s][p]) begin
+              qtr_state[s][p] = Q_FREE;
+            end else begin
+              qtr_state[s][p] = Q_COMPUTING;
+              qtr_err[s][p]   = qtr_err_plan[s][p];
+            end
+            if (qtr_err_plan[s][p] && (slot_gen[s] == ctx_gen[slot_ctx[s]])) begin
+              longint at = cycle + $urandom_range(2);
+              if ((ctx_err_at[slot_ctx[s]] < 0) || (ctx_err_at[slot_ctx[s]] > at))
+                ctx_err_at[slot_ctx[s]] = at;
+            end
+          end
+        end
+      end
+      for (int c = 0; c < AW_CTX_NUM; c++) begin
+        if ((ctx_err_at[c] >= 0) && (cycle >= ctx_err_at[c])) ctx_err[c] <= 1'b1;
+      end
+    end
+
+    for (int s = 0; s < AW_SLOTS; s++) begin
+      for (int p = 0; p < AW_PARTS; p++) begin
+        kvbuf_k_ready[s*AW_PARTS+p] <= (qtr_state[s][p] == Q_COMPUTING);
+        kvbuf_k_err[s*AW_PARTS+p]   <= (qtr_state[s][p] == Q_COMPUTING) && qtr_err[s][p];
+      end
     end
   end
 
@@ -215,6 +487,7 @@ module tb_aw_qk #(
   // ---- Reference model ----
   // ==========================================================================
   typedef struct {
+    int                    id;
     logic [AW_SLOT_W-1:0]  slot;
     logic [AW_CTX_W-1:0]   ctx;
     bit                    first;
@@ -346,6 +619,8 @@ module tb_aw_qk #(
     end
     page = expected.pop_front();
     pages_done++;
+    track[page.id].handed  = 1'b1;
+    track[page.id].skipped = qk_page_skip;
     if ((qk_page_slot != page.slot) || (qk_page_ctx != page.ctx) ||
         (qk_page_first != page.first) || (qk_page_last != page.last) ||
         (qk_page_count != page.count) || (qk_page_vscale != page.vscale))
@@ -423,20 +698,28 @@ module tb_aw_qk #(
     if (qk_page_valid && smax_page_ready) pending[qk_page_ctx]--;
   end
 
-  // A job in error skips every page. Otherwise a page with a read error is
-  // skipped, and so is every later page of its job. The pages before it may
-  // be skipped too, because the error can come before aw_qk reaches them.
+  // A job in error from its start skips every page. Otherwise a page with
+  // a K quarter closed with an error is skipped, and so is every later page
+  // of its job, because the job is in error before aw_qk takes them. Any
+  // page of a job with an error may be skipped, because the error can come
+  // before aw_qk reaches it.
   task automatic run_job(logic [AW_CTX_W-1:0] ctx, int pages, int last_count, bit subnormal = 1'b0);
     page_t page;
     logic [AW_FP_W-1:0] scale;
     logic [AW_FP_W-1:0] kscale;
     bit job_error;
-    bit page_error[$];
+    bit qtr_error[$];
     bit any_error;
+    longint k0_close;
+    longint k1_close;
 
-    // the context's Q changes only while none of its pages is in flight
-    while (pending[ctx] != 0) @(posedge clk);
+    // The context's Q changes only while none of its pages is in flight.
+    // Shared state is written on the falling edge, away from the clocked
+    // model and the DUT.
+    do @(negedge clk); while (pending[ctx] != 0);
+    ctx_gen[ctx]++;
     ctx_err[ctx] = 1'b0;
+    ctx_err_at[ctx] = -1;
     job_error = chance(job_error_pct);
     for (int w = 0; w < AW_ROWS * 4; w++) begin
       for (int d = 0; d < 32; d++) q_store[ctx][w][d*16+:16] = random_bf16();
@@ -446,18 +729,23 @@ module tb_aw_qk #(
     if (subnormal || chance(subnormal_pct)) kscale = {1'($urandom), 8'd0, 23'($urandom)};
     if (job_error) ctx_err[ctx] = 1'b1;
     any_error = job_error;
-    for (int p = 0; p < pages; p++) begin
-      page_error.push_back(chance(error_pct));
-      any_error |= page_error[p];
+    if (chance(late_error_pct)) begin
+      ctx_err_at[ctx] = cycle + $urandom_range(late_error_max);
+      any_error = 1'b1;
+    end
+    for (int q = 0; q < pages * AW_PARTS; q++) begin
+      qtr_error.push_back(chance(error_pct));
+      any_error |= qtr_error[q];
     end
 
     for (int p = 0; p < pages; p++) begin
-      while (slot_busy[next_slot]) @(posedge clk);
+      while (!slot_free(next_slot)) @(negedge clk);
       for (int b = 0; b < K_BEATS; b++) begin
         for (int d = 0; d < AW_DATA_W / 16; d++) begin
           k_buf[next_slot][b][d*16+:16] = I8 ? 16'($urandom) : random_bf16();
         end
       end
+      page.id       = next_id;
       page.slot     = AW_SLOT_W'(next_slot);
       page.ctx      = ctx;
       page.first    = (p == 0);
@@ -466,14 +754,30 @@ module tb_aw_qk #(
       page.scale    = scale;
       page.kscale   = I8 ? kscale : 32'h3F80_0000;
       page.vscale   = {1'b0, 8'($urandom_range(126, 110)), 23'($urandom)};
-      page.skip     = job_error || page_error[p];
+      page.skip     = job_error || qtr_error[2*p] || qtr_error[2*p+1];
       page.may_skip = any_error;
       job_error     = page.skip;
       if (!page.skip) predict(page);
-      slot_err[next_slot]  = page_error[p];
-      slot_ctx[next_slot]  = ctx;
-      slot_busy[next_slot] = 1'b1;
-      ready_at[next_slot]  = cycle + $urandom_range(ready_delay_max);
+
+      // K1 mostly closes after K0, sometimes before it
+      k0_close = cycle + $urandom_range(k0_delay_max);
+      k1_close = chance(k1_early_pct) ? cycle + $urandom_range(k0_delay_max) :
+          k0_close + $urandom_range(k1_lag_max, k1_lag_min);
+      for (int part = 0; part < AW_PARTS; part++) begin
+        qtr_state[next_slot][part]    = Q_FILLING;
+        qtr_drop[next_slot][part]     = 1'b0;
+        qtr_err[next_slot][part]      = 1'b0;
+        qtr_released[next_slot][part] = 1'b0;
+        qtr_err_plan[next_slot][part] = qtr_error[2*p+part];
+      end
+      close_at[next_slot][0] = k0_close;
+      close_at[next_slot][1] = k1_close;
+      track[next_id] = new_track(next_slot, ctx, p == 0);
+      slot_page[next_slot] = next_id;
+      slot_ctx[next_slot] = ctx;
+      slot_gen[next_slot] = ctx_gen[ctx];
+      drop_allowed[next_slot] = 1'b0;
+      next_id++;
       pending[ctx]++;
       entries.push_back(page);
       expected.push_back(page);
@@ -481,13 +785,38 @@ module tb_aw_qk #(
     end
   endtask
 
+  // Every page handed over and every quarter free, then the releases of each
+  // page are checked: plain K0 and K1 for a computed page, one drop of both
+  // or plain K0 and a dropped K1 for a skipped one.
   task automatic drain();
-    longint limit = cycle + 20000;
-    while (((expected.size() != 0) || (free_at[0] >= 0) || (free_at[1] >= 0) || (free_at[2] >= 0)) &&
-           (cycle < limit))
+    bit busy;
+    longint limit = cycle + 40000;
+    do begin
       @(posedge clk);
+      busy = (expected.size() != 0) || (free_at[0] >= 0) || (free_at[1] >= 0) ||
+          (free_at[2] >= 0);
+      for (int s = 0; s < AW_SLOTS; s++) busy |= !slot_free(s);
+    end while (busy && (cycle < limit));
     if (expected.size() != 0) fail($sformatf("%0d pages never offered", expected.size()));
+    for (int s = 0; s < AW_SLOTS; s++) begin
+      if (!slot_free(s)) fail($sformatf("K quarters of slot %0d never freed", s));
+    end
     repeat (8) @(posedge clk);
+    for (int id = check_from; id < next_id; id++) begin
+      if (!track[id].handed) continue;
+      if (!track[id].skipped) begin
+        if ((track[id].plain_parts != 2'b11) || (track[id].drop_parts != 2'b00) ||
+            (track[id].releases != 2))
+          fail($sformatf("computed page %0d released %0d times, plain %b, drop %b", id,
+                         track[id].releases, track[id].plain_parts, track[id].drop_parts));
+      end else if (!(((track[id].drop_parts == 2'b11) && (track[id].plain_parts == 2'b00) &&
+                      (track[id].releases == 1)) || ((track[id].drop_parts == 2'b10) &&
+                      (track[id].plain_parts == 2'b01) && (track[id].releases == 2)))) begin
+        fail($sformatf("skipped page %0d released %0d times, plain %b, drop %b", id,
+                       track[id].releases, track[id].plain_parts, track[id].drop_parts));
+      end
+    end
+    check_from = next_id;
   endtask
 
   task automatic report_period(string name);
@@ -500,6 +829,9 @@ module tb_aw_qk #(
   // ---- Main ----
   // ==========================================================================
   initial begin
+    int starts_before;
+    int holds_before;
+
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -525,22 +857,49 @@ module tb_aw_qk #(
       fail($sformatf("page period %0d above %0d cycles with banks held", period_worst, PAGE_PERIOD
            ));
 
+    // K1 closes well after the take, so every page starts early and holds
+    // at token 32 with its scores intact
+    hold_min        = 4;
+    hold_max        = 4;
+    k1_lag_min      = 2000;
+    k1_lag_max      = 2000;
+    k1_take_pct     = 100;
+    k1_take_lag_min = 200;
+    k1_take_lag_max = 500;
+    starts_before = early_starts;
+    holds_before = k1_holds;
+    run_job(2'd0, PERIOD_PAGES, 64);
+    drain();
+    $display("late K1: %0d of %0d pages started before K1, %0d held at token 32",
+             early_starts - starts_before, PERIOD_PAGES, k1_holds - holds_before);
+    if (early_starts - starts_before != PERIOD_PAGES) fail("page waited for K1 before its start");
+    if (k1_holds - holds_before != PERIOD_PAGES) fail("page with a late K1 did not hold");
+
     // One job with a subnormal K scale, whose scores are all zero
-    hold_min = 4;
-    hold_max = 4;
+    k1_lag_min  = 0;
+    k1_lag_max  = 0;
+    k1_take_pct = 0;
     run_job(2'd3, 2, 40, 1'b1);
     drain();
 
-    // Random contexts, counts, grants, delays and hand-over stalls
-    grant_pct       = 60;
-    take_pct        = 50;
-    offer_pct       = 70;
-    ready_delay_max = 600;
-    hold_min        = 1;
-    hold_max        = 300;
-    error_pct       = 10;
-    job_error_pct   = 10;
-    subnormal_pct   = 5;
+    // Random contexts, counts, grants, close times, errors and stalls
+    grant_pct      = 60;
+    take_pct       = 50;
+    offer_pct      = 70;
+    k0_delay_max   = 600;
+    k1_lag_min     = 0;
+    k1_lag_max     = 500;
+    k1_early_pct   = 20;
+    k1_take_pct    = 30;
+    k1_take_lag_min = 0;
+    k1_take_lag_max = 400;
+    hold_min       = 1;
+    hold_max       = 300;
+    error_pct      = 6;
+    job_error_pct  = 8;
+    late_error_pct = 12;
+    late_error_max = 1500;
+    subnormal_pct  = 5;
     for (int j = 0; j < RANDOM_JOBS; j++) begin
       run_job(AW_CTX_W'($urandom), $urandom_range(4, 1), $urandom_range(64, 1));
     end
@@ -548,9 +907,17 @@ module tb_aw_qk #(
 
     $display("pages %0d, of them %0d skipped and %0d with a subnormal K scale", pages_done,
              pages_skipped, subnormal_pages);
-    if (pages_done < 2 * PERIOD_PAGES + RANDOM_JOBS) fail("too few pages checked");
+    $display("early starts %0d, holds at token 32 %0d", early_starts, k1_holds);
+    $display("drops at the take %0d, at token 32 %0d (K1 error while held %0d)", drops_take,
+             drops_k1, drops_k1_err_wait);
+    $display("drops for the job %0d (at token 32 %0d), of FILLING quarters %0d", drops_job,
+             drops_job_k1, drops_filling);
+    if (pages_done < 3 * PERIOD_PAGES + RANDOM_JOBS) fail("too few pages checked");
     if (pages_skipped < SKIP_PAGES_MIN) fail("too few skipped pages");
     if (I8 && (subnormal_pages < 2)) fail("too few pages with a subnormal K scale");
+    if ((drops_take < 5) || (drops_k1 < 5) || (drops_k1_err_wait < 1) || (drops_job_k1 < 1) ||
+        (drops_filling < 5))
+      fail("a drop case was not reached");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -561,7 +928,7 @@ module tb_aw_qk #(
   end
 
   initial begin
-    #(64'd2_000_000);
+    #(64'd4_000_000);
     $display("TEST FAILED (timeout)");
     $fatal(1, "tb_aw_qk timeout");
   end
