@@ -827,12 +827,23 @@ against a reference of its own.
      - aw_fetch read issue, client routing and KV fill with -B16 and -I8
        page halves, random for 40,000 cycles
    * - qk_random, qk_random_i8
-     - aw_qk scores, tail mask and page period in -B16 and -I8. Back-to-back
+     - aw_qk scores, tail mask, K quarter releases and page period in -B16
+       and -I8, against a model of the K quarters' owner states. Back-to-back
        pages within the page period of 256 cycles, the same with each score
-       bank held 257 cycles, a job with a subnormal K scale, then random
-       contexts, counts, grants, delays and stalls, with read errors and jobs
-       in error whose pages must be dropped (at least 10), and subnormal K
-       scales (at least two checked pages in -I8)
+       bank held 257 cycles, a job whose K1 quarters close 200 to 500 cycles
+       after the take (every page must start before its K1 closes and hold
+       at token 32), a job with a subnormal K scale, then random contexts,
+       counts, grants, K0 and K1 close times (K1 also before K0, and late
+       while aw_qk holds), stalls, quarter errors, jobs in error from their
+       start and jobs that go into error at a random cycle. Every quarter
+       must be released exactly once (plain after its last read, drop only
+       under a job or quarter error, a FILLING quarter kept until it
+       closes), and a page whose drop condition holds while aw_qk waits for
+       K0 or K1 must be dropped within 6 cycles. The run must reach at least
+       10 skipped pages, 5 drops at the take and 5 at token 32, a K1 closed
+       with an error while aw_qk holds, a job error at token 32, 5 drops of
+       a FILLING quarter, and in -I8 two checked pages with a subnormal K
+       scale.
    * - mask_random
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
@@ -1455,11 +1466,21 @@ the label of every property are listed below.
      - a_page_held, a_q_request_held,
        a_slot_entry_held
    * -
-     - K reads and releases only of a COMPUTING half, no read of a
-       half that ended in error
-     - a_no_read_of_error_half,
-       a_read_computing_half,
-       a_release_computing_half
+     - K error flags only on COMPUTING quarters, K reads only of a
+       COMPUTING quarter without its error flag, of the page in turn, in
+       word order, never after the quarter's release or the page's drop
+     - a_err_only_computing, a_read_computing_half,
+       a_no_read_of_error_half, a_read_own_slot,
+       a_read_order, a_no_read_after_release
+   * -
+     - Each K quarter released once per page and before its slot is
+       taken again, a plain release only of COMPUTING quarters after
+       their last read, a drop of both quarters before the first read or
+       of K1 at token 32, at most four entries in flight
+     - a_release_once, a_released_before_retake,
+       a_release_computing_half,
+       a_plain_release_after_read, a_drop_parts,
+       a_order_room
    * -
      - No score write to a bank held by aw_smax, banks returned and
        handed over once
@@ -1467,8 +1488,9 @@ the label of every property are listed below.
        a_free_of_held_bank, a_hand_over_owned_bank
    * -
      - Scores written in order, banks in turn, a page offered
-       complete, count in range, negative infinity past the count,
-       page maximum equal to the scores
+       complete (none or tokens 0 to 31 for a skipped page), count in
+       range, negative infinity past the count, page maximum equal to
+       the scores
      - a_score_order, a_banks_in_turn,
        a_page_complete, a_count_range,
        a_tail_masked, a_page_max
@@ -1477,8 +1499,10 @@ the label of every property are listed below.
      - a_bank_registers_in_range,
        a_tag_banks_in_range, a_port_banks_in_range
    * -
-     - Cover points of page takes, bank stalls and skipped pages
-     - c_page_taken, c_bank_stall, c_page_skipped
+     - Cover points of page takes, bank stalls, skipped pages, drops
+       at the take and at token 32, and a hold at token 32
+     - c_page_taken, c_bank_stall, c_page_skipped,
+       c_drop_at_take, c_drop_at_k1, c_k1_wait
    * - aw_sched_sva
      - Control outputs known, ports closed in reset
      - a_control_known, a_reset_closed

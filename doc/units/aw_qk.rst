@@ -19,13 +19,43 @@ returned word overwrites its row at once. A request stays on
 ``qk_q_rd_en`` until a cycle with ``sched_q_rd_gnt``, and the data returns
 in request order on ``sched_q_rd_valid``.
 
-The page then waits for ``kvbuf_k_ready`` of its slot and reads the K half
-without a break. An entry that needs no reload and whose K half is ready
-starts its run in the cycle after the pop, so the pages of one context
-follow each other without a gap. -B16 reads one beat per cycle (beats 4t to
-4t + 3 for token t). -I8 reads one beat every two cycles (beats 2t and
-2t + 1) and converts each half beat of 32 INT8 values exactly to BF16.
-``qk_k_release`` is pulsed when the last beat's data arrives.
+The K half of a page is held as two quarters, K0 (tokens 0 to 31) and K1
+(tokens 32 to 63), and ``kvbuf_k_ready`` and ``kvbuf_k_err`` carry one bit
+per quarter (bit 2s + part for slot s). The page starts once K0 is
+COMPUTING. An entry that needs no reload and whose K0 is ready starts its
+run in the cycle after the pop, so the pages of one context follow each
+other without a gap. -B16 reads one beat per cycle (beats 4t to 4t + 3 for
+token t). -I8 reads one beat every two cycles (beats 2t and 2t + 1) and
+converts each half beat of 32 INT8 values exactly to BF16.
+
+Token 32 is read only once K1 is COMPUTING. The front end checks K1 in the
+last cycle of token 31 and, if K1 is still FILLING, holds with the read
+counter on token 32 until it closes. The check uses the port values of
+that cycle, so the read enable stays a register output, and a K1 that is
+ready in time costs no cycle. During a hold the tags enter the pipeline
+without their valid bit, and the bubble passes the adder trees, score
+writes and row maxima without effect, because a hold falls between two
+tokens.
+
+Each K quarter is released with one pulse of ``qk_k_release``, its slot,
+``qk_k_release_part`` (bit 0 for K0, bit 1 for K1) and
+``qk_k_release_drop``. The release rides on the tag of the quarter's last
+read and is pulsed when that read's data arrives, so it follows the
+releases of the pages ahead. The plain releases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Quarter
+     - Last read (-B16, -I8)
+     - Release
+   * - K0
+     - beat 127, beat 63 (token 31)
+     - part 01, drop 0
+   * - K1
+     - beat 255, beat 127 (token 63)
+     - part 10, drop 0
 
 The page constant ``c = scale x log2(e)`` (times the K scale in -I8) is
 formed once per page after the pop, long before the first token needs it. A
@@ -43,16 +73,39 @@ is offered on ``qk_page_*`` in the cycle after its last score write.
 Dropped pages
 -------------
 
-A page is dropped when its job's result will be discarded: its K half ended
-with a read error (``kvbuf_k_err``) or its context is in error
-(``sched_ctx_err``). aw_qk decides when the page's K half is ready, either at
-the pop or while it waits. A dropped page takes its score bank in turn but
-reads no K beat and writes no score. One tag with the last-read flag enters
-the pipeline, so ``qk_k_release`` follows the releases of the pages before
-it, and the page is offered with ``qk_page_skip`` set in its turn. The front
-end is idle again in the next cycle, so the entry behind a dropped page is
-popped 2 cycles after the decision. An entry whose context is already in
-error at the pop skips its Q reload.
+A page is dropped when its job's result will be discarded: a K quarter of
+it was closed with a read error (``kvbuf_k_err``) or its context is in
+error (``sched_ctx_err``). aw_qk decides at the two points below, and it
+never waits for a FILLING quarter of a page it drops. A drop release frees
+a COMPUTING quarter at once, and aw_kvbuf keeps a FILLING one until it
+closes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Point
+     - Drop condition
+     - Action
+   * - At the pop, and in every cycle while waiting for K0
+     - job in error, or K0 or K1 COMPUTING with its error flag
+     - no K read, one drop release of parts 11, page offered skipped at
+       once in its bank turn
+   * - In the last cycle of token 31, and in every cycle of a hold
+     - job in error, or K1 COMPUTING with its error flag
+     - no further read, drop release of part 10 after the plain release of
+       K0, page offered skipped after the score write of token 31
+
+A drop at the pop or in the wait sends one tag with the release in the
+cycle after the decision. The front end is idle again in the next cycle,
+so the entry behind the dropped page is popped 2 cycles after the decision.
+An entry whose context is already in error at the pop skips its Q reload. A
+page waiting for its Q reload is checked once the reload is complete.
+
+A drop at token 32 sends its release in the same way, and its tag also
+marks the bank complete when it reaches the score stage, in the cycle
+after the score write of token 31. aw_smax then gets the bank with 32 scores in
+it and ``qk_page_skip`` set, and reads none of them.
 
 Pipeline
 --------
@@ -68,7 +121,7 @@ The stages of a K read are listed below, counted from the read enable.
    * - 0
      - K read (``qk_buf_rd_en``), tag enters the pipeline
    * - 2
-     - Beat captured, ``qk_k_release`` on the last beat
+     - Beat captured, ``qk_k_release`` on the last beat of a quarter
    * - 3
      - Chunk select (-I8 INT8 to BF16 conversion) into the K chunk copy of
        each row, Q chunk selected into a register
@@ -85,7 +138,8 @@ The stages of a K read are listed below, counted from the read enable.
    * - 39
      - Tail mask
    * - 40
-     - Score write and row maximum update
+     - Score write and row maximum update, bank of a page dropped at
+       token 32 complete
    * - 41
      - Page offered after token 63
 
@@ -138,7 +192,8 @@ aw_smax holds a bank for 257 cycles after the hand-over, which itself comes
 41 cycles after the last K read. With three banks the bank of the next page
 is free by then, so resident pages of one job start every 256 cycles
 (qk_random with banks held 257 cycles, and page_period_i8 at the top level).
-A change of context adds the 64-cycle Q reload.
+A change of context adds the 64-cycle Q reload, and a hold at token 32 adds
+the cycles until K1 closes.
 
 Storage
 -------
@@ -179,13 +234,17 @@ The bound checker aw_qk_sva asserts the following:
 * No port is active in reset, and control outputs are never unknown.
 * ``qk_page_*``, the Q request and the slot queue entry are held stable until
   their transfer.
-* K reads and ``qk_k_release`` address only a slot whose K half is computing,
-  and no K read reaches a half that ended with a read error.
+* K reads address only a COMPUTING quarter without its error flag, of the
+  page in turn, in word order, and never after the quarter's release or the
+  page's drop.
+* Each K quarter is released exactly once per page, by a plain release of a
+  COMPUTING quarter after its last read, or by a drop release of both
+  quarters before the first read or of K1 at token 32.
 * No score is written to a bank held by aw_smax, a bank is handed over only
   once and returned only while held.
 * Scores are written in token order 0 to 63 into one bank, banks are handed
-  over in turn, and a page is offered only after its 64 writes (none for a
-  dropped page).
+  over in turn, and a page is offered only after its 64 writes (none, or
+  tokens 0 to 31, for a dropped page).
 * For every computed page, each token at or past ``count`` holds negative
   infinity in all rows, and ``qk_page_max`` equals the row maxima of the
   written scores.
