@@ -24,6 +24,8 @@ bind aw_pv aw_pv_sva #(
     .pv_buf_rd_addr   (pv_buf_rd_addr),
     .pv_v_release     (pv_v_release),
     .pv_v_release_slot(pv_v_release_slot),
+    .pv_v_release_part(pv_v_release_part),
+    .pv_v_release_drop(pv_v_release_drop),
     .pv_acc_en        (pv_acc_en),
     .pv_acc_we        (pv_acc_we),
     .pv_acc_addr      (pv_acc_addr),

@@ -16,14 +16,16 @@ module aw_pv_sva #(
     input logic          smax_p_valid,
     input logic          pv_p_ready,
     input logic [   5:0] smax_p_token,
-    input logic [   3:0] kvbuf_v_ready,
-    input logic [   3:0] kvbuf_v_err,
+    input logic [   7:0] kvbuf_v_ready,
+    input logic [   7:0] kvbuf_v_err,
     input logic          page_skip_q,
     input logic          pv_buf_rd_en,
     input logic [   1:0] pv_buf_rd_slot,
     input logic [   7:0] pv_buf_rd_addr,
     input logic          pv_v_release,
     input logic [   1:0] pv_v_release_slot,
+    input logic [   1:0] pv_v_release_part,
+    input logic          pv_v_release_drop,
     input logic          pv_acc_en,
     input logic          pv_acc_we,
     input logic [   7:0] pv_acc_addr,
@@ -39,6 +41,8 @@ module aw_pv_sva #(
 );
 
   localparam int READS_PER_PAGE = (VARIANT == 1) ? 128 : 256;
+  localparam int READS_PER_PART = READS_PER_PAGE / 2;
+  localparam int PART_BIT = (VARIANT == 1) ? 6 : 7;
 
   wire header_fire = smax_pg_valid && pv_pg_ready;
   wire weight_fire = smax_p_valid && pv_p_ready;
@@ -69,64 +73,100 @@ module aw_pv_sva #(
   else $error("aw_pv: output withdrawn or changed before ready");
 
   // ---- Page and token order ----
-  // Tokens 0 to 63 follow each header in order, every V read hits a ready
-  // half of the page's own slot, and the half is released once, after its
-  // last read. A skipped page reads nothing, and a bare header (a page that
-  // aw_smax skipped) brings no tokens.
+  // Tokens 0 to 63 follow each header in order, and a bare header (a page
+  // that aw_smax skipped) brings none. A dropped page still takes every
+  // weight that aw_smax sends.
   logic       page_open;
   logic       page_bare;
   logic [1:0] page_slot;
   logic [6:0] tokens;
-  logic [8:0] reads;
-  logic       released;
+  logic [7:0] reads       [2];
+  logic [1:0] released;
+  logic       dropped;
+
+  wire        read_part = pv_buf_rd_addr[PART_BIT];
+  wire  [2:0] read_qtr = {pv_buf_rd_slot, read_part};
+  wire  [2:0] v1_qtr = {page_slot, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_open <= 1'b0;
       tokens    <= '0;
-      reads     <= '0;
-      released  <= 1'b0;
+      reads[0]  <= '0;
+      reads[1]  <= '0;
+      released  <= '0;
+      dropped   <= 1'b0;
     end else begin
       if (header_fire) begin
         page_open <= 1'b1;
         page_bare <= smax_pg_skip;
         page_slot <= smax_pg_slot;
         tokens    <= '0;
-        reads     <= '0;
-        released  <= 1'b0;
+        reads[0]  <= '0;
+        reads[1]  <= '0;
+        released  <= '0;
+        dropped   <= 1'b0;
       end
       if (weight_fire) tokens <= tokens + 1'b1;
-      if (pv_buf_rd_en) reads <= reads + 1'b1;
-      if (pv_v_release) released <= 1'b1;
+      if (pv_buf_rd_en) reads[read_part] <= reads[read_part] + 1'b1;
+      if (pv_v_release) released <= released | pv_v_release_part;
+      if (pv_v_release && pv_v_release_drop) dropped <= 1'b1;
     end
   end
 
   a_header_after_page :
-  assert property (@(posedge clk) disable iff (!rst_n) header_fire |-> !page_open || released)
-  else $error("aw_pv: header taken before the previous page was released");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_fire |-> !page_open || ((released == 2'b11) && (tokens == (page_bare ? 0 : 64))))
+  else $error("aw_pv: header taken before the previous page was released and its weights taken");
 
   a_token_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       weight_fire |-> page_open && !page_bare && (tokens < 64) && (smax_p_token == tokens[5:0]))
   else $error("aw_pv: token %0d taken, expected %0d", smax_p_token, tokens);
 
+  // ---- V reads ----
+  // Every read addresses a COMPUTING quarter of the page's own slot with its
+  // error flag clear, within the quarter, before its release and never after
+  // a drop. Token 32 of a page still read waits for V1.
   a_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_buf_rd_en |-> page_open && !released && (pv_buf_rd_slot == page_slot) &&
-                       kvbuf_v_ready[pv_buf_rd_slot] && !kvbuf_v_err[pv_buf_rd_slot] && !page_skip_q)
-  else $error("aw_pv: V read of slot %0d not owned", pv_buf_rd_slot);
+      pv_buf_rd_en |-> page_open && (pv_buf_rd_slot == page_slot) && kvbuf_v_ready[read_qtr] &&
+                       !kvbuf_v_err[read_qtr] && !released[read_part] && !dropped && !page_skip_q)
+  else $error("aw_pv: V read of quarter %0d not owned", read_qtr);
 
   a_read_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_buf_rd_en |-> (pv_buf_rd_addr < READS_PER_PAGE) && (reads < READS_PER_PAGE))
-  else $error("aw_pv: V read past the half");
+      pv_buf_rd_en |-> (pv_buf_rd_addr < READS_PER_PAGE) && (reads[read_part] < READS_PER_PART))
+  else $error("aw_pv: V read past the quarter");
 
+  a_part_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      weight_fire && (smax_p_token == 6'd32) && !page_skip_q |->
+          kvbuf_v_ready[v1_qtr] && !kvbuf_v_err[v1_qtr])
+  else $error("aw_pv: token 32 taken before V1 is COMPUTING");
+
+  // ---- V releases ----
+  // Each quarter is released exactly once per page. A plain release names
+  // COMPUTING quarters whose last word was read, and a drop release names
+  // quarters of which nothing was read.
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_v_release |-> page_open && !released && (pv_v_release_slot == page_slot) &&
-                       (reads == (page_skip_q ? 0 : READS_PER_PAGE)) &&
-                       (tokens == (page_bare ? 0 : 64)))
-  else $error("aw_pv: release of slot %0d early or repeated", pv_v_release_slot);
+      pv_v_release |-> page_open && (pv_v_release_slot == page_slot) &&
+                       (pv_v_release_part != 2'b00) && ((pv_v_release_part & released) == 2'b00))
+  else $error("aw_pv: release of slot %0d part mask %b repeated", pv_v_release_slot, pv_v_release_part);
+
+  a_release_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_v_release && !pv_v_release_drop |->
+          (!pv_v_release_part[0] || (reads[0] == READS_PER_PART) && kvbuf_v_ready[{page_slot, 1'b0}]) &&
+          (!pv_v_release_part[1] || (reads[1] == READS_PER_PART) && kvbuf_v_ready[{page_slot, 1'b1}]))
+  else $error("aw_pv: plain release of part mask %b before its last read", pv_v_release_part);
+
+  a_release_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_v_release && pv_v_release_drop |->
+          (!pv_v_release_part[0] || (reads[0] == 0)) && (!pv_v_release_part[1] || (reads[1] == 0)))
+  else $error("aw_pv: drop release of a read quarter, part mask %b", pv_v_release_part);
 
   // ---- Final stream order ----
   logic [5:0] out_word;
@@ -183,5 +223,14 @@ module aw_pv_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) pv_out_valid && !out_pv_ready);
   c_store_write :
   cover property (@(posedge clk) disable iff (!rst_n) pv_acc_en && pv_acc_we);
+  c_drop_both :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pv_v_release && pv_v_release_drop && (pv_v_release_part == 2'b11));
+  c_drop_v1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pv_v_release && pv_v_release_drop && (pv_v_release_part == 2'b10));
+  c_part_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      smax_p_valid && (smax_p_token == 6'd32) && !kvbuf_v_ready[v1_qtr] && !page_skip_q && page_open);
 
 endmodule

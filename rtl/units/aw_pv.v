@@ -29,6 +29,8 @@ module aw_pv (
     kvbuf_v_rdata,
     pv_v_release,
     pv_v_release_slot,
+    pv_v_release_part,
+    pv_v_release_drop,
     pv_acc_en,
     pv_acc_we,
     pv_acc_addr,
@@ -75,8 +77,8 @@ module aw_pv (
   input wire [WEIGHTS_W-1:0] smax_p_data;
   input wire [AW_TOKEN_W-1:0] smax_p_token;
   input wire [ROW_INFO_W-1:0] smax_p_l;
-  input wire [AW_SLOTS-1:0] kvbuf_v_ready;
-  input wire [AW_SLOTS-1:0] kvbuf_v_err;
+  input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_v_ready;
+  input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_v_err;
   input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire pv_buf_rd_en;
   output wire [AW_SLOT_W-1:0] pv_buf_rd_slot;
@@ -84,6 +86,8 @@ module aw_pv (
   input wire [AW_DATA_W-1:0] kvbuf_v_rdata;
   output wire pv_v_release;
   output wire [AW_SLOT_W-1:0] pv_v_release_slot;
+  output wire [AW_PARTS-1:0] pv_v_release_part;
+  output wire pv_v_release_drop;
   output wire pv_acc_en;
   output wire pv_acc_we;
   output wire [AW_ACC_ADDR_W-1:0] pv_acc_addr;
@@ -105,6 +109,9 @@ module aw_pv (
   localparam ACCUM_W = ROWS * LANES * AW_FP_W;
   localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
   localparam [AW_TOKEN_W-1:0] TOKEN_LAST = {AW_TOKEN_W{1'b1}};
+  localparam [AW_TOKEN_W-1:0] TOKEN_PART_LAST = AW_QTR_TOKENS - 1;
+  localparam [AW_PARTS-1:0] PART_V1 = 2'b10;
+  localparam [AW_PARTS-1:0] PART_BOTH = 2'b11;
 
   // ==========================================================================
   // Page control
@@ -152,12 +159,37 @@ module aw_pv (
     end
   end
 
+  // ---- V quarters of the page ----
+  wire [AW_SLOT_W:0] v0_index = {page_slot_q, 1'b0};
+  wire [AW_SLOT_W:0] v1_index = {page_slot_q, 1'b1};
+  wire job_err = sched_ctx_err[page_ctx_q];
+  wire v0_ready = kvbuf_v_ready[v0_index];
+  wire v0_err = kvbuf_v_err[v0_index];
+  wire v1_ready = kvbuf_v_ready[v1_index];
+  wire v1_err = kvbuf_v_err[v1_index];
+
+  // ---- Start and drop while waiting for V0 ----
+  // A drop needs neither quarter closed. A FILLING quarter named in the drop
+  // release is freed by aw_kvbuf when aw_fetch closes it.
+  wire wait_drop = (state_q == ST_WAIT) && (page_bare_q || job_err || v0_err || v1_err);
+  wire wait_start = (state_q == ST_WAIT) && v0_ready;
+
+  // ---- Hold at token 32 ----
+  // The V1 check is registered, so the weight handshake does not depend on
+  // aw_kvbuf and aw_sched in the same cycle. V1 cannot gain its error flag
+  // once COMPUTING, so the one-cycle delay never lets a read reach it.
+  reg part_wait_q;
+  reg part_ready_q;
+  reg part_fail_q;
+  wire part_hold = part_wait_q && !part_ready_q;
+  wire part_drop = part_wait_q && part_fail_q;
+
   // ---- Token issue ----
   // A token starts only in phase 0 and takes the four phases in turn, so a
   // chunk always meets its own accumulator in the ring. A bare header (a
   // page that aw_smax skipped) brings no weights, so one masked token of its
-  // own clears the ring and releases the V half.
-  wire weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == FIRST_CHUNK);
+  // own clears the ring.
+  wire weight_take = smax_p_valid && (state_q == ST_RUN) && (phase_q == FIRST_CHUNK) && !part_hold;
   wire bare_take = (state_q == ST_SKIP) && (phase_q == FIRST_CHUNK);
   reg token_busy_q;
   reg [AW_TOKEN_W-1:0] token_q;
@@ -191,6 +223,11 @@ module aw_pv (
 
   // A skipped page reads no V, and its products are those of masked tokens
   assign pv_buf_rd_en   = issue && !page_skip_q && (!IS_I8 || !phase_q[0]);
+
+  // ---- Plain release points ----
+  wire token_read_end = issue && !page_skip_q && (phase_q == LAST_CHUNK);
+  wire release_v0 = token_read_end && (issue_token == TOKEN_PART_LAST);
+  wire release_v1 = token_read_end && (issue_token == TOKEN_LAST);
   assign pv_buf_rd_slot = page_slot_q;
   assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
 
@@ -329,23 +366,35 @@ module aw_pv (
       token_busy_q    <= 1'b0;
       page_bare_q     <= 1'b0;
       page_skip_q     <= 1'b0;
+      part_wait_q     <= 1'b0;
+      part_ready_q    <= 1'b0;
+      part_fail_q     <= 1'b0;
     end else begin
       open_q  <= 1'b1;
       phase_q <= phase_q + 1'b1;
 
       if (phase_q == FIRST_CHUNK) begin
         token_busy_q <= weight_take || bare_take;
+      end else if (phase_q == LAST_CHUNK) begin
+        token_busy_q <= 1'b0;
       end
 
-      // A page is skipped when aw_smax skipped it, its V half ended with a
-      // read error or its job is in error. It still takes its weights.
+      // A dropped page reads no more V but still takes its weights
       if (header_take) begin
         page_bare_q <= smax_pg_skip;
       end
-      if ((state_q == ST_WAIT) && kvbuf_v_ready[page_slot_q]) begin
-        page_skip_q <= page_bare_q || kvbuf_v_err[page_slot_q] || sched_ctx_err[page_ctx_q];
-      end else if (phase_q == LAST_CHUNK) begin
-        token_busy_q <= 1'b0;
+      if (wait_drop || part_drop) begin
+        page_skip_q <= 1'b1;
+      end else if (wait_start) begin
+        page_skip_q <= 1'b0;
+      end
+
+      part_ready_q <= v1_ready && !v1_err && !job_err;
+      part_fail_q  <= v1_err || job_err;
+      if (release_v0) begin
+        part_wait_q <= 1'b1;
+      end else if (weight_take || part_drop) begin
+        part_wait_q <= 1'b0;
       end
 
       if (capture) begin
@@ -354,7 +403,7 @@ module aw_pv (
 
       case (state_q)
         ST_IDLE:  if (header_take) state_q <= ST_WAIT;
-        ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= page_bare_q ? ST_SKIP : ST_RUN;
+        ST_WAIT:  if (wait_drop || wait_start) state_q <= page_bare_q ? ST_SKIP : ST_RUN;
         ST_RUN:   if (token_end) state_q <= ST_DRAIN;
         ST_SKIP:  if (token_end) state_q <= ST_DRAIN;
         ST_DRAIN: if (ring_final) state_q <= ST_FULL;
@@ -364,22 +413,42 @@ module aw_pv (
     end
   end
 
-  // ---- V release after the last beat has returned ----
-  reg release_q;
+  // ---- V release ----
+  // A plain release rides the read pipeline and leaves after the quarter's
+  // last beat has returned. Drop releases take the same pipeline, so that no
+  // two releases meet in one cycle.
+  reg [AW_PARTS-1:0] release_part_s1;
+  reg [AW_PARTS-1:0] release_part_s2;
+  reg [AW_PARTS-1:0] release_part_q;
+  reg                release_drop_s1;
+  reg                release_drop_s2;
+  reg                release_drop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_q <= 1'b0;
+      release_part_s1 <= {AW_PARTS{1'b0}};
+      release_part_s2 <= {AW_PARTS{1'b0}};
+      release_part_q  <= {AW_PARTS{1'b0}};
+      release_drop_s1 <= 1'b0;
+      release_drop_s2 <= 1'b0;
+      release_drop_q  <= 1'b0;
     end else begin
-      release_q <= valid_s2 && last_s2 && (chunk_s2 == LAST_CHUNK);
+      release_part_s1 <= wait_drop ? PART_BOTH : part_drop ? PART_V1 : {release_v1, release_v0};
+      release_drop_s1 <= wait_drop || part_drop;
+      release_part_s2 <= release_part_s1;
+      release_drop_s2 <= release_drop_s1;
+      release_part_q  <= release_part_s2;
+      release_drop_q  <= release_drop_s2;
     end
   end
 
-  assign pv_v_release      = release_q;
+  assign pv_v_release      = |release_part_q;
   assign pv_v_release_slot = page_slot_q;
+  assign pv_v_release_part = release_part_q;
+  assign pv_v_release_drop = release_drop_q;
 
   assign pv_pg_ready       = open_q && (state_q == ST_IDLE);
-  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == FIRST_CHUNK);
+  assign pv_p_ready        = (state_q == ST_RUN) && (phase_q == FIRST_CHUNK) && !part_hold;
 
   // ==========================================================================
   // Merge
