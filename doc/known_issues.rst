@@ -89,13 +89,14 @@ The points below are known weaknesses that no failing test shows.
        the largest context come up to 14 cycles later. The later mask
        bursts wait behind the other control reads.
    * - Dropped pages
-     - A page whose K read failed is skipped by aw_qk and aw_smax at once,
-       but aw_pv can release its V half only when aw_fetch has finished
-       filling it, so the page behind waits until then. A page found to
-       be dropped only in aw_pv (a V read error after aw_qk and aw_smax
-       computed it) still takes its 64 weights from aw_smax, and aw_smax
-       takes its next page only after aw_pv has accepted the dropped
-       page's header.
+     - A page found to be dropped only in aw_pv (a V quarter closed with
+       an error after aw_qk and aw_smax computed the page, or its job
+       found in error while aw_pv waits for V0 or V1) still takes its
+       remaining weights from aw_smax at one token every four cycles, so
+       the page behind it starts in aw_pv no earlier than if it had been
+       computed. A dropped page's slot becomes free only when aw_fetch has
+       closed every quarter that was still filling at the drop, so the
+       next allocation of that slot waits for the page's last bursts.
    * - Score bank arrays
      - The three-entry score bank arrays of aw_qk and aw_smax are indexed
        by two-bit bank numbers. aw_qk folds bank number 3 onto bank 2 at

@@ -1429,12 +1429,20 @@ the label of every property are listed below.
      - Output held until taken
      - a_out_held
    * -
-     - Tokens 0 to 63 in order after each page header, every V read
-       on a COMPUTING half of the page's own slot and within it,
-       one release after the last read, nothing read for a dropped
-       page
-     - a_header_after_page, a_token_order,
-       a_read_slot, a_read_range, a_release_once
+     - Tokens 0 to 63 in order after each page header, a new header
+       only after both V quarters are released and every weight of
+       the page is taken
+     - a_header_after_page, a_token_order
+   * -
+     - Every V read on a COMPUTING quarter of the page's own slot
+       without its error flag, within the quarter, never after a
+       drop, and token 32 taken only once V1 is COMPUTING
+     - a_read_slot, a_read_range, a_part_hold
+   * -
+     - Each V quarter released exactly once per page, a plain release
+       after the quarter's last read, a drop release only of unread
+       quarters
+     - a_release_once, a_release_plain, a_release_drop
    * -
      - The 64 words of a final stream in order from one context,
        with row maxima and sums unchanged
@@ -1443,10 +1451,12 @@ the label of every property are listed below.
      - No store access during a final stream, store addresses known
      - a_acc_quiet_in_stream, a_acc_write_known
    * -
-     - Cover points of last pages, bare pages, output stalls and
-       store writes
+     - Cover points of last pages, bare pages, output stalls, store
+       writes, drop releases of both quarters and of V1, and a hold
+       at token 32
      - c_last_page, c_bare_page, c_out_stall,
-       c_store_write
+       c_store_write, c_drop_both, c_drop_v1,
+       c_part_hold
    * - aw_qk_sva
      - Ports closed in reset, control known
      - a_reset_closed, a_control_known

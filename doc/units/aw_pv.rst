@@ -9,11 +9,19 @@ accumulation.
 Accumulation
 ------------
 
-A page header is taken when the array is empty. aw_pv then waits for
-``kvbuf_v_ready`` of the page's slot and takes one token of weights every four
-cycles, always starting in phase 0 of a free-running two-bit counter. Each
-cycle covers one 32-dimension chunk of the token for all 16 rows, so the array
-forms 512 BF16 products per cycle and a page takes 256 cycles.
+A page header is taken when the array is empty. aw_pv then waits for the
+page's V0 quarter (``kvbuf_v_ready`` bit ``2s``, slot s) and takes one token
+of weights every four cycles, always starting in phase 0 of a free-running
+two-bit counter. Each cycle covers one 32-dimension chunk of the token for all
+16 rows, so the array forms 512 BF16 products per cycle and a page takes 256
+cycles.
+
+Tokens 0 to 31 read V0 and tokens 32 to 63 read V1 (bit ``2s + 1``). After
+the last chunk of token 31 aw_pv holds the weight handshake (``pv_p_ready``)
+and with it the read pipeline until V1 is COMPUTING without its error flag.
+This check is registered, so token 32 is taken in the first phase 0 at least
+one cycle after V1 became ready. When V1 is ready in time the page runs
+without a gap.
 
 The operand pipeline is listed below.
 
@@ -53,23 +61,67 @@ leaves every sum unchanged, so the ring can hold a finished page for as long
 as the merge needs. V reads of -I8 are issued on even chunks only (beat
 ``2t + j/2``), and odd chunks take the upper half of the beat read before them.
 
-``pv_v_release`` is pulsed one cycle after the last V beat of the page has
-returned. The row sums on ``smax_p_l`` are captured with token 63.
+The row sums on ``smax_p_l`` are captured with token 63.
+
+V releases
+----------
+
+Releases carry the slot, a mask of the parts (``pv_v_release_part``, bit 0
+for V0) and a drop bit. A release is formed at the issue stage and passes
+the two read stages before it leaves on ``pv_v_release``, so a plain release
+is pulsed one cycle after the quarter's last beat has returned. Drop releases
+take the same stages, so no two releases meet in one cycle.
+
+The releases of a page are listed below. Each V quarter is released exactly
+once per page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 10 42
+
+   * - Case
+     - Parts
+     - Drop
+     - Issued with
+   * - Page read in full
+     - V0
+     - 0
+     - Last chunk of token 31
+   * -
+     - V1
+     - 0
+     - Last chunk of token 63
+   * - Bare header, or drop while waiting for V0
+     - V0, V1
+     - 1
+     - The cycle of the drop
+   * - Drop at token 32
+     - V1
+     - 1
+     - The cycle of the drop (V0 was released plainly)
 
 Dropped pages
 -------------
 
-A page is dropped when aw_smax sent a bare header (``smax_pg_skip``), or when
-its V half ended with a read error (``kvbuf_v_err``) or its context is in
-error (``sched_ctx_err``) once the half is ready. A dropped page reads no V
-and forces every product to +0. A bare header brings no weights, so aw_pv
-issues one masked token of its own in the next phase 0, which releases the
-V half once the token has passed the read stages. A page dropped only here still takes its 64 weights. The
-page sums of a dropped page are not merged, and the accumulator store is not
-touched. On the job's last page they are captured as a first page, so the
-merge streams 64 words to aw_out without a store read. aw_out drops that
-stream, because the job ends in error. Its maxima and sums read zero after a
-bare header.
+A page is dropped on a bare header (``smax_pg_skip``), and in every cycle
+while aw_pv waits for V0 when its context is in error (``sched_ctx_err``) or
+either V quarter is COMPUTING with its error flag (``kvbuf_v_err``). Both V
+quarters are then drop-released in one pulse, without waiting for a quarter
+that aw_fetch is still filling. While aw_pv holds at token 32, it drops the
+page in every cycle in which the context is in error or V1 is COMPUTING with
+its error flag, and drop-releases V1.
+
+A dropped page reads no more V and forces every further product to +0. A
+page that aw_smax did not skip still sends its weights, which aw_pv takes at
+the usual rate and discards. A bare header brings no weights, so aw_pv
+issues one masked token of its own in the next phase 0, which passes the
+ring and ends the page. The page sums of a dropped page are not merged, and
+the accumulator store is not touched. On the job's last page they are
+captured as a first page, so the merge streams 64 words to aw_out without a
+store read. aw_out drops that stream, because the job ends in error. Its
+maxima and sums read zero after a bare header. The running m and l of the
+page's own context may already hold the dropped page, which is harmless
+because the job is in error.
 
 Merge
 -----
@@ -152,11 +204,14 @@ Checker
 
 aw_pv_sva asserts the following: control outputs are known outside reset and
 closed in reset, the final stream is held until accepted, tokens 0 to 63
-follow each header in order and none follows a bare header, every V read
-addresses a ready half of the page's own slot within the half and never a
-half with a read error or a dropped page, the half is released exactly once
-after its last read and after all 64 tokens (no read for a dropped page and
-no token after a bare header), a new header waits for the release, the
-final stream runs in row-major order with ``pv_out_last`` on word 63, with a
+follow each header in order and none follows a bare header, a new header
+waits until both V quarters of the previous page are released and all its
+weights are taken, every V read addresses a COMPUTING quarter of the page's
+own slot without its error flag, within the quarter, before the quarter's
+release and never after a drop, token 32 of a page still read is taken only
+once V1 is COMPUTING without its error flag, each V quarter is released
+exactly once per page, a plain release follows the quarter's last read, a
+drop release names only quarters of which nothing was read, the final
+stream runs in row-major order with ``pv_out_last`` on word 63, with a
 constant context and stable maxima and sums, and the store is idle during a
-final stream.
+final stream. No property covers m and l across a drop.
