@@ -1692,9 +1692,9 @@ module tb_aw_attn;
   longint drop_take_worst = 0;
   longint drop_read_worst = 0;
 
-  // A page is resident when, in the last cycle of the page before it, its K
-  // half is ready, it needs no Q reload and it is not skipped. It must then
-  // start exactly one page period after the page before it.
+  // A page is resident when, in the last cycle of the page before it, both
+  // its K quarters are ready, it needs no Q reload and it is not skipped. It
+  // must then start exactly one page period after the page before it.
   longint qk_start_prev = -1;
   bit     qk_next_resident = 1'b0;
   int     period_gaps = 0;
@@ -1725,8 +1725,8 @@ module tb_aw_attn;
   always @(posedge clk) begin
     if (dut.u_attn.u_qk.last_cycle) begin
       qk_next_resident <= dut.u_attn.u_qk.sched_slot_valid &&
-          dut.u_attn.u_qk.kvbuf_k_ready[dut.u_attn.u_qk.sched_slot_id] &&
-          !dut.u_attn.u_qk.reload && !dut.u_attn.u_qk.pop_skip;
+          (&dut.u_attn.u_qk.kvbuf_k_ready[dut.u_attn.u_qk.sched_slot_id*2+:2]) &&
+          !dut.u_attn.u_qk.reload && !dut.u_attn.u_qk.pop_drop;
     end
     if (dut.u_attn.u_qk.qk_buf_rd_en && dut.u_attn.u_qk.qk_buf_rd_addr == '0) begin
       if (qk_next_resident && qk_start_prev >= 0) begin
