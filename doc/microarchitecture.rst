@@ -486,7 +486,9 @@ turn. At token 32, and in every cycle while it waits there for K1, it drops
 the page if the job is in error or K1 is COMPUTING with its error flag, so
 no read ever reaches a quarter closed with an error. It then reads no more, drop-releases K1 and
 hands the page over as skipped after the score writes of tokens 0 to 31.
-In either case it does not wait for a FILLING quarter to close. aw_smax
+In either case it does not wait for a FILLING quarter to close. A page
+whose Q reload has begun is checked again when the reload is complete,
+because the Q words already requested must land first. aw_smax
 returns the bank of a skipped page at once and sends a bare header
 (``smax_pg_skip``).
 
