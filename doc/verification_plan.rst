@@ -835,15 +835,19 @@ against a reference of its own.
        at token 32), a job with a subnormal K scale, then random contexts,
        counts, grants, K0 and K1 close times (K1 also before K0, and late
        while aw_qk holds), stalls, quarter errors, jobs in error from their
-       start and jobs that go into error at a random cycle. Every quarter
-       must be released exactly once (plain after its last read, drop only
-       under a job or quarter error, a FILLING quarter kept until it
-       closes), and a page whose drop condition holds while aw_qk waits for
-       K0 or K1 must be dropped within 6 cycles. The run must reach at least
-       10 skipped pages, 5 drops at the take and 5 at token 32, a K1 closed
-       with an error while aw_qk holds, a job error at token 32, 5 drops of
-       a FILLING quarter, and in -I8 two checked pages with a subnormal K
-       scale.
+       start and jobs that go into error at a random cycle, some only long
+       after their quarter error. A directed run of one-page jobs covers in
+       turn a K1 error and a job error while aw_qk holds at token 32, a job
+       error and a K1 error while it waits for K0, and a K1 error at the take
+       with the job still clean. Every quarter must be released exactly once
+       (plain after its last read data, drop only under a job or quarter
+       error, a FILLING quarter kept until it closes), and a page whose drop
+       condition holds while aw_qk waits for K0 or K1 must be dropped within
+       6 cycles. The run must reach at least 10 skipped pages, 5 drops at the
+       take and 6 after a wait for K0, 10 drops at token 32 (5 for a K1
+       error while aw_qk holds, 5 for a job error), 10 drops with the job
+       clean, 5 drops of a FILLING quarter, and in -I8 two checked pages with
+       a subnormal K scale.
    * - mask_random
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
@@ -1496,15 +1500,18 @@ the label of every property are listed below.
    * -
      - K error flags only on COMPUTING quarters, K reads only of a
        COMPUTING quarter without its error flag, of the page in turn, in
-       word order, never after the quarter's release or the page's drop
+       word order, a quarter's first read not under a drop condition of
+       the cycle before, never after the quarter's release or the page's
+       drop
      - a_err_only_computing, a_read_computing_half,
        a_no_read_of_error_half, a_read_own_slot,
-       a_read_order, a_no_read_after_release
+       a_read_order, a_no_start_when_dropped,
+       a_no_read_after_release
    * -
      - Each K quarter released once per page and before its slot is
-       taken again, a plain release only of COMPUTING quarters after
-       their last read, a drop of both quarters before the first read or
-       of K1 at token 32, at most four entries in flight
+       taken again, a plain release only of COMPUTING quarters with the
+       read data of their last word, a drop of both quarters before the
+       first read or of K1 at token 32, at most four entries in flight
      - a_release_once, a_released_before_retake,
        a_release_computing_half,
        a_plain_release_after_read, a_drop_parts,

@@ -163,6 +163,52 @@ module aw_qk_sva #(
     end
   end
 
+  // Last word of a quarter read in this cycle or the one before, whose data
+  // has not arrived yet
+  wire rd_last_word = qk_buf_rd_en && (&qk_buf_rd_addr[QTR_BIT-1:0]);
+  logic last_word_q;
+  logic [2:0] last_word_qtr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_word_q     <= 1'b0;
+      last_word_qtr_q <= '0;
+    end else begin
+      last_word_q     <= rd_last_word;
+      last_word_qtr_q <= rd_qtr;
+    end
+  end
+
+  wire [1:0] data_pending;
+
+  for (genvar part = 0; part < 2; part++) begin : g_pending
+    assign data_pending[part] = (rd_last_word && rd_qtr == {qk_k_release_slot, 1'(part)}) ||
+        (last_word_q && last_word_qtr_q == {qk_k_release_slot, 1'(part)});
+  end
+
+  // Drop conditions of each slot's page in the cycle before, for its K0
+  // (either quarter in error or the job in error) and its K1. A quarter's
+  // first read follows the decision taken on them.
+  logic [1:0] slot_ctx[SLOTS];
+  logic [SLOTS-1:0] drop_k0_q;
+  logic [SLOTS-1:0] drop_k1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_k0_q <= '0;
+      drop_k1_q <= '0;
+      for (int slot = 0; slot < SLOTS; slot++) slot_ctx[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        automatic logic [1:0] ctx = (slot_take && sched_slot_id == 2'(slot)) ?
+            sched_slot_ctx : slot_ctx[slot];
+        drop_k0_q[slot] <= sched_ctx_err[ctx] || (|kvbuf_k_err[2*slot+:2]);
+        drop_k1_q[slot] <= sched_ctx_err[ctx] || kvbuf_k_err[2*slot+1];
+      end
+      if (slot_take) slot_ctx[sched_slot_id] <= sched_slot_ctx;
+    end
+  end
+
   // Pages are read in the order of their entries. A page leaves the order
   // after its last read or with its drop release, which may come in the
   // cycle of the next page's first read.
@@ -215,6 +261,13 @@ module aw_qk_sva #(
                        {1'b0, qk_buf_rd_addr} < K1_END)
   else $error("aw_qk: K read of word %0d out of order", qk_buf_rd_addr);
 
+  a_no_start_when_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_buf_rd_en && qk_buf_rd_addr[QTR_BIT-1:0] == '0 |->
+          !(rd_part ? drop_k1_q[qk_buf_rd_slot] : drop_k0_q[qk_buf_rd_slot]))
+  else $error("aw_qk: K read of slot %0d part %0d started under a drop condition", qk_buf_rd_slot,
+              rd_part);
+
   a_no_read_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       qk_buf_rd_en |-> !dropped[qk_buf_rd_slot] && !released[qk_buf_rd_slot][rd_part])
@@ -237,10 +290,12 @@ module aw_qk_sva #(
                         qk_k_release_part)
   else $error("aw_qk: plain release of slot %0d, which is not computing", qk_k_release_slot);
 
+  // The release follows the read data of the quarter's last word
   a_plain_release_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plain_release |-> qk_k_release_part == 2'b01 && read_next[qk_k_release_slot] >= K0_END ||
-                        qk_k_release_part == 2'b10 && read_next[qk_k_release_slot] == K1_END)
+      plain_release |-> (qk_k_release_part == 2'b01 && read_next[qk_k_release_slot] >= K0_END ||
+                         qk_k_release_part == 2'b10 && read_next[qk_k_release_slot] == K1_END) &&
+                        (data_pending & qk_k_release_part) == 2'b00)
   else $error("aw_qk: plain release of slot %0d before the last read", qk_k_release_slot);
 
   // A page is dropped at its take (both parts) or at token 32 (K1)
@@ -388,6 +443,6 @@ module aw_qk_sva #(
   cover property (@(posedge clk) disable iff (!rst_n)
       order_count != 0 && read_next[order[0]] == K0_END && !kvbuf_k_ready[{order[0], 1'b1}]);
 
-  wire unused = ^{kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data, sched_ctx_err};
+  wire unused = ^{kvbuf_k_rdata, sched_q_rd_valid, sched_q_rd_data};
 
 endmodule

@@ -567,6 +567,7 @@ module aw_qk (
 
   reg score_valid_q;
   reg skip_end_q;
+  reg [AW_SCORE_BANK_W-1:0] skip_bank_q;
   reg [AW_SCORE_BANK_W-1:0] score_bank_q;
   reg [AW_TOKEN_W-1:0] score_token_q;
   reg [SCORES_W-1:0] score_q;
@@ -575,12 +576,16 @@ module aw_qk (
     if (!rst_n) begin
       score_valid_q <= 1'b0;
       skip_end_q    <= 1'b0;
+      skip_bank_q   <= {AW_SCORE_BANK_W{1'b0}};
       score_bank_q  <= {AW_SCORE_BANK_W{1'b0}};
       score_token_q <= {AW_TOKEN_W{1'b0}};
     end else begin
       score_valid_q <= mask_token_end;
       skip_end_q    <= mask_tag[TAG_SKIP_END];
       score_bank_q  <= mask_bank;
+      if (mask_tag[TAG_SKIP_END]) begin
+        skip_bank_q <= mask_bank;
+      end
       score_token_q <= mask_token;
     end
   end
@@ -622,7 +627,9 @@ module aw_qk (
 
   // A page dropped before its first read is complete at once, and one
   // dropped at token 32 once the scores of tokens 0 to 31 are written. Either
-  // is handed over as skipped in its turn.
+  // is handed over as skipped in its turn. The bank of the second case has a
+  // register of its own, to keep load off score_bank_q, which starts the
+  // row maxima path.
   integer bank;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,8 +652,8 @@ module aw_qk (
         info_skip_q[cur_bank_q] <= 1'b1;
       end
       if (skip_end_q) begin
-        page_done_q[score_bank_q] <= 1'b1;
-        info_skip_q[score_bank_q] <= 1'b1;
+        page_done_q[skip_bank_q] <= 1'b1;
+        info_skip_q[skip_bank_q] <= 1'b1;
       end
       if (page_hand) begin
         page_done_q[hand_bank_q]  <= 1'b0;

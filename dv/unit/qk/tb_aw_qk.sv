@@ -150,6 +150,12 @@ module tb_aw_qk #(
   int hold_min = 4;
   int hold_max = 4;
   int error_pct = 0;
+  int k1_error_pct = 0;
+  int hold_error_pct = 0;
+  int wait_error_pct = 0;
+  int slow_error_pct = 0;
+  int early_k1_pct = 0;
+  int wait_k1_pct = 0;
   int job_error_pct = 0;
   int late_error_pct = 0;
   int late_error_max = 0;
@@ -206,11 +212,13 @@ module tb_aw_qk #(
   int slot_page[AW_SLOTS] = '{default: -1};
   logic [AW_CTX_W-1:0] slot_ctx[AW_SLOTS];
   int slot_gen[AW_SLOTS];
+  int slot_err_delay[AW_SLOTS];
   bit drop_allowed[AW_SLOTS];
 
-  // Job error of each context: set at once, at a planned cycle, or shortly
-  // after a quarter of its current job closes with an error. A late close
-  // of a dropped quarter from an earlier job leaves the context alone.
+  // Job error of each context: set at once, at a planned cycle, or after a
+  // quarter of its current job closes with an error, within 2 cycles or, for
+  // a slow job, within 300. A late close of a dropped quarter from an
+  // earlier job leaves the context alone.
   bit ctx_err[AW_CTX_NUM] = '{default: 1'b0};
   longint ctx_err_at[AW_CTX_NUM] = '{default: -1};
   int ctx_gen[AW_CTX_NUM] = '{default: 0};
@@ -250,7 +258,12 @@ module tb_aw_qk #(
     bit [AW_PARTS-1:0] drop_parts;
     longint k0_wait_from;
     longint k0_read_at;
+    longint k1_read_at;
     bit k1_late;
+    bit hold_error;
+    bit wait_error;
+    bit wait_k1;
+    longint take_at;
     int drop_wait;
   } track_t;
 
@@ -262,6 +275,8 @@ module tb_aw_qk #(
   int early_starts = 0;
   int k1_holds = 0;
   int drops_take = 0;
+  int drops_k0_wait = 0;
+  int drops_clean_job = 0;
   int drops_k1 = 0;
   int drops_k1_err_wait = 0;
   int drops_job = 0;
@@ -284,7 +299,12 @@ module tb_aw_qk #(
     record.drop_parts   = '0;
     record.k0_wait_from = -1;
     record.k0_read_at   = -1;
+    record.k1_read_at   = -1;
     record.k1_late      = 1'b0;
+    record.hold_error   = 1'b0;
+    record.wait_error   = 1'b0;
+    record.wait_k1      = 1'b0;
+    record.take_at      = -1;
     record.drop_wait    = 0;
     return record;
   endfunction
@@ -326,8 +346,14 @@ module tb_aw_qk #(
     if ((part == 0) && (track[id].reads[0] == QTR_WORDS)) begin
       track[id].k0_read_at = cycle;
       track[id].k1_late = (qtr_state[slot][1] == Q_FILLING);
+      // a planned job error while aw_qk holds for K1
+      if (track[id].hold_error && track[id].k1_late && (slot_gen[slot] == ctx_gen[slot_ctx[slot]]))
+        ctx_err_at[slot_ctx[slot]] = cycle + $urandom_range(40, 1);
     end
-    if ((part == 1) && (track[id].reads[1] == QTR_WORDS)) track[id].finished = 1'b1;
+    if ((part == 1) && (track[id].reads[1] == QTR_WORDS)) begin
+      track[id].k1_read_at = cycle;
+      track[id].finished   = 1'b1;
+    end
   endtask
 
   task automatic check_release();
@@ -355,6 +381,9 @@ module tb_aw_qk #(
         if (track[id].reads[part] != QTR_WORDS)
           fail($sformatf("plain release of K quarter %0d of slot %0d after %0d reads", part, slot,
                          track[id].reads[part]));
+        else if (cycle - ((part == 0) ? track[id].k0_read_at : track[id].k1_read_at) < AW_KVBUF_RD_LAT)
+          fail($sformatf("plain release of K quarter %0d of slot %0d ahead of its read data", part,
+                         slot));
         qtr_state[slot][part] = Q_FREE;
       end else begin
         if (track[id].reads[part] != 0)
@@ -374,10 +403,12 @@ module tb_aw_qk #(
       if (!drop_allowed[slot])
         fail($sformatf("drop release of slot %0d with neither a job nor a quarter error", slot));
       if (qk_k_release_part == 2'b11) drops_take++;
+      if ((qk_k_release_part == 2'b11) && (cycle - track[id].take_at > 8)) drops_k0_wait++;
       if (qk_k_release_part == 2'b10) drops_k1++;
       if ((qk_k_release_part == 2'b10) && qtr_err[slot][1] && track[id].k1_late)
         drops_k1_err_wait++;
       if (!any_err) drops_job++;
+      if (!sched_ctx_err[track[id].ctx]) drops_clean_job++;
       if (!any_err && (qk_k_release_part == 2'b10)) drops_job_k1++;
     end else begin
       track[id].plain_parts |= qk_k_release_part;
@@ -429,7 +460,15 @@ module tb_aw_qk #(
         drop_now = sched_ctx_err[sched_slot_ctx] ||
             (|kvbuf_k_err[sched_slot_id*AW_PARTS+:AW_PARTS]);
         track[id].taken = 1'b1;
+        track[id].take_at = cycle;
         track[id].k0_wait_from = cycle;
+        // a planned job error or K1 error while aw_qk waits for a late K0
+        if (track[id].wait_error || track[id].wait_k1) begin
+          close_at[sched_slot_id][0] = cycle + $urandom_range(600, 300);
+          close_at[sched_slot_id][1] = close_at[sched_slot_id][0];
+        end
+        if (track[id].wait_error) ctx_err_at[sched_slot_ctx] = cycle + $urandom_range(200, 80);
+        if (track[id].wait_k1) close_at[sched_slot_id][1] = cycle + $urandom_range(200, 80);
         fe_order.push_back(id);
         if (chance(k1_take_pct) && (qtr_state[sched_slot_id][1] == Q_FILLING))
           close_at[sched_slot_id][1] = cycle + $urandom_range(k1_take_lag_max, k1_take_lag_min);
@@ -463,7 +502,7 @@ module tb_aw_qk #(
               qtr_err[s][p]   = qtr_err_plan[s][p];
             end
             if (qtr_err_plan[s][p] && (slot_gen[s] == ctx_gen[slot_ctx[s]])) begin
-              longint at = cycle + $urandom_range(2);
+              longint at = cycle + $urandom_range(slot_err_delay[s]);
               if ((ctx_err_at[slot_ctx[s]] < 0) || (ctx_err_at[slot_ctx[s]] > at))
                 ctx_err_at[slot_ctx[s]] = at;
             end
@@ -554,9 +593,6 @@ module tb_aw_qk #(
   // ==========================================================================
   // ---- Slot queue driver ----
   // ==========================================================================
-  // The skip flag of the offered entry, for the page period monitor
-  bit offer_skip = 1'b0;
-
   always @(posedge clk) begin
     if (sched_slot_valid && qk_slot_ready) begin
       void'(entries.pop_front());
@@ -566,7 +602,6 @@ module tb_aw_qk #(
       sched_slot_id     <= entries[0].slot;
       sched_slot_ctx    <= entries[0].ctx;
       sched_slot_first  <= entries[0].first;
-      offer_skip        <= entries[0].skip;
       sched_slot_last   <= entries[0].last;
       sched_slot_count  <= entries[0].count;
       sched_slot_scale  <= entries[0].scale;
@@ -656,7 +691,9 @@ module tb_aw_qk #(
   // ---- Page period ----
   // ==========================================================================
   // A page starts with its first K read. Pages after the first of a job are
-  // measured against the page before them. A skipped page is never read.
+  // measured against the page before them. A page dropped at its take is
+  // never read and leaves the queue with its drop release, which comes
+  // before the first read of any later page.
   longint last_start = -1;
   longint period_sum = 0;
   int period_count = 0;
@@ -665,7 +702,11 @@ module tb_aw_qk #(
   bit next_first[$];
 
   always @(posedge clk) begin
-    if (sched_slot_valid && qk_slot_ready && !offer_skip) next_first.push_back(sched_slot_first);
+    if (sched_slot_valid && qk_slot_ready) next_first.push_back(sched_slot_first);
+    if (qk_k_release && qk_k_release_drop && (qk_k_release_part == 2'b11)) begin
+      if (next_first.size() == 0) fail("drop release of a page that was never popped");
+      else void'(next_first.pop_front());
+    end
     if (qk_buf_rd_en && (qk_buf_rd_addr == '0)) begin
       if (next_first.size() == 0) begin
         fail("K read of a page that was never popped");
@@ -700,15 +741,20 @@ module tb_aw_qk #(
 
   // A job in error from its start skips every page. Otherwise a page with
   // a K quarter closed with an error is skipped, and so is every later page
-  // of its job, because the job is in error before aw_qk takes them. Any
-  // page of a job with an error may be skipped, because the error can come
-  // before aw_qk reaches it.
+  // of its job unless the job's error is slow, because the job is in error
+  // before aw_qk takes them. Any page of a job with an error may be skipped,
+  // because the error can come before aw_qk reaches it.
   task automatic run_job(logic [AW_CTX_W-1:0] ctx, int pages, int last_count, bit subnormal = 1'b0);
     page_t page;
     logic [AW_FP_W-1:0] scale;
     logic [AW_FP_W-1:0] kscale;
     bit job_error;
+    bit slow_error;
     bit qtr_error[$];
+    bit hold_error[$];
+    bit wait_error[$];
+    bit early_k1[$];
+    bit wait_k1[$];
     bit any_error;
     longint k0_close;
     longint k1_close;
@@ -721,6 +767,7 @@ module tb_aw_qk #(
     ctx_err[ctx] = 1'b0;
     ctx_err_at[ctx] = -1;
     job_error = chance(job_error_pct);
+    slow_error = chance(slow_error_pct);
     for (int w = 0; w < AW_ROWS * 4; w++) begin
       for (int d = 0; d < 32; d++) q_store[ctx][w][d*16+:16] = random_bf16();
     end
@@ -734,8 +781,16 @@ module tb_aw_qk #(
       any_error = 1'b1;
     end
     for (int q = 0; q < pages * AW_PARTS; q++) begin
-      qtr_error.push_back(chance(error_pct));
+      qtr_error.push_back(chance(error_pct) || ((q % AW_PARTS == 1) && chance(k1_error_pct)));
       any_error |= qtr_error[q];
+    end
+    for (int p = 0; p < pages; p++) begin
+      hold_error.push_back(chance(hold_error_pct));
+      wait_error.push_back(chance(wait_error_pct));
+      early_k1.push_back(chance(early_k1_pct));
+      wait_k1.push_back(chance(wait_k1_pct));
+      if (early_k1[p] || wait_k1[p]) qtr_error[2*p+1] = 1'b1;
+      any_error |= hold_error[p] || wait_error[p] || early_k1[p] || wait_k1[p];
     end
 
     for (int p = 0; p < pages; p++) begin
@@ -756,13 +811,23 @@ module tb_aw_qk #(
       page.vscale   = {1'b0, 8'($urandom_range(126, 110)), 23'($urandom)};
       page.skip     = job_error || qtr_error[2*p] || qtr_error[2*p+1];
       page.may_skip = any_error;
-      job_error     = page.skip;
+      if (!slow_error) job_error = page.skip;
       if (!page.skip) predict(page);
 
       // K1 mostly closes after K0, sometimes before it
       k0_close = cycle + $urandom_range(k0_delay_max);
       k1_close = chance(k1_early_pct) ? cycle + $urandom_range(k0_delay_max) :
           k0_close + $urandom_range(k1_lag_max, k1_lag_min);
+      // A page with an error in its K0 wait closes only after its take. A
+      // page with an early K1 error has both quarters closed at once.
+      if (wait_error[p] || wait_k1[p]) begin
+        k0_close = cycle + 1000000;
+        k1_close = k0_close;
+      end
+      if (early_k1[p]) begin
+        k0_close = cycle;
+        k1_close = cycle;
+      end
       for (int part = 0; part < AW_PARTS; part++) begin
         qtr_state[next_slot][part]    = Q_FILLING;
         qtr_drop[next_slot][part]     = 1'b0;
@@ -773,9 +838,15 @@ module tb_aw_qk #(
       close_at[next_slot][0] = k0_close;
       close_at[next_slot][1] = k1_close;
       track[next_id] = new_track(next_slot, ctx, p == 0);
+      track[next_id].hold_error = hold_error[p];
+      track[next_id].wait_error = wait_error[p];
+      track[next_id].wait_k1    = wait_k1[p];
       slot_page[next_slot] = next_id;
       slot_ctx[next_slot] = ctx;
       slot_gen[next_slot] = ctx_gen[ctx];
+      slot_err_delay[next_slot] = slow_error ? 300 : 2;
+      // the job of a lone K1 error stays clean while aw_qk decides
+      if (early_k1[p] || wait_k1[p]) slot_err_delay[next_slot] = 1000000;
       drop_allowed[next_slot] = 1'b0;
       next_id++;
       pending[ctx]++;
@@ -875,6 +946,27 @@ module tb_aw_qk #(
     if (early_starts - starts_before != PERIOD_PAGES) fail("page waited for K1 before its start");
     if (k1_holds - holds_before != PERIOD_PAGES) fail("page with a late K1 did not hold");
 
+    // One-page jobs in turn: held at token 32 with a K1 closed with an
+    // error, a job error or neither while aw_qk waits, a job error or a K1
+    // error while aw_qk waits for a late K0, and a K1 error at the take. The
+    // last two keep the job clean, so the quarter flag alone drops the page.
+    k1_take_lag_min = 300;
+    k1_take_lag_max = 600;
+    for (int j = 0; j < 30; j++) begin
+      k1_error_pct   = (j % 6 == 0) ? 100 : 0;
+      hold_error_pct = (j % 6 == 1) ? 100 : 0;
+      wait_error_pct = (j % 6 == 3) ? 100 : 0;
+      wait_k1_pct    = (j % 6 == 4) ? 100 : 0;
+      early_k1_pct   = (j % 6 == 5) ? 100 : 0;
+      run_job(AW_CTX_W'($urandom), 1, 64);
+    end
+    drain();
+    k1_error_pct   = 0;
+    hold_error_pct = 0;
+    wait_error_pct = 0;
+    wait_k1_pct    = 0;
+    early_k1_pct   = 0;
+
     // One job with a subnormal K scale, whose scores are all zero
     k1_lag_min  = 0;
     k1_lag_max  = 0;
@@ -899,6 +991,7 @@ module tb_aw_qk #(
     job_error_pct  = 8;
     late_error_pct = 12;
     late_error_max = 1500;
+    slow_error_pct = 30;
     subnormal_pct  = 5;
     for (int j = 0; j < RANDOM_JOBS; j++) begin
       run_job(AW_CTX_W'($urandom), $urandom_range(4, 1), $urandom_range(64, 1));
@@ -908,15 +1001,15 @@ module tb_aw_qk #(
     $display("pages %0d, of them %0d skipped and %0d with a subnormal K scale", pages_done,
              pages_skipped, subnormal_pages);
     $display("early starts %0d, holds at token 32 %0d", early_starts, k1_holds);
-    $display("drops at the take %0d, at token 32 %0d (K1 error while held %0d)", drops_take,
-             drops_k1, drops_k1_err_wait);
-    $display("drops for the job %0d (at token 32 %0d), of FILLING quarters %0d", drops_job,
-             drops_job_k1, drops_filling);
+    $display("drops at the take %0d (after a wait for K0 %0d), at token 32 %0d (K1 error while held %0d)",
+             drops_take, drops_k0_wait, drops_k1, drops_k1_err_wait);
+    $display("drops for the job %0d (at token 32 %0d), with the job clean %0d, of FILLING quarters %0d",
+             drops_job, drops_job_k1, drops_clean_job, drops_filling);
     if (pages_done < 3 * PERIOD_PAGES + RANDOM_JOBS) fail("too few pages checked");
     if (pages_skipped < SKIP_PAGES_MIN) fail("too few skipped pages");
     if (I8 && (subnormal_pages < 2)) fail("too few pages with a subnormal K scale");
-    if ((drops_take < 5) || (drops_k1 < 5) || (drops_k1_err_wait < 1) || (drops_job_k1 < 1) ||
-        (drops_filling < 5))
+    if ((drops_take < 5) || (drops_k0_wait < 6) || (drops_k1 < 10) || (drops_k1_err_wait < 5) ||
+        (drops_job_k1 < 5) || (drops_clean_job < 10) || (drops_filling < 5))
       fail("a drop case was not reached");
     if (errors == 0) begin
       $display("TEST PASSED");
