@@ -223,13 +223,13 @@ module aw_pv (
 
   // A skipped page reads no V, and its products are those of masked tokens
   assign pv_buf_rd_en   = issue && !page_skip_q && (!IS_I8 || !phase_q[0]);
+  assign pv_buf_rd_slot = page_slot_q;
+  assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
 
   // ---- Plain release points ----
   wire token_read_end = issue && !page_skip_q && (phase_q == LAST_CHUNK);
   wire release_v0 = token_read_end && (issue_token == TOKEN_PART_LAST);
   wire release_v1 = token_read_end && (issue_token == TOKEN_LAST);
-  assign pv_buf_rd_slot = page_slot_q;
-  assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
 
   // ==========================================================================
   // Operand pipeline: issue, read, data, operand register
