@@ -80,7 +80,8 @@ module aw_pv_sva #(
   logic       page_bare;
   logic [1:0] page_slot;
   logic [6:0] tokens;
-  logic [7:0] reads       [2];
+  logic [7:0] reads_v0;
+  logic [7:0] reads_v1;
   logic [1:0] released;
   logic       dropped;
 
@@ -92,8 +93,8 @@ module aw_pv_sva #(
     if (!rst_n) begin
       page_open <= 1'b0;
       tokens    <= '0;
-      reads[0]  <= '0;
-      reads[1]  <= '0;
+      reads_v0  <= '0;
+      reads_v1  <= '0;
       released  <= '0;
       dropped   <= 1'b0;
     end else begin
@@ -102,13 +103,14 @@ module aw_pv_sva #(
         page_bare <= smax_pg_skip;
         page_slot <= smax_pg_slot;
         tokens    <= '0;
-        reads[0]  <= '0;
-        reads[1]  <= '0;
+        reads_v0  <= '0;
+        reads_v1  <= '0;
         released  <= '0;
         dropped   <= 1'b0;
       end
       if (weight_fire) tokens <= tokens + 1'b1;
-      if (pv_buf_rd_en) reads[read_part] <= reads[read_part] + 1'b1;
+      if (pv_buf_rd_en && !read_part) reads_v0 <= reads_v0 + 1'b1;
+      if (pv_buf_rd_en && read_part) reads_v1 <= reads_v1 + 1'b1;
       if (pv_v_release) released <= released | pv_v_release_part;
       if (pv_v_release && pv_v_release_drop) dropped <= 1'b1;
     end
@@ -132,11 +134,12 @@ module aw_pv_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_buf_rd_en |-> page_open && (pv_buf_rd_slot == page_slot) && kvbuf_v_ready[read_qtr] &&
                        !kvbuf_v_err[read_qtr] && !released[read_part] && !dropped && !page_skip_q)
-  else $error("aw_pv: V read of quarter %0d not owned", read_qtr);
+  else $error("aw_pv: V read of quarter %0d not owned", $sampled(read_qtr));
 
   a_read_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pv_buf_rd_en |-> (pv_buf_rd_addr < READS_PER_PAGE) && (reads[read_part] < READS_PER_PART))
+      pv_buf_rd_en |-> (pv_buf_rd_addr < READS_PER_PAGE) &&
+                       ((read_part ? reads_v1 : reads_v0) < READS_PER_PART))
   else $error("aw_pv: V read past the quarter");
 
   a_part_hold :
@@ -153,20 +156,26 @@ module aw_pv_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_v_release |-> page_open && (pv_v_release_slot == page_slot) &&
                        (pv_v_release_part != 2'b00) && ((pv_v_release_part & released) == 2'b00))
-  else $error("aw_pv: release of slot %0d part mask %b repeated", pv_v_release_slot, pv_v_release_part);
+  else
+    $error(
+        "aw_pv: V release of part mask %b repeated or of another slot", $sampled(pv_v_release_part)
+    );
 
   a_release_plain :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_v_release && !pv_v_release_drop |->
-          (!pv_v_release_part[0] || (reads[0] == READS_PER_PART) && kvbuf_v_ready[{page_slot, 1'b0}]) &&
-          (!pv_v_release_part[1] || (reads[1] == READS_PER_PART) && kvbuf_v_ready[{page_slot, 1'b1}]))
-  else $error("aw_pv: plain release of part mask %b before its last read", pv_v_release_part);
+          (!pv_v_release_part[0] || (reads_v0 == READS_PER_PART) && kvbuf_v_ready[{page_slot, 1'b0}]) &&
+          (!pv_v_release_part[1] || (reads_v1 == READS_PER_PART) && kvbuf_v_ready[{page_slot, 1'b1}]))
+  else
+    $error(
+        "aw_pv: plain release of part mask %b before its last read", $sampled(pv_v_release_part)
+    );
 
   a_release_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       pv_v_release && pv_v_release_drop |->
-          (!pv_v_release_part[0] || (reads[0] == 0)) && (!pv_v_release_part[1] || (reads[1] == 0)))
-  else $error("aw_pv: drop release of a read quarter, part mask %b", pv_v_release_part);
+          (!pv_v_release_part[0] || (reads_v0 == 0)) && (!pv_v_release_part[1] || (reads_v1 == 0)))
+  else $error("aw_pv: drop release of a read quarter, part mask %b", $sampled(pv_v_release_part));
 
   // ---- Final stream order ----
   logic [5:0] out_word;

@@ -227,9 +227,9 @@ module aw_pv (
   assign pv_buf_rd_addr = IS_I8 ? read_addr_i8 : read_addr_b16;
 
   // ---- Plain release points ----
-  wire token_read_end = issue && !page_skip_q && (phase_q == LAST_CHUNK);
-  wire release_v0 = token_read_end && (issue_token == TOKEN_PART_LAST);
-  wire release_v1 = token_read_end && (issue_token == TOKEN_LAST);
+  wire                  token_read_end = issue && !page_skip_q && (phase_q == LAST_CHUNK);
+  wire                  release_v0 = token_read_end && (issue_token == TOKEN_PART_LAST);
+  wire                  release_v1 = token_read_end && (issue_token == TOKEN_LAST);
 
   // ==========================================================================
   // Operand pipeline: issue, read, data, operand register
