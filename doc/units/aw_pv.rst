@@ -109,7 +109,9 @@ either V quarter is COMPUTING with its error flag (``kvbuf_v_err``). Both V
 quarters are then drop-released in one pulse, without waiting for a quarter
 that aw_fetch is still filling. While aw_pv holds at token 32, it drops the
 page in every cycle in which the context is in error or V1 is COMPUTING with
-its error flag, and drop-releases V1.
+its error flag, and drop-releases V1. This check is registered like the
+hold, so a context error that arrives in the cycle in which token 32 is
+taken lets the page finish. Its result is discarded with the job.
 
 A dropped page reads no more V and forces every further product to +0. A
 page that aw_smax did not skip still sends its weights, which aw_pv takes at
