@@ -128,6 +128,32 @@ $(call test, fp32_overflow_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94, 
 $(call test, kv_error_below_tail_append, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 95,  both,      +TEST=kv_error_below_tail_append)
 $(call test, kv_error_below_tail_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 96, both,     +TEST=kv_error_below_tail_append)
 
+# ---- Quarter page buffers ----
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, kv_error_k1_late_k0,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 97,   both,      +TEST=kv_error_k1_late_k0)
+$(call test, kv_error_k1_late_k0_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 98,   both,      +TEST=kv_error_k1_late_k0)
+$(call test, kv_error_v1_after_v0,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 99,   both,      +TEST=kv_error_v1_after_v0)
+$(call test, kv_error_v1_after_v0_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 100,  both,      +TEST=kv_error_v1_after_v0)
+$(call test, quarters_out_of_order,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 101,  both,      +TEST=quarters_out_of_order)
+$(call test, quarters_out_of_order_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,  both,      +TEST=quarters_out_of_order)
+$(call test, append_write_error_one_page, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 103, both,     +TEST=append_write_error_one_page)
+$(call test, append_write_error_one_page_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 104, both,   +TEST=append_write_error_one_page)
+$(call test, reset_mid_page,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 105,  both,      +TEST=reset_mid_page)
+$(call test, reset_mid_page_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 106,  both,      +TEST=reset_mid_page)
+$(call test, urgent_append_fail_drain,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 107,  both,      +TEST=urgent_append_fail_drain)
+$(call test, urgent_append_fail_drain_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 108, both,      +TEST=urgent_append_fail_drain)
+$(call test, drop_behind_running,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 109,  both,      +TEST=drop_behind_running)
+$(call test, drop_behind_running_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 110,  both,      +TEST=drop_behind_running)
+$(call test, kv_error_k1_late,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 111,  both,      +TEST=kv_error_k1_late)
+$(call test, kv_error_k1_late_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 112,  both,      +TEST=kv_error_k1_late)
+$(call test, kv_error_pages_behind,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 113,  both,      +TEST=kv_error_pages_behind)
+$(call test, kv_error_pages_behind_seed2, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 114, both,     +TEST=kv_error_pages_behind)
+$(call test, kv_error_pages_behind_seed3, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 115, both,     +TEST=kv_error_pages_behind)
+$(call test, qk_early_start,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 116,  both,      +TEST=qk_early_start)
+$(call test, qk_early_start_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 117,  both,      +TEST=qk_early_start)
+$(call test, urgent_slot_sweep_append,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 118,  both,      +TEST=urgent_slot_sweep_append)
+$(call test, urgent_slot_sweep_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 119, both,      +TEST=urgent_slot_sweep_append)
+
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
 # runs in the simulator only, because in Verilator it would outlast the limit

@@ -3323,6 +3323,8 @@ module tb_aw_attn;
       env.error("the service and the poll never met on the read channel");
   endtask
 
+  `include "tests/quarter.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -3342,7 +3344,8 @@ module tb_aw_attn;
     case (test_name)
       "fault_order", "random", "two_level_short", "urgent_no_pages", "urgent_start", "latency",
           "urgent_same_pair_readonly", "reset_mid_traffic", "back_to_back", "registers",
-          "record_write_error", "single_bit_full", "cring_full":
+          "record_write_error", "single_bit_full", "cring_full", "kv_error_pages_behind",
+          "urgent_slot_sweep_append":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3436,6 +3439,17 @@ module tb_aw_attn;
       "two_level_full":            test_two_level_full();
       "single_bit_full":           test_single_bit_full();
       "register_share":            test_register_share();
+      "kv_error_k1_late_k0":       test_kv_error_k1_late_k0();
+      "kv_error_v1_after_v0":      test_kv_error_v1_after_v0();
+      "quarters_out_of_order":     test_quarters_out_of_order();
+      "append_write_error_one_page": test_append_write_error_one_page();
+      "reset_mid_page":            test_reset_mid_page();
+      "urgent_append_fail_drain":  test_urgent_append_fail_drain();
+      "drop_behind_running":       test_drop_behind_running();
+      "kv_error_k1_late":          test_kv_error_k1_late();
+      "kv_error_pages_behind":     test_kv_error_pages_behind();
+      "qk_early_start":            test_qk_early_start();
+      "urgent_slot_sweep_append":  test_urgent_slot_sweep_append();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
