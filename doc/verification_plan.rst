@@ -824,15 +824,26 @@ against a reference of its own.
        the smallest normal), with write stalls, against the append rules of
        section 9
    * - fetch_random, fetch_random_i8
-     - aw_fetch read issue, client routing and KV fill with -B16 and -I8
-       page halves, random for 40,000 cycles
+     - aw_fetch read issue, client routing, KV fill and quarter closes
+       with -B16 and -I8 page quarters, random for 40,000 cycles
    * - qk_random, qk_random_i8
-     - aw_qk scores, tail mask and page period in -B16 and -I8. Back-to-back
+     - aw_qk scores, tail mask, K quarter releases and page period in -B16
+       and -I8, against a model of the K quarters' owner states. Back-to-back
        pages within the page period of 256 cycles, the same with each score
-       bank held 257 cycles, a job with a subnormal K scale, then random
-       contexts, counts, grants, delays and stalls, with read errors and jobs
-       in error whose pages must be dropped (at least 10), and subnormal K
-       scales (at least two checked pages in -I8)
+       bank held 257 cycles, a job whose K1 quarters close 200 to 500 cycles
+       after the take (every page must start before its K1 closes and hold
+       at token 32), a job with a subnormal K scale, then random contexts,
+       counts, grants, K0 and K1 close times (K1 also before K0, and late
+       while aw_qk holds), stalls, quarter errors, jobs in error from their
+       start and jobs that go into error at a random cycle. Every quarter
+       must be released exactly once (plain after its last read, drop only
+       under a job or quarter error, a FILLING quarter kept until it
+       closes), and a page whose drop condition holds while aw_qk waits for
+       K0 or K1 must be dropped within 6 cycles. The run must reach at least
+       10 skipped pages, 5 drops at the take and 5 at token 32, a K1 closed
+       with an error while aw_qk holds, a job error at token 32, 5 drops of
+       a FILLING quarter, and in -I8 two checked pages with a subnormal K
+       scale.
    * - mask_random
      - aw_mask on random masks in four contexts, and directed cases (the
        last-page bitmap bit with one and with 256 summary bits, windows of 0
@@ -1172,9 +1183,11 @@ the label of every property are listed below.
        a_page_below_query, a_no_token_after_end
    * -
      - Slots allocated only when free and with their KV command,
-       bulk jobs on at most three slots, fill writes only to a
-       FILLING half, array reads and releases only of a COMPUTING
-       half
+       bulk jobs on at most three slots, closes and fill writes only
+       of a FILLING quarter, array reads only of a COMPUTING quarter
+       closed without error, plain releases only of a COMPUTING
+       quarter, drop releases only of an owned quarter not yet
+       dropped
      - a_alloc_free_slot, a_alloc_with_command,
        a_free_vector, a_bulk_slots,
        a_done_while_filling, a_write_while_filling,
@@ -1263,34 +1276,50 @@ the label of every property are listed below.
      - Return bus valid one-hot
      - a_return_onehot
    * -
-     - KV command only for a free, aligned slot, each half done
-       once, no read of a held tail page before append_ok, no burst
-       for an idle slot
-     - a_cmd_free_slot, a_half_once, a_hold_waits,
-       a_issue_busy_slot
-   * - aw_kvbuf_sva
-     - Half owner moves only FREE, FILLING, COMPUTING, FREE, writes
-       only to a FILLING half, reads and releases only of a
-       COMPUTING half
-     - a_alloc_free, a_write_filling,
-       a_k_read_computing, a_v_read_computing,
-       a_k_release_computing,
-       a_v_release_computing, a_done_filling
+     - KV command only for a free, aligned slot, no read of a held
+       tail page before append_ok, no burst for an idle slot
+     - a_cmd_free_slot, a_hold_waits, a_issue_busy_slot
    * -
-     - One defined state per half, one owner change per cycle,
-       writer and array never on one half
+     - Each quarter closed once, after all its beats or cancelled
+       with none, with the error of a beat or the cancellation, no
+       beat after the close, lower closed quarters reported first,
+       context busy until its slot's four closes are reported
+     - a_qtr_once, a_qtr_close_full, a_qtr_err,
+       a_qtr_no_late_beat, a_qtr_lowest_first,
+       a_ctx_busy_close
+   * - aw_kvbuf_sva
+     - Quarter owner moves only FREE, FILLING, COMPUTING, FREE or,
+       when dropped, FILLING, FREE. Slots allocated only with four
+       FREE quarters, writes only to a FILLING quarter and never to
+       a FREE one, reads only of a COMPUTING quarter closed without
+       error, closes only of a FILLING quarter
+     - a_alloc_free, a_write_filling, a_write_not_free,
+       a_k_read_computing, a_v_read_computing,
+       a_k_read_clean, a_v_read_clean, a_done_filling
+   * -
+     - Plain releases only of COMPUTING quarters, drop releases
+       only of owned ones, every quarter released exactly once per
+       allocation, no empty release mask
+     - a_k_release_computing, a_v_release_computing,
+       a_drop_release_owned, a_release_once,
+       a_release_before_alloc, a_release_mask
+   * -
+     - One defined state per quarter, no allocation meeting a close
+       or release, writer and array never on one quarter
      - a_one_owner_state, a_one_owner_event,
        a_one_owner_port
    * -
-     - No write or allocation of a half that an array reads
+     - No write or allocation of a quarter that an array reads
      - a_no_refill_write, a_no_refill_alloc
    * -
-     - Unit owner state equal to the shadow, COMPUTING held until
-       release and FREE after it
-     - a_one_owner_unit, a_one_owner_reader,
-       a_computing_held, a_computing_release
+     - Unit owner state and drop flag equal to the shadow,
+       COMPUTING held until release and FREE after it, a dropped
+       quarter FREE after its close
+     - a_one_owner_unit, a_drop_flag, a_one_owner_reader,
+       a_computing_held, a_computing_release,
+       a_dropped_close
    * -
-     - Free, K ready and V ready flags follow the halves
+     - Free, K ready and V ready flags follow the quarters
      - a_slot_free, a_k_ready, a_v_ready
    * -
      - K and V read data equal to the words written
@@ -1299,7 +1328,7 @@ the label of every property are listed below.
      - Owner outputs known, slots free in reset
      - a_control_known, a_reset_free
    * -
-     - Error flags follow the last done of each half
+     - Error flags follow the close of each COMPUTING quarter
      - a_error_flags
    * - aw_lib_fifo_sva
      - Control known
@@ -1429,12 +1458,20 @@ the label of every property are listed below.
      - Output held until taken
      - a_out_held
    * -
-     - Tokens 0 to 63 in order after each page header, every V read
-       on a COMPUTING half of the page's own slot and within it,
-       one release after the last read, nothing read for a dropped
-       page
-     - a_header_after_page, a_token_order,
-       a_read_slot, a_read_range, a_release_once
+     - Tokens 0 to 63 in order after each page header, a new header
+       only after both V quarters are released and every weight of
+       the page is taken
+     - a_header_after_page, a_token_order
+   * -
+     - Every V read on a COMPUTING quarter of the page's own slot
+       without its error flag, within the quarter, never after a
+       drop, and token 32 taken only once V1 is COMPUTING
+     - a_read_slot, a_read_range, a_part_hold
+   * -
+     - Each V quarter released exactly once per page, a plain release
+       after the quarter's last read, a drop release only of unread
+       quarters
+     - a_release_once, a_release_plain, a_release_drop
    * -
      - The 64 words of a final stream in order from one context,
        with row maxima and sums unchanged
@@ -1443,10 +1480,12 @@ the label of every property are listed below.
      - No store access during a final stream, store addresses known
      - a_acc_quiet_in_stream, a_acc_write_known
    * -
-     - Cover points of last pages, bare pages, output stalls and
-       store writes
+     - Cover points of last pages, bare pages, output stalls, store
+       writes, drop releases of both quarters and of V1, and a hold
+       at token 32
      - c_last_page, c_bare_page, c_out_stall,
-       c_store_write
+       c_store_write, c_drop_both, c_drop_v1,
+       c_part_hold
    * - aw_qk_sva
      - Ports closed in reset, control known
      - a_reset_closed, a_control_known
@@ -1455,11 +1494,21 @@ the label of every property are listed below.
      - a_page_held, a_q_request_held,
        a_slot_entry_held
    * -
-     - K reads and releases only of a COMPUTING half, no read of a
-       half that ended in error
-     - a_no_read_of_error_half,
-       a_read_computing_half,
-       a_release_computing_half
+     - K error flags only on COMPUTING quarters, K reads only of a
+       COMPUTING quarter without its error flag, of the page in turn, in
+       word order, never after the quarter's release or the page's drop
+     - a_err_only_computing, a_read_computing_half,
+       a_no_read_of_error_half, a_read_own_slot,
+       a_read_order, a_no_read_after_release
+   * -
+     - Each K quarter released once per page and before its slot is
+       taken again, a plain release only of COMPUTING quarters after
+       their last read, a drop of both quarters before the first read or
+       of K1 at token 32, at most four entries in flight
+     - a_release_once, a_released_before_retake,
+       a_release_computing_half,
+       a_plain_release_after_read, a_drop_parts,
+       a_order_room
    * -
      - No score write to a bank held by aw_smax, banks returned and
        handed over once
@@ -1467,8 +1516,9 @@ the label of every property are listed below.
        a_free_of_held_bank, a_hand_over_owned_bank
    * -
      - Scores written in order, banks in turn, a page offered
-       complete, count in range, negative infinity past the count,
-       page maximum equal to the scores
+       complete (none or tokens 0 to 31 for a skipped page), count in
+       range, negative infinity past the count, page maximum equal to
+       the scores
      - a_score_order, a_banks_in_turn,
        a_page_complete, a_count_range,
        a_tail_masked, a_page_max
@@ -1477,8 +1527,10 @@ the label of every property are listed below.
      - a_bank_registers_in_range,
        a_tag_banks_in_range, a_port_banks_in_range
    * -
-     - Cover points of page takes, bank stalls and skipped pages
-     - c_page_taken, c_bank_stall, c_page_skipped
+     - Cover points of page takes, bank stalls, skipped pages, drops
+       at the take and at token 32, and a hold at token 32
+     - c_page_taken, c_bank_stall, c_page_skipped,
+       c_drop_at_take, c_drop_at_k1, c_k1_wait
    * - aw_sched_sva
      - Control outputs known, ports closed in reset
      - a_control_known, a_reset_closed

@@ -261,10 +261,10 @@ module tb_aw_attn;
         last_cring_prod);
 `ifndef AW_TB_GLS
     $display(
-        "  inside: %0d starts, %0d cycles with a mask token offered, %0d mask and %0d translated page tokens, %0d slot allocations, %0d halves filled, %0d tickets, %0d records",
+        "  inside: %0d starts, %0d cycles with a mask token offered, %0d mask and %0d translated page tokens, %0d slot allocations, %0d quarters filled, %0d tickets, %0d records",
         dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.mask_offers,
         dut.u_attn.u_aw_attn_sva.mask_tokens, dut.u_attn.u_aw_attn_sva.tokens,
-        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
+        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.quarters_done,
         dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.records_done);
 `endif
     $error("watchdog: %s did not finish within %0d cycles", test_name, max_cycles);
@@ -1692,9 +1692,9 @@ module tb_aw_attn;
   longint drop_take_worst = 0;
   longint drop_read_worst = 0;
 
-  // A page is resident when, in the last cycle of the page before it, its K
-  // half is ready, it needs no Q reload and it is not skipped. It must then
-  // start exactly one page period after the page before it.
+  // A page is resident when, in the last cycle of the page before it, both
+  // its K quarters are ready, it needs no Q reload and it is not skipped. It
+  // must then start exactly one page period after the page before it.
   longint qk_start_prev = -1;
   bit     qk_next_resident = 1'b0;
   int     period_gaps = 0;
@@ -1725,8 +1725,8 @@ module tb_aw_attn;
   always @(posedge clk) begin
     if (dut.u_attn.u_qk.last_cycle) begin
       qk_next_resident <= dut.u_attn.u_qk.sched_slot_valid &&
-          dut.u_attn.u_qk.kvbuf_k_ready[dut.u_attn.u_qk.sched_slot_id] &&
-          !dut.u_attn.u_qk.reload && !dut.u_attn.u_qk.pop_skip;
+          (&dut.u_attn.u_qk.kvbuf_k_ready[dut.u_attn.u_qk.sched_slot_id*2+:2]) &&
+          !dut.u_attn.u_qk.reload && !dut.u_attn.u_qk.pop_drop;
     end
     if (dut.u_attn.u_qk.qk_buf_rd_en && dut.u_attn.u_qk.qk_buf_rd_addr == '0) begin
       if (qk_next_resident && qk_start_prev >= 0) begin
@@ -3466,9 +3466,9 @@ module tb_aw_attn;
     checker_failures = 0;
 `else
     $display(
-        "CHECKED %0d starts, %0d page tokens, %0d slot allocations, %0d halves, %0d tickets, %0d tail reads, %0d records",
+        "CHECKED %0d starts, %0d page tokens, %0d slot allocations, %0d quarters, %0d tickets, %0d tail reads, %0d records",
         dut.u_attn.u_aw_attn_sva.starts, dut.u_attn.u_aw_attn_sva.tokens,
-        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.halves_done,
+        dut.u_attn.u_aw_attn_sva.allocs, dut.u_attn.u_aw_attn_sva.quarters_done,
         dut.u_attn.u_aw_attn_sva.tickets, dut.u_attn.u_aw_attn_sva.tail_reads_checked, env.records);
     checker_failures = dut.u_attn.u_aw_attn_sva.failures;
 `endif
