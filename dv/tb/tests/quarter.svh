@@ -20,10 +20,15 @@
   bit          port_open_valid [64];
   port_burst_t port_done       [$];
 
-  // Write bursts between address handshake and response, and the last
-  // cycle in which all 8 were taken
+  // Write bursts between address handshake and response
   int          port_writes_open = 0;
-  longint      port_writes_full = -1;
+
+  // Append writes: the first request, the last grant, the cycles spent
+  // waiting while all 8 write bursts were taken, and the last response
+  longint append_request = -1;
+  longint append_grant = -1;
+  int     append_full = 0;
+  longint append_response = -1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,7 +56,7 @@
       // Write bursts outstanding
       if (m_axi_bvalid && m_axi_bready) port_writes_open--;
       if (m_axi_awvalid && m_axi_awready) port_writes_open++;
-      if (port_writes_open >= 8) port_writes_full = tb_cycle;
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == 6'd1) append_response = tb_cycle;
     end
   end
 
@@ -182,18 +187,11 @@
   int     pause_run = 0;
   int     pause_run_worst = 0;
 
-  // Append write requests and the write bursts outstanding while they wait
-  longint append_wait_start = -1;
-  int     append_waits = 0;
-  int     append_waits_full = 0;
-  longint append_wait_worst = 0;
-
 `ifndef AW_TB_GLS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (slot_now[s]) slot_now[s] = -1;
       foreach (urgent_ctx[c]) urgent_ctx[c] = 1'b0;
-      append_wait_start = -1;
     end else begin
       // Writes and reads against the states before this edge
       if (dut.u_attn.fetch_buf_wr_en)
@@ -247,14 +245,10 @@
       end
 
       // Append write waits
-      if (dut.u_attn.append_wr_valid && append_wait_start < 0) append_wait_start = tb_cycle;
-      if (append_wait_start >= 0 && port_writes_open >= 8) append_waits_full++;
-      if (dut.u_attn.append_wr_valid && dut.u_attn.out_append_wr_ready) begin
-        append_waits++;
-        if (tb_cycle - append_wait_start > append_wait_worst)
-          append_wait_worst = tb_cycle - append_wait_start;
-        append_wait_start = -1;
-      end
+      if (dut.u_attn.append_wr_valid && append_request < 0) append_request = tb_cycle;
+      if (dut.u_attn.append_wr_valid && !dut.u_attn.out_append_wr_ready && port_writes_open >= 8)
+        append_full++;
+      if (dut.u_attn.append_wr_valid && dut.u_attn.out_append_wr_ready) append_grant = tb_cycle;
     end
   end
 `endif
@@ -606,9 +600,8 @@
       $display("PAGES_BEHIND phase %0d record %h, V1 error at %0d with %0d pages allocated behind",
                phase, j.record, v1_error, behind);
       if (behind == 0) env.error("no later page held a slot when the V1 error returned");
-      for (int page = 5; page < 6; page++)
-        if (page_reads(env.page_addr(s, page), j.doorbell_cycle) != 0)
-          env.error($sformatf("page %0d, at or above the page fault, was read", page));
+      if (page_reads(env.page_addr(s, 5), j.doorbell_cycle) != 0)
+        env.error("page 5, whose entry is invalid, was read");
       if (phase == 0) first_record = j.record;
       else if (j.record[95:64] != first_record[95:64] || j.record[35:32] != first_record[35:32])
         env.error($sformatf("%s: record %h differs from phase 0 record %h", j.name, j.record,
@@ -766,6 +759,7 @@
     int        held_bursts = 16;
     longint    deadline;
     longint    append_fail = -1;
+    int        issued[2] = '{0, 0};
     quarter_start();
     tb_mem_cfg.set_random(100, 100, 0);
     for (int quarter = 0; quarter < 4; quarter++) hold_quarter(bulk, 0, quarter, 2500);
@@ -773,7 +767,9 @@
 
     submit_one(bulk);
     wait_use(bulk, 1);
-    while (page_reads(env.page_addr(bulk.seq, 0)) < held_bursts) @(posedge clk);
+    deadline = tb_cycle + DRAIN_LIMIT;
+    while (page_reads(env.page_addr(bulk.seq, 0)) < held_bursts && tb_cycle < deadline)
+      @(posedge clk);
     $display("URGENT_APPEND_FAIL_DRAIN urgent doorbell at %0d with %0d and %0d bursts of the bulk pages issued",
              tb_cycle, page_reads(env.page_addr(bulk.seq, 0)),
              page_reads(env.page_addr(bulk.seq, 1)));
@@ -783,16 +779,17 @@
     while (!(bulk.done && urgent.done) && tb_cycle < deadline) begin
       @(posedge clk);
       if (append_fail < 0 && m_axi_bvalid && m_axi_bready && m_axi_bid == 6'd1 &&
-          m_axi_bresp != 2'b00)
+          m_axi_bresp != 2'b00) begin
         append_fail = tb_cycle;
+        foreach (issued[p]) issued[p] = page_reads(env.page_addr(bulk.seq, p));
+      end
     end
-    $display("  append failed at %0d, bulk bursts %0d and %0d at that point, pause held %0d cycles after the urgent error",
-             append_fail, page_reads(env.page_addr(bulk.seq, 0), 0),
-             page_reads(env.page_addr(bulk.seq, 1), 0), pause_run_worst);
+    $display("  append failed at %0d with %0d and %0d bulk bursts issued, bulk pause high %0d cycles after the urgent error",
+             append_fail, issued[0], issued[1], pause_run_worst);
     if (!(bulk.done && urgent.done)) begin
-      env.error($sformatf("no record for %s%s within %0d cycles of the urgent doorbell",
-                          bulk.done ? "" : "the bulk job ", urgent.done ? "" : "the urgent job",
-                          DRAIN_LIMIT));
+      env.error($sformatf("%s within %0d cycles of the urgent doorbell",
+                          bulk.done ? "no urgent record" : urgent.done ? "no bulk record" :
+                          "no bulk or urgent record", DRAIN_LIMIT));
       return;
     end
 
@@ -801,33 +798,74 @@
     expect_outcome(bulk, AW_ST_OK, 2);
     if (page_reads(env.page_addr(urgent.seq, 0)) != 0) env.error("the urgent query page was read");
     if (append_fail < 0) env.error("no failed append write response seen");
-    else if (quarter_returned(env.page_addr(bulk.seq, 0)) <= append_fail)
-      env.error("the bulk page's held bursts returned before the append failed");
+    else if (issued[0] + issued[1] >= 2 * env.page_bytes() / 1024)
+      env.error("every bulk burst was issued before the append failed");
     if (pause_run_worst > 2)
       env.error($sformatf("bulk pause high %0d cycles for an urgent job in error",
                           pause_run_worst));
   endtask
 
-  // The review's worst urgent start: an urgent append job whose append write
-  // waits behind 8 outstanding result bursts. One bulk job streams and two
-  // bulk jobs without visited pages write their zero results, and the urgent
-  // doorbell is swept across their ends, in the measurement mode.
+  // Urgent append jobs, whose first KV read waits for their append
+  // responses, in the measurement mode. First three bulk jobs stream and an
+  // urgent one-page append job is rung at three points of their first page.
+  // Then one bulk job streams, two bulk jobs without visited pages write their
+  // zero results, and the urgent doorbell is swept across their starts and
+  // ends, so that the append write meets their reads and their 8 outstanding
+  // write bursts.
   task automatic test_urgent_slot_sweep_append();
-    int     offsets[$] = '{-150, -120, -90, -60, -30, 0, 30, 60, 90, 120, 150};
-    longint worst = 0;
-    int     behind_full = 0;
+    aw_tb_job bulk[$];
+    int       points[3] = '{0, 16, 200};
+    int       offsets[$] = '{-150, -120, -90, -60, -30, 0, 30, 60, 90, 120, 150};
+    longint   worst = 0;
+    int       behind_full = 0;
     tb_mem_cfg.set_measure();
+
+    // Three bulk jobs streaming
+    for (int i = 0; i < 3; i++)
+      bulk.push_back(window_job(16 * 64, 15, 1'b0, $sformatf("bulk_loaded_%0d", i)));
+    submit(bulk, 1'b0);
+    foreach (points[n]) begin
+      aw_tb_job urgent = window_job(40, 0, 1'b1, $sformatf("urgent_append_loaded_%0d", n));
+      longint   start;
+      int       in_flight = 0;
+      while (bulk[0].kv_reads < points[n] && !bulk[0].done) begin
+        @(posedge clk);
+        env.drain_log();
+      end
+      foreach (bulk[i]) if (!bulk[i].done && bulk[i].accept_cycle >= 0) in_flight++;
+      if (in_flight != 3)
+        env.error($sformatf("%0d bulk jobs in flight at urgent doorbell %0d", in_flight, n));
+      append_request = -1;
+      append_grant = -1;
+      append_full = 0;
+      append_response = -1;
+      submit_one(urgent, 1'b1);
+      wait_first_kv(urgent);
+      start = urgent.first_kv_cycle - urgent.doorbell_cycle;
+      $display("URGENT_START append bulk_bursts=%0d cycles=%0d append request=%0d grant=%0d response=%0d, budget=1000",
+               bulk[0].kv_reads, start, append_request - urgent.doorbell_cycle,
+               append_grant - urgent.doorbell_cycle, append_response - urgent.doorbell_cycle);
+      if (start > worst) worst = start;
+      if (start > 1000) env.error($sformatf("urgent append start of %0d cycles with three bulk jobs streaming", start));
+      wait_job(urgent);
+    end
+    wait_idle();
+
+    // Bulk reads and result writes meeting the append
     foreach (offsets[n]) begin
       aw_tb_job stream = window_job(4 * 64, 3, 1'b0, $sformatf("sweep_stream_%0d", n));
       aw_tb_job zeros[$];
       aw_tb_job urgent = window_job(40, 0, 1'b1, $sformatf("sweep_urgent_append_%0d", n));
-      int       full_before = append_waits_full;
       longint   start;
       for (int i = 0; i < 2; i++)
         zeros.push_back(env.make_job(env.new_seq(2), 64, 1'b0, empty_mask(), 1'b0,
                                      $sformatf("sweep_zero_%0d_%0d", n, i)));
       submit_one(stream);
       wait_first_kv(stream);
+      append_request = -1;
+      append_grant = -1;
+      append_full = 0;
+      append_response = -1;
       if (offsets[n] < 0) begin
         submit_one(urgent, 1'b1);
         repeat (-offsets[n]) @(posedge clk);
@@ -841,9 +879,11 @@
       wait_idle();
 
       start = urgent.first_kv_cycle - urgent.doorbell_cycle;
-      $display("URGENT_START append offset=%0d cycles=%0d write_wait_full=%0d budget=1000",
-               offsets[n], start, append_waits_full - full_before);
-      if (append_waits_full != full_before) behind_full++;
+      $display("URGENT_START append offset=%0d cycles=%0d append request=%0d grant=%0d response=%0d, %0d cycles behind 8 write bursts, budget=1000",
+               offsets[n], start, append_request - urgent.doorbell_cycle,
+               append_grant - urgent.doorbell_cycle, append_response - urgent.doorbell_cycle,
+               append_full);
+      if (append_full != 0) behind_full++;
       if (start > worst) worst = start;
       if (start > 1000) env.error($sformatf("urgent append start of %0d cycles at offset %0d", start,
                                             offsets[n]));
