@@ -738,6 +738,117 @@ test list, named with the suffix _i8 (one_page_i8).
        compared, and every other job is checked as usual.
      - Both
      - Section 8.3
+   * - kv_error_k1_late_k0
+     - A one-page job whose K1 returns SLVERR after 100 cycles while its
+       K0 bursts are held to 400. A filler job's two pages take the other
+       two bulk slots, and a third job, whose Q read is held longer, waits
+       for a slot. It must take the failed page's slot, after the last K0
+       beat and within 20 cycles of the slot's release. Bus error with
+       PAGES 0 for the failed job, and the other two match the model.
+     - Both
+     - DR-14
+   * - kv_error_v1_after_v0
+     - Page 1 of a two-page job has V1 held 1,500 cycles beyond V0 and
+       failing, beside a three-page bulk job and a two-page urgent job.
+       aw_pv must read V0 of the page before the V1 error returns, and V1
+       must close with its error and be drop-released. Bus error with
+       PAGES 1 and no result write, and the other jobs match the model.
+     - Both
+     - DR-14, QR-06
+   * - quarters_out_of_order
+     - Held bursts make page 0 of a two-page job close V0, then K1, then
+       K0, and page 1 close V1 ahead of V0, at the memory port and on
+       ``fetch_qtr_done``. Results match the model.
+     - Both
+     - DR-15
+   * - append_write_error_one_page
+     - A bulk one-page append job whose K row write returns SLVERR. No KV
+       read of the query page, all four quarters of its slot closed with
+       an error and without a beat, bus error with PAGES 0, and no write
+       but the append and the record. A two-page job then runs on the
+       freed slots.
+     - Both
+     - DR-14, QR-04
+   * - reset_mid_page
+     - Reset while aw_qk has read token 31 of a page whose K1 is still
+       filling, and while a dropped page waits for a late K0 burst. Both
+       states must be reached. Then an ID read and an INT_ENABLE write in
+       the first cycle after release, every slot free with no quarter
+       ready, and an append job and a read job that match the model.
+     - Both
+     -
+   * - urgent_append_fail_drain
+     - A two-page bulk job whose first page holds for 2,500 cycles all 16
+       KV bursts that KV_INFLIGHT allows, and an urgent one-page append job
+       accepted while two slots are free, whose K row write fails before
+       any further bulk burst is issued. Both records within 20,000 cycles
+       of the urgent doorbell, bus error with PAGES 0 and no read of the
+       query page for the urgent job. The bulk pause may stay high for at
+       most 2 cycles while the only urgent wait is that of a job with an
+       error recorded (``sched_ctx_err``).
+     - Both
+     - QR-01, DR-13
+   * - drop_behind_running
+     - An urgent one-page job allocated behind three pages of a six-page
+       bulk job and ahead of its other pages. Its K1 fails early and its
+       first K0 burst is held 6,000 cycles, so aw_qk must skip the page
+       while the page ahead still holds its V quarters and before the late
+       beat returns. The slot frees only after that beat. The bulk job and
+       a third job rung meanwhile match the model.
+     - Both
+     - DR-14
+   * - kv_error_k1_late
+     - K1 of page 1 of a two-page job is held 1,000 cycles and fails,
+       beside a two-page bulk job. aw_qk must read token 31 before K1
+       returns, never read K1 and drop-release it after its close. Bus
+       error with PAGES 1.
+     - Both
+     - QR-03
+   * - kv_error_pages_behind
+     - A six-page job whose page 1 fails on V1, held 600 cycles, while
+       later pages hold slots, whose page 2 fails early on K0 and whose
+       page 5 is invalid, under three latency ranges. Bus error with
+       PAGES 1 in every range, page 5 never read, and every KV read one
+       whole 1 KiB burst. Three lines of the test list run it on three
+       seeds.
+     - -B16
+     - QR-04, DR-04
+   * - qk_early_start
+     - Jobs of one to three pages in the measurement mode, one at a time.
+       The log gives, for every page, the cycles from aw_qk's first K read
+       to the close of K1 on its QK_EARLY_START lines. In -B16 the first
+       page of every job must start before K1 closes. The -I8 run prints
+       the figure only, because an -I8 quarter fills in 64 cycles, which
+       the Q load of a job's first page can outlast.
+     - Both
+     - Microarchitecture, section 7.1
+   * - urgent_slot_sweep_append
+     - Urgent one-page append jobs in the measurement mode, whose first KV
+       read waits for their append responses. First three 16-page bulk
+       jobs stream and the urgent job is rung at three points of their
+       first pages. Then one bulk job streams while two bulk jobs without
+       visited pages start and write their zero results, and the urgent
+       doorbell is swept from 150 cycles before their doorbell to 150
+       after, so that its reads and append write meet their reads and
+       their 8 outstanding write bursts. Every first KV read within 1,000
+       cycles, and at least one append write must wait behind 8 write
+       bursts. The log gives the figures on its URGENT_START lines.
+     - Both
+     - DR-09, DR-13
+
+The tests from kv_error_k1_late_k0 to urgent_slot_sweep_append follow
+every page slot from one allocation to the next on the nets between
+aw_fetch, aw_kvbuf, aw_qk, aw_pv and aw_sched that the microarchitecture
+names (section 6.2), and record the closes, reads, releases and skips of
+each quarter. They fail the run when a KV beat is written to a quarter
+before its allocation or after its close, when an array reads a quarter
+that was not closed in an earlier cycle, was closed with an error or is
+already released, when a quarter is closed or released twice or gets a
+plain release before its close, or when a slot takes a page before every
+quarter of its last page has been closed and released. Every KV read at
+the port must also be one 16-beat burst on a 1 KiB boundary. These checks
+are written from the specification alone, beside the bound checker of
+aw_kvbuf.
 
 The W1C sweep presents a write of 1 to INT_STATUS.DONE at 20 successive
 cycles around the write response of a record, with DONE already set and
