@@ -250,6 +250,144 @@ fails any test that breaks it.
      - mask_overlap_write, mask_overlap_write_i8 (make test)
      - Passed
 
+The change to quarter page buffers (Awasa-ATTN Microarchitecture, section
+6.2) was reviewed in the same way, first as a change to the plan, which
+added DR-13 to DR-15, and then as a specification before its RTL was
+written, which added QR-01 to QR-06. These findings are listed below in the
+same form. The results are those of the simulator runs on the quarter
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 27 7 24 26 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - DR-13
+     - In -B16, with KV_INFLIGHT 16 and three bulk jobs streaming, a slot
+       frees about 130 cycles earlier with quarters and goes to the next
+       bulk page at once, so every slot can be taken. An urgent descriptor
+       read in that window would stop all bulk KV bursts, no held page
+       could complete and no slot would free for the urgent job.
+     - Critical
+     - Bulk pages hold at most three slots, and the bulk pause holds only
+       while a slot is free, so with every slot taken the bulk bursts
+       continue. The urgent start must still stay within 1,000 cycles.
+     - urgent_start_loaded, urgent_slot_sweep and its -I8 line,
+       urgent_append_fail_drain and urgent_slot_sweep_append and their
+       -I8 lines (make test), with the checker assertions a_bulk_limit and
+       a_pause_slot_free
+     - urgent_start_loaded, urgent_slot_sweep and urgent_append_fail_drain
+       passed. urgent_slot_sweep_append fails in both variants (Awasa-ATTN
+       Known Issues, section 1).
+   * - DR-14
+     - K1 of a page returns SLVERR after 100 cycles while the bursts of K0
+       are still outstanding at 400. The arrays skip the page and free its
+       quarters, the slot goes to another job, and the late K0 beats
+       overwrite that job's data. Conversely, an append write error stops
+       the tail page's bursts before they are issued, and quarters waiting
+       for their bursts stay FILLING.
+     - High
+     - A quarter closes when every burst issued for it has returned, and
+       a cancelled page closes all four quarters with an error and without
+       a burst. A dropped quarter goes FREE only when it is closed, and the
+       arrays move on without waiting for it.
+     - kv_error_k1_late_k0, kv_error_v1_after_v0,
+       append_write_error_one_page, drop_behind_running and their -I8
+       lines (make test), with the checker assertion a_write_not_free and
+       the quarter checks of the testbench in every one of them
+     - Passed
+   * - DR-15
+     - The requirements give a page buffer one owner at a time. With
+       quarters a slot has K0 COMPUTING and K1 FILLING on every page, so a
+       checker written per page fires on every page.
+     - Medium
+     - The specification makes the quarter the owned buffer and allocates a
+       slot only when all four quarters are FREE. The bound checker, the
+       ownership proof and the Murphi models are written per quarter.
+     - The aw_kvbuf checker (a_one_owner_state, a_alloc_free) in every
+       test, quarters_out_of_order and its -I8 line (make test), the
+       ownership proof (make formal)
+     - The checker and quarters_out_of_order passed. The proof was not run
+       with these tests.
+   * - QR-01
+     - Bulk job B has its last two pages in slots 0 and 1, with only the K
+       bursts of slot 0 issued. Urgent one-page append job U is accepted
+       while slots 2 and 3 are free, takes slot 2, and its append write
+       fails, so the four quarters of slot 2 close without a burst. U's
+       urgent wait ended only with an empty queue and no slot held, but
+       slot 2 is released only behind slots 0 and 1, whose remaining bursts
+       the pause holds, and nothing moves again.
+     - High
+     - The urgent wait also ends when an error is recorded for the
+       context, even while it holds a slot (microarchitecture, section
+       6.1, and interface specification, section 11.1).
+     - urgent_append_fail_drain and its -I8 line (make test), which also
+       fail a run whose bulk pause stays high for a job in error
+     - Passed. Both lines hung on the design before the fix.
+   * - QR-02
+     - The protocol models and section 10 of the microarchitecture still
+       described halves. The slot model had no drop flag, no close before
+       free and no array that passes a FILLING quarter, so it could not
+       show DR-14, and the schedule model left out errors and appends, so
+       it could not show QR-01.
+     - High
+     - Section 10 and both models are written per quarter, with the drop
+       flag, the release mask and the cancellation, and the schedule model
+       gets an urgent append job whose append fails.
+     - make model
+     - Not run with these tests.
+   * - QR-03
+     - aw_qk reaches token 32 with K1 FILLING and the job clean, and K1
+       then closes with SLVERR 150 cycles later. A check made once at token
+       32 lets aw_qk read an errored quarter. aw_pv has the same gap for
+       V1.
+     - Medium
+     - The drop check runs at token 32 and in every cycle while the array
+       waits there (microarchitecture, section 7.4).
+     - kv_error_k1_late and its -I8 line (make test), with the checker
+       assertions a_k_read_clean and a_v_read_clean
+     - Passed
+   * - QR-04
+     - Job J has pages 4, 5 and 6 in slots when K1 of page 4 fails. The
+       specification did not say whether the bursts of pages 5 and 6 may
+       still be read, so a scoreboard could neither accept them nor reject
+       a read of page 7, and cancelling them would be wrong when an earlier
+       error of page 4 arrives later.
+     - Medium
+     - A job may still read, in whole bursts, the KV pages that it visits
+       after its failing operation and below any page fault, and which of
+       them is free. It never reads its query page after its append write
+       has failed (interface specification, section 10.2).
+     - kv_error_pages_behind on three seeds, append_write_error_one_page
+       and its -I8 line (make test)
+     - Passed. The record was the same in every seed and latency range.
+   * - QR-05
+     - Sections 2, 3.3 and 11.1 of the microarchitecture and the aw_sched
+       rank rule still named halves, and section 11.2 still said that the
+       one-page append job misses its budget.
+     - Low
+     - The names are changed to fetch_qtr_done and fetch_qtr_err, all four
+       quarters of a page share one rank, and section 11.2 is restated
+       when the figure is measured.
+     - latency_append (make test) reports the figure
+     - Not run with these tests.
+   * - QR-06
+     - Page 2 of J has K0 and K1 clean and aw_smax has updated m and l when
+       V1 fails and aw_pv drops the page. Section 7.4 said that the m and l
+       of every context stay as they were, which is false for J.
+     - Low
+     - The m and l of every other context stay as they were. Those of the
+       page's own context may have changed and are never used again
+       (microarchitecture, section 7.4).
+     - kv_error_v1_after_v0 and its -I8 line (make test). No checker
+       asserts unchanged m and l on a drop by aw_pv.
+     - Passed
+
 2. Runs
 =======
 
