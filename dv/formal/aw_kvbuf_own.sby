@@ -1,14 +1,17 @@
 # ============================================================================
-# aw_kvbuf_own.sby : Page buffer ownership proof
+# aw_kvbuf_own.sby : Quarter buffer ownership proof
 # ============================================================================
 
 [tasks]
 proof
+proof_i8
 cover
 
 [options]
 proof: mode prove
-proof: depth 12
+proof: depth 4
+proof_i8: mode prove
+proof_i8: depth 4
 cover: mode cover
 cover: depth 16
 timeout 300
@@ -17,7 +20,9 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -I include --top aw_kvbuf_fv aw_formal_macros.sv aw_lib_ram_sp.v aw_kvbuf.v aw_kvbuf_fv.sv
+proof: read_slang -I include --top aw_kvbuf_fv aw_formal_macros.sv aw_lib_ram_sp.v aw_kvbuf.v aw_kvbuf_fv.sv
+cover: read_slang -I include --top aw_kvbuf_fv aw_formal_macros.sv aw_lib_ram_sp.v aw_kvbuf.v aw_kvbuf_fv.sv
+proof_i8: read_slang -I include --top aw_kvbuf_fv -G VARIANT=1 aw_formal_macros.sv aw_lib_ram_sp.v aw_kvbuf.v aw_kvbuf_fv.sv
 prep -top aw_kvbuf_fv
 setundef -undriven -anyseq
 

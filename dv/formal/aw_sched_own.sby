@@ -8,7 +8,7 @@ cover
 
 [options]
 proof: mode prove
-proof: depth 12
+proof: depth 4
 cover: mode cover
 cover: depth 16
 timeout 300

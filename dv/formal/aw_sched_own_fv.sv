@@ -36,20 +36,24 @@ module aw_sched_own_fv (
     input logic         fetch_buf_wr_half,
     input logic [  7:0] fetch_buf_wr_addr,
     input logic [511:0] fetch_buf_wr_data,
-    input logic         fetch_half_done,
-    input logic [  1:0] fetch_half_slot,
-    input logic         fetch_half_sel,
-    input logic         fetch_half_err,
+    input logic         fetch_qtr_done,
+    input logic [  1:0] fetch_qtr_slot,
+    input logic [  1:0] fetch_qtr_sel,
+    input logic         fetch_qtr_err,
     input logic         qk_buf_rd_en,
     input logic [  1:0] qk_buf_rd_slot,
     input logic [  7:0] qk_buf_rd_addr,
     input logic         qk_k_release,
     input logic [  1:0] qk_k_release_slot,
+    input logic [  1:0] qk_k_release_part,
+    input logic         qk_k_release_drop,
     input logic         pv_buf_rd_en,
     input logic [  1:0] pv_buf_rd_slot,
     input logic [  7:0] pv_buf_rd_addr,
     input logic         pv_v_release,
-    input logic [  1:0] pv_v_release_slot
+    input logic [  1:0] pv_v_release_slot,
+    input logic [  1:0] pv_v_release_part,
+    input logic         pv_v_release_drop
 );
 
   logic [3:0] kvbuf_slot_free;
@@ -115,7 +119,7 @@ module aw_sched_own_fv (
       .sched_slot_vscale()
   );
 
-  // ---- Buffers with their clients ----
+  // ---- Quarter buffers with their clients ----
   aw_kvbuf_fv #(
       .ALLOC_ASSUMED(1'b0)
   ) u_own (
@@ -128,20 +132,24 @@ module aw_sched_own_fv (
       .fetch_buf_wr_half(fetch_buf_wr_half),
       .fetch_buf_wr_addr(fetch_buf_wr_addr),
       .fetch_buf_wr_data(fetch_buf_wr_data),
-      .fetch_half_done  (fetch_half_done),
-      .fetch_half_slot  (fetch_half_slot),
-      .fetch_half_sel   (fetch_half_sel),
-      .fetch_half_err   (fetch_half_err),
+      .fetch_qtr_done   (fetch_qtr_done),
+      .fetch_qtr_slot   (fetch_qtr_slot),
+      .fetch_qtr_sel    (fetch_qtr_sel),
+      .fetch_qtr_err    (fetch_qtr_err),
       .qk_buf_rd_en     (qk_buf_rd_en),
       .qk_buf_rd_slot   (qk_buf_rd_slot),
       .qk_buf_rd_addr   (qk_buf_rd_addr),
       .qk_k_release     (qk_k_release),
       .qk_k_release_slot(qk_k_release_slot),
+      .qk_k_release_part(qk_k_release_part),
+      .qk_k_release_drop(qk_k_release_drop),
       .pv_buf_rd_en     (pv_buf_rd_en),
       .pv_buf_rd_slot   (pv_buf_rd_slot),
       .pv_buf_rd_addr   (pv_buf_rd_addr),
       .pv_v_release     (pv_v_release),
       .pv_v_release_slot(pv_v_release_slot),
+      .pv_v_release_part(pv_v_release_part),
+      .pv_v_release_drop(pv_v_release_drop),
       .kvbuf_slot_free  (kvbuf_slot_free)
   );
 
