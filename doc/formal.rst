@@ -12,12 +12,12 @@ Awasa-ATTN Formal Proofs
 Each proof wraps one unit, or a unit with its neighbour, in a harness module
 under dv/formal. The harness drives every input of the unit freely and
 constrains it only by the contract of the microarchitecture description
-(assumptions), tracks what the unit's clients know (which halves aw_fetch
-holds, which halves an array reads, which pages a job has been sent), and
-states each property as a clocked ``assert property`` of one expression. Reset
-is applied in the first cycle and may be applied again in any later cycle.
-The RAM macros are replaced by models whose read data is free in every cycle,
-because no property depends on buffer contents.
+(assumptions), tracks what the unit's clients know (which quarters aw_fetch
+holds, which quarters an array owns or reads, which pages a job has been
+sent), and states each property as a clocked ``assert property`` of one
+expression. Reset is applied in the first cycle and may be applied again in
+any later cycle. The RAM macros are replaced by models whose read data is
+free in every cycle, because no property depends on buffer contents.
 
 ``make formal`` runs every task of every .sby file in dv/formal with
 SymbiYosys, ``JOBS`` at a time (the number of cores unless set), and fails
@@ -32,18 +32,30 @@ so the assumptions cannot hide a property by excluding all traffic.
 
 Every property below is also written as a concurrent assertion in a bound
 checker (aw_kvbuf_sva, aw_sched_sva or aw_mask_sva), so that it runs in
-every simulation.
+every simulation. The tables name the checker assertion that carries each
+property.
 
 2. Buffer ownership
 ===================
 
-The aw_kvbuf_own proof takes aw_kvbuf at its full size (four slots, eight
-halves) with the allocation assumed to pick a slot shown free. The
-aw_sched_own proof connects the same harness to aw_sched_alloc, whose
-allocation replaces that assumption, and leaves every context input of the
-allocator free. In both, aw_fetch writes and completes only halves it holds
-(from the allocation to its done), and the arrays read and release only
-halves shown ready. The properties are listed below.
+The aw_kvbuf_own proof takes aw_kvbuf at its full size (four slots of four
+quarters, K0, K1, V0 and V1) in -B16 and, as a second task, in -I8, with the
+allocation assumed to pick a slot shown free. The aw_sched_own proof
+connects the same harness to aw_sched_alloc, whose allocation replaces that
+assumption, and leaves every context input of the allocator free.
+
+The harness keeps the clients' view of every quarter. aw_fetch holds a
+quarter from the allocation to its close, and it may write and close only
+quarters it holds, so a late beat of a dropped quarter can arrive in any
+cycle up to the close. The array of the quarter's half owns it from the
+allocation to its release. An array reads only quarters shown ready and
+without error, names only ready quarters in a plain release, and releases
+each quarter at most once. A drop release of a quarter that aw_fetch still
+holds is kept as pending until the close. The error of each close is kept
+as well.
+
+The properties are listed below. Each holds for every one of the 16
+quarters.
 
 .. list-table::
    :header-rows: 1
@@ -52,38 +64,63 @@ halves shown ready. The properties are listed below.
    * - Property
      - Proof assertion
      - Checker assertion
-   * - A half is written only while FILLING
+   * - A quarter is written only while FILLING
+     - a_write_filling, a_ram_write_filling, a_done_filling
      - a_write_filling, a_done_filling
-     - a_write_filling, a_done_filling
-   * - A half is read only while COMPUTING
-     - a_k_read_computing, a_v_read_computing
-     - a_k_read_computing, a_v_read_computing
-   * - A slot is allocated only with both halves FREE
+   * - No KV beat is written to a FREE quarter or while its slot is shown
+       free
+     - a_write_not_free
+     - a_write_not_free, a_slot_free
+   * - A quarter is read only while COMPUTING and without its error flag
+     - a_k_read_computing, a_v_read_computing, a_k_read_clean,
+       a_v_read_clean
+     - a_k_read_computing, a_v_read_computing, a_k_read_clean,
+       a_v_read_clean
+   * - A slot is allocated only with all four quarters FREE
      - a_alloc_free, a_avail_free
      - a_alloc_free
-   * - Exactly one owner per half
-     - a_one_owner_state, a_one_owner_writer, a_one_owner_reader
-     - a_one_owner_state, a_one_owner_unit, a_one_owner_reader,
-       a_one_owner_event, a_one_owner_port
+   * - Exactly one owner per quarter: FILLING exactly while aw_fetch holds
+       it, COMPUTING exactly while it is closed and not released, FREE
+       otherwise
+     - a_one_owner_state, a_one_owner_fetch, a_one_owner_array
+     - a_one_owner_state, a_one_owner_unit, a_one_owner_event,
+       a_one_owner_port
    * - No refill while an array reads
-     - a_no_refill_write, a_no_refill_alloc
-     - a_no_refill_write, a_no_refill_alloc
-   * - COMPUTING is left only by the array's release, to FREE
+     - a_no_refill
+     - a_one_owner_reader, a_no_refill_write, a_no_refill_alloc
+   * - A drop-released FILLING quarter stays FILLING, with its drop flag,
+       and goes FREE at its close
+     - a_drop_filling, a_drop_flag, a_drop_close_free,
+       a_filling_until_close
+     - a_drop_flag, a_dropped_close, a_one_owner_unit
+   * - Each quarter is released exactly once per allocation
+     - a_alloc_released
+     - a_release_once, a_release_before_alloc
+   * - COMPUTING is left only by a release, to FREE
      - a_computing_release
      - a_computing_held, a_computing_release
-   * - Ready and free outputs follow the state
-     - a_outputs
-     - a_slot_free, a_k_ready, a_v_ready
+   * - Ready, error and free outputs follow the state and the close
+     - a_ready_error, a_slot_free
+     - a_k_ready, a_v_ready, a_error_flags, a_slot_free
    * - A KV command goes with every allocation
      - a_kv_with_alloc
      - a_kv_with_alloc (aw_sched_sva)
 
-Both proofs close by k-induction at depth 12 without helper invariants.
-Note that the allocator's slot table alone already keeps an owned slot from
-being picked: a slot leaves the table only once aw_kvbuf shows it free, and
-a free slot stays free until it is allocated. The skipped cycle after an
-allocation (``fresh_q``) is therefore redundant, and removing it leaves the
-proof passing.
+Exactly one release per allocation is proved as follows. The contract allows
+each array at most one release of a quarter, and a_alloc_released shows that
+every quarter of a slot has been released and closed when the slot is
+allocated again. a_ram_write_filling looks at the write enable of each
+quarter RAM inside the unit, so it also covers the decode of the quarter from
+the address bit. a_drop_view is a helper invariant of the harness alone (a
+drop is pending exactly while aw_fetch holds a quarter that its array has
+released), which the induction needs.
+
+Both proofs close by k-induction at depth 2, and run at depth 4. The cover
+tasks reach a slot allocated again after all four quarters went through a
+whole fill, read and release, a K1 closed with an error and dropped together
+with a K0 that is still FILLING, a drop release that meets the close of its
+quarter, and a late beat into a dropped K0 before its slot is allocated
+again.
 
 3. Mask order and credits
 =========================
@@ -161,21 +198,19 @@ bound of 33.
 4. Results
 ==========
 
-The table below lists every task with its run time as measured by
-``make formal`` on eight cores, eight tasks at a time. The whole target took
-4 minutes 47 seconds on an otherwise idle machine. Every engine is smtbmc
-with yices, except that of the order proof, which is smtbmc with bitwuzla.
-Once the page generator found its minima by compares of every pair, the
-order proof with yices passed step 22 in 30 s and then needed more than 12
-minutes for steps 23 and 24, past its limit of 720 s, on a machine with a
-load average of 2 to 10. The same run with bitwuzla passed all 25 steps in
-2 minutes 36 seconds, and with the window fault of section 5 planted it
-failed at step 24 (a_ascending), as before. The table gives the run times
-with yices for every task but the three order tasks, whose times are
-those of ``make formal FORMAL_PROOFS=aw_mask_order`` with bitwuzla, at a
-load average of about 4.
+The table below lists every task with its run time as measured by one
+``make formal JOBS=2`` call on the quarter buffer design, on a shared
+eight-core machine at a load average of 40 to 50. Every task passed, and the
+whole target took 11 minutes 19 seconds. Every engine is smtbmc with yices,
+except that of the order proof, which is smtbmc with bitwuzla. Once the page
+generator found its minima by compares of every pair, the order proof with
+yices passed step 22 in 30 s and then needed more than 12 minutes for steps
+23 and 24, past its limit of 720 s, on a machine with a load average of 2 to
+10. The same run with bitwuzla passed all 25 steps in 2 minutes 36 seconds,
+and with the window fault of section 5 planted it failed at step 24
+(a_ascending), as before.
 
-A later run of ``make formal`` with ``JOBS=1``, on a shared eight-core
+An earlier run of ``make formal`` with ``JOBS=1``, on a shared eight-core
 machine with a load average of about 30, failed. Every task passed except
 the credit cover task, which reached its limit of 540 s with its cover
 statement not yet reached. The order proof passed in 534 s, close to the
@@ -200,64 +235,74 @@ left too little margin.
      - Run time
    * - aw_kvbuf_own
      - proof
-     - Ownership
-     - unbounded (k = 12)
+     - Ownership (-B16)
+     - unbounded (k = 4)
      - PASS
      - 6 s
    * - aw_kvbuf_own
+     - proof_i8
+     - Ownership (-I8)
+     - unbounded (k = 4)
+     - PASS
+     - 7 s
+   * - aw_kvbuf_own
      - cover
      - Reachability
-     - reached at 7
+     - reached at 9
      - PASS
-     - 6 s
+     - 5 s
    * - aw_sched_own
      - proof
      - Ownership with allocation
-     - unbounded (k = 12)
+     - unbounded (k = 4)
      - PASS
-     - 12 s
+     - 7 s
    * - aw_sched_own
      - cover
      - Reachability
-     - reached at 10
+     - reached at 12
      - PASS
-     - 8 s
+     - 16 s
    * - aw_mask_order
      - proof
      - Order and reference set
      - bounded, 25
      - PASS
-     - 142 s
+     - 255 s
    * - aw_mask_order
      - groups
      - Order and reference set
      - bounded, 22
      - PASS
-     - 20 s
+     - 45 s
    * - aw_mask_order
      - cover
      - Reachability
      - reached at 29
      - PASS
-     - 77 s
+     - 205 s
    * - aw_mask_credit
      - proof
      - Credits
      - unbounded (k = 4)
      - PASS
-     - 23 s
+     - 35 s
    * - aw_mask_credit
      - cover
      - Reachability
      - reached at 29
      - PASS
-     - 286 s
+     - 667 s
 
 5. Fault checks
 ===============
 
-Each proof was run once against a copy of its unit with one planted fault,
-outside the source tree. The faults and the results are listed below.
+Each proof was run against a copy of its unit with one planted fault,
+outside the source tree. The ownership faults were run as bounded checks of
+depth 16 from reset, once for each property named, with every other
+assertion removed, so that each of these properties is shown to fail on its
+own. The step is that of the first failing cycle. The faults and the results
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -267,11 +312,33 @@ outside the source tree. The faults and the results are listed below.
      - Fault
      - Result
    * - aw_kvbuf_own
-     - The K half is also freed by the V release of its slot
-     - FAIL at step 5 (a_write_filling, a_one_owner_writer)
+     - No drop flag: a drop release frees a FILLING quarter at once, so a
+       late beat reaches a FREE quarter of a slot shown free
+     - FAIL at step 4 (a_write_filling, a_write_not_free,
+       a_ram_write_filling, a_drop_filling, a_one_owner_fetch,
+       a_filling_until_close, a_alloc_released)
+   * - aw_kvbuf_own
+     - The error of a close is not kept in the quarter's flag
+     - FAIL at step 4 (a_k_read_clean, a_v_read_clean)
+   * - aw_kvbuf_own
+     - A K quarter is shown ready while FILLING
+     - FAIL at step 3 (a_k_read_computing, a_ready_error), at step 4
+       (a_no_refill)
+   * - aw_kvbuf_own
+     - A slot is shown free once its two K quarters are FREE
+     - FAIL at step 5 (a_alloc_free, a_slot_free, a_write_not_free)
+   * - aw_kvbuf_own
+     - The drop flag is not cleared at the allocation
+     - FAIL at step 8 (a_drop_flag)
+   * - aw_kvbuf_own
+     - A K release ignores its part mask and frees both K quarters
+     - FAIL at step 5 (a_computing_release), at step 7 (a_alloc_released)
+   * - aw_kvbuf_own
+     - A drop release in the cycle of the quarter's close is ignored
+     - FAIL at step 4 (a_drop_close_free, a_one_owner_array)
    * - aw_sched_own
      - The free slot pick uses ``avail + 1`` in place of ``avail - 1``
-     - FAIL at step 10 (a_alloc_free)
+     - FAIL at step 11 (a_alloc_free)
    * - aw_mask_order
      - ``pend_is_qp`` inverted, so the tail and end flags move to other
        pages
@@ -290,6 +357,15 @@ outside the source tree. The faults and the results are listed below.
 
 6. Limits
 =========
+
+The ownership proofs take aw_fetch's writes and closes and the arrays'
+reads and releases as their contract, so they do not show that aw_fetch
+closes a quarter only after its last burst, or that the arrays release each
+quarter once and in slot order. The aw_fetch and array checkers assert
+these, and the message model of the Awasa-ATTN Microarchitecture (section
+10) checks them together with the ownership rules. The bound on release is
+an assumption of the harness and is asserted only by the checkers, in
+simulation.
 
 The proofs leave out the following, which simulation covers: abort
 (``sched_abort`` is held low in the order proof), the setup and bitmap

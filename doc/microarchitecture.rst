@@ -541,45 +541,145 @@ the writes raises ``append_fail``.
 10. Protocol models
 ===================
 
-Two Murphi models check the slot, ownership and ordering rules of this
-document at the smallest size where requests collide. ``make model`` runs
-both. Their state counts and run times are given in the README, section
-Measured results. The fields of a free slot, an idle read tag and an unused
-queue entry are undefined in both models, so a read of one is an error and
-idle values add no states.
+Two Murphi models check the slot, quarter ownership and ordering rules of
+this document at the smallest size where requests collide. ``make model``
+runs both, and their state counts and run times are given in the README,
+section Measured results. Both models hold each slot as four quarters (K0,
+K1, V0, V1) with their own owner state, error flag and drop flag, and read
+each quarter with one burst. The fields of a free slot, an idle burst and an
+unused queue entry are undefined, so a read of one is an error and idle
+values add no states.
+
+10.1 Message model
+------------------
 
 The first model (dv/murphi/aw_slots.m) follows the messages between the slot
-allocator, aw_fetch, the buffer halves, the arrays and aw_append. Two jobs of
-two pages share two slots and three read tags, job 0 appends into its last
-page, read and write responses return in any order, and one of seven error
-scenarios (page faults, KV read errors, an append write error and their
-combinations) is chosen at the start. It checks that a half is written only
-while FILLING, that the arrays read the data of their own page and see the
-appended token in the tail page, that each job's pages are computed in
-ascending order, that each job posts exactly one record whose rank follows
-program order, and that no state is stuck. Translation runs ahead of slot
-allocation in page order and stops at a job's first error, and queued pages
-that rank above a recorded error get no slot. The append can therefore land,
-or fail, before its page has a slot. It leaves out the control reads, the
-mask pipeline and the urgent rules. With the hold on the tail page removed
-it finds a read of the tail page before the append lands (DR-02).
+allocator, aw_fetch, the quarters, aw_qk, aw_pv, the error ranking of
+aw_sched and aw_append. Two jobs of two pages share two slots, job 0 appends
+into its last page, and at most three bursts are in flight. A slot's bursts
+are issued in quarter order and return in any order, as do the two append
+write responses. A read error reaches the error ranking some time after its
+quarter is closed, so in between the arrays see only the quarter's error
+flag. Translation runs ahead of allocation in page order and stops at a
+job's first error, and a queued page that ranks above a recorded error gets
+no slot. One of eight error scenarios is chosen at the start: none, a page
+fault, a read error on K0, K1 or V1 of one page, an append write error, and
+a read error on V0 together with a page fault or with an append write
+error. aw_qk and aw_pv decide as section 7.4 states, when they take a page,
+while they wait for its first quarter, and at token 32 and while they wait
+there, and they never wait for a dropped FILLING quarter to close.
+
+The model checks the following:
+
+* No KV beat is written to a FREE quarter or to a quarter of another page.
+* No array reads a quarter that is FILLING or closed with an error, and the
+  tail page is read only after its append has landed.
+* Every quarter is released exactly once between two allocations, a plain
+  release names only a COMPUTING quarter, and a drop-released quarter goes
+  FREE only at its close.
+* The pages of each job pass both arrays in ascending order, and a job
+  without error has every page computed.
+* Each job posts exactly one record, and its rank follows program order.
+* No state is stuck, and every slot is free once both records are posted.
+
+Every rule but the restart after both records advances the state of one
+round, so a path without a stuck state always reaches both records, and the
+model needs no separate liveness check.
+
+It leaves out the control reads, the mask pipeline, the urgent rules, the Q
+reload of aw_qk, the bursts within a quarter and the order in which aw_fetch
+reports closed quarters.
+
+The following table lists the changes that were made to copies of the model
+to show that its checks fire, with what each run found and the top-level
+test that covers the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Change
+     - Result
+     - Test
+   * - No drop flag: a drop release frees a FILLING quarter at once
+     - DR-14. The first case found is a page dropped for its job's error:
+       page 1 of job 1 faults in translation, aw_qk drops page 0 of job 1
+       while its K0 burst is out, and the beat lands in a FREE quarter. With
+       that check taken out of the copy (a beat into a FREE quarter is
+       written and ignored) and the scenario held at a K1 error on page 0 of
+       job 0, the run finds the case of the design review. Page 0 issues K0
+       and K1, and K1 returns with a read error. aw_qk drops the page with
+       K0 still FILLING, and aw_pv drops V0 and V1 before their bursts, so
+       the slot is free and is given to page 1 of the same job, whose error
+       has not yet been recorded. The late K0 beat of page 0 is then written
+       into page 1's K0.
+     - kv_error_k1_late_k0, kv_error_pages_behind
+   * - No hold on the tail page
+     - DR-02, the tail page is read before its append has landed.
+     - append_order
+   * - No cancellation after an append failure
+     - Stuck state, the quarters of the tail page stay FILLING and the job
+       never ends.
+     - append_write_error_one_page
+   * - aw_qk decides at token 32 on the job's error alone
+     - A read of K1 after it was closed with an error and before the error
+       was recorded (QR-03).
+     - kv_error_k1_late
+   * - Queued pages get no slot after any error
+     - The record of a job with a read error on page 0 and a fault on page 1
+       gives the fault, against program order.
+     - fault_order
+
+10.2 Cycle model
+----------------
 
 The second model (dv/murphi/aw_sched_tables.m) steps the slot table, the
-slot queue, the half states and the KV issue rule one clock cycle per rule.
-Two slots serve a bulk job of three pages and an urgent job of one page that
-arrives in any cycle, the bulk limit is one slot (the four-slot design's
-three), the KV limit is two bursts and the memory returns any outstanding
-burst in any cycle. It checks the owner rules, the slot order and that both
-jobs can always finish. With bulk pages allowed in every slot and the bulk
-pause applied regardless of free slots, it finds the hang of R2-01 in the
-design review. Either fix alone removes it in this model. Both are kept.
-It leaves out errors, appends and the control reads.
+slot queue, the quarter states, the KV issue rule and the arrays one clock
+cycle per rule. Three slots serve a bulk job of three pages and an urgent
+append job of one page that arrives in any cycle. The bulk limit is two
+slots (the four-slot design's three), the KV limit is two bursts, the memory
+returns any outstanding burst in any cycle, and the urgent append ends ok or
+failed in any cycle after its page is translated. On a failure the tail
+page's quarters are closed with an error, one a cycle and lowest first,
+without a burst, the error is recorded for the urgent job and the arrays
+drop its page. Three slots are the smallest number at which the urgent job
+can hold a slot behind a bulk page while another slot is free. The model
+checks the owner rules of every quarter, the slot order, the bulk limit, and
+that both jobs can always finish, with no stuck state. It leaves out every
+error other than the append failure, the control reads and the bursts
+within a quarter.
 
-Decisions taken while writing the models are part of this document: a slot
-whose hold page meets an append failure closes all four quarters with an error
-without reading (section 6.3), reads already allocated before an error is
-recorded are still issued, and the arrays process every slot in order even
-when it carries an error, so later slots never wait on it.
+With the urgent wait ended only once the urgent job holds no slot, as
+before the fix of QR-01, the model finds that hang. The urgent job arrives
+while bulk page 1 finishes in slot 1, and page 2, the bulk job's last, takes
+slot 0. The urgent page takes slot 2 and its append write fails, so slot 2
+closes its quarters with an error. K0 of page 2 is issued while every slot
+is held. Once page 1 has ended, slot 1 is free and the urgent job still
+holds slot 2, so the pause stays on and K1, V0 and V1 of page 2 are never
+issued. aw_qk waits at token 32 of slot 0, and slot 2 can be released only
+behind it. The test urgent_append_fail_drain
+covers this case. With bulk pages allowed in every slot and the pause
+applied whether or not a slot is free, the model still finds the hang of
+R2-01. Either fix alone removes it in this model, and both are kept.
+
+10.3 Decisions
+--------------
+
+The decisions taken while writing the models are part of this document:
+
+* A drop release of a FILLING quarter leaves it with aw_fetch until its
+  close, and the array moves on without waiting (section 6.2).
+* A slot whose hold page meets an append failure closes all four quarters
+  with an error without reading (section 6.3).
+* Every burst of an allocated page is issued, also after its job is in
+  error or its page is dropped, so every quarter is closed.
+* A read error is recorded some cycles after its close, so the arrays
+  decide on the quarter's error flag as well as on the job's error
+  (section 7.4).
+* The arrays pass every slot in order, also one that carries an error, so
+  later slots never wait on it.
+* The urgent wait ends at a recorded error, also while the urgent job holds
+  a slot (section 6.1).
 
 11. Latency chain
 =================
