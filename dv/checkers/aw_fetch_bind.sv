@@ -32,6 +32,8 @@ bind aw_fetch aw_fetch_sva #(
     .sched_kv_ctx   (sched_kv_ctx),
     .sched_kv_addr  (sched_kv_addr),
     .sched_kv_hold  (sched_kv_hold),
+    .sched_kv_urgent(sched_kv_urgent),
+    .sched_bulk_pause(sched_bulk_pause),
     .append_ok      (append_ok),
     .fetch_kv_issue (fetch_kv_issue),
     .fetch_buf_wr_en(fetch_buf_wr_en),

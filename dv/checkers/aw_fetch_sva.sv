@@ -32,6 +32,8 @@ module aw_fetch_sva #(
     input logic [ 1:0] sched_kv_ctx,
     input logic [47:0] sched_kv_addr,
     input logic        sched_kv_hold,
+    input logic        sched_kv_urgent,
+    input logic        sched_bulk_pause,
     input logic [ 3:0] append_ok,
     input logic        fetch_kv_issue,
     input logic        fetch_buf_wr_en,
@@ -196,5 +198,28 @@ module aw_fetch_sva #(
   a_issue_busy_slot :
   assert property (@(posedge clk) disable iff (!rst_n) kv_issue |-> slot_busy_q[pick_slot])
   else $error("aw_fetch: KV burst for an idle slot");
+
+  // ==========================================================================
+  // ---- Bulk pause ----
+  // ==========================================================================
+  // A slot counts as bulk from the command that gave it a non-urgent page
+  logic [3:0] pause_bulk_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_bulk_slot_q <= '0;
+    end else if (sched_kv_valid && fetch_kv_ready) begin
+      pause_bulk_slot_q[sched_kv_slot] <= !sched_kv_urgent;
+    end
+  end
+
+  // fetch_kv_ready is high while aw_fetch has a slot without a page, which
+  // is what the checker sees of a free page slot.
+  a_bulk_pause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kv_issue && pause_bulk_slot_q[pick_slot] |-> !(sched_bulk_pause && fetch_kv_ready))
+  else
+    $error("aw_fetch: bulk KV burst of slot %0d chosen in the bulk pause with a slot free",
+           $sampled(pick_slot));
 
 endmodule
