@@ -76,6 +76,10 @@ module aw_sched_sva #(
     input logic [     CTX_W-1:0] append_err_ctx,
     input logic [  STATUS_W-1:0] append_err_code,
     input logic [    RANK_W-1:0] append_err_rank,
+    input logic [      CTXS-1:0] ctx_err_valid,
+    input logic [CTXS*RANK_W-1:0] ctx_err_rank,
+    input logic                  q_err_valid,
+    input logic [     CTX_W-1:0] q_err_ctx,
     input logic [      CTXS-1:0] mask_setup_done,
     input logic [      CTXS-1:0] append_src_done,
     input logic [      CTXS-1:0] mask_ctx_busy,
@@ -499,5 +503,130 @@ module aw_sched_sva #(
                   sched_slot_scale, sched_slot_kscale, sched_slot_vscale, sched_rd_urgent,
                   sched_rd_user};
   // verilator lint_on UNUSEDSIGNAL
+
+  // ==========================================================================
+  // ---- Error rank ----
+  // ==========================================================================
+  localparam logic [2:0] PH_Q = 3'd3;
+  localparam logic [2:0] PH_PAGE = 3'd4;
+  localparam logic [1:0] STEP_XLATE = 2'd0;
+  localparam logic [1:0] STEP_KV = 2'd2;
+  localparam logic [1:0] FAULT_NONE = 2'd0;
+
+  // ---- Page ordinals in queue order ----
+  logic [IDX_W-1:0] queue_idx [CTXS][PGQ_DEPTH];
+  int               queue_head[CTXS];
+  int               queue_tail[CTXS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < CTXS; ctx++) begin
+        queue_head[ctx] <= 0;
+        queue_tail[ctx] <= 0;
+      end
+    end else begin
+      if (push) begin
+        queue_idx[ptw_pg_ctx][queue_tail[ptw_pg_ctx]] <= ptw_pg_idx;
+        queue_tail[ptw_pg_ctx] <= (queue_tail[ptw_pg_ctx] + 1) % PGQ_DEPTH;
+      end
+      if (sched_pgq_pop) begin
+        queue_head[sched_pgq_pop_ctx] <= (queue_head[sched_pgq_pop_ctx] + 1) % PGQ_DEPTH;
+      end
+    end
+  end
+
+  // ---- Errors reported this cycle, lowest rank per context ----
+  // KV read errors are left out, because their rank comes from the slot
+  // table rather than from a port.
+  localparam int SOURCES = 4;
+
+  logic [ SOURCES-1:0] source_valid;
+  logic [   CTX_W-1:0] source_ctx      [SOURCES];
+  logic [  RANK_W-1:0] source_rank     [SOURCES];
+  logic [    CTXS-1:0] reported;
+  logic [  RANK_W-1:0] reported_rank   [CTXS];
+  logic [    CTXS-1:0] reported_s1;
+  logic [  RANK_W-1:0] reported_rank_s1[CTXS];
+  logic [    CTXS-1:0] reported_s2;
+  logic [  RANK_W-1:0] reported_rank_s2[CTXS];
+
+  assign source_valid   = {q_err_valid, push && ptw_pg_fault != FAULT_NONE, append_err_valid, mask_err_valid};
+  assign source_ctx[0]  = mask_err_ctx;
+  assign source_rank[0] = mask_err_rank;
+  assign source_ctx[1]  = append_err_ctx;
+  assign source_rank[1] = append_err_rank;
+  assign source_ctx[2]  = ptw_pg_ctx;
+  assign source_rank[2] = {PH_PAGE, ptw_pg_idx, STEP_XLATE};
+  assign source_ctx[3]  = q_err_ctx;
+  assign source_rank[3] = {PH_Q, {IDX_W{1'b0}}, STEP_XLATE};
+
+  always_comb begin
+    for (int ctx = 0; ctx < CTXS; ctx++) begin
+      reported[ctx]      = 1'b0;
+      reported_rank[ctx] = '0;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (source_valid[source] && int'(source_ctx[source]) == ctx &&
+            (!reported[ctx] || source_rank[source] < reported_rank[ctx])) begin
+          reported[ctx]      = 1'b1;
+          reported_rank[ctx] = source_rank[source];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_s1 <= '0;
+      reported_s2 <= '0;
+    end else begin
+      reported_s1      <= reported;
+      reported_rank_s1 <= reported_rank;
+      reported_s2      <= reported_s1;
+      reported_rank_s2 <= reported_rank_s1;
+    end
+  end
+
+  // ---- Recorded rank per context ----
+  // The lowest rank is kept: it falls or holds until the next start, and two
+  // cycles after a report it is at or below the rank reported.
+  for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_rank
+    wire [RANK_W-1:0] recorded_rank = ctx_err_rank[ctx*RANK_W+:RANK_W];
+    wire start_hit = csr_start_valid && csr_start_ctx == ctx;
+
+    a_err_rank_falls :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_err_valid[ctx] && !start_hit |=> ctx_err_valid[ctx] && recorded_rank <= $past(
+        recorded_rank
+    ))
+    else $error("aw_sched: recorded error rank of context %0d rose", ctx);
+
+    a_err_rank_lowest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reported_s2[ctx] && !$past(start_hit) |->
+        ctx_err_valid[ctx] && recorded_rank <= reported_rank_s2[ctx])
+    else
+      $error(
+          "aw_sched: error rank %h of context %0d not kept, %h recorded",
+          $sampled(reported_rank_s2[ctx]),
+          ctx,
+          $sampled(recorded_rank)
+      );
+  end
+
+  // ---- No slot above a recorded error ----
+  wire [ IDX_W-1:0] alloc_idx = queue_idx[sched_kv_ctx][queue_head[sched_kv_ctx]];
+  wire [RANK_W-1:0] alloc_rank = {PH_PAGE, alloc_idx, STEP_KV};
+  wire [RANK_W-1:0] alloc_err_rank = ctx_err_rank[sched_kv_ctx*RANK_W+:RANK_W];
+
+  a_alloc_below_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_alloc && ctx_err_valid[sched_kv_ctx] |-> alloc_rank < alloc_err_rank)
+  else
+    $error(
+        "aw_sched: slot for page %0d of context %0d, above its recorded error rank %h",
+        $sampled(alloc_idx),
+        $sampled(sched_kv_ctx),
+        $sampled(alloc_err_rank)
+    );
 
 endmodule
