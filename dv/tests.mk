@@ -128,6 +128,12 @@ $(call test, fp32_overflow_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94, 
 $(call test, kv_error_below_tail_append, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 95,  both,      +TEST=kv_error_below_tail_append)
 $(call test, kv_error_below_tail_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 96, both,     +TEST=kv_error_below_tail_append)
 
+# ---- Bulk pause for an urgent job ----
+$(call test, bulk_pause,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 97,   both,      +TEST=bulk_pause)
+$(call test, bulk_pause_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 98,   both,      +TEST=bulk_pause)
+$(call test, bulk_pause_accept,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 99,   both,      +TEST=bulk_pause +pause_from_accept)
+$(call test, bulk_pause_accept_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 100,  both,      +TEST=bulk_pause +pause_from_accept)
+
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
 # runs in the simulator only, because in Verilator it would outlast the limit

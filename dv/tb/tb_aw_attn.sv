@@ -3324,6 +3324,12 @@ module tb_aw_attn;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests in files of their own
+  // ---------------------------------------------------------------------------
+
+  `include "tests/bulk_pause.svh"
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -3436,6 +3442,7 @@ module tb_aw_attn;
       "two_level_full":            test_two_level_full();
       "single_bit_full":           test_single_bit_full();
       "register_share":            test_register_share();
+      "bulk_pause":                test_bulk_pause();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
