@@ -134,6 +134,10 @@ $(call test, bulk_pause_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 98, 
 $(call test, bulk_pause_accept,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 99,   both,      +TEST=bulk_pause +pause_from_accept)
 $(call test, bulk_pause_accept_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 100,  both,      +TEST=bulk_pause +pause_from_accept)
 
+# ---- Errors reported out of program order ----
+$(call test, error_rank,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 101,  both,      +TEST=error_rank)
+$(call test, error_rank_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,  both,      +TEST=error_rank)
+
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
 # runs in the simulator only, because in Verilator it would outlast the limit

@@ -3328,6 +3328,7 @@ module tb_aw_attn;
   // ---------------------------------------------------------------------------
 
   `include "tests/bulk_pause.svh"
+  `include "tests/error_rank.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3443,6 +3444,7 @@ module tb_aw_attn;
       "single_bit_full":           test_single_bit_full();
       "register_share":            test_register_share();
       "bulk_pause":                test_bulk_pause();
+      "error_rank":                test_error_rank();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
