@@ -42,6 +42,17 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
+   * - bulk_pause_accept (-B16, -I8)
+     - make test
+     - Bulk KV bursts are still issued, with a slot free, between an urgent
+       job's acceptance and its start: 16 in -B16 and 8 in -I8 in the
+       measurement mode. The interface specification (section 11.1) holds
+       them from the acceptance, the descriptor read, on. aw_sched raises
+       the pause only at the start, after the descriptor has returned and
+       passed its check (Awasa-ATTN Microarchitecture, section 6.1). From
+       the start to the first KV burst the pause holds, which bulk_pause
+       shows. Either aw_csr must report urgent acceptances to aw_sched, or
+       the specification must open the pause at the start.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
@@ -146,10 +157,6 @@ only in part.
        three bitmap groups). The buffer ownership and mask credit proofs
        are unbounded. No proof covers the scheduler's ordering of jobs or
        the completion ring.
-   * - Ring index wrap
-     - No test wraps a ring index at 2^16, because that needs 65,536 jobs
-       on one ring. The tests wrap a ring's slot (the index modulo
-       2^SIZE), but not its 16-bit producer and consumer indices.
    * - Redundant scheduler cycle
      - The cycle that aw_sched_alloc skips after an allocation
        (fresh_q) is redundant by the ownership proof, which passes
@@ -160,15 +167,12 @@ only in part.
        equivalent by a tool: an equivalence run on m12 had proved 499 of
        22,064 partitions when it was stopped after 15 minutes.
    * - Checker gaps
-     - No bound checker asserts that aw_fetch issues no new bulk KV burst
-       while the bulk pause is high, or that aw_sched keeps the lowest
-       error rank of a job and allocates no slot to a page ranked above
-       it. The weights of aw_smax are checked for NaN in both variants and
-       for the range 0 to 1 in -B16 alone, because a -I8 weight carries the
-       page's V scale. No top-level test shows the bulk pause itself.
-       urgent_start and urgent_start_loaded measure its effect (the urgent
-       job's first KV read), and fault_order and error_ops check the error
-       order through the records.
+     - The weights of aw_smax are checked for NaN in both variants and for
+       the range 0 to 1 in -B16 alone, because a -I8 weight carries the
+       page's V scale. a_err_rank_lowest of aw_sched compares the recorded
+       rank with the errors of aw_mask, aw_append, aw_ptw and the Q reads,
+       but not with KV read errors, whose rank aw_sched takes from its slot
+       table. Those are covered only by a_err_rank_falls and the records.
    * - Tests in one simulator
      - Every top-level test and every unit test but one run in both
        simulators. lib_two_state runs in the simulator only, because it
@@ -181,9 +185,10 @@ only in part.
        7 hours, beyond the four-hour limit of a long run.
    * - CI run time
      - The release asks for a CI run of about 30 minutes. ``.ci/run`` took
-       2,681 s (45 minutes) on the CI host at the last landing, before the
-       four tests fp32_overflow and register_share were added in both
-       variants. Coverage and mutants already take the runs of make test
+       2,681 s (45 minutes) on the CI host at the last landing, before
+       fp32_overflow, register_share, bulk_pause, bulk_pause_accept and
+       error_rank were added in both variants and csr_ring_wrap as a unit
+       test. Coverage and mutants already take the runs of make test
        instead of repeating them, so nothing repeated is left to cut. The
        two top-level Verilator builds take about 9 minutes each (section
        Build and test of the README), and every top-level test runs in

@@ -379,6 +379,15 @@ test list, named with the suffix _i8 (one_page_i8).
        model's and the same in every range.
      - -B16
      - DR-04, corner case
+   * - error_rank
+     - Two jobs with two errors each, in the measurement mode. In the
+       first, the last K burst of pages 0 and 1 fails, and page 1's is
+       issued at least 216 cycles after page 0's, so the later error ranks
+       higher. In the second, page 0 has an invalid entry and the last Q
+       line fails after 1,500 extra cycles, so the page fault is found
+       before the earlier Q error. Both end in bus error with PAGES 0.
+     - Both
+     - Section 10.2
    * - cache_stale
      - Job J1 reads a block-table line with an invalid entry, software then
        fills the entry (and in -I8 its scales, on the cached scale line),
@@ -416,6 +425,24 @@ test list, named with the suffix _i8 (one_page_i8).
        and each first KV read within 1,000 cycles in the measurement mode.
      - -B16
      - DR-09
+   * - bulk_pause
+     - Three bulk jobs of six pages stream, and a two-page urgent job is
+       rung in the measurement mode. Every read address on the master port
+       is logged with the slot state of the cycle before it. From the
+       urgent job's first read after its descriptor to its first KV burst,
+       no KV burst of the bulk jobs may be issued while a slot is free. The
+       bulk jobs must have issued KV bursts in the 400 cycles before the
+       urgent descriptor read, and again between the urgent job's first KV
+       burst and its record. The log gives the figures on its BULK_PAUSE
+       line.
+     - Both
+     - Section 11.1
+   * - bulk_pause_accept
+     - bulk_pause with the window opened at the urgent descriptor read, the
+       job's acceptance. It fails, and is on the known failing list, because
+       the pause starts only at the job's start.
+     - Both
+     - Section 11.1
    * - urgent_no_pages
      - Urgent job with no visited page, and one that faults before its
        first page, while bulk jobs stream. Bulk KV reads resume.
@@ -840,6 +867,23 @@ against a reference of its own.
        checks, and read errors on needed and unneeded leaf lines, also with
        the header returning 300 cycles after the other bursts). The
        last-page cases cover DR-06 at the unit.
+   * - csr_ring_wrap
+     - aw_csr with fast stubs of the read port, the scheduler and the
+       output unit, and rings of 4 (urgent), 8 (bulk) and 4 (completion)
+       entries. 66,560 jobs on each submission ring, so each producer and
+       consumer index passes 65,535 to 0 once and the completion indices
+       twice. Every descriptor read must be at the consumer slot of its
+       ring and only for work rung, every ticket at the next completion
+       entry and only while it is free, and every record must match its
+       job. At the last index before each submission wrap the ring drains
+       and one doorbell takes it past the wrap, with the producer and
+       consumer indices read back on both sides and no read while the ring
+       is empty. Two entries before each completion wrap CRING_CONS is held
+       until CRING_PROD stops 4 entries ahead, and a record write failing
+       at index 65,535 and then 0 must show in ERR_STATUS. INT_STATUS and
+       irq are checked and cleared around every wrap, and the counters at
+       the end. A descriptor read error at urgent index 65,535 and a bad
+       descriptor at bulk index 0 must end with their own records.
    * - model_selftest, model_cases
      - The model's own checks of section 3
 
@@ -911,13 +955,13 @@ the end of every run. The covergroups are listed below.
        and write of one register in one cycle; access in the first cycle
        after a reset
 
-One point of the plan's first draft is not covered. A ring index that
-wraps at 2^16 needs 65,536 jobs on one ring and is left to a long run that
-does not exist yet. The subnormal bins of cp_kscale and cp_vscale are
-filled by i8_subnormal_scales. The bin of cp_new_page_visited for slot 63
-with the query page not visited is filled by append_last_slot_unvisited,
-and the bin of two or more parked contexts of cg_occupancy.cp_parked by
-two_parked.
+A ring index that wraps at 2^16 is no cover point of the top-level runs,
+which would need 65,536 jobs on one ring. The unit test csr_ring_wrap takes
+every ring through the wrap instead (section 4.2). The subnormal bins of
+cp_kscale and cp_vscale are filled by i8_subnormal_scales. The bin of
+cp_new_page_visited for slot 63 with the query page not visited is filled by
+append_last_slot_unvisited, and the bin of two or more parked contexts of
+cg_occupancy.cp_parked by two_parked.
 
 5.1 Coverage target
 -------------------
@@ -1268,6 +1312,12 @@ the label of every property are listed below.
        for an idle slot
      - a_cmd_free_slot, a_half_once, a_hold_waits,
        a_issue_busy_slot
+   * -
+     - No bulk KV burst chosen while sched_bulk_pause is high and aw_fetch
+       has a slot without a page. Fires on bulk_pause when the pause term
+       ``!sched_bulk_pause`` of aw_fetch's slot eligibility is replaced by
+       1.
+     - a_bulk_pause
    * - aw_kvbuf_sva
      - Half owner moves only FREE, FILLING, COMPUTING, FREE, writes
        only to a FILLING half, reads and releases only of a
@@ -1521,6 +1571,23 @@ the label of every property are listed below.
    * -
      - No allocation of a slot that the arrays hold
      - a_no_refill
+   * -
+     - The recorded error rank of a job never rises before its next start,
+       and two cycles after an error from aw_mask, aw_append, aw_ptw or a Q
+       read it lies at or below that error's rank. KV read errors are left
+       out of the second rule, because their rank comes from the slot
+       table. Both fire on error_rank, the first when the term
+       ``!err_valid_q[...]`` of aw_sched_ctx's source pick is replaced by 1,
+       so that every new error replaces the recorded one, the second when
+       its rank comparison is replaced by 0, so that only the first error of
+       a job is kept.
+     - a_err_rank_falls, a_err_rank_lowest
+   * -
+     - No slot for a page whose KV read ranks above the recorded error of
+       its job. Fires on fault_order when ``rank_ok`` of aw_sched_alloc's
+       page queues is replaced by 1. The records stay correct, so only this
+       property sees the fault.
+     - a_alloc_below_error
    * - aw_smax_sva
      - Ports closed in reset, control known
      - a_reset_closed, a_control_known
@@ -1556,6 +1623,12 @@ the label of every property are listed below.
        a_max_bank_in_range, a_tag_banks_in_range,
        a_port_banks_in_range, c_stream_stall
 
+
+The rows that name a change give the faults by which their properties were
+shown to fire. Each change was made on its line in a copy of rtl/ in the
+build folder, as make mutants applies a mutant, and the named test was run
+on the copy in the simulator, with the property's message in its log. The
+design has no switch for any of these changes.
 
 7. Mutants
 ==========
