@@ -587,46 +587,43 @@ module aw_sched_sva #(
   end
 
   // ---- Recorded rank per context ----
-  // The lowest rank is kept: it falls or holds until the next start, and two
-  // cycles after a report it is at or below the rank reported.
+  // The lowest rank is kept. It falls or holds until the next start, and two
+  // cycles after a report it lies at or below the rank reported. The
+  // properties read the rank straight from its port, because Verilator
+  // samples a wire derived from it a cycle late.
   for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_rank
-    wire [RANK_W-1:0] recorded_rank = ctx_err_rank[ctx*RANK_W+:RANK_W];
-    wire start_hit = csr_start_valid && csr_start_ctx == ctx;
-
     a_err_rank_falls :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_err_valid[ctx] && !start_hit |=> ctx_err_valid[ctx] && recorded_rank <= $past(
-        recorded_rank
-    ))
+        ctx_err_valid[ctx] && !(csr_start_valid && csr_start_ctx == ctx) |=>
+        ctx_err_valid[ctx] &&
+        ctx_err_rank[ctx*RANK_W+:RANK_W] <= $past(ctx_err_rank[ctx*RANK_W+:RANK_W]))
     else $error("aw_sched: recorded error rank of context %0d rose", ctx);
 
     a_err_rank_lowest :
     assert property (@(posedge clk) disable iff (!rst_n)
-        reported_s2[ctx] && !$past(start_hit) |->
-        ctx_err_valid[ctx] && recorded_rank <= reported_rank_s2[ctx])
+        reported_s2[ctx] && !$past(csr_start_valid && csr_start_ctx == ctx) |->
+        ctx_err_valid[ctx] && ctx_err_rank[ctx*RANK_W+:RANK_W] <= reported_rank_s2[ctx])
     else
       $error(
           "aw_sched: error rank %h of context %0d not kept, %h recorded",
           $sampled(reported_rank_s2[ctx]),
           ctx,
-          $sampled(recorded_rank)
+          $sampled(ctx_err_rank[ctx*RANK_W+:RANK_W])
       );
   end
 
   // ---- No slot above a recorded error ----
-  wire [ IDX_W-1:0] alloc_idx = queue_idx[sched_kv_ctx][queue_head[sched_kv_ctx]];
-  wire [RANK_W-1:0] alloc_rank = {PH_PAGE, alloc_idx, STEP_KV};
-  wire [RANK_W-1:0] alloc_err_rank = ctx_err_rank[sched_kv_ctx*RANK_W+:RANK_W];
-
   a_alloc_below_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_alloc && ctx_err_valid[sched_kv_ctx] |-> alloc_rank < alloc_err_rank)
+      sched_alloc && ctx_err_valid[sched_kv_ctx] |->
+      {PH_PAGE, queue_idx[sched_kv_ctx][queue_head[sched_kv_ctx]], STEP_KV} <
+      ctx_err_rank[sched_kv_ctx*RANK_W+:RANK_W])
   else
     $error(
         "aw_sched: slot for page %0d of context %0d, above its recorded error rank %h",
-        $sampled(alloc_idx),
+        $sampled(queue_idx[sched_kv_ctx][queue_head[sched_kv_ctx]]),
         $sampled(sched_kv_ctx),
-        $sampled(alloc_err_rank)
+        $sampled(ctx_err_rank[sched_kv_ctx*RANK_W+:RANK_W])
     );
 
 endmodule
