@@ -384,9 +384,13 @@ module tb_aw_csr_ring;
   typedef struct {
     bit [1:0] ctx;
     bit       err;
+    bit       failed;
     longint   due;
   } done_t;
 
+  bit          posted_any = 1'b0;
+  bit          posted_failed = 1'b0;
+  bit          posted_recerr = 1'b0;
   bit [127:0]  rec_mem      [int];
   bit          rec_written  [int];
   int unsigned tickets = 0;
@@ -422,7 +426,7 @@ module tb_aw_csr_ring;
     rec_mem[slot]     = csr_tkt_record;
     rec_written[slot] = 1'b1;
     dones.push_back('{csr_tkt_ctx, tickets == rec_error_at[0] || tickets == rec_error_at[1],
-                      cycle + $urandom_range(1, 4)});
+                      csr_tkt_record[33:32] != ST_OK, cycle + $urandom_range(1, 4)});
     tickets++;
   endfunction
 
@@ -442,6 +446,9 @@ module tb_aw_csr_ring;
         out_rec_done     <= 1'b1;
         out_rec_done_ctx <= dones[0].ctx;
         out_rec_done_err <= dones[0].err;
+        posted_any    = 1'b1;
+        posted_failed |= dones[0].failed;
+        posted_recerr |= dones[0].err;
         void'(dones.pop_front());
       end
       out_tkt_ready <= $urandom_range(0, 3) != 0;
@@ -507,9 +514,6 @@ module tb_aw_csr_ring;
   bit [15:0]   cring_cons = '0;
   int unsigned pages_sum = 0;
   int unsigned failed_sum = 0;
-  bit          posted_any = 1'b0;
-  bit          posted_failed = 1'b0;
-  bit          posted_recerr = 1'b0;
 
   // Up to a ring's free entries, written before the doorbell
   task automatic submit(int ring, int unsigned count);
@@ -618,15 +622,17 @@ module tb_aw_csr_ring;
 
   // INT_STATUS and irq as the records posted since the last clear require,
   // then both cleared. No record may post meanwhile.
-  task automatic check_interrupt(bit recerr, string where);
-    bit [31:0] want = {29'd0, recerr, 1'b1, 1'b1};
+  task automatic check_interrupt(string where);
+    bit [31:0] want = {29'd0, posted_recerr, posted_failed, posted_any};
     bit [31:0] data;
     read32(REG_INT_STATUS, data);
-    if (data[0] !== 1'b1 || data[2] !== recerr)
-      fail($sformatf("%s: INT_STATUS %h, DONE and RECERR %0d expected", where, data, recerr));
-    if (irq !== 1'b1) fail($sformatf("%s: irq low with INT_STATUS %h", where, data));
+    if (data !== want) fail($sformatf("%s: INT_STATUS %h, expected %h", where, data, want));
+    if (irq !== (want != 0)) fail($sformatf("%s: irq %b with INT_STATUS %h", where, irq, data));
+    posted_any    = 1'b0;
+    posted_failed = 1'b0;
+    posted_recerr = 1'b0;
     write32(REG_INT_STATUS, 32'h7);
-    if (recerr) write32(REG_ERR_STATUS, 32'h1);
+    if (want[2]) write32(REG_ERR_STATUS, 32'h1);
     repeat (2) @(posedge clk);
     expect_reg(REG_INT_STATUS, 32'h0, {where, ", INT_STATUS after clearing"});
     if (irq !== 1'b0) fail($sformatf("%s: irq high after INT_STATUS was cleared", where));
@@ -660,12 +666,13 @@ module tb_aw_csr_ring;
     read32(REG_STATUS, data);
     if (data[3:0] == 4'h0) fail($sformatf("%s: STATUS %h, no job waits for an entry", where, data));
     expect_reg(REG_ERR_STATUS, {rec_index, 16'h0001}, {where, ", ERR_STATUS with the ring full"});
-    check_interrupt(1'b1, {where, " with the ring full"});
+    if (!posted_recerr) fail($sformatf("%s: the failed record write was not posted", where));
+    check_interrupt({where, " with the ring full"});
     cons_cap = RECORDS;
     retire();
     while (records < hold + (1 << CRING_LOG2) + 8) pump();
     drain();
-    check_interrupt(1'b0, {where, " after the ring was released"});
+    check_interrupt({where, " after the ring was released"});
   endtask
 
   // ---- Submission ring across its wrap ----
@@ -681,7 +688,7 @@ module tb_aw_csr_ring;
     drain();
     expect_reg(ring_reg(ring, REG_URING_PROD), WRAP_HOLD, {where, ", producer index before"});
     expect_reg(ring_reg(ring, REG_URING_CONS), WRAP_HOLD, {where, ", consumer index before"});
-    check_interrupt(1'b0, {where, ", before"});
+    check_interrupt({where, ", before"});
     repeat (50) @(posedge clk);
 
     cap[ring] = JOBS;
@@ -693,7 +700,7 @@ module tb_aw_csr_ring;
     if (reads[ring] != submitted[ring])
       fail($sformatf("%s: %0d descriptor reads for %0d entries", where, reads[ring],
                      submitted[ring]));
-    check_interrupt(1'b0, {where, ", after"});
+    check_interrupt({where, ", after"});
   endtask
 
   // ==========================================================================
@@ -755,7 +762,7 @@ module tb_aw_csr_ring;
     expect_reg(REG_CNT_COMPLETED, RECORDS, "CNT_COMPLETED");
     expect_reg(REG_CNT_FAILED, failed_sum, "CNT_FAILED");
     expect_reg(REG_CNT_PAGES, pages_sum, "CNT_PAGES");
-    check_interrupt(1'b0, "at the end");
+    check_interrupt("at the end");
 
     $display("RING_WRAP %0d urgent and %0d bulk jobs, %0d records, %0d failed, %0d cycles",
              retired[URGENT], retired[BULK], records, failed_sum, cycle - start);
