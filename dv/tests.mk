@@ -15,6 +15,7 @@ $(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1,
 $(call test, mask_random,     dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, )
 $(call test, qk_random,       dv/unit/qk/tb_aw_qk.f,       tb_aw_qk,       1, both, )
 $(call test, qk_random_i8,    dv/unit/qk/tb_aw_qk.f,       tb_aw_qk_i8,    2, both, )
+$(call test, csr_ring_wrap,   dv/unit/csr/tb_aw_csr_ring.f, tb_aw_csr_ring, 1, both, )
 
 # ---- Top level, -B16 ----
 #       name                       file list                  top         seed  simulator  plusargs                            random start
@@ -153,6 +154,15 @@ $(call test, qk_early_start,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 116,
 $(call test, qk_early_start_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 117,  both,      +TEST=qk_early_start)
 $(call test, urgent_slot_sweep_append,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 118,  both,      +TEST=urgent_slot_sweep_append)
 $(call test, urgent_slot_sweep_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 119, both,      +TEST=urgent_slot_sweep_append)
+# ---- Bulk pause for an urgent job ----
+$(call test, bulk_pause,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 97,   both,      +TEST=bulk_pause)
+$(call test, bulk_pause_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 98,   both,      +TEST=bulk_pause)
+$(call test, bulk_pause_accept,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 99,   both,      +TEST=bulk_pause +pause_from_accept)
+$(call test, bulk_pause_accept_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 100,  both,      +TEST=bulk_pause +pause_from_accept)
+
+# ---- Errors reported out of program order ----
+$(call test, error_rank,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 101,  both,      +TEST=error_rank)
+$(call test, error_rank_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,  both,      +TEST=error_rank)
 
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full

@@ -3326,6 +3326,13 @@ module tb_aw_attn;
   `include "tests/quarter.svh"
 
   // ---------------------------------------------------------------------------
+  // Tests in files of their own
+  // ---------------------------------------------------------------------------
+
+  `include "tests/bulk_pause.svh"
+  `include "tests/error_rank.svh"
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -3450,6 +3457,8 @@ module tb_aw_attn;
       "kv_error_pages_behind":     test_kv_error_pages_behind();
       "qk_early_start":            test_qk_early_start();
       "urgent_slot_sweep_append":  test_urgent_slot_sweep_append();
+      "bulk_pause":                test_bulk_pause();
+      "error_rank":                test_error_rank();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
