@@ -103,9 +103,9 @@ An entry whose context is already in error at the pop skips its Q reload. A
 page waiting for its Q reload is checked once the reload is complete.
 
 A drop at token 32 sends its release in the same way, and its tag also
-marks the bank complete when it reaches the score stage, in the cycle
-after the score write of token 31. aw_smax then gets the bank with 32 scores in
-it and ``qk_page_skip`` set, and reads none of them.
+marks the bank complete when it reaches the score stage, in the cycle after
+the score write of token 31. aw_smax then gets the bank with 32 scores in it
+and ``qk_page_skip`` set, and reads none of them.
 
 Pipeline
 --------
