@@ -399,3 +399,11 @@ whole, with every test above passing except latency_append (-B16), which
 the known issues list with its figure. make long was run as one command
 on the current design, and every long run passed. The figures that these tests measure are given once, in the README,
 section Measured results.
+
+The tests of DR-13 to QR-06 were run on the quarter design. Every line of
+the test list was run in the simulator, and every line passed except
+urgent_slot_sweep_append and its -I8 line, which the known issues list
+with their figures. The lines added for these findings, from
+kv_error_k1_late_k0 to urgent_slot_sweep_append, were also run in
+Verilator with the same results. make model and make formal were not run
+with them.

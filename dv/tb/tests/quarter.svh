@@ -746,9 +746,9 @@
   // Urgent jobs
   // ---------------------------------------------------------------------------
 
-  // QR-01: a bulk job's two pages hold slots 0 and 1 with only the first
-  // page's bursts issued, all of them held. An urgent one-page append job
-  // is accepted while two slots are free and its append write fails. Both
+  // QR-01: a bulk job's two pages hold two slots, with only the first
+  // page's bursts issued and all of them held. An urgent one-page append job
+  // is accepted while two slots are free, and its append write fails. Both
   // records must follow.
   localparam int DRAIN_LIMIT = 20000;
 
@@ -824,6 +824,10 @@
     for (int i = 0; i < 3; i++)
       bulk.push_back(window_job(16 * 64, 15, 1'b0, $sformatf("bulk_loaded_%0d", i)));
     submit(bulk, 1'b0);
+    while (bulk[2].accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
     foreach (points[n]) begin
       aw_tb_job urgent = window_job(40, 0, 1'b1, $sformatf("urgent_append_loaded_%0d", n));
       longint   start;
