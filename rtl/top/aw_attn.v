@@ -156,6 +156,7 @@ module aw_attn #(
   wire [AW_CTX_W-1:0] csr_start_ctx;
   wire csr_start_urgent;
   wire [AW_DATA_W-1:0] csr_start_desc;
+  wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   wire csr_end_ready;
   wire csr_tkt_valid;
   wire [AW_CTX_W-1:0] csr_tkt_ctx;
@@ -420,6 +421,7 @@ module aw_attn #(
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
+      .csr_urgent_accept(csr_urgent_accept),
       .sched_end_valid(sched_end_valid),
       .csr_end_ready(csr_end_ready),
       .sched_end_ctx(sched_end_ctx),
@@ -450,6 +452,7 @@ module aw_attn #(
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
+      .csr_urgent_accept(csr_urgent_accept),
       .sched_end_valid(sched_end_valid),
       .csr_end_ready(csr_end_ready),
       .sched_end_ctx(sched_end_ctx),

@@ -48,6 +48,7 @@ module aw_csr #(
     csr_start_ctx,
     csr_start_urgent,
     csr_start_desc,
+    csr_urgent_accept,
     sched_end_valid,
     csr_end_ready,
     sched_end_ctx,
@@ -116,6 +117,7 @@ module aw_csr #(
   output wire [AW_CTX_W-1:0] csr_start_ctx;
   output wire csr_start_urgent;
   output wire [AW_DATA_W-1:0] csr_start_desc;
+  output wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire sched_end_valid;
   output wire csr_end_ready;
   input wire [AW_CTX_W-1:0] sched_end_ctx;
@@ -260,6 +262,7 @@ module aw_csr #(
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
+      .csr_urgent_accept(csr_urgent_accept),
       .cring_free(cring_free),
       .cring_free_ctx(cring_free_ctx),
       .ring_uring_cons(ring_uring_cons),

@@ -30,6 +30,7 @@ module aw_csr_ring #(
     csr_start_ctx,
     csr_start_urgent,
     csr_start_desc,
+    csr_urgent_accept,
     cring_free,
     cring_free_ctx,
     ring_uring_cons,
@@ -78,6 +79,7 @@ module aw_csr_ring #(
   output wire [AW_CTX_W-1:0] csr_start_ctx;
   output wire csr_start_urgent;
   output wire [AW_DATA_W-1:0] csr_start_desc;
+  output wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire cring_free;
   input wire [AW_CTX_W-1:0] cring_free_ctx;
   output wire [AW_RING_IDX_W-1:0] ring_uring_cons;
@@ -400,6 +402,27 @@ module aw_csr_ring #(
     end
   end
 
+  // ---- Urgent acceptance ----
+  // Held from an urgent descriptor read until the start pulse or an end
+  // without start. A parked job is masked out, because the job that it
+  // waits for may need the bulk KV bursts that aw_sched would pause.
+  reg [AW_CTX_NUM-1:0] urgent_accept_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_accept_q <= {AW_CTX_NUM{1'b0}};
+    end else begin
+      for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
+        if (rd_fire && req_urgent_q && (req_ctx_q == c[AW_CTX_W-1:0])) begin
+          urgent_accept_q[c] <= 1'b1;
+        end else if ((start_valid_q && (start_ctx_q == c[AW_CTX_W-1:0])) ||
+                     (chk_valid_q && (chk_ctx_q == c[AW_CTX_W-1:0]) && (chk_err_q | chk_bad))) begin
+          urgent_accept_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ---- Context state ----
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,6 +492,7 @@ module aw_csr_ring #(
   assign csr_start_ctx = start_ctx_q;
   assign csr_start_urgent = urgent_q[start_ctx_q];
   assign csr_start_desc = desc_q[start_ctx_q];
+  assign csr_urgent_accept = urgent_accept_q & ~parked;
 
   assign ring_uring_cons = uring_cons_q;
   assign ring_bring_cons = bring_cons_q;

@@ -11,6 +11,7 @@ module aw_sched #(
     csr_start_ctx,
     csr_start_urgent,
     csr_start_desc,
+    csr_urgent_accept,
     sched_end_valid,
     csr_end_ready,
     sched_end_ctx,
@@ -114,6 +115,7 @@ module aw_sched #(
   input wire [AW_CTX_W-1:0] csr_start_ctx;
   input wire csr_start_urgent;
   input wire [AW_DATA_W-1:0] csr_start_desc;
+  input wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   output wire sched_end_valid;
   input wire csr_end_ready;
   output wire [AW_CTX_W-1:0] sched_end_ctx;
@@ -344,6 +346,7 @@ module aw_sched #(
       .csr_start_valid   (csr_start_valid),
       .csr_start_ctx     (csr_start_ctx),
       .csr_start_urgent  (csr_start_urgent),
+      .csr_urgent_accept (csr_urgent_accept),
       .start_scale       (start_scale),
       .ctx_active        (ctx_active),
       .ctx_urgent        (ctx_urgent),

@@ -8,6 +8,7 @@ module aw_sched_ctx (
     csr_start_valid,
     csr_start_ctx,
     csr_start_urgent,
+    csr_urgent_accept,
     start_scale,
     ctx_active,
     ctx_urgent,
@@ -84,6 +85,7 @@ module aw_sched_ctx (
   input wire csr_start_valid;
   input wire [AW_CTX_W-1:0] csr_start_ctx;
   input wire csr_start_urgent;
+  input wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire [AW_FP_W-1:0] start_scale;
   output wire [AW_CTX_NUM-1:0] ctx_active;
   output wire [AW_CTX_NUM-1:0] ctx_urgent;
@@ -361,9 +363,13 @@ module aw_sched_ctx (
   assign sched_abort      = err_valid_q;
 
   // ---- Bulk pause ----
-  // The pause is dropped while every slot is taken, so partly read bulk
-  // pages keep moving and free a slot for the urgent job.
-  assign sched_bulk_pause = (|urgent_wait_q) && slot_avail_any;
+  // aw_csr holds the wait of an urgent job from its acceptance to its start,
+  // and the context's own flag takes over at the start. The pause is dropped
+  // while every slot is taken, so partly read bulk pages keep moving and
+  // free a slot for the urgent job.
+  wire [AW_CTX_NUM-1:0] urgent_wait = urgent_wait_q | csr_urgent_accept;
+
+  assign sched_bulk_pause = (|urgent_wait) && slot_avail_any;
 
   // ---- Ticket order ----
   // PV and DROP ends leave in the order of their last-page allocations.
