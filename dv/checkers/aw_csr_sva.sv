@@ -45,6 +45,7 @@ module aw_csr_sva #(
     input logic [  1:0] csr_start_ctx,
     input logic         csr_start_urgent,
     input logic [511:0] csr_start_desc,
+    input logic [  3:0] csr_urgent_accept,
     input logic         sched_end_valid,
     input logic         csr_end_ready,
     input logic [  1:0] sched_end_ctx,
@@ -307,6 +308,7 @@ module aw_csr_sva #(
   // globals that a function reads.
   logic start_parked;
   int   bulk_jobs;
+  logic [CTX-1:0] parked;
 
   always_comb begin
     start_parked = 1'b0;
@@ -319,6 +321,29 @@ module aw_csr_sva #(
       end
       bulk_jobs += int'(inflight[k] && !urgent[k]);
     end
+    for (int c = 0; c < CTX; c++) begin
+      parked[c] = 1'b0;
+      for (int k = 0; k < CTX; k++) begin
+        if (inflight[c] && !fetching[c] && desc_ok[c] && !own_end[c] && !begun[c] &&
+            older[c][k] && inflight[k] && !fetching[k] && desc_ok[k] && dependent(c, k)) begin
+          parked[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---- Urgent acceptance history ----
+  // The unit sees an end of its own and a parked job a cycle after this
+  // shadow does, and a released job a cycle later, so each rule below
+  // allows that cycle.
+  logic [CTX-1:0] accept_q, urgent_rd_q, parked_q, parked_qq, own_end_q;
+
+  always @(posedge clk) begin
+    accept_q    <= csr_urgent_accept;
+    urgent_rd_q <= (rd_fire && csr_rd_urgent) ? (CTX'(1) << csr_rd_ctx) : '0;
+    parked_q    <= parked;
+    parked_qq   <= parked_q;
+    own_end_q   <= own_end;
   end
 
   wire [47:0] rec_addr_expected = slot_address(
@@ -454,6 +479,26 @@ module aw_csr_sva #(
       csr_start_valid |->
       csr_start_desc == desc[csr_start_ctx] && csr_start_urgent == urgent[csr_start_ctx])
   else $error("aw_csr: start payload differs from the descriptor read");
+
+  // ---- Urgent acceptance ----
+  a_accept_at_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live |-> (urgent_rd_q & ~csr_urgent_accept) == '0)
+  else $error("aw_csr: urgent descriptor read of context %b not shown as accepted",
+              $sampled(urgent_rd_q));
+
+  a_accept_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live |-> (csr_urgent_accept & ~accept_q & ~(urgent_rd_q | parked_q | parked_qq)) == '0)
+  else $error("aw_csr: urgent acceptance of context %b rose without an urgent descriptor read",
+              $sampled(csr_urgent_accept & ~accept_q));
+
+  a_accept_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (csr_urgent_accept & ~(inflight & urgent & ~begun & ~(own_end & own_end_q) &
+                             ~(parked & parked_q))) == '0)
+  else $error("aw_csr: urgent acceptance of context %b, which holds no unstarted urgent job",
+              $sampled(csr_urgent_accept));
 
   // ---- Ends ----
   a_end_of_started_job :

@@ -32,6 +32,7 @@ module aw_sched_sva #(
     input logic [     CTX_W-1:0] csr_start_ctx,
     input logic                  csr_start_urgent,
     input logic [    DATA_W-1:0] csr_start_desc,
+    input logic [      CTXS-1:0] csr_urgent_accept,
     input logic                  sched_end_valid,
     input logic                  csr_end_ready,
     input logic [     CTX_W-1:0] sched_end_ctx,
@@ -149,6 +150,8 @@ module aw_sched_sva #(
   int q_beats[CTXS];
   logic [CTXS-1:0] q_err;
   logic [CTXS-1:0] job_had_slot;
+  logic [CTXS-1:0] urgent_job;
+  logic [CTXS-1:0] kv_seen;
   logic [SLOTS-1:0] held;
   logic [SLOTS-1:0] fresh;
   logic [SLOTS-1:0] bulk;
@@ -164,6 +167,8 @@ module aw_sched_sva #(
       active       <= '0;
       q_err        <= '0;
       job_had_slot <= '0;
+      urgent_job   <= '0;
+      kv_seen      <= '0;
       held         <= '0;
       fresh        <= '0;
       bulk         <= '0;
@@ -186,11 +191,16 @@ module aw_sched_sva #(
           q_err[fetch_rd_ctx] <= 1'b1;
         end
       end
+      if (fetch_kv_issue) begin
+        kv_seen[fetch_kv_issue_ctx] <= 1'b1;
+      end
       if (csr_start_valid) begin
         active[csr_start_ctx]       <= 1'b1;
         q_beats[csr_start_ctx]      <= 0;
         q_err[csr_start_ctx]        <= 1'b0;
         job_had_slot[csr_start_ctx] <= 1'b0;
+        urgent_job[csr_start_ctx]   <= csr_start_urgent;
+        kv_seen[csr_start_ctx]      <= 1'b0;
       end
       if (end_fire) begin
         active[sched_end_ctx] <= 1'b0;
@@ -476,6 +486,20 @@ module aw_sched_sva #(
       sched_bulk_pause |-> (kvbuf_slot_free & ~held) != 0)
   else $error("aw_sched: bulk pause with every slot taken");
 
+  // An urgent job may hold the pause from its acceptance to its start, and
+  // after the start only until its first KV burst and while no error is
+  // recorded for it.
+  wire [CTXS-1:0] pause_cause = csr_urgent_accept | (active & urgent_job & ~kv_seen & ~sched_abort);
+
+  a_pause_error_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_bulk_pause |-> pause_cause != '0)
+  else $error("aw_sched: bulk pause with no urgent job waiting free of error");
+
+  a_accept_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (csr_urgent_accept & active) == '0)
+  else $error("aw_sched: urgent acceptance for context %b, which holds a started job",
+              $sampled(csr_urgent_accept & active));
+
   // ---- One owner per buffer quarter ----
   // A slot goes to one page at a time: it is allocated only while all four
   // quarters are free and no earlier page of it is still held.
@@ -492,12 +516,12 @@ module aw_sched_sva #(
   else $error("aw_sched: slot %0d refilled while the arrays hold it", sched_alloc_slot);
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused = ^{csr_start_urgent, csr_start_desc, fetch_rd_data, fetch_rd_last, fetch_rd_user,
+  wire unused = ^{csr_start_desc, fetch_rd_data, fetch_rd_last, fetch_rd_user,
                   fetch_rd_beat, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last,
                   ptw_pg_tail, ptw_pg_end, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale, ptw_pg_fault,
                   mask_err_valid, mask_err_ctx, mask_err_code, mask_err_rank, append_err_valid,
                   append_err_ctx, append_err_code, append_err_rank, sched_kv_addr, sched_kv_hold,
-                  fetch_kv_issue, fetch_kv_issue_ctx, fetch_qtr_done, fetch_qtr_slot,
+                  fetch_qtr_done, fetch_qtr_slot,
                   fetch_qtr_sel, fetch_qtr_err, qk_q_rd_addr, sched_q_rd_data, pv_acc_en,
                   pv_acc_we, pv_acc_addr, pv_acc_wdata, sched_acc_rdata, sched_slot_count,
                   sched_slot_scale, sched_slot_kscale, sched_slot_vscale, sched_rd_urgent,
