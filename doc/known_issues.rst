@@ -42,17 +42,6 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
-   * - bulk_pause_accept (-B16, -I8)
-     - make test
-     - Bulk KV bursts are still issued, with a slot free, between an urgent
-       job's acceptance and its start: 16 in -B16 and 8 in -I8 in the
-       measurement mode. The interface specification (section 11.1) holds
-       them from the acceptance, the descriptor read, on. aw_sched raises
-       the pause only at the start, after the descriptor has returned and
-       passed its check (Awasa-ATTN Microarchitecture, section 6.1). From
-       the start to the first KV burst the pause holds, which bulk_pause
-       shows. Either aw_csr must report urgent acceptances to aw_sched, or
-       the specification must open the pause at the start.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
