@@ -95,6 +95,14 @@ it in any cycle. aw_sched, aw_mask, aw_ptw and aw_append take their own
 fields from the descriptor and reset their per-context state. aw_ptw drops the
 context's entry-cache lines at this pulse.
 
+Before the start, aw_csr reports accepted urgent jobs on
+``csr_urgent_accept``, a per-context level for aw_sched's bulk pause
+(section 6.1). A context's bit rises in the cycle after its urgent
+descriptor read is accepted and stays high up to and including the cycle of
+its start pulse. It falls two cycles after the descriptor beat when the read
+failed or the descriptor is bad, because the job then ends without a start,
+and it is low while the job is parked.
+
 3.2 Job end and output ticket
 -----------------------------
 
@@ -266,18 +274,25 @@ aw_sched gives a free slot (``kvbuf_slot_free``) to the head token of one
 context's page queue when that context's setup is complete (``sched_q_done``,
 ``mask_setup_done`` and ``append_src_done``). The urgent job with a waiting
 page goes first, otherwise the oldest bulk job. Bulk pages hold at most three
-slots. In the allocating cycle aw_sched pulses ``sched_alloc``, transfers a
+slots at all times. The limit does not depend on urgent jobs being present,
+so it already keeps a slot from bulk pages while an urgent job is accepted
+and has no page allocated, and a parked job has no part in it. In the
+allocating cycle aw_sched pulses ``sched_alloc``, transfers a
 KV command to aw_fetch and pushes the slot queue entry for aw_qk. The KV
 command's ``hold`` flag marks the tail page of a job with append.
 
-``sched_bulk_pause`` is high while an urgent job has been started, has
-issued no KV burst yet (``fetch_kv_issue``), has no recorded error, has not
-ended its stream with its page queue empty and no slot held, and a slot is
-free. The last condition keeps partly read bulk pages moving when every slot
-is taken. The wait ends at a recorded error even while the urgent job holds a
-slot, because that slot may be released only behind bulk pages whose
-remaining bursts the pause would hold (an urgent append job whose append
-write fails, with bulk pages ahead of it in slot order).
+``sched_bulk_pause`` is high while a slot is free and a context has an
+urgent wait. From the acceptance of an urgent job to its start the wait is
+``csr_urgent_accept`` (section 3.1), so it is never held for a parked job or
+for a job that ends without a start. From the start the context keeps its
+own wait flag, which is cleared at the job's first KV burst
+(``fetch_kv_issue``), when an error is recorded for the job, or once its
+stream has ended with its page queue empty and no slot held. The free-slot
+condition keeps partly read bulk pages moving when every slot is taken. The
+wait ends at a recorded error even while the urgent job holds a slot,
+because that slot may be released only behind bulk pages whose remaining
+bursts the pause would hold (an urgent append job whose append write fails,
+with bulk pages ahead of it in slot order).
 
 6.2 Quarter ownership
 ---------------------

@@ -439,8 +439,7 @@ test list, named with the suffix _i8 (one_page_i8).
      - Section 11.1
    * - bulk_pause_accept
      - bulk_pause with the window opened at the urgent descriptor read, the
-       job's acceptance. It fails, and is on the known failing list, because
-       the pause starts only at the job's start.
+       job's acceptance.
      - Both
      - Section 11.1
    * - urgent_no_pages
@@ -1396,6 +1395,22 @@ the label of every property are listed below.
      - a_start_runnable, a_start_not_parked,
        a_start_payload
    * -
+     - Urgent acceptance raised in the cycle after every urgent descriptor
+       read. Fires on urgent_start when aw_csr_ring sets its urgent
+       acceptance flag to 0 instead of 1.
+     - a_accept_at_read
+   * -
+     - Urgent acceptance rises only after an urgent descriptor read or when
+       a parked job is released. Fires on urgent_start when the flag is set
+       by every descriptor read, urgent or not.
+     - a_accept_rise
+   * -
+     - Urgent acceptance only for an urgent job in flight that has not
+       started, was not ended by the unit and is not parked. Fires on
+       same_pair_urgent when the parked mask is taken off
+       ``csr_urgent_accept``.
+     - a_accept_job
+   * -
      - An end only for a started job, held until taken
      - a_end_of_started_job, a_end_held_by_sched
    * -
@@ -1735,6 +1750,17 @@ the label of every property are listed below.
        a_alloc_setup, a_bulk_limit, a_slotq_room,
        a_slot_held, a_slot_first, a_fresh_busy,
        a_pause_slot_free
+   * -
+     - Bulk pause only for an urgent job that aw_csr reports as accepted,
+       or that has started and has neither a KV burst nor a recorded error.
+       Fires on urgent_append_fail_drain when ``err_hit`` is taken out of
+       the terms that clear aw_sched_ctx's urgent wait.
+     - a_pause_error_free
+   * -
+     - No urgent acceptance for a context that holds a started job. Fires
+       on urgent_start when aw_csr_ring's urgent acceptance flag is no
+       longer cleared by the start pulse.
+     - a_accept_idle
    * -
      - A slot given to one page at a time
      - a_one_owner

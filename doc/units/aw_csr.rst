@@ -88,6 +88,14 @@ another job dependent. When several jobs can start, an urgent one goes
 first, then the oldest. ``csr_start_*`` is driven from registers, with the
 descriptor taken from the context's register.
 
+``csr_urgent_accept`` tells aw_sched which contexts hold an urgent job that
+is accepted and not yet started, so that bulk KV bursts pause from the
+acceptance on. Each context has a flag that is set by the acceptance of an
+urgent descriptor read and cleared after the start pulse or by a read error
+or failed check. The output is this flag with the parked jobs masked out, so
+a parked job never holds back the bulk bursts that the job it waits for may
+need. Its timing is given in Awasa-ATTN Microarchitecture, section 3.1.
+
 Job end and tickets
 -------------------
 
@@ -168,6 +176,11 @@ asserts the properties listed below.
      - Only for a job whose good descriptor has returned and that has not
        started, never before an older dependent or unread job, payload
        equal to the descriptor read
+   * - Urgent acceptance
+     - Raised in the cycle after every urgent descriptor read, rising only
+       then or when a parked job is released, and high only for an urgent
+       job in flight that has not started, has not been ended by the unit
+       and is not parked (each with one cycle of allowance)
    * - Ends and tickets
      - Ends only for started jobs, ticket held stable, one ticket per
        accepted job, scheduler ends ticketed in their order, record fields

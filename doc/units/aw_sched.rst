@@ -39,7 +39,7 @@ A start loads the context state listed below and clears the rest.
    * - First page pending
      - No page of the job has received a slot yet
    * - Urgent wait
-     - Urgent job without a KV burst so far (section on bulk pause)
+     - Started urgent job without a KV burst so far (section Bulk pause)
 
 Q reads and Q store
 -------------------
@@ -154,14 +154,23 @@ page share one rank.
 Bulk pause
 ----------
 
-A context's urgent wait is set at the start of an urgent job and cleared at
-its first ``fetch_kv_issue``, at its end, when an error is recorded for it,
-or once its stream has ended with its queue empty and no slot held. The
-recorded error clears the wait even while the job holds a slot, because that
-slot may be released only behind bulk pages whose bursts the pause holds.
+An urgent job waits from its acceptance, the descriptor read, until its
+first KV burst. Before the start the wait is the context's bit of aw_csr's
+``csr_urgent_accept``, which is low for a parked job and for a job that ends
+without a start (read error or bad descriptor). At the start of an urgent job
+the context's own wait flag is set. It is cleared at the job's first
+``fetch_kv_issue``, at its end, when an error is recorded for it, or once its
+stream has ended with its queue empty and no slot held. The recorded error
+clears the wait even while the job holds a slot, because that slot may be
+released only behind bulk pages whose bursts the pause holds. Both sources
+are cleared by reset.
+
 ``sched_bulk_pause`` is high while any context waits and a slot is free. The
 second condition keeps partly read bulk pages moving when every slot is
-taken, so they can free a slot for the urgent job.
+taken, so they can free a slot for the urgent job. The error state of a
+context that aw_csr reports as accepted belongs to its previous job, so it
+is not used before the start. aw_csr raises the bit only for a context that
+is free in aw_sched.
 
 Job end
 -------
@@ -228,6 +237,8 @@ The latencies seen at the ports are listed below.
      - 1
    * - Last quiet condition to ``sched_end_valid``
      - 1
+   * - ``csr_urgent_accept`` to ``sched_bulk_pause``
+     - 0
 
 Storage
 -------
@@ -271,7 +282,10 @@ within 4 KiB and only for active contexts, Q beats only up to 64 per job,
 grant and its 2-cycle data, no page queue overflow or empty pop, the KV
 command only with its allocation and with ``fetch_kv_ready``, allocation only
 after setup, at most three bulk slots, slot queue entries held until taken
-and their ``first`` flags, bulk pause only while a slot is free, one owner
+and their ``first`` flags, bulk pause only while a slot is free and only
+for an urgent job that is accepted and not started, or started with no KV
+burst and no recorded error, no urgent acceptance for a context that holds a
+started job, one owner
 per buffer half (a slot is allocated only when free and not held) and no
 refill while an array reads (a slot taken by aw_qk is not allocated again
 before kvbuf shows it free).
