@@ -50,7 +50,7 @@ module aw_pv_merge (
   localparam ROW_INFO_W = ROWS * AW_FP_W;
   localparam CAPTURE_W = ROWS * LANES * AW_FP_W;
   // Read issue to write-back: store read, operand register, multiply, add
-  localparam MERGE_DEPTH = 1 + 1 + AW_LAT_FMUL_SPLIT + AW_LAT_FADD;
+  localparam MERGE_DEPTH = 1 + 1 + AW_LAT_FMUL_SPLIT + AW_LAT_FADD_SPLIT;
 
   input wire clk;
   input wire rst_n;
@@ -197,7 +197,9 @@ module aw_pv_merge (
           .product(scaled)
       );
 
-      aw_fp_add u_add (
+      aw_fp_add #(
+          .SPLIT(1)
+      ) u_add (
           .clk(clk),
           .a  (scaled),
           .b  (word_q[lane*AW_FP_W+:AW_FP_W]),

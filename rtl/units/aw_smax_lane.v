@@ -192,7 +192,9 @@ module aw_smax_lane #(
       .product(rescaled)
   );
 
-  aw_fp_add u_merge (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_merge (
       .clk(clk),
       .a  (rescaled),
       .b  (acc_sum),
