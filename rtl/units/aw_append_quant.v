@@ -61,6 +61,9 @@ module aw_append_quant (
   localparam COUNT_W = 5;
   localparam EXP_W = 10;
   localparam PROD_W = 32;
+  localparam X_SIG_W = AW_BF16_FRAC_W + 1;
+  localparam PART_SIG_W = SIG_W / 2;
+  localparam PART_W = X_SIG_W + PART_SIG_W;
   localparam SHIFT_W = 4;
   localparam ESUM_W = AW_FP32_EXP_W + 1;
 
@@ -75,11 +78,12 @@ module aw_append_quant (
   localparam [QUANT_W-1:0] QMAX = 127;
 
   // ---- Divider states ----
-  localparam DV_W = 2;
-  localparam [DV_W-1:0] DV_IDLE = 2'd0;
-  localparam [DV_W-1:0] DV_LOAD = 2'd1;
-  localparam [DV_W-1:0] DV_DIV = 2'd2;
-  localparam [DV_W-1:0] DV_ROUND = 2'd3;
+  localparam DV_W = 3;
+  localparam [DV_W-1:0] DV_IDLE = 3'd0;
+  localparam [DV_W-1:0] DV_LOAD = 3'd1;
+  localparam [DV_W-1:0] DV_DIV = 3'd2;
+  localparam [DV_W-1:0] DV_ROUND = 3'd3;
+  localparam [DV_W-1:0] DV_WRITE = 3'd4;
 
   integer ci;
   integer li;
@@ -115,7 +119,7 @@ module aw_append_quant (
   wire dv_pick = (dv_state_q == DV_IDLE) && (|pending_q) && !(csr_start_valid && (csr_start_ctx == pick_ctx));
   wire dv_abort = (dv_state_q != DV_IDLE) &&
       ((ptw_tail_valid && (ptw_tail_ctx == dv_ctx_q)) || (csr_start_valid && (csr_start_ctx == dv_ctx_q)));
-  wire dv_write = (dv_state_q == DV_ROUND) && !dv_abort;
+  wire dv_write = (dv_state_q == DV_WRITE) && !dv_abort;
   wire [AW_FP_W-1:0] dv_result;
 
   always @(posedge clk or negedge rst_n) begin
@@ -173,6 +177,8 @@ module aw_append_quant (
   reg [REM_W-1:0] dv_rem_q;
   reg [QUOT_W-1:0] dv_quot_q;
   reg [COUNT_W-1:0] dv_count_q;
+  reg [FP_SIGN-1:0] dv_mag_q;
+  reg dv_up_q;
 
   wire [AW_FP_W-1:0] dv_operand = dv_half_q ? vvalue_q[dv_ctx_q] : kvalue_q[dv_ctx_q];
   wire [AW_FP32_EXP_W-1:0] op_exp = dv_operand[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
@@ -218,6 +224,9 @@ module aw_append_quant (
           end
         end
         DV_ROUND: begin
+          dv_state_q <= DV_WRITE;
+        end
+        DV_WRITE: begin
           if (dv_half_q) begin
             dv_state_q <= DV_IDLE;
           end else begin
@@ -225,6 +234,7 @@ module aw_append_quant (
             dv_half_q  <= 1'b1;
           end
         end
+        default: dv_state_q <= DV_IDLE;
       endcase
     end
   end
@@ -278,7 +288,16 @@ module aw_append_quant (
     end
   end
 
-  wire [FP_SIGN-1:0] rounded_mag = result_mag + {{(FP_SIGN - 1) {1'b0}}, result_guard && (result_sticky || result_mag[0])};
+  // The increment waits for the write cycle, because the exponent select
+  // and the increment together with the table write do not fit one cycle.
+  always @(posedge clk) begin
+    if (dv_state_q == DV_ROUND) begin
+      dv_mag_q <= result_mag;
+      dv_up_q  <= result_guard && (result_sticky || result_mag[0]);
+    end
+  end
+
+  wire [FP_SIGN-1:0] rounded_mag = dv_mag_q + {{(FP_SIGN - 1) {1'b0}}, dv_up_q};
 
   assign dv_result = dv_special_q ? dv_special_value_q : {dv_sign_q, rounded_mag};
 
@@ -296,10 +315,11 @@ module aw_append_quant (
   reg out_full_q;
   reg s1_valid_q;
   reg s2_valid_q;
+  reg s3_valid_q;
 
   wire first_group = !half_q && (group_q == {GROUP_W{1'b0}});
   wire last_group = (group_q == {GROUP_W{1'b1}});
-  wire issue = src_full_q && !(first_group && (s1_valid_q || s2_valid_q || out_full_q));
+  wire issue = src_full_q && !(first_group && (s1_valid_q || s2_valid_q || s3_valid_q || out_full_q));
   wire wd_fire = out_full_q && wd_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -362,7 +382,7 @@ module aw_append_quant (
   end
 
   // ==========================================================================
-  // ---- Stage 2 : exact product ----
+  // ---- Stage 2 : partial products ----
   // ==========================================================================
   wire [AW_FP32_EXP_W-1:0] r_exp = recip_s1[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
   wire [AW_FP32_FRAC_W-1:0] r_frac = recip_s1[AW_FP32_FRAC_W-1:0];
@@ -373,13 +393,15 @@ module aw_append_quant (
   wire [SIG_W-1:0] r_sig = {r_hidden, r_frac};
   wire [AW_FP32_EXP_W-1:0] r_exp_eff = r_hidden ? r_exp : {{(AW_FP32_EXP_W - 1) {1'b0}}, 1'b1};
 
-  reg [PROD_W-1:0] lane_prod[0:LANES-1];
+  reg [PART_W-1:0] lane_low[0:LANES-1];
+  reg [PART_W-1:0] lane_high[0:LANES-1];
   reg [ESUM_W-1:0] lane_esum[0:LANES-1];
   reg [LANES-1:0] lane_sign;
   reg [LANES-1:0] lane_zero;
   reg [LANES-1:0] lane_nan;
   reg [LANES-1:0] lane_inf;
   reg [AW_BF16_W-1:0] x;
+  reg [X_SIG_W-1:0] x_sig;
   reg x_nan;
   reg x_inf;
   reg x_zero;
@@ -391,8 +413,9 @@ module aw_append_quant (
       x_nan = (&x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]) && (|x[AW_BF16_FRAC_W-1:0]);
       x_inf = (&x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]) && !(|x[AW_BF16_FRAC_W-1:0]);
       x_zero = !(|x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]);
-      lane_prod[li] = {{(PROD_W - AW_BF16_FRAC_W - 1) {1'b0}}, 1'b1, x[AW_BF16_FRAC_W-1:0]} *
-          {{(PROD_W - SIG_W) {1'b0}}, r_sig};
+      x_sig = {1'b1, x[AW_BF16_FRAC_W-1:0]};
+      lane_low[li] = {{PART_SIG_W{1'b0}}, x_sig} * {{X_SIG_W{1'b0}}, r_sig[PART_SIG_W-1:0]};
+      lane_high[li] = {{PART_SIG_W{1'b0}}, x_sig} * {{X_SIG_W{1'b0}}, r_sig[SIG_W-1:PART_SIG_W]};
       lane_esum[li] = {1'b0, x[AW_BF16_FRAC_W+:AW_FP32_EXP_W]} + {1'b0, r_exp_eff};
       lane_sign[li] = x[BF_SIGN] ^ recip_s1[FP_SIGN];
       lane_zero[li] = !x_nan && (x_zero || (r_zero && !x_inf && !r_nan));
@@ -401,7 +424,8 @@ module aw_append_quant (
     end
   end
 
-  reg [PROD_W-1:0] prod_s2[0:LANES-1];
+  reg [PART_W-1:0] low_s2[0:LANES-1];
+  reg [PART_W-1:0] high_s2[0:LANES-1];
   reg [ESUM_W-1:0] esum_s2[0:LANES-1];
   reg [LANES-1:0] sign_s2;
   reg [LANES-1:0] zero_s2;
@@ -413,7 +437,8 @@ module aw_append_quant (
   always @(posedge clk) begin
     if (s1_valid_q) begin
       for (li = 0; li < LANES; li = li + 1) begin
-        prod_s2[li] <= lane_prod[li];
+        low_s2[li]  <= lane_low[li];
+        high_s2[li] <= lane_high[li];
         esum_s2[li] <= lane_esum[li];
       end
       sign_s2  <= lane_sign;
@@ -425,18 +450,47 @@ module aw_append_quant (
     end
   end
 
+  // ==========================================================================
+  // ---- Stage 3 : exact product ----
+  // ==========================================================================
+  reg [PROD_W-1:0] prod_s3[0:LANES-1];
+  reg [ESUM_W-1:0] esum_s3[0:LANES-1];
+  reg [LANES-1:0] sign_s3;
+  reg [LANES-1:0] zero_s3;
+  reg [LANES-1:0] nan_s3;
+  reg [LANES-1:0] inf_s3;
+  reg [SLOT_W-1:0] slot_s3;
+  reg final_s3;
+
+  always @(posedge clk) begin
+    if (s2_valid_q) begin
+      for (li = 0; li < LANES; li = li + 1) begin
+        prod_s3[li] <= {high_s2[li], {PART_SIG_W{1'b0}}} + {{PART_SIG_W{1'b0}}, low_s2[li]};
+        esum_s3[li] <= esum_s2[li];
+      end
+      sign_s3  <= sign_s2;
+      zero_s3  <= zero_s2;
+      nan_s3   <= nan_s2;
+      inf_s3   <= inf_s2;
+      slot_s3  <= slot_s2;
+      final_s3 <= final_s2;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= issue && !run_start;
       s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
     end
   end
 
   // ==========================================================================
-  // ---- Stage 3 : round and clamp ----
+  // ---- Stage 4 : round and clamp ----
   // ==========================================================================
   // With a normal r the product is at least 2^esum x 2^-254, so a sum of
   // 261 or more is at least 128 and a sum of 251 or less is below one half.
@@ -451,31 +505,31 @@ module aw_append_quant (
 
   always @(*) begin
     for (li = 0; li < LANES; li = li + 1) begin
-      shift = esum_s2[li][SHIFT_W-1:0] - ESUM_ROUND_LO[SHIFT_W-1:0];
-      shifted = {{QUANT_W{1'b0}}, prod_s2[li]} << shift;
+      shift = esum_s3[li][SHIFT_W-1:0] - ESUM_ROUND_LO[SHIFT_W-1:0];
+      shifted = {{QUANT_W{1'b0}}, prod_s3[li]} << shift;
       rounded   = {1'b0, shifted[PROD_W+:QUANT_W]} +
           {{QUANT_W{1'b0}}, shifted[PROD_W-1] && ((|shifted[PROD_W-2:0]) || shifted[PROD_W])};
       magnitude = rounded[QUANT_W-2:0];
       sat[li] = 1'b0;
-      if (zero_s2[li] || nan_s2[li] || (esum_s2[li] < ESUM_ROUND_LO)) begin
+      if (zero_s3[li] || nan_s3[li] || (esum_s3[li] < ESUM_ROUND_LO)) begin
         magnitude = {(QUANT_W - 1) {1'b0}};
-        sat[li]   = nan_s2[li];
-      end else if (inf_s2[li] || (esum_s2[li] >= ESUM_SAT) || (rounded > {1'b0, QMAX})) begin
+        sat[li]   = nan_s3[li];
+      end else if (inf_s3[li] || (esum_s3[li] >= ESUM_SAT) || (rounded > {1'b0, QMAX})) begin
         magnitude = QMAX[QUANT_W-2:0];
         sat[li]   = 1'b1;
       end
-      value[li] = sign_s2[li] ? ({QUANT_W{1'b0}} - {1'b0, magnitude}) : {1'b0, magnitude};
+      value[li] = sign_s3[li] ? ({QUANT_W{1'b0}} - {1'b0, magnitude}) : {1'b0, magnitude};
     end
   end
 
   reg [AW_DATA_W-1:0] out_q;
-  reg [LANES-1:0] sat_s3;
-  reg final_s3;
+  reg [LANES-1:0] sat_s4;
+  reg final_s4;
 
   always @(posedge clk) begin
-    if (s2_valid_q) begin
+    if (s3_valid_q) begin
       for (li = 0; li < LANES; li = li + 1) begin
-        out_q[(slot_s2*LANES+li)*QUANT_W+:QUANT_W] <= value[li];
+        out_q[(slot_s3*LANES+li)*QUANT_W+:QUANT_W] <= value[li];
       end
     end
   end
@@ -483,12 +537,12 @@ module aw_append_quant (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_full_q <= 1'b0;
-      sat_s3     <= {LANES{1'b0}};
-      final_s3   <= 1'b0;
+      sat_s4     <= {LANES{1'b0}};
+      final_s4   <= 1'b0;
     end else begin
-      sat_s3   <= s2_valid_q ? sat : {LANES{1'b0}};
-      final_s3 <= s2_valid_q && final_s2;
-      if (s2_valid_q && (slot_s2 == {SLOT_W{1'b1}})) begin
+      sat_s4   <= s3_valid_q ? sat : {LANES{1'b0}};
+      final_s4 <= s3_valid_q && final_s3;
+      if (s3_valid_q && (slot_s3 == {SLOT_W{1'b1}})) begin
         out_full_q <= 1'b1;
       end else if (wd_fire) begin
         out_full_q <= 1'b0;
@@ -510,7 +564,7 @@ module aw_append_quant (
   always @(*) begin
     sat_lanes = {LANE_COUNT_W{1'b0}};
     for (li = 0; li < LANES; li = li + 1) begin
-      sat_lanes = sat_lanes + {{(LANE_COUNT_W - 1) {1'b0}}, sat_s3[li]};
+      sat_lanes = sat_lanes + {{(LANE_COUNT_W - 1) {1'b0}}, sat_s4[li]};
     end
   end
 
@@ -523,13 +577,13 @@ module aw_append_quant (
         sat_q[ti] <= {AW_SAT_W{1'b0}};
       end
     end else begin
-      if (run_start || final_s3) begin
+      if (run_start || final_s4) begin
         count_q <= {AW_SAT_W{1'b0}};
       end else begin
         count_q <= count_next;
       end
       for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
-        if (final_s3 && (run_ctx_q == ti[AW_CTX_W-1:0])) begin
+        if (final_s4 && (run_ctx_q == ti[AW_CTX_W-1:0])) begin
           sat_q[ti] <= count_next;
         end
         if (csr_start_valid && (csr_start_ctx == ti[AW_CTX_W-1:0])) begin
