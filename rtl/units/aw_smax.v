@@ -107,7 +107,7 @@ module aw_smax #(
   localparam ST_RECIP = ST_POWER + AW_LAT_FMUL_SPLIT + 1;
   localparam ST_WEIGHT = I8 ? ST_RECIP : ST_POWER + 1;
   localparam ST_TERM = I8 ? ST_RECIP + AW_LAT_FMUL_SPLIT : ST_WEIGHT;
-  localparam ST_MERGE = ST_TERM + AW_LAT_FADD;
+  localparam ST_MERGE = ST_TERM + AW_LAT_FADD_SPLIT;
   localparam ST_RESCALE = ST_MERGE - AW_LAT_FMUL_SPLIT;
   localparam ST_LNEW = ST_MERGE + AW_LAT_FADD_SPLIT;
   localparam RECIP_WAIT = AW_LAT_RECIP_SPLIT + 1;

@@ -142,15 +142,19 @@ module aw_smax_lane #(
   // ==========================================================================
   // Page row sums
   // ==========================================================================
-  // Each lane serves four rows, one per phase. A row's next add starts four
-  // cycles after its last, one more than the adder latency.
-  reg     [    AW_FP_W-1:0] acc_q       [   0:PHASES-1];
-  reg     [    AW_FP_W-1:0] acc_old;
-  reg     [AW_LAT_FADD-1:0] acc_valid_q;
-  reg     [    PHASE_W-1:0] acc_phase_q [1:AW_LAT_FADD];
-  wire    [    AW_FP_W-1:0] acc_sum;
-  integer                   delay;
-  integer                   pick;
+  // Each lane serves four rows, one per phase. A row's next add can start
+  // four cycles after its last, as its sum leaves the split adder and one
+  // cycle before that sum is stored, so the sum is then taken straight from
+  // the adder.
+  reg     [          AW_FP_W-1:0] acc_q       [         0:PHASES-1];
+  reg     [          AW_FP_W-1:0] acc_old;
+  reg     [AW_LAT_FADD_SPLIT-1:0] acc_valid_q;
+  reg     [          PHASE_W-1:0] acc_phase_q [1:AW_LAT_FADD_SPLIT];
+  wire    [          AW_FP_W-1:0] acc_sum;
+  integer                         delay;
+  integer                         pick;
+
+  wire acc_bypass = acc_valid_q[AW_LAT_FADD_SPLIT-1] & (acc_phase_q[AW_LAT_FADD_SPLIT] == acc_phase);
 
   // The first token of a page picks no row and adds to zero
   always @(*) begin
@@ -158,9 +162,14 @@ module aw_smax_lane #(
     for (pick = 0; pick < PHASES; pick = pick + 1) begin
       acc_old = acc_old | ({AW_FP_W{acc_pick[pick]}} & acc_q[pick]);
     end
+    if (acc_bypass & (|acc_pick)) begin
+      acc_old = acc_sum;
+    end
   end
 
-  aw_fp_add u_acc (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_acc (
       .clk(clk),
       .a  (acc_old),
       .b  (term),
@@ -168,13 +177,13 @@ module aw_smax_lane #(
   );
 
   always @(posedge clk) begin
-    acc_valid_q    <= {acc_valid_q[AW_LAT_FADD-2:0], acc_valid};
+    acc_valid_q    <= {acc_valid_q[AW_LAT_FADD_SPLIT-2:0], acc_valid};
     acc_phase_q[1] <= acc_phase;
-    for (delay = 2; delay <= AW_LAT_FADD; delay = delay + 1) begin
+    for (delay = 2; delay <= AW_LAT_FADD_SPLIT; delay = delay + 1) begin
       acc_phase_q[delay] <= acc_phase_q[delay-1];
     end
-    if (acc_valid_q[AW_LAT_FADD-1]) begin
-      acc_q[acc_phase_q[AW_LAT_FADD]] <= acc_sum;
+    if (acc_valid_q[AW_LAT_FADD_SPLIT-1]) begin
+      acc_q[acc_phase_q[AW_LAT_FADD_SPLIT]] <= acc_sum;
     end
   end
 
