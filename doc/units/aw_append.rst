@@ -64,15 +64,16 @@ In -I8 the source beats pass through aw_append_quant on their way to the
 write data queue. The K and V scales that arrive with ``ptw_tail_valid`` are
 kept per context, and one restoring divider replaces them with their
 correctly rounded FP32 reciprocals r, one quotient bit per cycle. A
-reciprocal takes 28 cycles, and up to 24 more for a subnormal scale, which is
-normalized first. A zero scale gives an infinite r of the same sign, an
-infinite scale gives a zero r, and a NaN scale gives a NaN r. The contexts
+reciprocal takes 29 cycles: a load, 26 quotient bits, and two cycles in
+which the result is rounded and written. A subnormal scale is read as zero.
+A zero scale gives an infinite r of the same sign, an infinite scale gives
+a zero r, and a NaN scale gives a NaN r. The contexts
 are served in order of context number, and a start or a new tail for the
 context being served discards its result.
 
-The quantizer converts eight elements per cycle in three stages (operands,
-the exact 8 by 24-bit significand product, rounding and clamping), so one
-append keeps the engine for about 56 cycles. Each element x is written as
+The quantizer converts eight elements per cycle in four stages (operands,
+two 8 by 12-bit partial products of the significands, their exact sum, and
+rounding and clamping), so one append keeps the engine for 60 cycles. Each element x is written as
 ``clamp(rne(x x r), -127, 127)``, with the outcomes listed below.
 
 .. list-table::

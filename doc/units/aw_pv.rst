@@ -88,11 +88,11 @@ The passes are listed below.
      - Cycles
      - Work
    * - Merge
-     - 74
+     - 75
      - Reads word ``{ctx, row, chunk}`` of the accumulator store for 64
        cycles. Each word is registered, multiplied by alpha of its row and
        added to its page sum (32 FP32 multipliers and adders), and written
-       back into the snapshot 10 cycles after its read. Skipped on the job's
+       back into the snapshot 11 cycles after its read. Skipped on the job's
        first page.
    * - Drain
      - 64
@@ -104,7 +104,8 @@ The merge multipliers are the library's split form (5 cycles), which forms
 the product in eight 12 x 6 pieces and joins them over two more cycles. It
 gives the same bits as the plain form and keeps every carry chain of a stage
 near 24 bits, so the 32 lanes meet the clock behind the wide fan-out of
-alpha.
+alpha. The merge adders are the split form too (4 cycles), which gives the
+operand compare, the alignment and the sum a cycle each.
 
 With fewer rows (``ROWS``, used for layout at a reduced size) the snapshot
 holds four words per row, and its word and row addresses are only as wide as
@@ -113,7 +114,7 @@ width, with the upper bits at zero. Where ``ROWS`` is not a power of two, a
 snapshot or alpha read past the last entry returns the last entry, so no read
 passes the end of its vector.
 
-A page therefore occupies the merge for about 139 cycles, well inside the 256
+A page therefore occupies the merge for about 140 cycles, well inside the 256
 cycles of the next page, and a page takes about 270 cycles in the array
 including the header turnaround. A stalled final stream holds the snapshot,
 which in turn holds the next page in the ring and then stops the weight

@@ -78,8 +78,8 @@ The stages of one phase are listed below, counted from its issue.
    * - 6
      - 6
      - exp2
-   * - 13
-     - 23
+   * - 14
+     - 24
      - ``alpha x l_old`` started
    * - 14
      - 14
@@ -90,18 +90,24 @@ The stages of one phase are listed below, counted from its issue.
    * - 15
      - 25
      - Row-sum term added to the page sum
-   * - 18
-     - 28
+   * - 19
+     - 29
      - Page sum complete and merged with ``alpha x l_old``
-   * - 21
-     - 31
+   * - 23
+     - 33
      - ``l_new`` written
 
 The rescale multiplier and the -I8 weight and unscale multipliers are the
 split FP32 multipliers of the library (5 cycles), and the V scale
-reciprocal is the split reciprocal (11 cycles). The rescale starts two
+reciprocal is the split reciprocal (11 cycles). The row-sum adder and the
+merge adder are the split FP32 adders (4 cycles). The rescale starts five
 cycles before the page sum leaves its adder, so that both reach the merge
 in the same cycle.
+
+A row's next term can enter the row-sum adder four cycles after its last,
+in the cycle in which the last sum leaves the adder and one cycle before
+that sum is stored. The lane then takes the sum from the adder output
+instead of its store.
 
 A page occupies the issue stage for 260 cycles (one header slot and 64 token
 slots). Tokens go through an 8-entry FIFO to ``smax_p_*``. A token slot
