@@ -75,34 +75,34 @@ The stages of one phase are listed below, counted from its issue.
    * - 3
      - 3
      - Lane input ``s - m_new`` (``m_old - m_new`` in the header slot)
-   * - 6
-     - 6
+   * - 7
+     - 7
      - exp2
-   * - 14
-     - 24
-     - ``alpha x l_old`` started
-   * - 14
-     - 14
-     - P or alpha, tail mask
-   * - 15
-     - 20
-     - BF16 weight gathered, token pushed after phase 3
    * - 15
      - 25
+     - ``alpha x l_old`` started
+   * - 15
+     - 15
+     - P or alpha, tail mask
+   * - 16
+     - 21
+     - BF16 weight gathered, token pushed after phase 3
+   * - 16
+     - 26
      - Row-sum term added to the page sum
-   * - 19
-     - 29
+   * - 20
+     - 30
      - Page sum complete and merged with ``alpha x l_old``
-   * - 23
-     - 33
+   * - 24
+     - 34
      - ``l_new`` written
 
 The rescale multiplier and the -I8 weight and unscale multipliers are the
 split FP32 multipliers of the library (5 cycles), and the V scale
-reciprocal is the split reciprocal (11 cycles). The row-sum adder and the
-merge adder are the split FP32 adders (4 cycles). The rescale starts five
-cycles before the page sum leaves its adder, so that both reach the merge
-in the same cycle.
+reciprocal is the split reciprocal (11 cycles). The difference, row-sum
+and merge adders are the split FP32 adders (4 cycles). The rescale starts
+five cycles before the page sum leaves its adder, so that both reach the
+merge in the same cycle.
 
 A row's next term can enter the row-sum adder four cycles after its last,
 in the cycle in which the last sum leaves the adder and one cycle before

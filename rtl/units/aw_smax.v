@@ -103,7 +103,7 @@ module aw_smax #(
   localparam ST_WORD = 1;
   localparam ST_SELECT = ST_WORD + 1;
   localparam ST_DIFF = ST_SELECT + 1;
-  localparam ST_POWER = ST_DIFF + AW_LAT_FADD + AW_LAT_EXP2;
+  localparam ST_POWER = ST_DIFF + AW_LAT_FADD_SPLIT + AW_LAT_EXP2;
   localparam ST_RECIP = ST_POWER + AW_LAT_FMUL_SPLIT + 1;
   localparam ST_WEIGHT = I8 ? ST_RECIP : ST_POWER + 1;
   localparam ST_TERM = I8 ? ST_RECIP + AW_LAT_FMUL_SPLIT : ST_WEIGHT;

@@ -51,7 +51,9 @@ module aw_smax_lane #(
   // ==========================================================================
   wire [AW_FP_W-1:0] diff;
 
-  aw_fp_add u_diff (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_diff (
       .clk(clk),
       .a  (diff_a),
       .b  ({~diff_b[AW_FP_W-1], diff_b[AW_FP_W-2:0]}),
@@ -146,13 +148,13 @@ module aw_smax_lane #(
   // four cycles after its last, as its sum leaves the split adder and one
   // cycle before that sum is stored, so the sum is then taken straight from
   // the adder.
-  reg     [          AW_FP_W-1:0] acc_q       [         0:PHASES-1];
-  reg     [          AW_FP_W-1:0] acc_old;
-  reg     [AW_LAT_FADD_SPLIT-1:0] acc_valid_q;
-  reg     [          PHASE_W-1:0] acc_phase_q [1:AW_LAT_FADD_SPLIT];
-  wire    [          AW_FP_W-1:0] acc_sum;
-  integer                         delay;
-  integer                         pick;
+  reg [AW_FP_W-1:0] acc_q[0:PHASES-1];
+  reg [AW_FP_W-1:0] acc_old;
+  reg [AW_LAT_FADD_SPLIT-1:0] acc_valid_q;
+  reg [PHASE_W-1:0] acc_phase_q[1:AW_LAT_FADD_SPLIT];
+  wire [AW_FP_W-1:0] acc_sum;
+  integer delay;
+  integer pick;
 
   wire acc_bypass = acc_valid_q[AW_LAT_FADD_SPLIT-1] & (acc_phase_q[AW_LAT_FADD_SPLIT] == acc_phase);
 
