@@ -1535,6 +1535,10 @@ the label of every property are listed below.
        a_read_held_bank, a_free_after_last_read,
        a_banks_in_turn
    * -
+     - No page taken on a bank while a tag of that bank is in the lane
+       pipeline, whose stages read the bank's page fields
+     - a_fields_held_in_flight
+   * -
      - Page header between pages with its skip flag, then tokens 0
        to 63 in order
      - a_header_between_pages, a_skip_flag,

@@ -317,6 +317,30 @@ module aw_smax_sva #(
   ))
   else $error("aw_smax: NaN row sum from finite scores");
 
+  // ---- Page fields held while their tags are in flight ----
+  // A take rewrites the page fields of its bank. Every tag passes word_tag
+  // and, as the lanes never stall, lnew_tag a fixed number of cycles later,
+  // so no tag of the taken bank may lie between the two.
+  logic [5:0] in_flight[BANKS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < BANKS; bank++) in_flight[bank] <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        in_flight[bank] <= in_flight[bank] + 6'(word_tag[0] && (word_tag[3:2] == 2'(bank))) -
+            6'(lnew_tag[0] && (lnew_tag[3:2] == 2'(bank)));
+      end
+    end
+  end
+
+  a_fields_held_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_take |-> (in_flight[qk_page_bank] == '0) &&
+      !(word_tag[0] && (word_tag[3:2] == qk_page_bank)))
+  else
+    $error("aw_smax: page taken on bank %0d while its tags are in flight", $sampled(qk_page_bank));
+
   // ---- Score bank numbers ----
   // The page fields are arrays of three, indexed by two-bit bank numbers.
   // The tags reset to bank 0 and take their bank from cur_bank_q, so their
