@@ -36,10 +36,14 @@ module aw_pv_array (
   endgenerate
 
   // ---- Clear aligned with the products ----
-  reg clear_q;
+  // The multipliers take their split form, which registers the mantissa
+  // product ahead of the normalization. An operand bit drives 16 or 32
+  // multipliers, and the one-cycle form missed the clock behind that
+  // fan-out. aw_pv counts the extra cycle.
+  reg [AW_LAT_BMUL_SPLIT-1:0] clear_q;
 
   always @(posedge clk) begin
-    clear_q <= clear;
+    clear_q <= {clear_q[AW_LAT_BMUL_SPLIT-2:0], clear};
   end
 
   // ---- Product and accumulate ring per lane ----
@@ -57,7 +61,9 @@ module aw_pv_array (
         wire [AW_FP_W-1:0] product;
         wire [AW_FP_W-1:0] sum;
 
-        aw_fp_bf16_mul u_mul (
+        aw_fp_bf16_mul #(
+            .SPLIT(1)
+        ) u_mul (
             .clk    (clk),
             .a      (weight[row*AW_BF_W+:AW_BF_W]),
             .b      (value[lane*AW_BF_W+:AW_BF_W]),
@@ -68,7 +74,7 @@ module aw_pv_array (
             .SPLIT(1)
         ) u_add (
             .clk(clk),
-            .a  (clear_q ? {AW_FP_W{1'b0}} : sum),
+            .a  (clear_q[AW_LAT_BMUL_SPLIT-1] ? {AW_FP_W{1'b0}} : sum),
             .b  (product),
             .sum(sum)
         );
