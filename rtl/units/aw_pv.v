@@ -310,11 +310,21 @@ module aw_pv (
   // ==========================================================================
   // Control
   // ==========================================================================
-  // The last chunk enters the adders in stage 4, so from the next cycle the
-  // adder outputs show final sums, chunk phase_q in each cycle.
+  // The split multipliers of the array take two cycles, so the last chunk
+  // enters the adders in stage 5. From the next cycle the adder outputs show
+  // final sums, chunk phase_q - 1 in each cycle.
   // A skipped page goes to the merge only when it is the job's last, because
   // aw_out then waits for a final stream, which it drops.
-  wire ring_final = valid_s4 && last_s4 && (chunk_s4 == LAST_CHUNK);
+  reg ring_final_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_final_q <= 1'b0;
+    end else begin
+      ring_final_q <= valid_s4 && last_s4 && (chunk_s4 == LAST_CHUNK);
+    end
+  end
+
   wire skip_sums = page_skip_q && !page_last_q;
   wire capture = (state_q == ST_FULL) && merge_free && !skip_sums;
   wire capture_start = capture && (capture_count_q == FIRST_CHUNK);
@@ -357,7 +367,7 @@ module aw_pv (
         ST_WAIT:  if (kvbuf_v_ready[page_slot_q]) state_q <= page_bare_q ? ST_SKIP : ST_RUN;
         ST_RUN:   if (token_end) state_q <= ST_DRAIN;
         ST_SKIP:  if (token_end) state_q <= ST_DRAIN;
-        ST_DRAIN: if (ring_final) state_q <= ST_FULL;
+        ST_DRAIN: if (ring_final_q) state_q <= ST_FULL;
         ST_FULL:  if (capture_done || skip_sums) state_q <= ST_IDLE;
         default:  state_q <= ST_IDLE;
       endcase
@@ -393,7 +403,7 @@ module aw_pv (
       .capture_valid  (capture),
       .capture_start  (capture_start),
       .capture_done   (capture_done),
-      .capture_chunk  (phase_q),
+      .capture_chunk  (phase_q - 1'b1),
       .capture_data   (accum),
       .page_ctx       (page_ctx_q),
       .page_first     (page_first_q || page_skip_q),
