@@ -31,17 +31,21 @@ The operand pipeline is listed below.
      - V data returns. -I8 selects the half beat and converts INT8 to BF16
        exactly. Masked tokens and idle cycles select their forced operands.
    * - 3
-     - Operand register, 512 BF16 multipliers
-   * - 4
+     - Operand register, 512 split BF16 multipliers (2 cycles)
+   * - 5
      - Split FP32 adders (4 cycles) on the page accumulators
+
+The multipliers register the mantissa product ahead of the normalization,
+because an operand bit drives 32 (weight) or 16 (value) multipliers.
 
 Each of the 512 lanes (row, dimension within the chunk) keeps its four chunk
 accumulators in a ring made of the four pipeline stages of the split adder,
 whose output feeds its own input. Chunk j meets its own running sum every
 fourth cycle, so no select is needed, and the adder output always shows the
-chunk given by the phase counter. The adder latency must equal the four
-chunks of a token, which is why the array takes the split adder and has no
-hold register. aw_pv_array checks this at elaboration: when
+chunk one behind the phase counter (one stage for the split multipliers). The
+adder latency must equal the four chunks of a token, which is why the array
+takes the split adder and has no hold register. aw_pv_array checks this at
+elaboration: when
 ``AW_LAT_FADD_SPLIT`` differs from ``AW_CHUNKS`` it instantiates a module
 that does not exist, so lint, elaboration and synthesis all stop. The first
 token of a page adds to +0 instead of the ring, so every page starts from zero
