@@ -43,8 +43,9 @@ The log-sum-exp of row r is ``(m + log2 l) x ln 2``, formed by an adder and a
 multiplier behind log2, and is 0xFF800000 for a zero l. Its beat holds row r
 at bits ``32r`` and is written last, at result address + 4,096.
 
-The arithmetic of the unit uses the split forms of the library's multiplier
-and reciprocal, which give the same bits as the plain forms in more cycles.
+The arithmetic of the unit uses the split forms of the library's adder,
+multiplier and reciprocal, which give the same bits as the plain forms in
+more cycles.
 They keep every carry chain of a stage near 24 bits, because synthesis builds
 the smallest adders that its layout estimate allows, and longer chains then
 miss the clock in the timing of the netlist. The pipelines are listed below.
@@ -67,8 +68,8 @@ miss the clock in the timing of the netlist. The pipelines are listed below.
      - 5
      - Eight 12 x 6 pieces, then quarters, halves, the product and rounding
    * - log-sum-exp
-     - 17
-     - log2, an adder (3 cycles) and a split multiplier (5 cycles)
+     - 18
+     - log2, a split adder (4 cycles) and a split multiplier (5 cycles)
 
 Result beats enter a 32-beat FIFO. A word is accepted only when the FIFO has
 room for it and for every word still in the multipliers, because the

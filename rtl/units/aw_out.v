@@ -159,7 +159,7 @@ module aw_out #(
   localparam [COUNT_W-1:0] BOUNDARY_LINES = 1 << (BOUNDARY_LSB - AW_BEAT_SHIFT);
   localparam NORM_DEPTH = 1 + AW_LAT_FMUL_SPLIT;
   localparam RECIP_DEPTH = AW_LAT_RECIP_SPLIT;
-  localparam LSE_DEPTH = AW_LAT_LOG2 + AW_LAT_FADD + AW_LAT_FMUL_SPLIT;
+  localparam LSE_DEPTH = AW_LAT_LOG2 + AW_LAT_FADD_SPLIT + AW_LAT_FMUL_SPLIT;
 
   // ==========================================================================
   // Ticket
@@ -287,7 +287,9 @@ module aw_out #(
     lse_m_q <= row_m_q[row_tag_q[AW_LAT_LOG2-1]*AW_FP_W+:AW_FP_W];
   end
 
-  aw_fp_add u_lse_add (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_lse_add (
       .clk(clk),
       .a  (lse_m_q),
       .b  (log2_result),
