@@ -469,6 +469,15 @@ module aw_smax #(
   wire [AW_SCORE_BANK_W-1:0] early_term_bank = tag_q[ST_TERM-1][TAG_BANK+:AW_SCORE_BANK_W];
   wire [AW_TOKEN_W-1:0] early_term_token = tag_q[ST_TERM-1][TAG_TOKEN+:AW_TOKEN_W];
   wire [PHASE_W-1:0] early_term_phase = tag_q[ST_TERM-1][TAG_PHASE+:PHASE_W];
+  wire [TAG_W-1:0] early_term_tag = tag_q[ST_TERM-1];
+  wire [TAG_W-1:0] last_term_tag = tag_q[ST_TERM+AW_LAT_FADD_SPLIT-1];
+
+  // A term that follows the last one of its row by exactly the adder latency
+  // takes that sum from the adder output, one cycle before it is stored.
+  wire early_term_follows = (early_term_token != {AW_TOKEN_W{1'b0}}) &
+      early_term_tag[TAG_VALID] & ~early_term_tag[TAG_HEADER] &
+      last_term_tag[TAG_VALID] & ~last_term_tag[TAG_HEADER] &
+      (last_term_tag[TAG_PHASE+:PHASE_W] == early_term_phase);
   wire [AW_SCORE_BANK_W-1:0] early_power_bank = tag_q[ST_POWER-1][TAG_BANK+:AW_SCORE_BANK_W];
   wire [AW_TOKEN_W-1:0] early_power_token = tag_q[ST_POWER-1][TAG_TOKEN+:AW_TOKEN_W];
 
@@ -505,14 +514,16 @@ module aw_smax #(
       reg  [AW_FP_W-1:0] diff_a_q;
       reg  [AW_FP_W-1:0] diff_b_q;
       reg  [ PHASES-1:0] acc_pick_q;
+      reg                acc_bypass_q;
 
-      // The page-sum operand is picked by a one-hot flop of each lane, because
+      // The page-sum operand is picked by one-hot flops of each lane, because
       // a decode of the phase in front of the adder does not fit the cycle.
       always @(posedge clk) begin
         diff_a_q <= diff_a;
         diff_b_q <= diff_b;
-        acc_pick_q <= (early_term_token == {AW_TOKEN_W{1'b0}}) ? {PHASES{1'b0}} :
-            {{(PHASES - 1) {1'b0}}, 1'b1} << early_term_phase;
+        acc_pick_q <= ((early_term_token == {AW_TOKEN_W{1'b0}}) | early_term_follows) ?
+            {PHASES{1'b0}} : {{(PHASES - 1) {1'b0}}, 1'b1} << early_term_phase;
+        acc_bypass_q <= early_term_follows;
       end
 
       aw_smax_lane #(
@@ -528,6 +539,7 @@ module aw_smax #(
           .acc_valid  (term_tag[TAG_VALID] & ~term_tag[TAG_HEADER]),
           .acc_phase  (term_phase),
           .acc_pick   (acc_pick_q),
+          .acc_bypass (acc_bypass_q),
           .merge_alpha(merge_alpha_q[lane*AW_FP_W+:AW_FP_W]),
           .merge_l_old(merge_l_old_q[lane*AW_FP_W+:AW_FP_W]),
           .power      (lane_power[lane*AW_FP_W+:AW_FP_W]),

@@ -15,6 +15,7 @@ module aw_smax_lane #(
     acc_valid,
     acc_phase,
     acc_pick,
+    acc_bypass,
     merge_alpha,
     merge_l_old,
     power,
@@ -40,6 +41,7 @@ module aw_smax_lane #(
   input wire acc_valid;
   input wire [PHASE_W-1:0] acc_phase;
   input wire [PHASES-1:0] acc_pick;
+  input wire acc_bypass;
   input wire [AW_FP_W-1:0] merge_alpha;
   input wire [AW_FP_W-1:0] merge_l_old;
   output wire [AW_FP_W-1:0] power;
@@ -146,8 +148,8 @@ module aw_smax_lane #(
   // ==========================================================================
   // Each lane serves four rows, one per phase. A row's next add can start
   // four cycles after its last, as its sum leaves the split adder and one
-  // cycle before that sum is stored, so the sum is then taken straight from
-  // the adder.
+  // cycle before that sum is stored, so acc_bypass then takes the sum
+  // straight from the adder.
   reg [AW_FP_W-1:0] acc_q[0:PHASES-1];
   reg [AW_FP_W-1:0] acc_old;
   reg [AW_LAT_FADD_SPLIT-1:0] acc_valid_q;
@@ -156,16 +158,11 @@ module aw_smax_lane #(
   integer delay;
   integer pick;
 
-  wire acc_bypass = acc_valid_q[AW_LAT_FADD_SPLIT-1] & (acc_phase_q[AW_LAT_FADD_SPLIT] == acc_phase);
-
   // The first token of a page picks no row and adds to zero
   always @(*) begin
-    acc_old = {AW_FP_W{1'b0}};
+    acc_old = {AW_FP_W{acc_bypass}} & acc_sum;
     for (pick = 0; pick < PHASES; pick = pick + 1) begin
       acc_old = acc_old | ({AW_FP_W{acc_pick[pick]}} & acc_q[pick]);
-    end
-    if (acc_bypass & (|acc_pick)) begin
-      acc_old = acc_sum;
     end
   end
 
