@@ -39,17 +39,21 @@ The operand pipeline is listed below.
      - V data returns. -I8 selects the half beat and converts INT8 to BF16
        exactly. Masked tokens and idle cycles select their forced operands.
    * - 3
-     - Operand register, 512 BF16 multipliers
-   * - 4
+     - Operand register, 512 split BF16 multipliers (2 cycles)
+   * - 5
      - Split FP32 adders (4 cycles) on the page accumulators
+
+The multipliers register the mantissa product ahead of the normalization,
+because an operand bit drives 32 (weight) or 16 (value) multipliers.
 
 Each of the 512 lanes (row, dimension within the chunk) keeps its four chunk
 accumulators in a ring made of the four pipeline stages of the split adder,
 whose output feeds its own input. Chunk j meets its own running sum every
 fourth cycle, so no select is needed, and the adder output always shows the
-chunk given by the phase counter. The adder latency must equal the four
-chunks of a token, which is why the array takes the split adder and has no
-hold register. aw_pv_array checks this at elaboration: when
+chunk one behind the phase counter (one stage for the split multipliers). The
+adder latency must equal the four chunks of a token, which is why the array
+takes the split adder and has no hold register. aw_pv_array checks this at
+elaboration: when
 ``AW_LAT_FADD_SPLIT`` differs from ``AW_CHUNKS`` it instantiates a module
 that does not exist, so lint, elaboration and synthesis all stop. The first
 token of a page adds to +0 instead of the ring, so every page starts from zero
@@ -142,11 +146,11 @@ The passes are listed below.
      - Cycles
      - Work
    * - Merge
-     - 74
+     - 75
      - Reads word ``{ctx, row, chunk}`` of the accumulator store for 64
        cycles. Each word is registered, multiplied by alpha of its row and
        added to its page sum (32 FP32 multipliers and adders), and written
-       back into the snapshot 10 cycles after its read. Skipped on the job's
+       back into the snapshot 11 cycles after its read. Skipped on the job's
        first page.
    * - Drain
      - 64
@@ -158,7 +162,8 @@ The merge multipliers are the library's split form (5 cycles), which forms
 the product in eight 12 x 6 pieces and joins them over two more cycles. It
 gives the same bits as the plain form and keeps every carry chain of a stage
 near 24 bits, so the 32 lanes meet the clock behind the wide fan-out of
-alpha.
+alpha. The merge adders are the split form too (4 cycles), which gives the
+operand compare, the alignment and the sum a cycle each.
 
 With fewer rows (``ROWS``, used for layout at a reduced size) the snapshot
 holds four words per row, and its word and row addresses are only as wide as
@@ -167,7 +172,7 @@ width, with the upper bits at zero. Where ``ROWS`` is not a power of two, a
 snapshot or alpha read past the last entry returns the last entry, so no read
 passes the end of its vector.
 
-A page therefore occupies the merge for about 139 cycles, well inside the 256
+A page therefore occupies the merge for about 140 cycles, well inside the 256
 cycles of the next page, and a page takes about 270 cycles in the array
 including the header turnaround. A stalled final stream holds the snapshot,
 which in turn holds the next page in the ring and then stops the weight

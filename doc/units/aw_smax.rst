@@ -75,33 +75,39 @@ The stages of one phase are listed below, counted from its issue.
    * - 3
      - 3
      - Lane input ``s - m_new`` (``m_old - m_new`` in the header slot)
-   * - 6
-     - 6
+   * - 7
+     - 7
      - exp2
-   * - 13
-     - 23
-     - ``alpha x l_old`` started
-   * - 14
-     - 14
-     - P or alpha, tail mask
-   * - 15
-     - 20
-     - BF16 weight gathered, token pushed after phase 3
    * - 15
      - 25
+     - ``alpha x l_old`` started
+   * - 15
+     - 15
+     - P or alpha, tail mask
+   * - 16
+     - 21
+     - BF16 weight gathered, token pushed after phase 3
+   * - 16
+     - 26
      - Row-sum term added to the page sum
-   * - 18
-     - 28
+   * - 20
+     - 30
      - Page sum complete and merged with ``alpha x l_old``
-   * - 21
-     - 31
+   * - 24
+     - 34
      - ``l_new`` written
 
 The rescale multiplier and the -I8 weight and unscale multipliers are the
 split FP32 multipliers of the library (5 cycles), and the V scale
-reciprocal is the split reciprocal (11 cycles). The rescale starts two
-cycles before the page sum leaves its adder, so that both reach the merge
-in the same cycle.
+reciprocal is the split reciprocal (11 cycles). The difference, row-sum
+and merge adders are the split FP32 adders (4 cycles). The rescale starts
+five cycles before the page sum leaves its adder, so that both reach the
+merge in the same cycle.
+
+A row's next term can enter the row-sum adder four cycles after its last,
+in the cycle in which the last sum leaves the adder and one cycle before
+that sum is stored. The lane then takes the sum from the adder output
+instead of its store.
 
 A page occupies the issue stage for 260 cycles (one header slot and 64 token
 slots). Tokens go through an 8-entry FIFO to ``smax_p_*``. A token slot

@@ -15,6 +15,7 @@ module aw_smax_lane #(
     acc_valid,
     acc_phase,
     acc_pick,
+    acc_bypass,
     merge_alpha,
     merge_l_old,
     power,
@@ -40,6 +41,7 @@ module aw_smax_lane #(
   input wire acc_valid;
   input wire [PHASE_W-1:0] acc_phase;
   input wire [PHASES-1:0] acc_pick;
+  input wire acc_bypass;
   input wire [AW_FP_W-1:0] merge_alpha;
   input wire [AW_FP_W-1:0] merge_l_old;
   output wire [AW_FP_W-1:0] power;
@@ -51,7 +53,9 @@ module aw_smax_lane #(
   // ==========================================================================
   wire [AW_FP_W-1:0] diff;
 
-  aw_fp_add u_diff (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_diff (
       .clk(clk),
       .a  (diff_a),
       .b  ({~diff_b[AW_FP_W-1], diff_b[AW_FP_W-2:0]}),
@@ -142,25 +146,29 @@ module aw_smax_lane #(
   // ==========================================================================
   // Page row sums
   // ==========================================================================
-  // Each lane serves four rows, one per phase. A row's next add starts four
-  // cycles after its last, one more than the adder latency.
-  reg     [    AW_FP_W-1:0] acc_q       [   0:PHASES-1];
-  reg     [    AW_FP_W-1:0] acc_old;
-  reg     [AW_LAT_FADD-1:0] acc_valid_q;
-  reg     [    PHASE_W-1:0] acc_phase_q [1:AW_LAT_FADD];
-  wire    [    AW_FP_W-1:0] acc_sum;
-  integer                   delay;
-  integer                   pick;
+  // Each lane serves four rows, one per phase. A row's next add can start
+  // four cycles after its last, as its sum leaves the split adder and one
+  // cycle before that sum is stored, so acc_bypass then takes the sum
+  // straight from the adder.
+  reg [AW_FP_W-1:0] acc_q[0:PHASES-1];
+  reg [AW_FP_W-1:0] acc_old;
+  reg [AW_LAT_FADD_SPLIT-1:0] acc_valid_q;
+  reg [PHASE_W-1:0] acc_phase_q[1:AW_LAT_FADD_SPLIT];
+  wire [AW_FP_W-1:0] acc_sum;
+  integer delay;
+  integer pick;
 
   // The first token of a page picks no row and adds to zero
   always @(*) begin
-    acc_old = {AW_FP_W{1'b0}};
+    acc_old = {AW_FP_W{acc_bypass}} & acc_sum;
     for (pick = 0; pick < PHASES; pick = pick + 1) begin
       acc_old = acc_old | ({AW_FP_W{acc_pick[pick]}} & acc_q[pick]);
     end
   end
 
-  aw_fp_add u_acc (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_acc (
       .clk(clk),
       .a  (acc_old),
       .b  (term),
@@ -168,13 +176,13 @@ module aw_smax_lane #(
   );
 
   always @(posedge clk) begin
-    acc_valid_q    <= {acc_valid_q[AW_LAT_FADD-2:0], acc_valid};
+    acc_valid_q    <= {acc_valid_q[AW_LAT_FADD_SPLIT-2:0], acc_valid};
     acc_phase_q[1] <= acc_phase;
-    for (delay = 2; delay <= AW_LAT_FADD; delay = delay + 1) begin
+    for (delay = 2; delay <= AW_LAT_FADD_SPLIT; delay = delay + 1) begin
       acc_phase_q[delay] <= acc_phase_q[delay-1];
     end
-    if (acc_valid_q[AW_LAT_FADD-1]) begin
-      acc_q[acc_phase_q[AW_LAT_FADD]] <= acc_sum;
+    if (acc_valid_q[AW_LAT_FADD_SPLIT-1]) begin
+      acc_q[acc_phase_q[AW_LAT_FADD_SPLIT]] <= acc_sum;
     end
   end
 
@@ -192,7 +200,9 @@ module aw_smax_lane #(
       .product(rescaled)
   );
 
-  aw_fp_add u_merge (
+  aw_fp_add #(
+      .SPLIT(1)
+  ) u_merge (
       .clk(clk),
       .a  (rescaled),
       .b  (acc_sum),
