@@ -1171,13 +1171,34 @@ package aw_tb_pkg;
       return null;
     endfunction
 
+    // ---- Failed record writes ----
+    // A record whose write failed is not in memory, so the bytes the block
+    // tried to write are put there before it is read. The index of the first
+    // such record since first_record_error was last cleared is kept for the
+    // check of ERR_STATUS.
+    int                 record_write_errors;
+    int                 first_record_error = -1;
+
+    function void restore_record(int cring_index, bit [47:0] addr);
+      bit [511:0] line = '0;
+      if (!record_resp.exists(addr) || record_resp[addr] == 2'b00) return;
+      line[8*addr[5:0]+:128] = record_attempt[addr];
+      tb_mem.write_line({addr[47:6], 6'h00}, line, 64'hFFFF << addr[5:0]);
+      record_resp.delete(addr);
+      record_write_errors++;
+      if (first_record_error < 0) first_record_error = cring_index;
+    endfunction
+
     function void retire(int cring_index);
       bit       [ 47:0] addr = cring_base + 16 * (cring_index % (1 << cring_log2));
-      bit       [127:0] rec = {tb_mem.read64(addr + 8), tb_mem.read64(addr)};
-      aw_tb_job         j = find_job(rec[36], rec[63:48]);
+      bit       [127:0] rec;
+      aw_tb_job         j;
       string            msg;
       real              err;
       drain_log();
+      restore_record(cring_index, addr);
+      rec = {tb_mem.read64(addr + 8), tb_mem.read64(addr)};
+      j   = find_job(rec[36], rec[63:48]);
       if (j == null) begin
         error($sformatf("record %h at %h matches no job in flight", rec, addr));
         return;
