@@ -172,13 +172,16 @@ test:
 
 # Long runs, in a build folder of their own with a longer timeout. The
 # simulator runs of two_level_full take longest and start first, ahead of
-# the Verilator builds, in the order of dv/tests.mk.
+# the Verilator builds, in the order of dv/tests.mk. LONG_ONLY=soak keeps
+# only the long runs whose names begin with soak.
 LONG_TIMEOUT ?= 14400
+LONG_ONLY    ?=
+LONG_RUNS     = $(if $(LONG_ONLY),$(filter $(LONG_ONLY:%=%%),$(LONG_TESTS)),$(LONG_TESTS))
 
 long:
-	@test -n "$(strip $(LONG_TESTS))" || { echo "dv/tests.mk defines no long test"; exit 1; }
+	@test -n "$(strip $(LONG_RUNS))" || { echo "dv/tests.mk defines no long test$(if $(LONG_ONLY), whose name begins with $(LONG_ONLY))"; exit 1; }
 	@$(MAKE) --no-print-directory BUILD=$(BUILD)/long TEST_TIMEOUT=$(LONG_TIMEOUT) \
-	    TEST_RUNS='$(LONG_TESTS)' VL_FIRST= test
+	    TEST_RUNS='$(LONG_RUNS)' VL_FIRST= test
 
 # Simulator runs
 $(BUILD)/test/%.sim/result: FORCE

@@ -3323,6 +3323,8 @@ module tb_aw_attn;
       env.error("the service and the poll never met on the read channel");
   endtask
 
+  `include "tests/soak.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -3436,6 +3438,7 @@ module tb_aw_attn;
       "two_level_full":            test_two_level_full();
       "single_bit_full":           test_single_bit_full();
       "register_share":            test_register_share();
+      "soak":                      test_soak();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -1,6 +1,7 @@
 -f rtl/aw_attn_b16.f
 +incdir+rtl/include
 +incdir+dv/model
++incdir+dv/tb
 dv/model/aw_model_pkg.sv
 dv/tb/aw_tb_pkg.sv
 dv/tb/aw_axi_mem.sv

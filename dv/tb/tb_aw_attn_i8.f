@@ -1,6 +1,7 @@
 -f rtl/aw_attn_i8.f
 +incdir+rtl/include
 +incdir+dv/model
++incdir+dv/tb
 +define+AW_TB_I8
 dv/model/aw_model_pkg.sv
 dv/tb/aw_tb_pkg.sv
