@@ -137,15 +137,16 @@ $(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   
 $(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
 $(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   both,      +TEST=max_rise_1000)
 $(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   both,      +TEST=max_rise_1000)
-$(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   both,      +TEST=single_bit_full)
-$(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   both,      +TEST=single_bit_full)
 
-# ---- Random soak, make long only ----
-# The random mix of TEST=random over SOAK_SEEDS seeds of SOAK_JOBS jobs in
-# each variant, in the simulator only, because Verilator would need about
-# twelve times as long. make long LONG_ONLY=soak runs these lines alone.
+# Random soak, one run a seed and variant, in the simulator only because
+# Verilator would need about twelve times as long (Awasa-ATTN Verification
+# Plan, section 4.1). make long LONG_ONLY=soak runs these runs alone.
 SOAK_SEEDS ?= $(shell seq 1 40)
 SOAK_JOBS  ?= 100
 $(foreach seed,$(SOAK_SEEDS), \
   $(call long_test, soak_$(seed),    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, $(seed), sim, +TEST=soak +jobs=$(SOAK_JOBS)) \
   $(call long_test, soak_$(seed)_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, $(seed), sim, +TEST=soak +jobs=$(SOAK_JOBS)))
+
+$(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   both,      +TEST=single_bit_full)
+$(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   both,      +TEST=single_bit_full)
+

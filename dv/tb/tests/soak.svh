@@ -219,6 +219,7 @@
     bit          append = $urandom_range(0, 2) == 0;
 
     if (draw <= SOAK_APPEND_WRITE - 1) fault = soak_fault_e'(draw + 1);
+    if (fault inside {SOAK_APPEND_SOURCE, SOAK_APPEND_WRITE}) append = 1'b1;
     parent = $urandom_range(0, 2) == 0 ? soak_parent() : null;
 
     // Same sequence and head as an earlier job. A reader takes its length or
