@@ -42,6 +42,32 @@ targets that the design misses.
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
+   * - urgent_append_fail_pause (both variants), soak_seed10_i8,
+       soak_10_i8
+     - make test, make long
+     - An urgent append job whose first visited page is its query page
+       issues no KV burst when its append write fails. The bulk pause that
+       its acceptance raised is then never released while a page slot is
+       free, although the job is known to have no KV burst (interface
+       specification, section 11.1). A bulk page that took its slot ahead
+       of the urgent job's dropped page is never read, the arrays wait for
+       it, and no job in flight ends. In seed 10 of the -I8 soak, after the
+       reset at cycle 28,086, bulk job 28 (LEN 131, page 0) and urgent jobs
+       29 (LEN 42, append, page 0), 30 (LEN 43, a reader on the sequence of
+       job 29, parked) and 31 (LEN 50, append, page 0, a write error on a
+       line of its append slot) are rung at cycles 28,090 and 28,115. The
+       model
+       predicts ok with one page for jobs 28 and 29, and bus error at the
+       append write with no page for job 31 (job 30 is predicted at the
+       record of job 29). Seen: the append write of job 31 fails at cycle
+       28,949, the scheduler's bulk pause stays high with slot 3 free, no
+       KV burst of job 28 is issued, and no read or write follows until the
+       watchdog. urgent_append_fail_pause shows the same with two jobs in
+       both variants: a two-page bulk job, then an urgent job of LEN 50
+       whose block-table line the memory holds 1,500 cycles and whose K row
+       write fails. The model predicts ok with two pages and bus error at
+       the append write, and neither record is written. The same test
+       passes when the K row write does not fail.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
@@ -174,8 +200,8 @@ only in part.
        simulators. lib_two_state runs in the simulator only, because it
        starts chosen modules from random two-state values, which every
        Verilator run does for the whole design. Of the long runs,
-       max_rise_1000 and single_bit_full run in both simulators and
-       two_level_full in the simulator only. Verilator, built at -O0,
+       max_rise_1000 and single_bit_full run in both simulators, and
+       two_level_full and the soak in the simulator only. Verilator, built at -O0,
        needed 1,559 s of CPU time for the 513,612 cycles of max_rise_1000
        (-B16), so the 8.4 million cycles of two_level_full would take about
        7 hours, beyond the four-hour limit of a long run.

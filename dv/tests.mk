@@ -128,6 +128,14 @@ $(call test, fp32_overflow_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94, 
 $(call test, kv_error_below_tail_append, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 95,  both,      +TEST=kv_error_below_tail_append)
 $(call test, kv_error_below_tail_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 96, both,     +TEST=kv_error_below_tail_append)
 
+# ---- Cut down from the soak ----
+# soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
+# simulator only, because Verilator draws other random values from a seed.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, urgent_append_fail_pause,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 97,   both,      +TEST=urgent_append_fail_pause +max_cycles=20000)
+$(call test, urgent_append_fail_pause_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 98,  both,      +TEST=urgent_append_fail_pause +max_cycles=20000)
+$(call test, soak_seed10_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 10,   sim,       +TEST=soak +jobs=32 +max_cycles=60000)
+
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
 # runs in the simulator only, because in Verilator it would outlast the limit

@@ -3439,6 +3439,7 @@ module tb_aw_attn;
       "single_bit_full":           test_single_bit_full();
       "register_share":            test_register_share();
       "soak":                      test_soak();
+      "urgent_append_fail_pause":  test_urgent_append_fail_pause();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -251,6 +251,10 @@
     end
 
     j.name = $sformatf("%s_%s", j.name, fault.name());
+    if (env.verbose)
+      $display("[%0d] SOAK job %s tag %h seq %h head %0d len %0d append %0d %s, visits %p",
+               tb_cycle, j.name, j.job.tag, j.job.seq, j.job.head, j.job.len, j.job.append,
+               urgent ? "urgent" : "bulk", j.visited);
     soak_injected[int'(fault)]++;
     soak_chain(j, fault);
     return j;
@@ -453,4 +457,33 @@
     wait_idle();
     soak_check_record_errors();
     soak_report(made, tb_cycle - start);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases cut down from the soak
+  // ---------------------------------------------------------------------------
+
+  // An urgent append job whose only visited page is its query page, with
+  // the append write failing, so that it never issues a KV burst. A bulk job
+  // rung just before it needs its KV bursts after the urgent acceptance. The
+  // urgent job's block-table line is held 1,500 cycles, so that the bulk
+  // page takes its slot ahead of the urgent page.
+  task automatic test_urgent_append_fail_pause();
+    aw_tb_job bulk = window_job(2 * 64, 1, 1'b0, "bulk_beside_failed_append");
+    aw_tb_job urgent = window_job(50, 0, 1'b1, "urgent_append_write_fails");
+    aw_tb_job jobs[2] = '{bulk, urgent};
+    int       row = VARIANT ? 128 : 256;
+    tb_mem_cfg.set_random(100, 400, 10);
+    tb_mem.wr_err[(env.page_addr(urgent.seq, 0)+row*49)>>6] = 1'b1;
+    tb_line_delay[urgent.seq.btaddr>>6] = 1500;
+    submit_one(bulk);
+    submit_one(urgent, 1'b1);
+    foreach (jobs[i])
+      if (jobs[i].predicted)
+        $display("%s: predicted status %0d, %0d pages, failing operation %0d", jobs[i].name,
+                 jobs[i].exp.status, jobs[i].exp.pages, jobs[i].exp.fail_op);
+    wait_idle();
+    tb_line_delay.delete(urgent.seq.btaddr >> 6);
+    expect_fail_op(urgent, AW_OP_APPEND_WRITE);
+    expect_outcome(bulk, AW_ST_OK, 2);
   endtask
