@@ -499,7 +499,8 @@ test list, named with the suffix _i8 (one_page_i8).
      - Random jobs, masks, block tables, faults, SLVERR and DECERR,
        latencies 100 to 400 and backpressure, over both rings and all four
        contexts, with ring wrap and a full completion ring. random_seed2
-       repeats it on a second seed in -B16.
+       repeats it on a second seed in -B16. The soak of section 4.1 runs a
+       wider mix over 40 seeds of 100 jobs.
      - Both
      -
    * - bitmap_last_page
@@ -555,6 +556,17 @@ test list, named with the suffix _i8 (one_page_i8).
        aw_qk must take the next entry within 4 cycles of the drop and read
        it within 96 (the Q reload of the other context included). The log
        gives the figures on its DROP_START line.
+     - Both
+     -
+   * - urgent_append_fail_pause
+     - A two-page bulk job, then an urgent append job of LEN 50 that
+       visits only its query page, whose block-table line the memory holds
+       1,500 cycles and whose K row write fails. The bulk page takes its
+       slot first, and the urgent job never issues a KV burst, so the bulk
+       pause must end when its append write fails. Bus error at the append
+       write for the urgent job, ok with two pages for the bulk job. Cut
+       down from soak seed 10 of -I8, whose first 32 jobs soak_seed10_i8
+       repeats in the simulator. Known failing.
      - Both
      -
    * - page_period
@@ -766,7 +778,8 @@ random and registers start the top level from random values as well.
 The runs listed below take from minutes to hours and are left out of
 ``make test``. ``make long`` runs them in both variants in the simulator,
 and max_rise_1000 and single_bit_full also in Verilator, under a build
-folder of their own and a timeout of four hours.
+folder of their own and a timeout of four hours. ``make long
+LONG_ONLY=soak`` runs the soak alone.
 
 .. list-table::
    :header-rows: 1
@@ -792,6 +805,79 @@ folder of their own and a timeout of four hours.
        other leaf word empty, in the measurement mode with the latency
        budget for one page.
      - DR-06, corner case
+   * - soak
+     - The random mix below over seeds 1 to 40 of 100 jobs each, one run a
+       seed (soak_1 to soak_40, soak_1_i8 to soak_40_i8). Every record is
+       checked against the model.
+     - Sections 3, 4.4, 5.3 and 10 of the interface specification
+
+The soak runs in the simulator only. Verilator, built at -O0, runs the top
+level about twelve times slower, and would need about seven hours of CPU
+time for the 8.3 million cycles of the 80 runs. The soak rings one batch of
+jobs per round, with a gap of 0 to 1,500 cycles, and draws the events of
+each round after its doorbell. Its mix is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Draw
+   * - Rings
+     - Urgent ring of 4 entries, bulk ring of 8, completion ring of 4 or 8
+       (per seed). One batch in four goes to the urgent ring. One batch in
+       six holds two or three jobs, the others one.
+   * - Jobs
+     - A sequence of its own with a query page of 0 to 4, or of 64 to
+       16,383 for one job in ten, and a mask of at most four visited
+       pages. LEN 0 for one job in 30. Append for one job in three, and
+       for every job built with an append source or append write fault.
+   * - Dependent jobs
+     - One job in three, where one is available, takes the sequence and
+       head of one of the last six sequences, preferring one with a job in
+       flight, so that it is
+       parked (interface specification, section 5.3). A reader takes that
+       job's length or one token more, an append job the next slot that no
+       job of the sequence has had.
+   * - Faults
+     - Half of the jobs on a sequence of their own have one fault: a
+       failing descriptor read, descriptor check (all eight), mask header
+       read, mask check (all five), leaf line read, append source read, Q
+       read, block-table line read, scale line read (-I8), invalid entry,
+       KV read, append write or result write. A job on an earlier job's
+       sequence takes only the faults of its own descriptor read, mask,
+       append source, Q and result area, in a quarter of the jobs. One job
+       in four on its own sequence also has an invalid entry on a page that
+       it does not use.
+   * - Record writes
+     - One round in 20 marks one line of the completion ring for write
+       errors, until a record write has failed or eight records have
+       passed. With every job retired, ERR_STATUS must then hold RECERR and
+       the index of the first failed record, and a W1C clears it.
+   * - Memory
+     - Read latency 100 to 400 cycles, with backpressure on every channel
+       at a rate drawn per seed from 5% to 30%, and drawn again from 0% to
+       40% one round in 25.
+   * - KV_INFLIGHT
+     - One round in seven writes a value of 1 to 32, or one of 0 and 33 to
+       63 that must leave the limit unchanged. A value below 4 is raised
+       to 8 to 32 after 300 to 2,000 cycles. The monitor of
+       kv_inflight_lower holds every KV burst to the value in force.
+   * - Completion service
+     - Stopped for 1,500 to 5,000 cycles one round in 33, so that the
+       completion ring fills.
+   * - Reset
+     - Once, after the doorbell of job 20 to 80, with the jobs in flight
+       abandoned. The release is followed by the accesses and checks of
+       reset_mid_traffic (access in the first cycle, reset values), and the
+       block is set up again.
+
+A run prints its jobs, the statuses and failing operations that the model
+predicted, the faults it built, the KV_INFLIGHT writes, the failed record
+writes and its cycles on its SOAK lines. Every draw that shapes a job comes
+before that job and none depends on ``+jobs``, so a run with fewer jobs
+repeats the start of a longer run on the same seed, which is how a failing
+seed is cut down.
 
 4.2 Unit tests
 --------------
@@ -1586,6 +1672,8 @@ of the test list and run with every ``make test``.
      - Includes model_selftest and model_cases in both simulators
    * - ``make long``
      - Runs the long runs of section 4.1
+   * - ``make long LONG_ONLY=soak``
+     - Runs only the soak of section 4.1
    * - ``python3 dv/scripts/crosscheck.py``
      - Recomputes every case in dv/tests/cases (needs ml-dtypes)
    * - model_cases with ``+write``
