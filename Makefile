@@ -172,8 +172,8 @@ test:
 
 # Long runs, in a build folder of their own with a longer timeout. The
 # simulator runs of two_level_full take longest and start first, ahead of
-# the Verilator builds, in the order of dv/tests.mk. LONG_ONLY=soak keeps
-# only the long runs whose names begin with soak.
+# the Verilator builds, in the order of dv/tests.mk. LONG_ONLY keeps only
+# the long runs whose names begin with its value (LONG_ONLY=soak).
 LONG_TIMEOUT ?= 14400
 LONG_ONLY    ?=
 LONG_RUNS     = $(if $(LONG_ONLY),$(filter $(LONG_ONLY:%=%%),$(LONG_TESTS)),$(LONG_TESTS))

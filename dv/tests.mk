@@ -148,7 +148,7 @@ $(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   
 
 # Random soak, one run a seed and variant, in the simulator only because
 # Verilator would need about twelve times as long (Awasa-ATTN Verification
-# Plan, section 4.1). make long LONG_ONLY=soak runs these runs alone.
+# Plan, section 4.1). make long LONG_ONLY=soak runs them alone.
 SOAK_SEEDS ?= $(shell seq 1 40)
 SOAK_JOBS  ?= 100
 $(foreach seed,$(SOAK_SEEDS), \
@@ -157,4 +157,3 @@ $(foreach seed,$(SOAK_SEEDS), \
 
 $(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   both,      +TEST=single_bit_full)
 $(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   both,      +TEST=single_bit_full)
-

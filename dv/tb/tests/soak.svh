@@ -60,6 +60,7 @@
     return pages[$urandom_range(0, pages.size() - 1)];
   endfunction
 
+  // One of the eight descriptor checks failing
   function automatic void soak_bad_descriptor(aw_tb_job j);
     int field = $urandom_range(0, 3);
     int high = 48 + $urandom_range(0, 15);
