@@ -163,6 +163,13 @@ $(call test, bulk_pause_accept_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 100,
 # ---- Errors reported out of program order ----
 $(call test, error_rank,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 101,  both,      +TEST=error_rank)
 $(call test, error_rank_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,  both,      +TEST=error_rank)
+# ---- Cut down from the soak ----
+# soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
+# simulator only, because Verilator draws other random values from a seed.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, urgent_append_fail_pause,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 97,   both,      +TEST=urgent_append_fail_pause +max_cycles=20000)
+$(call test, urgent_append_fail_pause_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 98,  both,      +TEST=urgent_append_fail_pause +max_cycles=20000)
+$(call test, soak_seed10_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 10,   sim,       +TEST=soak +jobs=32 +max_cycles=60000)
 
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
@@ -173,5 +180,15 @@ $(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   
 $(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
 $(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   both,      +TEST=max_rise_1000)
 $(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   both,      +TEST=max_rise_1000)
+
+# Random soak, one run a seed and variant, in the simulator only because
+# Verilator would need about twelve times as long (Awasa-ATTN Verification
+# Plan, section 4.1). make long LONG_ONLY=soak runs them alone.
+SOAK_SEEDS ?= $(shell seq 1 40)
+SOAK_JOBS  ?= 100
+$(foreach seed,$(SOAK_SEEDS), \
+  $(call long_test, soak_$(seed),    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, $(seed), sim, +TEST=soak +jobs=$(SOAK_JOBS)) \
+  $(call long_test, soak_$(seed)_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, $(seed), sim, +TEST=soak +jobs=$(SOAK_JOBS)))
+
 $(call long_test, single_bit_full,    dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 43,   both,      +TEST=single_bit_full)
 $(call long_test, single_bit_full_i8, dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 46,   both,      +TEST=single_bit_full)

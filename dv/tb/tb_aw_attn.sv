@@ -3331,6 +3331,7 @@ module tb_aw_attn;
 
   `include "tests/bulk_pause.svh"
   `include "tests/error_rank.svh"
+  `include "tests/soak.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3459,6 +3460,8 @@ module tb_aw_attn;
       "urgent_slot_sweep_append":  test_urgent_slot_sweep_append();
       "bulk_pause":                test_bulk_pause();
       "error_rank":                test_error_rank();
+      "soak":                      test_soak();
+      "urgent_append_fail_pause":  test_urgent_append_fail_pause();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
