@@ -375,7 +375,7 @@ design.
        quarters of a page share one rank, and section 11.2 is restated
        when the figure is measured.
      - latency_append (make test) reports the figure
-     - Not run with these tests.
+     - latency_append passed with 1,923 to 1,940 cycles in -B16.
    * - QR-06
      - Page 2 of J has K0 and K1 clean and aw_smax has updated m and l when
        V1 fails and aw_pv drops the page. Section 7.4 said that the m and l
