@@ -20,54 +20,6 @@ targets that the design misses.
    * - Item
      - Make target
      - Status
-   * - latency_append (-B16)
-     - make test
-     - A one-page append job takes 2,054, 2,052 and 2,067 cycles from
-       doorbell to record at LEN 64, 32,768 and 1,048,576, against the
-       budget of 2,020 for P = 1.
-       The requirements order the append before the page read: the new
-       token's K and V write responses must return before the job reads
-       its page. With a failing job writing only its record, this leaves
-       five 200-cycle round trips in series (descriptor, control reads,
-       append write, K half, record). A timeline of the LEN 64 run, taken
-       before the split adders of aw_qk added 8 to 12 cycles and its split
-       BF16 multipliers one more, gives 486
-       cycles to the end of Q, 214 to the append write responses, 458 for
-       the K half, 575 for aw_qk, aw_smax and aw_pv, and 304 for the
-       results and the record. The idle cycles between these steps add up
-       to about 10. Reading the page before the write responses return
-       took about 210 cycles off in a trial copy of the RTL, but breaks the
-       ordering rule, and both checkers of that rule fire. The -I8 run
-       takes 1,992 to 1,994 cycles and meets its budget. Meeting 2,020 in
-       -B16 needs either a relaxed ordering rule (the job computes with the
-       appended token, which the buffer would then insert) or an aw_qk that
-       starts while its K half fills.
-   * - urgent_append_fail_pause (both variants), soak_seed10_i8,
-       soak_10_i8
-     - make test, make long
-     - An urgent append job whose first visited page is its query page
-       issues no KV burst when its append write fails. The bulk pause that
-       its acceptance raised is then never released while a page slot is
-       free, although the job is known to have no KV burst (interface
-       specification, section 11.1). A bulk page that took its slot ahead
-       of the urgent job's dropped page is never read, the arrays wait for
-       it, and no job in flight ends. In seed 10 of the -I8 soak, after the
-       reset at cycle 28,086, bulk job 28 (LEN 131, page 0) and urgent jobs
-       29 (LEN 42, append, page 0), 30 (LEN 43, a reader on the sequence of
-       job 29, parked) and 31 (LEN 50, append, page 0, a write error on a
-       line of its append slot) are rung at cycles 28,090 and 28,115. The
-       model
-       predicts ok with one page for jobs 28 and 29, and bus error at the
-       append write with no page for job 31 (job 30 is predicted at the
-       record of job 29). Seen: the append write of job 31 fails at cycle
-       28,949, the scheduler's bulk pause stays high with slot 3 free, no
-       KV burst of job 28 is issued, and no read or write follows until the
-       watchdog. urgent_append_fail_pause shows the same with two jobs in
-       both variants: a two-page bulk job, then an urgent job of LEN 50
-       whose block-table line the memory holds 1,500 cycles and whose K row
-       write fails. The model predicts ok with two pages and bus error at
-       the append write, and neither record is written. The same test
-       passes when the K row write does not fail.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
