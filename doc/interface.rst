@@ -18,8 +18,8 @@ descriptor, the query, the mask, the block table and the KV pages through one
 512-bit AXI4 master port, writes the results, and posts a 16-byte completion
 record to a completion ring. Up to four jobs are in flight.
 
-This specification describes version 1.0 of the block, which the VERSION
-register reports as 0x0100 (section 4.2).
+This specification describes version 1.1 of the block, which the VERSION
+register reports as 0x0101 (section 4.2).
 
 Two variants are built from one source. They differ only in the KV page
 format.
@@ -345,8 +345,8 @@ The register map is listed below. The access types are RO (read only), RW
    * - 0x004
      - VERSION
      - RO
-     - 0x00000100 (-B16), 0x00010100 (-I8)
-     - VERSION [15:0] = 0x0100 (version 1.0, major [15:8], minor [7:0]),
+     - 0x00000101 (-B16), 0x00010101 (-I8)
+     - VERSION [15:0] = 0x0101 (version 1.1, major [15:8], minor [7:0]),
        VARIANT [16] (0 -B16, 1 -I8)
    * - 0x008
      - CTRL

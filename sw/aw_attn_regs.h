@@ -113,8 +113,8 @@
 
 /* ---- Reset values ---- */
 #define AW_ID_RST                  0x41574154u
-#define AW_VERSION_B16_RST         0x00000100u
-#define AW_VERSION_I8_RST          0x00010100u
+#define AW_VERSION_B16_RST         0x00000101u
+#define AW_VERSION_I8_RST          0x00010101u
 #define AW_CTRL_RST                0x00000000u
 #define AW_KV_HEADS_RST            0x00000001u
 #define AW_KV_INFLIGHT_RST         0x00000010u

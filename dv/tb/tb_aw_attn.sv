@@ -291,7 +291,7 @@ module tb_aw_attn;
 
   task automatic init_block();
     expect_reg(AW_REG_ID, AW_ID_RST, "identifier");
-    expect_reg(AW_REG_VERSION, {15'd0, 1'(VARIANT), AW_VERSION}, "version");
+    expect_reg(AW_REG_VERSION, VARIANT ? 32'h0001_0101 : 32'h0000_0101, "version");
     expect_reg(AW_REG_KV_INFLIGHT, AW_KV_INFLIGHT_RST, "KV_INFLIGHT reset value");
     u_axil.write32(AW_REG_KV_BASE_LO, env.cfg.kv_base[31:0]);
     u_axil.write32(AW_REG_KV_BASE_HI, {16'd0, env.cfg.kv_base[47:32]});
@@ -2783,7 +2783,7 @@ module tb_aw_attn;
   localparam int REG_RANGE = 3;
 
   function automatic void register_map(output aw_reg_t map[$]);
-    bit [31:0] version = VARIANT ? AW_VERSION_I8_RST : AW_VERSION_B16_RST;
+    bit [31:0] version = VARIANT ? 32'h0001_0101 : 32'h0000_0101;
     map = '{
         '{AW_REG_ID, AW_ID_RST, 32'h0, REG_RO},
         '{AW_REG_VERSION, version, 32'h0, REG_RO},
