@@ -217,8 +217,9 @@ module tb_aw_qk #(
 
   // Job error of each context: set at once, at a planned cycle, or after a
   // quarter of its current job closes with an error, within 2 cycles or, for
-  // a slow job, within 300. A late close of a dropped quarter from an
-  // earlier job leaves the context alone.
+  // a slow job, within 300 (never for a lone K1 error of the directed run).
+  // A late close of a dropped quarter from an earlier job leaves the context
+  // alone.
   bit ctx_err[AW_CTX_NUM] = '{default: 1'b0};
   longint ctx_err_at[AW_CTX_NUM] = '{default: -1};
   int ctx_gen[AW_CTX_NUM] = '{default: 0};
@@ -501,7 +502,8 @@ module tb_aw_qk #(
               qtr_state[s][p] = Q_COMPUTING;
               qtr_err[s][p]   = qtr_err_plan[s][p];
             end
-            if (qtr_err_plan[s][p] && (slot_gen[s] == ctx_gen[slot_ctx[s]])) begin
+            if (qtr_err_plan[s][p] && (slot_gen[s] == ctx_gen[slot_ctx[s]]) &&
+                (slot_err_delay[s] >= 0)) begin
               longint at = cycle + $urandom_range(slot_err_delay[s]);
               if ((ctx_err_at[slot_ctx[s]] < 0) || (ctx_err_at[slot_ctx[s]] > at))
                 ctx_err_at[slot_ctx[s]] = at;
@@ -845,8 +847,8 @@ module tb_aw_qk #(
       slot_ctx[next_slot] = ctx;
       slot_gen[next_slot] = ctx_gen[ctx];
       slot_err_delay[next_slot] = slow_error ? 300 : 2;
-      // the job of a lone K1 error stays clean while aw_qk decides
-      if (early_k1[p] || wait_k1[p]) slot_err_delay[next_slot] = 1000000;
+      // the job of a lone K1 error stays clean
+      if (early_k1[p] || wait_k1[p]) slot_err_delay[next_slot] = -1;
       drop_allowed[next_slot] = 1'b0;
       next_id++;
       pending[ctx]++;
