@@ -22,7 +22,7 @@ targets that the design misses.
      - Status
    * - latency_append (-B16)
      - make test
-     - A one-page append job takes 2,054, 2,052 and 2,067 cycles from
+     - A one-page append job takes 2,055, 2,056 and 2,071 cycles from
        doorbell to record at LEN 64, 32,768 and 1,048,576, against the
        budget of 2,020 for P = 1.
        The requirements order the append before the page read: the new
@@ -38,37 +38,43 @@ targets that the design misses.
        to about 10. Reading the page before the write responses return
        took about 210 cycles off in a trial copy of the RTL, but breaks the
        ordering rule, and both checkers of that rule fire. The -I8 run
-       takes 1,992 to 1,994 cycles and meets its budget. Meeting 2,020 in
+       takes 2,001 to 2,004 cycles and meets its budget. Meeting 2,020 in
        -B16 needs either a relaxed ordering rule (the job computes with the
        appended token, which the buffer would then insert) or an aw_qk that
        starts while its K half fills.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
-       layout (+25 ps -B16, +55 ps -I8), but its timing of the unbuffered
-       netlist with ideal clocks misses by 135.8 ps at 57 endpoints in
-       -B16 and by 123.6 ps at 51 endpoints in -I8. Three rounds of
-       pipelining were made. The first pipelined the multipliers,
-       reciprocal and log2 of aw_out and the multipliers of aw_pv's merge.
-       The second gave the FP32 adder and multiplier split forms, used by
-       aw_qk's trees and scale multipliers and aw_pv's array, pipelined the
-       row maxima, exp2 product and multipliers of aw_smax, compared the
-       global pages of aw_mask's page generator in pairs and copied aw_qk's
-       K chunk register once per row. The third split the BF16 multipliers
-       of aw_qk over two cycles, picked the next group of aw_mask_bits'
-       scan one-hot, kept a cycle counter per context in aw_csr's rings and
-       split the tag match and page products of aw_ptw. These took the
-       failing endpoints from 1,385 and 1,496 to the figures above, and
-       none of their paths fails now. Every endpoint left is in one of
-       three places. In both variants, the second stage of the one-form
-       FP32 adders of aw_pv's merge lanes (55 endpoints in -B16, 18 in
-       -I8, from the order register to the sum) and of aw_smax's lane merge
-       (2 and 5). In -I8 alone, the products and K and V values of the
-       append quantizer (24 endpoints, worst -105 ps) and 4 products of
-       aw_pv_array fed by the weight register. The adders need the split
-       form that aw_qk and aw_pv_array already use, and the quantizer a
-       further stage. Every module laid out by make pnr meets 2.5 ns at
-       both corners after place and route (section 3).
+       layout (+1 ps -B16, +4 ps -I8), but its timing of the unbuffered
+       netlist with ideal clocks misses by 145.6 ps at 10 endpoints in
+       -B16 and by 175.1 ps at 16 endpoints in -I8. Every endpoint left is
+       a bit of the Q read address of aw_sched_q (``addr_q``), whose next
+       burst length (from the beats left and the distance to the 4 KiB
+       boundary) and 48-bit address add are formed in one cycle. Synthesis
+       builds that add as a ripple chain under its layout estimate. These
+       endpoints passed before the last round of pipelining and failed
+       after it, as synthesis traded the freed time elsewhere for area.
+       Forming the burst length a cycle ahead of the add would remove
+       them. Four rounds of pipelining were made. The first pipelined the
+       multipliers, reciprocal and log2 of aw_out and the multipliers of
+       aw_pv's merge. The second gave the FP32 adder and multiplier split
+       forms, used by aw_qk's trees and scale multipliers and aw_pv's
+       array, pipelined the row maxima, exp2 product and multipliers of
+       aw_smax, compared the global pages of aw_mask's page generator in
+       pairs and copied aw_qk's K chunk register once per row. The third
+       split the BF16 multipliers of aw_qk over two cycles, picked the
+       next group of aw_mask_bits' scan one-hot, kept a cycle counter per
+       context in aw_csr's rings and split the tag match and page products
+       of aw_ptw. The fourth gave the split FP32 adder to every adder that
+       still had the one-cycle form (aw_pv's merge lanes, the difference,
+       row-sum and merge adders of aw_smax's lanes and aw_out's
+       log-sum-exp adder), the split BF16 multiplier to aw_pv_array, and
+       the -I8 append quantizer a partial-product stage and a divider
+       rounding register. Registered operand copies per group of eight
+       lanes in aw_pv_array were tried first, and made its products miss
+       by 163 ps at 1,503 endpoints, because synthesis built slower
+       multipliers behind the lighter load. Every module laid out by make
+       pnr meets 2.5 ns at both corners after place and route (section 3).
 
 2. Limits of the design
 =======================
@@ -133,8 +139,11 @@ only in part.
      - Every unit has been laid out and its routed netlist proved equal
        to its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout
        of the README). Every layout routes with no DRC violation and meets
-       setup and hold at both corners. aw_pv_array at its full 512 lanes
-       (about 700,000 cells) was not laid out. Only -B16 was laid out,
+       setup and hold at both corners. The layouts of aw_pv, aw_pv_array
+       and aw_out predate the split adders of aw_pv's merge and aw_out's
+       log-sum-exp and the split multipliers of aw_pv_array, and were not
+       made again. aw_pv_array at its full 512 lanes (about 700,000 cells)
+       was not laid out. Only -B16 was laid out,
        except aw_append and aw_ptw, which were also laid out in -I8.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
