@@ -111,6 +111,8 @@ module aw_out_wr (
   localparam ORDER_W = 1 + KIND_W + AW_BEATS_W;
   localparam OUTSTANDING_W = 4;
   localparam [OUTSTANDING_W-1:0] OUTSTANDING_MAX = AW_WR_OUTSTANDING;
+  localparam [OUTSTANDING_W-1:0] APPEND_RESERVED = 2;
+  localparam [OUTSTANDING_W-1:0] RESULT_OUTSTANDING_MAX = OUTSTANDING_MAX - APPEND_RESERVED;
   localparam [AW_AXI_SIZE_W-1:0] AXI_SIZE_64B = 3'd6;
   localparam [AW_AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
   localparam [AW_AXI_CACHE_W-1:0] AXI_CACHE_MODIFIABLE = 4'b0011;
@@ -125,16 +127,19 @@ module aw_out_wr (
   reg awappend_q;
   reg [KIND_W-1:0] awkind_q;
   reg [OUTSTANDING_W-1:0] outstanding_q;
-  reg append_last_q;
 
   wire kind_push_ready;
-  wire                  aw_slot = (!awvalid_q || m_axi_awready) && (outstanding_q < OUTSTANDING_MAX) &&
-                                  kind_push_ready;
+  wire [OUTSTANDING_W-1:0] kind_count;
+  wire aw_slot = (!awvalid_q || m_axi_awready) && (outstanding_q < OUTSTANDING_MAX);
 
-  // Two requesters take turns when both wait. The append unit sends at most
-  // two single bursts per job, so results are never held for long.
-  wire pick_append = append_wr_valid && (!res_aw_valid || !append_last_q);
-  wire aw_load = aw_slot && (append_wr_valid || res_aw_valid);
+  // Two slots are kept for the K and V rows of an append, because the job's
+  // first KV read waits for both append responses.
+  wire result_slot = aw_slot && kind_push_ready && (kind_count < RESULT_OUTSTANDING_MAX);
+
+  // Append bursts go first. The append unit sends two single bursts per job,
+  // so results are never held for long.
+  wire pick_append = append_wr_valid;
+  wire aw_load = pick_append ? aw_slot : result_slot && res_aw_valid;
   wire load_result = aw_load && !pick_append;
 
   wire [AW_BEATS_W-1:0] load_beats = pick_append ? append_wr_beats : res_aw_beats;
@@ -146,11 +151,9 @@ module aw_out_wr (
     if (!rst_n) begin
       awvalid_q     <= 1'b0;
       outstanding_q <= {OUTSTANDING_W{1'b0}};
-      append_last_q <= 1'b0;
     end else begin
       if (aw_load) begin
-        awvalid_q     <= 1'b1;
-        append_last_q <= pick_append;
+        awvalid_q <= 1'b1;
       end else if (m_axi_awready) begin
         awvalid_q <= 1'b0;
       end
@@ -178,7 +181,7 @@ module aw_out_wr (
     end
   end
 
-  assign res_aw_ready        = aw_slot && !pick_append;
+  assign res_aw_ready        = result_slot && !pick_append;
   assign out_append_wr_ready = aw_slot && pick_append;
 
   assign m_axi_awvalid       = awvalid_q;
@@ -205,9 +208,8 @@ module aw_out_wr (
   wire order_push_ready;
   // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
-  // Queue levels are read by the bound checker only
+  // The order queue level is read by the bound checker only
   wire [OUTSTANDING_W-1:0] order_count;
-  wire [OUTSTANDING_W-1:0] kind_count;
   // verilator lint_on UNUSEDSIGNAL
   wire [ORDER_W-1:0] order_head;
   wire order_append = order_head[ORDER_W-1];

@@ -22,9 +22,11 @@
 
   // Write bursts between address handshake and response
   int          port_writes_open = 0;
+  int          port_result_writes_open = 0;
 
-  // Append writes: the first request, the last grant, the cycles spent
-  // waiting while all 8 write bursts were taken, and the last response
+  // Append writes: the first request, the last grant, the cycles requested
+  // while result and record bursts held all 6 of their slots, and the last
+  // response
   longint append_request = -1;
   longint append_grant = -1;
   int     append_full = 0;
@@ -34,6 +36,7 @@
     if (!rst_n) begin
       foreach (port_open_valid[i]) port_open_valid[i] = 1'b0;
       port_writes_open = 0;
+      port_result_writes_open = 0;
     end else begin
       // Beats first, so that an ID freed at this edge may be issued again
       if (m_axi_rvalid && m_axi_rready && port_open_valid[m_axi_rid]) begin
@@ -56,6 +59,8 @@
       // Write bursts outstanding
       if (m_axi_bvalid && m_axi_bready) port_writes_open--;
       if (m_axi_awvalid && m_axi_awready) port_writes_open++;
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid == 6'd0) port_result_writes_open--;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == 6'd0) port_result_writes_open++;
       if (m_axi_bvalid && m_axi_bready && m_axi_bid == 6'd1) append_response = tb_cycle;
     end
   end
@@ -246,7 +251,7 @@
 
       // Append write waits
       if (dut.u_attn.append_wr_valid && append_request < 0) append_request = tb_cycle;
-      if (dut.u_attn.append_wr_valid && !dut.u_attn.out_append_wr_ready && port_writes_open >= 8)
+      if (dut.u_attn.append_wr_valid && port_result_writes_open >= 6)
         append_full++;
       if (dut.u_attn.append_wr_valid && dut.u_attn.out_append_wr_ready) append_grant = tb_cycle;
     end
@@ -810,8 +815,8 @@
   // urgent one-page append job is rung at three points of their first page.
   // Then one bulk job streams, two bulk jobs without visited pages write their
   // zero results, and the urgent doorbell is swept across their starts and
-  // ends, so that the append write meets their reads and their 8 outstanding
-  // write bursts.
+  // ends, so that the append write meets their reads and their result write
+  // bursts at the ID 0 limit of 6.
   task automatic test_urgent_slot_sweep_append();
     aw_tb_job bulk[$];
     int       points[3] = '{0, 16, 200};
@@ -883,7 +888,7 @@
       wait_idle();
 
       start = urgent.first_kv_cycle - urgent.doorbell_cycle;
-      $display("URGENT_START append offset=%0d cycles=%0d append request=%0d grant=%0d response=%0d, %0d cycles behind 8 write bursts, budget=1000",
+      $display("URGENT_START append offset=%0d cycles=%0d append request=%0d grant=%0d response=%0d, %0d cycles beside 6 result bursts, budget=1000",
                offsets[n], start, append_request - urgent.doorbell_cycle,
                append_grant - urgent.doorbell_cycle, append_response - urgent.doorbell_cycle,
                append_full);
@@ -892,9 +897,9 @@
       if (start > 1000) env.error($sformatf("urgent append start of %0d cycles at offset %0d", start,
                                             offsets[n]));
     end
-    $display("URGENT_START append worst=%0d budget=1000, %0d of %0d points behind 8 write bursts",
+    $display("URGENT_START append worst=%0d budget=1000, %0d of %0d points beside 6 result bursts",
              worst, behind_full, offsets.size());
-    if (behind_full == 0) env.error("no append write waited behind 8 outstanding write bursts");
+    if (behind_full == 0) env.error("no append write met 6 outstanding result bursts");
   endtask
 
   // ---------------------------------------------------------------------------
