@@ -1076,8 +1076,10 @@ rules the order of reads is free.
 Write bursts are INCR with 64-byte beats (awsize 6), 1 to 16 beats, awcache
 0b0011, awprot 0, awlock 0 and awqos 0, and never cross a 4 KiB boundary.
 Result bursts and completion records use ID 0, append writes ID 1. At most 8
-write bursts are outstanding. Write data follows the order of the write
-addresses, and no beat is presented before the address handshake of its
+write bursts are outstanding, counted from the address handshake to the
+response, and at most 6 of them on ID 0, so the K and V rows of an append are
+never held behind result and record bursts. Write data follows the order of
+the write addresses, and no beat is presented before the address handshake of its
 burst. Result beats and append beats have all 64 strobes set. A record is one
 beat addressed to its 64-byte line, with the 16 strobes of its bytes set and
 the other 48 clear. The order between result writes of different jobs and

@@ -537,6 +537,15 @@ most 8 bursts outstanding. Results and records use ID 0, append writes ID 1.
 Append write responses are passed back to aw_append in order on
 ``out_append_bresp_*``.
 
+Two of the 8 bursts are kept for appends, which leaves at most 6 for results
+and records, and an append burst is taken ahead of a waiting result burst or
+record. An append job's query page is read only after both of its append
+responses (section 9). Without the reserve, the append of an urgent job can
+wait 60 to 130 cycles for the responses of bulk jobs' results, which puts its
+first KV read past the urgent-start target. Two is the smallest reserve that
+takes both rows of one append at once. A one-page job writes 5 result bursts and its
+record, so its own writes still go out without waiting for a response.
+
 9. Append
 =========
 

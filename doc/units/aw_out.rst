@@ -107,9 +107,11 @@ Arbiter
 -------
 
 The address channel takes bursts from the ticket engine (ID 0) and from
-``append_wr_*`` (ID 1) in turn when both wait. At most 8 bursts are
-outstanding, counted from the address register load to the response. Write
-data follows the address handshakes in order through an 8-entry queue and
+``append_wr_*`` (ID 1), and an append burst goes first when both wait. At
+most 8 bursts are outstanding, counted from the address register load to the
+response. Of these at most 6 are on ID 0, which the level of the kind queue
+gives, so the two bursts of an append are taken at once even when results
+and records have filled their share. Write data follows the address handshakes in order through an 8-entry queue and
 never leads its own address. The append's beats come from ``append_wd_*``
 and the burst is closed by the unit's own beat count. Append responses are
 returned in order on ``out_append_bresp_*``.
@@ -141,8 +143,8 @@ aw_out_sva asserts the following: control outputs are known, every port is
 closed in reset and BREADY is high after it, AW and W are stable until
 accepted, bursts have the fixed attributes, at most 16 beats and never cross
 4 KiB, write data never leads its address and carries WLAST exactly on beat
-AWLEN, at most 8 bursts are outstanding and no response arrives without one,
-result bursts belong to a PV or ZERO ticket, the record follows the last
-result burst, a taken stream matches the ticket's context and mode, the
-result FIFO is never pushed full, completions come one per ticket in ticket
-order, and append responses match append bursts.
+AWLEN, at most 8 bursts are outstanding and at most 6 on ID 0, no response
+arrives without a burst, result bursts belong to a PV or ZERO ticket, the
+record follows the last result burst, a taken stream matches the ticket's
+context and mode, the result FIFO is never pushed full, completions come one
+per ticket in ticket order, and append responses match append bursts.
