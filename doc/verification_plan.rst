@@ -868,9 +868,10 @@ test list, named with the suffix _i8 (one_page_i8).
        visited pages start and write their zero results, and the urgent
        doorbell is swept from 150 cycles before their doorbell to 150
        after, so that its reads and append write meet their reads and
-       their 8 outstanding write bursts. Every first KV read within 1,000
-       cycles, and at least one append write must wait behind 8 write
-       bursts. The log gives the figures on its URGENT_START lines.
+       their result bursts at the ID 0 limit of 6. Every first KV read
+       within 1,000 cycles, and at least one append must be requested
+       while 6 result bursts are outstanding. The log gives the figures on
+       its URGENT_START lines.
      - Both
      - DR-09, DR-13
 
@@ -1678,6 +1679,10 @@ the label of every property are listed below.
      - a_w_has_address, a_wlast, a_outstanding,
        a_b_expected
    * -
+     - At most 6 result and record bursts outstanding, leaving two
+       for an append
+     - a_append_reserve
+   * -
      - Result bursts only for PV and ZERO tickets, the record only
        after the last result burst, streams of the ticket's
        context, no FIFO overrun, completions in ticket order
@@ -1688,9 +1693,10 @@ the label of every property are listed below.
        the right length
      - a_append_response, a_append_beats
    * -
-     - Cover points of the ticket modes and a full write window
+     - Cover points of the ticket modes, a full write window and an
+       append request beside 6 result bursts
      - c_mode_none, c_mode_zero, c_mode_pv,
-       c_mode_drop, c_full_window
+       c_mode_drop, c_full_window, c_append_beside_results
    * - aw_ptw_sva
      - Control known
      - a_control_known

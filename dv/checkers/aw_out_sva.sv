@@ -52,7 +52,10 @@ module aw_out_sva (
   localparam logic [1:0] MODE_ZERO = 2'd1;
   localparam logic [1:0] MODE_PV = 2'd2;
   localparam logic [1:0] MODE_DROP = 2'd3;
+  localparam logic [5:0] ID_RESULT = 6'd0;
   localparam logic [5:0] ID_APPEND = 6'd1;
+  localparam int WRITES_MAX = 8;
+  localparam int APPEND_RESERVED = 2;
 
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
@@ -128,15 +131,17 @@ module aw_out_sva (
   else $error("aw_out: burst crosses 4 KiB at %h", m_axi_awaddr);
 
   // ---- Write data follows the addresses ----
-  int unsigned w_lens      [$];
+  int unsigned w_lens             [$];
   int unsigned w_beat;
   int          outstanding;
+  int          result_outstanding;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_lens.delete();
-      w_beat      <= 0;
-      outstanding <= 0;
+      w_beat             <= 0;
+      outstanding        <= 0;
+      result_outstanding <= 0;
     end else begin
       if (aw_fire) w_lens.push_back(m_axi_awlen + 1);
       if (w_fire && w_lens.size() != 0) begin
@@ -148,6 +153,8 @@ module aw_out_sva (
         end
       end
       outstanding <= outstanding + int'(aw_fire) - int'(b_fire);
+      result_outstanding <= result_outstanding + int'(aw_fire && (m_axi_awid == ID_RESULT)) -
+                            int'(b_fire && (m_axi_bid == ID_RESULT));
     end
   end
 
@@ -161,8 +168,14 @@ module aw_out_sva (
   else $error("aw_out: wlast does not match awlen");
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 8)
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= WRITES_MAX)
   else $error("aw_out: %0d write bursts outstanding", outstanding);
+
+  // Results and records leave two bursts free for an append's K and V rows
+  a_append_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_outstanding <= WRITES_MAX - APPEND_RESERVED)
+  else $error("aw_out: %0d result and record bursts outstanding", result_outstanding);
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> outstanding > 0)
@@ -242,6 +255,9 @@ module aw_out_sva (
   c_mode_drop :
   cover property (@(posedge clk) tkt_fire && csr_tkt_mode == MODE_DROP);
   c_full_window :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding == 8);
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == WRITES_MAX);
+  c_append_beside_results :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      append_wr_valid && (result_outstanding == WRITES_MAX - APPEND_RESERVED));
 
 endmodule
