@@ -282,8 +282,8 @@ design.
        -I8 lines (make test), with the checker assertions a_bulk_limit and
        a_pause_slot_free
      - urgent_start_loaded, urgent_slot_sweep and urgent_append_fail_drain
-       passed. urgent_slot_sweep_append fails in both variants (Awasa-ATTN
-       Known Issues, section 1).
+       passed. urgent_slot_sweep_append passes in -B16 and fails in -I8
+       (Awasa-ATTN Known Issues, section 1).
    * - DR-14
      - K1 of a page returns SLVERR after 100 cycles while the bursts of K0
        are still outstanding at 400. The arrays skip the page and free its

@@ -47,24 +47,22 @@ targets that the design misses.
        form that aw_qk and aw_pv_array already use, and the quantizer a
        further stage. Every module laid out by make pnr meets 2.5 ns at
        both corners after place and route (section 3).
-   * - urgent_slot_sweep_append and its -I8 line
+   * - urgent_slot_sweep_append_i8
      - make test
      - The first KV read of an urgent append job waits for both of its
-       append write responses, about 210 cycles that an urgent job without
-       append does not spend. In the measurement mode with three bulk jobs
+       append write responses, about 260 cycles in -I8 that an urgent job
+       without append does not spend, because the append quantizer offers
+       the four row beats 14 cycles apart and the last V beat leaves 58
+       cycles after the K row's address is taken. With three bulk jobs
        streaming, a one-page urgent append job issued its first KV read
-       773 to 811 cycles after its doorbell in -B16 and 904 to 1,020 in
-       -I8, against the target of 1,000. At the doorbell that gave 1,020
-       the append write was requested 752 cycles after the doorbell,
-       against 508 at the first, because the urgent job's control reads
-       returned behind the KV data of bulk bursts issued before its
-       acceptance. When two bulk jobs without visited pages start within
-       150 cycles of the urgent doorbell, their control reads come ahead of
-       the urgent job's Q read and their result writes ahead of its append
-       write, which waited up to 91 cycles with all 8 write bursts taken.
-       The start then reached 1,140 cycles in -B16 and 1,155 in -I8. The
-       urgent jobs without append of urgent_start and urgent_start_loaded
-       take 679 to 750 cycles.
+       872 to 912 cycles after its doorbell. When two bulk jobs without
+       visited pages are rung in the same cycle as the urgent job, their
+       control reads come ahead of its Q read, its append is requested 737
+       cycles after the doorbell, and its first KV read follows at 1,003
+       cycles, against the target of 1,000. The append bursts themselves
+       are taken in the cycle they are requested, because two write bursts
+       are kept for appends (Awasa-ATTN Microarchitecture, section 8). The
+       -B16 run meets the target, with a worst start of 964 cycles.
 
 2. Limits of the design
 =======================
