@@ -720,8 +720,13 @@ pipelined further and its result bursts were overlapped, which together
 take about 20 cycles off the end of every job, before aw_qk took the split
 adders and multipliers and the split BF16 multipliers, which add 10 cycles,
 and before aw_smax was pipelined further, which adds one cycle to the page
-header and up to 24 cycles to a 16-page -I8 job. The current totals are
-given in the README, section Measured results.
+header and up to 24 cycles to a 16-page -I8 job. It was also measured
+before the page buffers were split into quarters, so its K and V steps name
+the half signals of that design. With quarters aw_qk starts the last page
+when its K0 quarter closes, 128 cycles before the K half is complete, and
+every step from the scores of the last page on comes about 128 cycles
+earlier (qk_early_start prints the lead of each page). The current totals
+are given in the README, section Measured results.
 
 .. list-table::
    :header-rows: 1
@@ -817,8 +822,11 @@ grows with P.
 
 The measured latencies (top-level tests latency in -B16 and latency_i8 in
 -I8) and the urgent start (urgent_start and urgent_start_loaded) are given in
-the README, section Measured results. The one-page append job of -B16 misses
-the budget, as Awasa-ATTN Known Issues (section 1) records.
+the README, section Measured results. A one-page append job adds the append
+write and its responses, about 210 cycles, ahead of its page's first KV
+burst. It meets the budget in -B16 only because aw_qk and aw_pv start on
+the first quarter of a page (section 7) and so finish about 128 cycles
+after its last KV beat instead of about 260 (latency_append).
 
 12. Units
 =========
