@@ -176,11 +176,9 @@ only in part.
        7 hours, beyond the four-hour limit of a long run.
    * - CI run time
      - The release asks for a CI run of about 30 minutes. ``.ci/run`` took
-       2,681 s (45 minutes) on the CI host at the last landing, before
-       fp32_overflow, register_share, bulk_pause, bulk_pause_accept and
-       error_rank were added in both variants and csr_ring_wrap as a unit
-       test. Coverage and mutants already take the runs of make test
-       instead of repeating them, so nothing repeated is left to cut. The
-       two top-level Verilator builds take about 9 minutes each (section
-       Build and test of the README), and every top-level test runs in
-       both simulators.
+       2,029 s (34 minutes) on the CI host at the last landing. This release
+       adds 33 top-level and unit test lines, most of them in both
+       simulators, so it takes longer. On a shared host that was running
+       synthesis, layout and make long beside it, its lint, build and test
+       stages alone took about 58 minutes. Its time on an unloaded host was
+       not measured, and no test was cut to shorten it.
