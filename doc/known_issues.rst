@@ -132,12 +132,11 @@ only in part.
      - Every unit has been laid out and its routed netlist proved equal
        to its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout
        of the README). Every layout routes with no DRC violation and meets
-       setup and hold at both corners. The layouts of aw_pv, aw_pv_array
-       and aw_out predate the split adders of aw_pv's merge and aw_out's
-       log-sum-exp and the split multipliers of aw_pv_array, and were not
-       made again. aw_pv_array at its full 512 lanes (about 700,000 cells)
-       was not laid out. Only -B16 was laid out,
-       except aw_append and aw_ptw, which were also laid out in -I8.
+       setup and hold at both corners. Every module whose RTL changed for
+       this release was laid out again from it. aw_pv_array at its full 512
+       lanes (about 700,000 cells) was not laid out. Only -B16 was laid
+       out, except aw_append, aw_ptw and aw_kvbuf, which were also laid out
+       in -I8.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
