@@ -88,6 +88,7 @@ module aw_sched_q (
   reg  [             AW_CTX_W-1:0] req_ctx_q;
   reg                              req_urgent_q;
   reg  [               BEAT_W-1:0] req_beat_q;
+  reg                              advance_q;
 
   // ---- Store write stage ----
   reg                              wr_s1;
@@ -169,6 +170,22 @@ module aw_sched_q (
   assign sched_rd_urgent = req_urgent_q;
   assign sched_rd_user   = {req_ctx_q, req_beat_q};
 
+  // ---- Address advance ----
+  // The loaded context's Q address moves past its burst one cycle after the
+  // load, from the request register, so that the 48-bit add starts and ends
+  // at registers. The old address is left for that one cycle, in which the
+  // full request register keeps every context from being loaded.
+  wire [AW_ADDR_W-1:0] next_addr = req_addr_q +
+      {{(AW_ADDR_W - AW_BEATS_W - AW_BEAT_SHIFT) {1'b0}}, req_beats_q, {AW_BEAT_SHIFT{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_q <= 1'b0;
+    end else begin
+      advance_q <= load;
+    end
+  end
+
   // ---- Returned beats ----
   // The beat number is the burst's first beat, carried in the user field,
   // plus the beat count within the burst.
@@ -194,6 +211,7 @@ module aw_sched_q (
     for (ctx = 0; ctx < AW_CTX_NUM; ctx = ctx + 1) begin : g_ctx
       wire start_hit = csr_start_valid && (csr_start_ctx == ctx);
       wire load_hit = load && pick[ctx];
+      wire advance_hit = advance_q && (req_ctx_q == ctx);
       wire beat_hit = wr_s1 && (wr_ctx_s1 == ctx);
       wire [AW_BEATS_W-1:0] beats = burst_beats[ctx*AW_BEATS_W+:AW_BEATS_W];
 
@@ -211,9 +229,10 @@ module aw_sched_q (
           issued_q[ctx*COUNT_W+:COUNT_W]   <= {COUNT_W{1'b0}};
           recv_q[ctx*COUNT_W+:COUNT_W]     <= {COUNT_W{1'b0}};
         end else begin
+          if (advance_hit) begin
+            addr_q[ctx*AW_ADDR_W+:AW_ADDR_W] <= next_addr;
+          end
           if (load_hit) begin
-            addr_q[ctx*AW_ADDR_W+:AW_ADDR_W] <= addr_q[ctx*AW_ADDR_W+:AW_ADDR_W] +
-                {{(AW_ADDR_W - AW_BEATS_W - AW_BEAT_SHIFT) {1'b0}}, beats, {AW_BEAT_SHIFT{1'b0}}};
             issued_q[ctx*COUNT_W+:COUNT_W] <= issued_q[ctx*COUNT_W+:COUNT_W] +
                 {{(COUNT_W - AW_BEATS_W) {1'b0}}, beats};
           end
