@@ -47,8 +47,12 @@ Q reads and Q store
 At the start a context requests its 64 Q beats as bursts of up to 16 beats
 that stop at every 4 KiB boundary. One request register drives
 ``sched_rd_*``. It is loaded only when empty, urgent contexts first and then
-the lowest context number. The user field carries the context and the
-burst's first beat, so each returned beat is written to Q store word
+the lowest context number. The context's Q address is advanced past the
+burst in the cycle after the load, by adding the request register's beats to
+its address, so the 48-bit add runs from registers to registers. The request
+register is full in that cycle, so no context can be loaded from the old
+address. The user field carries the context and the burst's first beat, so
+each returned beat is written to Q store word
 ``{ctx, first beat + fetch_rd_beat}`` one cycle after it arrives.
 ``sched_q_done`` is set when all 64 beats are back without error. A beat with
 ``fetch_rd_err`` records bus error at rank ``{Q, 0, 0}``. Requests stop only
