@@ -20,37 +20,40 @@ targets that the design misses.
    * - Item
      - Make target
      - Status
-   * - Timing at 400 MHz (-I8)
+   * - Timing at 400 MHz
      - make synth
-     - Synthesis of -B16 meets 2.5 ns at the slow corner in the unbuffered
-       netlist with ideal clocks (+70.5 ps) and by its estimate of the
-       layout (+15 ps). In -I8 its estimate of the layout meets it with
-       0 ps to spare, but the unbuffered netlist misses by 226.0 ps at 21
-       endpoints. Every failing endpoint is a bit of the Q read address of
-       aw_sched_q (``addr_q``), whose next burst length (from the beats
-       left and the distance to the 4 KiB boundary) and 48-bit address add
-       are formed in one cycle, which synthesis builds as a ripple chain.
-       The same path met 2.5 ns in the -B16 netlist and in both netlists of
-       the earlier release, and fails now because synthesis traded the
-       time freed by the last round of pipelining for area. Forming the
-       burst length a cycle ahead of the add would remove it. Four rounds
-       of pipelining were made. The first pipelined the multipliers,
-       reciprocal and log2 of aw_out and the multipliers of aw_pv's merge.
-       The second gave the FP32 adder and multiplier split forms to aw_qk's
-       trees and scale multipliers and aw_pv's array, pipelined the row
-       maxima, exp2 product and multipliers of aw_smax, compared the global
-       pages of aw_mask's page generator in pairs and copied aw_qk's K
-       chunk register once per row. The third split the BF16 multipliers of
-       aw_qk, picked the next group of aw_mask_bits' scan one-hot, kept a
-       cycle counter per context in aw_csr's rings and split the tag match
-       and page products of aw_ptw. The fourth gave the split FP32 adder to
-       every adder that still had the one-cycle form (aw_pv's merge lanes,
-       the difference, row-sum and merge adders of aw_smax's lanes and
-       aw_out's log-sum-exp adder), the split BF16 multiplier to
-       aw_pv_array, and the -I8 append quantizer a partial-product stage
-       and a rounding register. Every module laid out by make pnr, aw_sched
-       included, meets 2.5 ns at both corners after place and route
-       (README, section Layout).
+     - Synthesis meets 2.5 ns at the slow corner by its estimate of the
+       layout in both variants (+3 ps in -B16, +14 ps in -I8), but the
+       unbuffered netlist with ideal clocks misses it in both. -B16 misses
+       by 45.9 ps at 97 endpoints: 96 bits of aw_qk's row maxima
+       (``max_q``), whose worst path from ``score_bank_q`` passes nets of
+       up to 71 loads that are left unbuffered, and one bit of the log2
+       result of aw_out (-14.6 ps). -I8 misses by 3.8 ps at one endpoint,
+       a bit of a partial sum of aw_out's log2 (``piece_s4a``), built as a
+       carry chain. Neither unit changed. Synthesis built them anew after the Q
+       read address of aw_sched_q was moved out of its long path, because
+       it trades spare time for area against its own estimate. The RTL
+       before that change met 2.5 ns in -B16 (+70.5 ps) and missed it in
+       -I8 by 226.0 ps at 21 bits of aw_sched_q's ``addr_q``. That address
+       is now advanced from the request register in the cycle after a
+       load, and its worst endpoint has +282.1 ps (-B16) and +355.1 ps
+       (-I8). Four rounds of pipelining were made. The first pipelined the
+       multipliers, reciprocal and log2 of aw_out and the multipliers of
+       aw_pv's merge. The second gave the FP32 adder and multiplier split
+       forms to aw_qk's trees and scale multipliers and aw_pv's array,
+       pipelined the row maxima, exp2 product and multipliers of aw_smax,
+       compared the global pages of aw_mask's page generator in pairs and
+       copied aw_qk's K chunk register once per row. The third split the
+       BF16 multipliers of aw_qk, picked the next group of aw_mask_bits'
+       scan one-hot, kept a cycle counter per context in aw_csr's rings
+       and split the tag match and page products of aw_ptw. The fourth
+       gave the split FP32 adder to every adder that still had the
+       one-cycle form (aw_pv's merge lanes, the difference, row-sum and
+       merge adders of aw_smax's lanes and aw_out's log-sum-exp adder), the
+       split BF16 multiplier to aw_pv_array, and the -I8 append quantizer a
+       partial-product stage and a rounding register. Every module laid out
+       by make pnr, aw_sched included, meets 2.5 ns at both corners after
+       place and route (README, section Layout).
    * - urgent_slot_sweep_append_i8
      - make test
      - The first KV read of an urgent append job waits for both of its
