@@ -784,6 +784,36 @@ module tb_aw_attn;
         env.error("urgent start above 1000 cycles");
     end
     wait_idle();
+
+    // Three one-page bulk jobs hold a slot each, so all three are reading
+    // KV pages when the urgent doorbell rings
+    bulk.delete();
+    for (int i = 0; i < 3; i++)
+      bulk.push_back(window_job(64, 0, 1'b0, $sformatf("bulk_short_%0d", i)));
+    submit(bulk, 1'b0);
+    foreach (bulk[i])
+      while (bulk[i].first_kv_cycle < 0 && !bulk[i].done) begin
+        @(posedge clk);
+        env.drain_log();
+      end
+    foreach (bulk[i])
+      if (bulk[i].first_kv_cycle < 0 || bulk[i].done)
+        env.error($sformatf("bulk job %0d is not streaming at the urgent doorbell", i));
+    urgent = env.make_job(env.new_seq(4), 4 * 64, 1'b0, env.window_mask(0), 1'b1,
+                          "urgent_three_streaming");
+    submit_one(urgent, 1'b1);
+    while (urgent.first_kv_cycle < 0 && !urgent.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    if (urgent.first_kv_cycle < 0) env.error("urgent job finished without a KV read");
+    else begin
+      $display("URGENT_START streaming=3 cycles=%0d budget=1000",
+               urgent.first_kv_cycle - urgent.doorbell_cycle);
+      if (urgent.first_kv_cycle - urgent.doorbell_cycle > 1000)
+        env.error("urgent start above 1000 cycles");
+    end
+    wait_idle();
   endtask
 
   task automatic test_urgent_no_pages();
