@@ -39,8 +39,24 @@ module aw_append_sva #(
     input logic         resp_push_ready,
     input logic         wd_push_ready,
     input logic         buf_rd_pend_q,
-    input logic         quant_src_ready,
-    input logic [ 35:0] append_sat_count
+    input logic [ 35:0] append_sat_count,
+    input logic         csr_start_valid,
+    input logic [  1:0] csr_start_ctx,
+    input logic         ptw_tail_valid,
+    input logic [  1:0] ptw_tail_ctx,
+    input logic         beat_in,
+    input logic         buf_rd,
+    input logic         buf_we,
+    input logic [  5:0] buf_addr,
+    input logic         quant_rd,
+    input logic         quant_wr,
+    input logic         quant_pick,
+    input logic [  1:0] quant_pick_ctx,
+    input logic [  1:0] quant_ctx_q,
+    input logic         quant_run_done,
+    input logic [  3:0] quant_done_q,
+    input logic         quant_out_valid,
+    input logic [511:0] quant_out_data
 );
 
   localparam logic [4:0] ROW_BEATS = (VARIANT == 1) ? 5'd2 : 5'd4;
@@ -118,25 +134,112 @@ module aw_append_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> resp_push_ready)
   else $error("aw_append: response order queue full");
 
-  // In -I8 a source beat goes to the quantizer, which pushes the rows with
-  // a handshake of its own.
-  if (VARIANT == 1) begin : g_quant_room
-    a_quant_room :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_rd_pend_q |-> quant_src_ready)
-    else $error("aw_append: source beat overruns the quantizer");
-  end else begin : g_wd_room
-    a_wd_room :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_rd_pend_q |-> wd_push_ready)
-    else $error("aw_append: write data queue overrun");
-  end
+  a_wd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_rd_pend_q |-> wd_push_ready)
+  else $error("aw_append: write data queue overrun");
+
+  // ---- Buffer port ----
+  a_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {beat_in, buf_rd, quant_wr, quant_rd}
+  ))
+  else $error("aw_append: two users of the source buffer port in one cycle");
+
+  // A tail for a context that already has one would change the rows under
+  // a queued or running write.
+  a_tail_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_tail_valid |-> !tail_seen_q[ptw_tail_ctx])
+  else $error("aw_append: second tail for context %0d in one job", ptw_tail_ctx);
 
   // ---- Outcome ----
   a_ok_fail_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) (append_ok & append_fail) == '0)
   else $error("aw_append: append_ok and append_fail together");
 
+  // ---- Quantized rows ----
+  // Shadow flags, cleared by a start (source words) or by a start or tail
+  // (row words), record which words of the buffer hold data of the current
+  // job. fresh_q marks a quantizer run that no start or tail has overtaken.
+  logic [31:0] source_written_q;
+  logic [15:0] row_written_q;
+  logic        fresh_q;
+  logic [ 3:0] renewed;
+  logic [ 3:0] writes_started_q;
+
+  always_comb begin
+    for (int c = 0; c < 4; c++)
+    renewed[c] = (csr_start_valid && csr_start_ctx == c) || (ptw_tail_valid && ptw_tail_ctx == c);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_written_q <= '0;
+      row_written_q    <= '0;
+      fresh_q          <= 1'b0;
+      writes_started_q <= '0;
+    end else begin
+      if (buf_we && !buf_addr[5]) source_written_q[buf_addr[4:0]] <= 1'b1;
+      if (buf_we && buf_addr[5] && !buf_addr[2])
+        row_written_q[{buf_addr[4:3], buf_addr[1:0]}] <= 1'b1;
+      if (eng_start) writes_started_q[queued_ctx] <= 1'b1;
+      for (int c = 0; c < 4; c++) begin
+        if (csr_start_valid && csr_start_ctx == c) begin
+          source_written_q[c*8+:8] <= '0;
+          writes_started_q[c]      <= 1'b0;
+        end
+        if (renewed[c]) row_written_q[c*4+:4] <= '0;
+      end
+      if (quant_pick) fresh_q <= 1'b1;
+      else if (renewed[quant_ctx_q]) fresh_q <= 1'b0;
+    end
+  end
+
+  if (VARIANT == 1) begin : g_rows
+    a_row_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_rd |-> buf_addr[5] && !buf_addr[2] && row_written_q[{buf_addr[4:3], buf_addr[1:0]}])
+    else $error("aw_append: row word %0d read before it was quantized for the job", buf_addr);
+
+    a_source_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quant_pick |-> &source_written_q[quant_pick_ctx*8+:8])
+    else $error("aw_append: context %0d quantized before its source arrived", quant_pick_ctx);
+
+    a_source_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quant_rd |-> !buf_addr[5] && source_written_q[buf_addr[4:0]])
+    else $error("aw_append: source word %0d read for quantizing before it arrived", buf_addr);
+
+    a_quant_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n) quant_wr || quant_run_done |-> fresh_q)
+    else
+      $error(
+          "aw_append: quantizer run for context %0d continued past a start or tail", quant_ctx_q
+      );
+
+    a_quant_complete :
+    assert property (@(posedge clk) disable iff (!rst_n) quant_run_done |-> &row_written_q[quant_ctx_q*4+:4])
+    else $error("aw_append: context %0d marked quantized with rows missing", quant_ctx_q);
+
+    a_quant_gate :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> quant_done_q[queued_ctx])
+    else $error("aw_append: context %0d written before its rows were quantized", queued_ctx);
+
+    a_quant_out_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quant_out_valid && !quant_wr && !renewed[quant_ctx_q] |=> quant_out_valid && $stable(
+        quant_out_data
+    ))
+    else $error("aw_append: quantized beat withdrawn or changed before it was written");
+  end
+
   // ---- Saturations ----
   for (genvar c = 0; c < 4; c++) begin : g_sat
+    a_sat_unwritten :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        append_sat_count[c*9+:9] != 9'd0 |-> writes_started_q[c])
+    else $error("aw_append: saturations of context %0d shown before its writes", c);
+
     a_sat_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         append_sat_count[c*9+:9] <= (VARIANT == 1 ? 9'd256 : 9'd0))

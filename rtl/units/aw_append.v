@@ -123,6 +123,7 @@ module aw_append #(
   localparam [WD_COUNT_W:0] WD_ROOM = WD_DEPTH - 1;
   localparam BUF_ADDR_W = AW_CTX_W + SRC_BEAT_W + 1;
   localparam BUF_DEPTH = 1 << BUF_ADDR_W;
+  localparam QUANT_BEAT_W = 2;
 
   // ---- 4 KiB boundary ----
   localparam BOUNDARY_SHIFT = 12;
@@ -136,6 +137,9 @@ module aw_append #(
   localparam [SRC_COUNT_W-1:0] WR_BEATS = IS_I8 ? 4 : 8;
   localparam [AW_ADDR_W-1:0] V_OFFSET = IS_I8 ? AW_HALF_BEATS_I8 * AW_BEAT_BYTES : AW_HALF_BEATS_B16 * AW_BEAT_BYTES;
   localparam ROW_SHIFT = IS_I8 ? 7 : 8;
+
+  // RAM half that the write engine reads
+  localparam [0:0] ROW_AREA = IS_I8 ? 1'b1 : 1'b0;
 
   // ---- Context states ----
   localparam ST_W = 3;
@@ -151,6 +155,7 @@ module aw_append #(
 
   integer pi;
   integer qi;
+  integer ui;
   integer ri;
   integer ei;
   integer si;
@@ -260,9 +265,10 @@ module aw_append #(
   // ==========================================================================
   // ---- Source buffer ----
   // ==========================================================================
-  // One 64-word RAM holds the four sources (word {ctx, beat}); the upper
-  // half is unused because no smaller macro exists. Returned beats win the
-  // port over the write-data reads.
+  // One 64-word RAM holds the four sources in its lower half (word
+  // {0, ctx, beat}) and, in -I8, their quantized rows in the upper half
+  // (word {1, ctx, 0, beat}). Returned beats take the port first, then the
+  // write engine's reads, then the quantizer's writes and reads.
   reg eng_active_q;
   reg [AW_CTX_W-1:0] eng_ctx_q;
   reg [SRC_COUNT_W-1:0] eng_rd_q;
@@ -271,6 +277,12 @@ module aw_append #(
   reg buf_rd_pend_q;
   reg buf_rd_last_q;
 
+  reg quant_active_q;
+  reg [AW_CTX_W-1:0] quant_ctx_q;
+  reg [SRC_COUNT_W-1:0] quant_rd_count_q;
+  reg [QUANT_BEAT_W-1:0] quant_wr_count_q;
+  reg quant_rd_pend_q;
+
   wire [WD_COUNT_W-1:0] wd_count;
   wire wd_push_ready;
   wire wd_pop_valid;
@@ -278,23 +290,36 @@ module aw_append #(
   wire [AW_DATA_W-1:0] buf_rdata;
 
   wire quant_src_ready;
-  // Four entries let the -B16 rows read one beat a cycle, since room is
-  // judged without the pop of the same cycle.
-  wire read_room = IS_I8 ? (quant_src_ready && !buf_rd_pend_q) :
-      (({1'b0, wd_count} + {{WD_COUNT_W{1'b0}}, buf_rd_pend_q}) < WD_ROOM);
-  wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != SRC_BEATS) && read_room;
+  wire quant_out_valid;
+  wire [AW_DATA_W-1:0] quant_out_data;
+
+  // Four entries let the rows read one beat a cycle, since room is judged
+  // without the pop of the same cycle.
+  wire read_room = (({1'b0, wd_count} + {{WD_COUNT_W{1'b0}}, buf_rd_pend_q}) < WD_ROOM);
+  wire buf_rd = eng_active_q && !beat_in && (eng_rd_q != WR_BEATS) && read_room;
   wire buf_rd_last = (eng_rd_q == ROW_BEATS[SRC_COUNT_W-1:0] - 1'b1) || (eng_rd_q == WR_BEATS - 1'b1);
-  wire [BUF_ADDR_W-1:0] buf_rd_addr = {1'b0, eng_ctx_q, eng_rd_q[SRC_BEAT_W-1:0]};
+  wire [BUF_ADDR_W-1:0] buf_rd_addr = {ROW_AREA, eng_ctx_q, eng_rd_q[SRC_BEAT_W-1:0]};
+
+  // ---- Quantizer port use ----
+  wire quant_wr = quant_out_valid && !beat_in && !buf_rd;
+  wire quant_rd = quant_active_q && (quant_rd_count_q != SRC_BEATS) && quant_src_ready && !beat_in && !buf_rd &&
+      !quant_wr;
+  wire [BUF_ADDR_W-1:0] quant_wr_addr = {1'b1, quant_ctx_q, 1'b0, quant_wr_count_q};
+  wire [BUF_ADDR_W-1:0] quant_rd_addr = {1'b0, quant_ctx_q, quant_rd_count_q[SRC_BEAT_W-1:0]};
+
+  wire buf_we = beat_in || quant_wr;
+  wire [BUF_ADDR_W-1:0] buf_addr = beat_in ? beat_addr : buf_rd ? buf_rd_addr : quant_wr ? quant_wr_addr : quant_rd_addr;
+  wire [AW_DATA_W-1:0] buf_wdata = (IS_I8 && !beat_in) ? quant_out_data : fetch_rd_data;
 
   aw_lib_ram_sp #(
       .WIDTH(AW_DATA_W),
       .DEPTH(BUF_DEPTH)
   ) u_source (
       .clk  (clk),
-      .en   (beat_in || buf_rd),
-      .we   (beat_in),
-      .addr (beat_in ? beat_addr : buf_rd_addr),
-      .wdata(fetch_rd_data),
+      .en   (buf_we || buf_rd || quant_rd),
+      .we   (buf_we),
+      .addr (buf_addr),
+      .wdata(buf_wdata),
       .rdata(buf_rdata)
   );
 
@@ -317,22 +342,15 @@ module aw_append #(
       (eng_wr_q == 2'd1) ? ROW_BEATS[SRC_COUNT_W-1:0] : WR_BEATS;
   wire wd_open = eng_active_q && (eng_wd_q < wd_allowed);
 
-  // In -I8 the quantizer takes the source beats and pushes the rows.
-  wire quant_wd_valid;
-  wire [AW_DATA_W-1:0] quant_wd_data;
-  wire quant_wd_last;
-  wire wd_push_valid = IS_I8 ? quant_wd_valid : buf_rd_pend_q;
-  wire [AW_DATA_W:0] wd_push_data = IS_I8 ? {quant_wd_last, quant_wd_data} : {buf_rd_last_q, buf_rdata};
-
   aw_lib_fifo #(
       .WIDTH(AW_DATA_W + 1),
       .DEPTH(WD_DEPTH)
   ) u_write_data (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(wd_push_valid),
+      .push_valid(buf_rd_pend_q),
       .push_ready(wd_push_ready),
-      .push_data (wd_push_data),
+      .push_data ({buf_rd_last_q, buf_rdata}),
       .pop_valid (wd_pop_valid),
       .pop_ready (out_append_wd_ready && wd_open),
       .pop_data  (wd_pop_data),
@@ -350,12 +368,14 @@ module aw_append #(
   // ---- Write engine ----
   // ==========================================================================
   // ---- Write conditions ----
-  wire [AW_CTX_NUM-1:0] quant_scale_ready;
-  reg  [AW_CTX_NUM-1:0] ready_to_write;
+  // In -I8 the rows must also have been quantized for the current tail.
+  reg [AW_CTX_NUM-1:0] quant_done_q;
+  reg [AW_CTX_NUM-1:0] ready_to_write;
 
   always @(*) begin
     for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
-      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] && quant_scale_ready[ri];
+      ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] &&
+          (quant_done_q[ri] || !IS_I8);
     end
   end
 
@@ -436,12 +456,69 @@ module aw_append #(
   assign append_wr_addr  = wr_addr_q;
   assign append_wr_beats = ROW_BEATS;
 
+  // ==========================================================================
   // ---- -I8 quantizer ----
-  wire [AW_CTX_NUM*AW_SAT_W-1:0] quant_sat_count;
+  // ==========================================================================
+  // A context is quantized once its source is complete and the reciprocals
+  // of its tail page's scales are ready, ahead of the other write
+  // conditions. A new start or tail for the context being quantized drops
+  // the run, and either one clears the context's done flag.
+  wire [AW_CTX_NUM-1:0] quant_scale_ready;
+  wire quant_run_done;
+  wire [AW_SAT_W-1:0] quant_run_sat;
+
+  reg [AW_CTX_NUM-1:0] renewed;
+  reg [AW_CTX_NUM-1:0] quant_want;
+  reg [AW_CTX_W-1:0] quant_pick_ctx;
+
+  always @(*) begin
+    quant_pick_ctx = {AW_CTX_W{1'b0}};
+    for (ui = AW_CTX_NUM - 1; ui >= 0; ui = ui - 1) begin
+      renewed[ui] = (csr_start_valid && (csr_start_ctx == ui[AW_CTX_W-1:0])) ||
+          (ptw_tail_valid && (ptw_tail_ctx == ui[AW_CTX_W-1:0]));
+      quant_want[ui] = (state_q[ui] == ST_WAIT) && quant_scale_ready[ui] && !quant_done_q[ui] && !renewed[ui];
+      if (quant_want[ui]) begin
+        quant_pick_ctx = ui[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  wire quant_pick = IS_I8 && run_q && !quant_active_q && (|quant_want);
+  wire quant_abort = quant_active_q && renewed[quant_ctx_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quant_active_q   <= 1'b0;
+      quant_ctx_q      <= {AW_CTX_W{1'b0}};
+      quant_rd_count_q <= {SRC_COUNT_W{1'b0}};
+      quant_wr_count_q <= {QUANT_BEAT_W{1'b0}};
+      quant_rd_pend_q  <= 1'b0;
+    end else begin
+      quant_rd_pend_q <= quant_rd && !quant_abort;
+      if (quant_pick) begin
+        quant_active_q   <= 1'b1;
+        quant_ctx_q      <= quant_pick_ctx;
+        quant_rd_count_q <= {SRC_COUNT_W{1'b0}};
+        quant_wr_count_q <= {QUANT_BEAT_W{1'b0}};
+      end else begin
+        if (quant_abort || quant_run_done) begin
+          quant_active_q <= 1'b0;
+        end
+        if (quant_rd) begin
+          quant_rd_count_q <= quant_rd_count_q + 1'b1;
+        end
+        if (quant_wr) begin
+          quant_wr_count_q <= quant_wr_count_q + 1'b1;
+        end
+      end
+    end
+  end
 
   generate
     if (IS_I8) begin : g_quant
-      aw_append_quant u_quant (
+      aw_append_quant #(
+          .VARIANT(VARIANT)
+      ) u_quant (
           .clk            (clk),
           .rst_n          (rst_n),
           .csr_start_valid(csr_start_valid),
@@ -450,27 +527,72 @@ module aw_append #(
           .ptw_tail_ctx   (ptw_tail_ctx),
           .ptw_tail_kscale(ptw_tail_kscale),
           .ptw_tail_vscale(ptw_tail_vscale),
-          .run_start      (eng_start),
-          .run_ctx        (queued_ctx),
-          .src_valid      (buf_rd_pend_q),
-          .src_data       (buf_rdata),
-          .src_ready      (quant_src_ready),
-          .wd_valid       (quant_wd_valid),
-          .wd_ready       (wd_push_ready),
-          .wd_data        (quant_wd_data),
-          .wd_last        (quant_wd_last),
           .scale_ready    (quant_scale_ready),
-          .sat_count      (quant_sat_count)
+          .run_start      (quant_pick),
+          .run_ctx        (quant_pick_ctx),
+          .run_abort      (quant_abort),
+          .src_ready      (quant_src_ready),
+          .src_valid      (quant_rd_pend_q),
+          .src_data       (buf_rdata),
+          .out_valid      (quant_out_valid),
+          .out_ready      (quant_wr),
+          .out_data       (quant_out_data),
+          .run_done       (quant_run_done),
+          .run_sat        (quant_run_sat)
       );
     end else begin : g_copy
+      assign quant_scale_ready = {AW_CTX_NUM{1'b0}};
       assign quant_src_ready   = 1'b0;
-      assign quant_wd_valid    = 1'b0;
-      assign quant_wd_data     = {AW_DATA_W{1'b0}};
-      assign quant_wd_last     = 1'b0;
-      assign quant_scale_ready = {AW_CTX_NUM{1'b1}};
-      assign quant_sat_count   = {(AW_CTX_NUM * AW_SAT_W) {1'b0}};
+      assign quant_out_valid   = 1'b0;
+      assign quant_out_data    = {AW_DATA_W{1'b0}};
+      assign quant_run_done    = 1'b0;
+      assign quant_run_sat     = {AW_SAT_W{1'b0}};
     end
   endgenerate
+
+  // ---- Quantized rows and saturations ----
+  // A context's count is shown from the cycle its writes are started until
+  // its next start, so an append that is never written reports 0.
+  reg [  AW_SAT_W-1:0] quant_sat_q [0:AW_CTX_NUM-1];
+  reg [AW_CTX_NUM-1:0] sat_shown_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quant_done_q <= {AW_CTX_NUM{1'b0}};
+      sat_shown_q  <= {AW_CTX_NUM{1'b0}};
+    end else begin
+      for (ui = 0; ui < AW_CTX_NUM; ui = ui + 1) begin
+        if (quant_run_done && (quant_ctx_q == ui[AW_CTX_W-1:0])) begin
+          quant_done_q[ui] <= 1'b1;
+        end
+        if (renewed[ui]) begin
+          quant_done_q[ui] <= 1'b0;
+        end
+        if (eng_start && (queued_ctx == ui[AW_CTX_W-1:0])) begin
+          sat_shown_q[ui] <= 1'b1;
+        end
+        if (csr_start_valid && (csr_start_ctx == ui[AW_CTX_W-1:0])) begin
+          sat_shown_q[ui] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ui = 0; ui < AW_CTX_NUM; ui = ui + 1) begin
+      if (quant_run_done && (quant_ctx_q == ui[AW_CTX_W-1:0])) begin
+        quant_sat_q[ui] <= quant_run_sat;
+      end
+    end
+  end
+
+  reg [AW_CTX_NUM*AW_SAT_W-1:0] sat_level;
+
+  always @(*) begin
+    for (ui = 0; ui < AW_CTX_NUM; ui = ui + 1) begin
+      sat_level[ui*AW_SAT_W+:AW_SAT_W] = (IS_I8 && sat_shown_q[ui]) ? quant_sat_q[ui] : {AW_SAT_W{1'b0}};
+    end
+  end
 
   // ---- Response order ----
   wire resp_pop_valid;
@@ -703,11 +825,12 @@ module aw_append #(
   assign append_fail      = fail_level;
   assign append_src_done  = src_done_q;
   assign append_ctx_busy  = busy_level;
-  assign append_sat_count = quant_sat_count;
+  assign append_sat_count = sat_level;
 
   // ---- Unused inputs ----
   // Only the -I8 quantizer reads the scales.
   wire unused_inputs = &{1'b0, ptw_tail_kscale, ptw_tail_vscale, fetch_rd_user[AW_USER_W-1:SRC_BEAT_W],
-                         fetch_rd_beat[AW_BEAT_IDX_W-1:SRC_BEAT_W], resp_pop_valid, resp_count, wd_push_ready};
+                         fetch_rd_beat[AW_BEAT_IDX_W-1:SRC_BEAT_W], resp_pop_valid, resp_count, wd_push_ready,
+                         quant_rd_pend_q};
 
 endmodule

@@ -2,7 +2,9 @@
 // aw_append_quant.v : -I8 append row quantizer and scale reciprocals
 // ============================================================================
 
-module aw_append_quant (
+module aw_append_quant #(
+    parameter VARIANT = 1
+) (
     clk,
     rst_n,
     csr_start_valid,
@@ -11,17 +13,18 @@ module aw_append_quant (
     ptw_tail_ctx,
     ptw_tail_kscale,
     ptw_tail_vscale,
+    scale_ready,
     run_start,
     run_ctx,
+    run_abort,
+    src_ready,
     src_valid,
     src_data,
-    src_ready,
-    wd_valid,
-    wd_ready,
-    wd_data,
-    wd_last,
-    scale_ready,
-    sat_count
+    out_valid,
+    out_ready,
+    out_data,
+    run_done,
+    run_sat
 );
 
   `include "aw_params.vh"
@@ -36,17 +39,18 @@ module aw_append_quant (
   input wire [AW_CTX_W-1:0] ptw_tail_ctx;
   input wire [AW_FP_W-1:0] ptw_tail_kscale;
   input wire [AW_FP_W-1:0] ptw_tail_vscale;
+  output wire [AW_CTX_NUM-1:0] scale_ready;
   input wire run_start;
   input wire [AW_CTX_W-1:0] run_ctx;
+  input wire run_abort;
+  output wire src_ready;
   input wire src_valid;
   input wire [AW_DATA_W-1:0] src_data;
-  output wire src_ready;
-  output wire wd_valid;
-  input wire wd_ready;
-  output wire [AW_DATA_W-1:0] wd_data;
-  output wire wd_last;
-  output wire [AW_CTX_NUM-1:0] scale_ready;
-  output wire [AW_CTX_NUM*AW_SAT_W-1:0] sat_count;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [AW_DATA_W-1:0] out_data;
+  output wire run_done;
+  output wire [AW_SAT_W-1:0] run_sat;
 
   localparam LANES = 8;
   localparam LANE_COUNT_W = 4;
@@ -67,11 +71,17 @@ module aw_append_quant (
   localparam SHIFT_W = 4;
   localparam ESUM_W = AW_FP32_EXP_W + 1;
 
+  // ---- Scales per context (K, V) ----
+  localparam HALVES = 2;
+
+  // Two quotient bits per cycle
+  localparam [COUNT_W-1:0] DIV_STEPS = QUOT_W / 2;
+
   // ---- FP32 and BF16 sign bits ----
   localparam FP_SIGN = AW_FP32_W - 1;
   localparam BF_SIGN = AW_BF16_W - 1;
 
-  // Exponent sums x_exp + r_exp that decide the element result
+  // Exponent sums x_exp + r_exp that decide an INT8 result
   localparam [ESUM_W-1:0] ESUM_ROUND_LO = 9'd252;
   localparam [ESUM_W-1:0] ESUM_SAT = 9'd261;
 
@@ -101,7 +111,6 @@ module aw_append_quant (
 
   reg [DV_W-1:0] dv_state_q;
   reg [AW_CTX_W-1:0] dv_ctx_q;
-  reg dv_half_q;
 
   reg [AW_CTX_W-1:0] pick_ctx;
 
@@ -120,7 +129,7 @@ module aw_append_quant (
   wire dv_abort = (dv_state_q != DV_IDLE) &&
       ((ptw_tail_valid && (ptw_tail_ctx == dv_ctx_q)) || (csr_start_valid && (csr_start_ctx == dv_ctx_q)));
   wire dv_write = (dv_state_q == DV_WRITE) && !dv_abort;
-  wire [AW_FP_W-1:0] dv_result;
+  wire [HALVES*AW_FP_W-1:0] dv_result;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +140,7 @@ module aw_append_quant (
         if (dv_pick && (pick_ctx == ti[AW_CTX_W-1:0])) begin
           pending_q[ti] <= 1'b0;
         end
-        if (dv_write && dv_half_q && (dv_ctx_q == ti[AW_CTX_W-1:0])) begin
+        if (dv_write && (dv_ctx_q == ti[AW_CTX_W-1:0])) begin
           ready_q[ti] <= 1'b1;
         end
         if (ptw_tail_valid && (ptw_tail_ctx == ti[AW_CTX_W-1:0])) begin
@@ -152,11 +161,8 @@ module aw_append_quant (
         kvalue_q[ti] <= ptw_tail_kscale;
         vvalue_q[ti] <= ptw_tail_vscale;
       end else if (dv_write && (dv_ctx_q == ti[AW_CTX_W-1:0])) begin
-        if (dv_half_q) begin
-          vvalue_q[ti] <= dv_result;
-        end else begin
-          kvalue_q[ti] <= dv_result;
-        end
+        kvalue_q[ti] <= dv_result[0+:AW_FP_W];
+        vvalue_q[ti] <= dv_result[AW_FP_W+:AW_FP_W];
       end
     end
   end
@@ -166,37 +172,16 @@ module aw_append_quant (
   // ==========================================================================
   // ---- Reciprocal divider ----
   // ==========================================================================
-  // One restoring step per cycle gives 26 quotient bits of 1/m for the
-  // significand m in [1, 2), then the remainder supplies the sticky bit, so
-  // the rounded result is exact, subnormal results included.
-  reg dv_sign_q;
-  reg dv_special_q;
-  reg [AW_FP_W-1:0] dv_special_value_q;
-  reg signed [EXP_W-1:0] dv_exp_q;
-  reg [SIG_W-1:0] dv_sig_q;
-  reg [REM_W-1:0] dv_rem_q;
-  reg [QUOT_W-1:0] dv_quot_q;
+  // The K and V scales of a context are divided side by side. Two restoring
+  // steps per cycle give 26 quotient bits of 1/m for the significand m in
+  // [1, 2), then the remainder supplies the sticky bit, so the rounded result
+  // is exact, subnormal results included.
   reg [COUNT_W-1:0] dv_count_q;
-  reg [FP_SIGN-1:0] dv_mag_q;
-  reg dv_up_q;
-
-  wire [AW_FP_W-1:0] dv_operand = dv_half_q ? vvalue_q[dv_ctx_q] : kvalue_q[dv_ctx_q];
-  wire [AW_FP32_EXP_W-1:0] op_exp = dv_operand[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
-  wire [AW_FP32_FRAC_W-1:0] op_frac = dv_operand[AW_FP32_FRAC_W-1:0];
-  wire op_nan = (&op_exp) && (|op_frac);
-  wire op_inf = (&op_exp) && !(|op_frac);
-
-  // A subnormal scale is read as zero, so its reciprocal is infinite.
-  wire op_zero = !(|op_exp);
-
-  wire dv_ge = (dv_rem_q >= {1'b0, dv_sig_q});
-  wire [SIG_W-1:0] dv_rem_next = dv_ge ? (dv_rem_q[SIG_W-1:0] - dv_sig_q) : dv_rem_q[SIG_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dv_state_q <= DV_IDLE;
       dv_ctx_q   <= {AW_CTX_W{1'b0}};
-      dv_half_q  <= 1'b0;
       dv_count_q <= {COUNT_W{1'b0}};
     end else if (dv_abort) begin
       dv_state_q <= DV_IDLE;
@@ -206,20 +191,15 @@ module aw_append_quant (
           if (dv_pick) begin
             dv_state_q <= DV_LOAD;
             dv_ctx_q   <= pick_ctx;
-            dv_half_q  <= 1'b0;
           end
         end
         DV_LOAD: begin
           dv_count_q <= {COUNT_W{1'b0}};
-          if (op_nan || op_inf || op_zero) begin
-            dv_state_q <= DV_ROUND;
-          end else begin
-            dv_state_q <= DV_DIV;
-          end
+          dv_state_q <= DV_DIV;
         end
         DV_DIV: begin
           dv_count_q <= dv_count_q + 1'b1;
-          if (dv_count_q == QUOT_W[COUNT_W-1:0] - 1'b1) begin
+          if (dv_count_q == DIV_STEPS - 1'b1) begin
             dv_state_q <= DV_ROUND;
           end
         end
@@ -227,86 +207,115 @@ module aw_append_quant (
           dv_state_q <= DV_WRITE;
         end
         DV_WRITE: begin
-          if (dv_half_q) begin
-            dv_state_q <= DV_IDLE;
-          end else begin
-            dv_state_q <= DV_LOAD;
-            dv_half_q  <= 1'b1;
-          end
+          dv_state_q <= DV_IDLE;
         end
         default: dv_state_q <= DV_IDLE;
       endcase
     end
   end
 
-  always @(posedge clk) begin
-    case (dv_state_q)
-      DV_LOAD: begin
-        dv_sign_q <= dv_operand[FP_SIGN];
-        dv_special_q <= op_nan || op_inf || op_zero;
-        dv_special_value_q <= op_nan ? AW_FP32_QNAN :
-            {dv_operand[FP_SIGN], op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]};
-        dv_sig_q <= {1'b1, op_frac};
-        dv_exp_q <= $signed({{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}) - 10'sd127;
-        dv_rem_q <= {2'b01, {AW_FP32_FRAC_W{1'b0}}};
-        dv_quot_q <= {QUOT_W{1'b0}};
-      end
-      DV_DIV: begin
-        dv_quot_q <= {dv_quot_q[QUOT_W-2:0], dv_ge};
-        dv_rem_q  <= {dv_rem_next, 1'b0};
-      end
-      default: begin
-      end
-    endcase
-  end
+  genvar hi;
+  generate
+    for (hi = 0; hi < HALVES; hi = hi + 1) begin : g_recip
+      reg sign_q;
+      reg special_q;
+      reg [AW_FP_W-1:0] special_value_q;
+      reg signed [EXP_W-1:0] exp_q;
+      reg [SIG_W-1:0] sig_q;
+      reg [REM_W-1:0] rem_q;
+      reg [QUOT_W-1:0] quot_q;
+      reg [FP_SIGN-1:0] mag_q;
+      reg up_q;
 
-  // ---- Rounding ----
-  // 1/m is exactly 1 only for m = 1, the one case with the leading bit set.
-  wire quot_one = dv_quot_q[QUOT_W-1];
-  wire [SIG_W-1:0] quot_sig = quot_one ? dv_quot_q[QUOT_W-1:2] : dv_quot_q[QUOT_W-2:1];
-  wire quot_guard = quot_one ? dv_quot_q[1] : dv_quot_q[0];
-  wire quot_sticky = (quot_one && dv_quot_q[0]) || (|dv_rem_q);
-  wire signed [EXP_W-1:0] result_exp = (quot_one ? 10'sd127 : 10'sd126) - dv_exp_q;
+      wire [AW_FP_W-1:0] operand = (hi == 0) ? kvalue_q[dv_ctx_q] : vvalue_q[dv_ctx_q];
+      wire [AW_FP32_EXP_W-1:0] op_exp = operand[AW_FP32_FRAC_W+:AW_FP32_EXP_W];
+      wire [AW_FP32_FRAC_W-1:0] op_frac = operand[AW_FP32_FRAC_W-1:0];
+      wire op_nan = (&op_exp) && (|op_frac);
+      wire op_inf = (&op_exp) && !(|op_frac);
 
-  reg [FP_SIGN-1:0] result_mag;
-  reg result_guard;
-  reg result_sticky;
+      // A subnormal scale is read as zero, so its reciprocal is infinite.
+      wire op_zero = !(|op_exp);
 
-  always @(*) begin
-    if (result_exp >= 10'sd1) begin
-      result_mag    = {result_exp[AW_FP32_EXP_W-1:0], quot_sig[SIG_W-2:0]};
-      result_guard  = quot_guard;
-      result_sticky = quot_sticky;
-    end else if (result_exp == 10'sd0) begin
-      result_mag    = {{AW_FP32_EXP_W{1'b0}}, quot_sig[SIG_W-1:1]};
-      result_guard  = quot_sig[0];
-      result_sticky = quot_guard || quot_sticky;
-    end else begin
-      result_mag    = {{(AW_FP32_EXP_W + 1) {1'b0}}, quot_sig[SIG_W-1:2]};
-      result_guard  = quot_sig[1];
-      result_sticky = quot_sig[0] || quot_guard || quot_sticky;
+      // ---- Two restoring steps ----
+      wire first_ge = (rem_q >= {1'b0, sig_q});
+      wire [SIG_W-1:0] first_rem = first_ge ? (rem_q[SIG_W-1:0] - sig_q) : rem_q[SIG_W-1:0];
+      wire [REM_W-1:0] middle_rem = {first_rem, 1'b0};
+      wire second_ge = (middle_rem >= {1'b0, sig_q});
+      wire [SIG_W-1:0] second_rem = second_ge ? (middle_rem[SIG_W-1:0] - sig_q) : middle_rem[SIG_W-1:0];
+
+      always @(posedge clk) begin
+        case (dv_state_q)
+          DV_LOAD: begin
+            sign_q <= operand[FP_SIGN];
+            special_q <= op_nan || op_inf || op_zero;
+            special_value_q <= op_nan ? AW_FP32_QNAN :
+                {operand[FP_SIGN], op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]};
+            sig_q <= {1'b1, op_frac};
+            exp_q <= $signed({{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}) - 10'sd127;
+            rem_q <= {2'b01, {AW_FP32_FRAC_W{1'b0}}};
+            quot_q <= {QUOT_W{1'b0}};
+          end
+          DV_DIV: begin
+            quot_q <= {quot_q[QUOT_W-3:0], first_ge, second_ge};
+            rem_q  <= {second_rem, 1'b0};
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // ---- Rounding ----
+      // 1/m is exactly 1 only for m = 1, the one case with the leading bit set.
+      wire quot_one = quot_q[QUOT_W-1];
+      wire [SIG_W-1:0] quot_sig = quot_one ? quot_q[QUOT_W-1:2] : quot_q[QUOT_W-2:1];
+      wire quot_guard = quot_one ? quot_q[1] : quot_q[0];
+      wire quot_sticky = (quot_one && quot_q[0]) || (|rem_q);
+      wire signed [EXP_W-1:0] result_exp = (quot_one ? 10'sd127 : 10'sd126) - exp_q;
+
+      reg [FP_SIGN-1:0] result_mag;
+      reg result_guard;
+      reg result_sticky;
+
+      always @(*) begin
+        if (result_exp >= 10'sd1) begin
+          result_mag    = {result_exp[AW_FP32_EXP_W-1:0], quot_sig[SIG_W-2:0]};
+          result_guard  = quot_guard;
+          result_sticky = quot_sticky;
+        end else if (result_exp == 10'sd0) begin
+          result_mag    = {{AW_FP32_EXP_W{1'b0}}, quot_sig[SIG_W-1:1]};
+          result_guard  = quot_sig[0];
+          result_sticky = quot_guard || quot_sticky;
+        end else begin
+          result_mag    = {{(AW_FP32_EXP_W + 1) {1'b0}}, quot_sig[SIG_W-1:2]};
+          result_guard  = quot_sig[1];
+          result_sticky = quot_sig[0] || quot_guard || quot_sticky;
+        end
+      end
+
+      // The increment waits for the write cycle, because the exponent select
+      // and the increment together with the table write do not fit one cycle.
+      always @(posedge clk) begin
+        if (dv_state_q == DV_ROUND) begin
+          mag_q <= result_mag;
+          up_q  <= result_guard && (result_sticky || result_mag[0]);
+        end
+      end
+
+      wire [FP_SIGN-1:0] rounded_mag = mag_q + {{(FP_SIGN - 1) {1'b0}}, up_q};
+
+      assign dv_result[hi*AW_FP_W+:AW_FP_W] = special_q ? special_value_q : {sign_q, rounded_mag};
     end
-  end
-
-  // The increment waits for the write cycle, because the exponent select
-  // and the increment together with the table write do not fit one cycle.
-  always @(posedge clk) begin
-    if (dv_state_q == DV_ROUND) begin
-      dv_mag_q <= result_mag;
-      dv_up_q  <= result_guard && (result_sticky || result_mag[0]);
-    end
-  end
-
-  wire [FP_SIGN-1:0] rounded_mag = dv_mag_q + {{(FP_SIGN - 1) {1'b0}}, dv_up_q};
-
-  assign dv_result = dv_special_q ? dv_special_value_q : {dv_sign_q, rounded_mag};
+  endgenerate
 
   // ==========================================================================
   // ---- Element issue ----
   // ==========================================================================
   // A source beat of 32 elements is taken in four groups of eight. Two
-  // source beats make one 64-byte write beat, and beats 2 and 3 are the V row.
+  // source beats make one 64-byte write beat, and beats 2 and 3 are the V
+  // row. The stages move together and stand still while a finished write
+  // beat waits for the RAM port.
   reg [AW_CTX_W-1:0] run_ctx_q;
+  reg [OUT_BEAT_W-1:0] issue_beat_q;
   reg [OUT_BEAT_W-1:0] out_beat_q;
   reg half_q;
   reg [GROUP_W-1:0] group_q;
@@ -316,25 +325,37 @@ module aw_append_quant (
   reg s1_valid_q;
   reg s2_valid_q;
   reg s3_valid_q;
+  reg done_q;
 
-  wire first_group = !half_q && (group_q == {GROUP_W{1'b0}});
+  wire flush = run_start || run_abort;
+  wire out_fire = out_full_q && out_ready;
+  wire advance = !out_full_q || out_ready;
   wire last_group = (group_q == {GROUP_W{1'b1}});
-  wire issue = src_full_q && !(first_group && (s1_valid_q || s2_valid_q || s3_valid_q || out_full_q));
-  wire wd_fire = out_full_q && wd_ready;
+  wire issue = advance && (src_full_q || src_valid);
+
+  // The next source read is issued as the last group leaves, and its first
+  // group is taken from the RAM output in the cycle it arrives. A full
+  // write beat holds the read back even in the cycle it is written, because
+  // that write takes the RAM port, so src_ready needs no input of the port.
+  assign src_ready = !src_valid && (!src_full_q || (last_group && !out_full_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_ctx_q  <= {AW_CTX_W{1'b0}};
-      out_beat_q <= {OUT_BEAT_W{1'b0}};
-      half_q     <= 1'b0;
-      group_q    <= {GROUP_W{1'b0}};
-      src_full_q <= 1'b0;
-    end else if (run_start) begin
-      run_ctx_q  <= run_ctx;
-      out_beat_q <= {OUT_BEAT_W{1'b0}};
-      half_q     <= 1'b0;
-      group_q    <= {GROUP_W{1'b0}};
-      src_full_q <= 1'b0;
+      run_ctx_q    <= {AW_CTX_W{1'b0}};
+      issue_beat_q <= {OUT_BEAT_W{1'b0}};
+      out_beat_q   <= {OUT_BEAT_W{1'b0}};
+      half_q       <= 1'b0;
+      group_q      <= {GROUP_W{1'b0}};
+      src_full_q   <= 1'b0;
+    end else if (flush) begin
+      if (run_start) begin
+        run_ctx_q <= run_ctx;
+      end
+      issue_beat_q <= {OUT_BEAT_W{1'b0}};
+      out_beat_q   <= {OUT_BEAT_W{1'b0}};
+      half_q       <= 1'b0;
+      group_q      <= {GROUP_W{1'b0}};
+      src_full_q   <= 1'b0;
     end else begin
       if (src_valid) begin
         src_full_q <= 1'b1;
@@ -345,9 +366,12 @@ module aw_append_quant (
         group_q <= group_q + 1'b1;
         if (last_group) begin
           half_q <= !half_q;
+          if (half_q) begin
+            issue_beat_q <= issue_beat_q + 1'b1;
+          end
         end
       end
-      if (wd_fire) begin
+      if (out_fire) begin
         out_beat_q <= out_beat_q + 1'b1;
       end
     end
@@ -359,10 +383,24 @@ module aw_append_quant (
     end
   end
 
-  assign src_ready = !src_full_q;
+  wire [GROUP_BITS-1:0] group_data = src_valid ? src_data[GROUP_BITS-1:0] : src_q[group_q*GROUP_BITS+:GROUP_BITS];
+  wire [AW_FP_W-1:0] recip = issue_beat_q[1] ? vvalue_q[run_ctx_q] : kvalue_q[run_ctx_q];
 
-  wire [GROUP_BITS-1:0] group_data = src_q[group_q*GROUP_BITS+:GROUP_BITS];
-  wire [AW_FP_W-1:0] recip = out_beat_q[1] ? vvalue_q[run_ctx_q] : kvalue_q[run_ctx_q];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else if (flush) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else if (advance) begin
+      s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
 
   // ==========================================================================
   // ---- Stage 1 : operands ----
@@ -370,14 +408,12 @@ module aw_append_quant (
   reg [GROUP_BITS-1:0] group_s1;
   reg [AW_FP_W-1:0] recip_s1;
   reg [SLOT_W-1:0] slot_s1;
-  reg final_s1;
 
   always @(posedge clk) begin
     if (issue) begin
       group_s1 <= group_data;
       recip_s1 <= recip;
       slot_s1  <= {half_q, group_q};
-      final_s1 <= half_q && last_group && (out_beat_q == {OUT_BEAT_W{1'b1}});
     end
   end
 
@@ -424,110 +460,101 @@ module aw_append_quant (
     end
   end
 
-  reg [PART_W-1:0] low_s2[0:LANES-1];
-  reg [PART_W-1:0] high_s2[0:LANES-1];
-  reg [ESUM_W-1:0] esum_s2[0:LANES-1];
-  reg [LANES-1:0] sign_s2;
-  reg [LANES-1:0] zero_s2;
-  reg [LANES-1:0] nan_s2;
-  reg [LANES-1:0] inf_s2;
+  reg [PART_W-1:0] low_s2  [0:LANES-1];
+  reg [PART_W-1:0] high_s2 [0:LANES-1];
+  reg [ESUM_W-1:0] esum_s2 [0:LANES-1];
+  reg [ LANES-1:0] sign_s2;
+  reg [ LANES-1:0] zero_s2;
+  reg [ LANES-1:0] nan_s2;
+  reg [ LANES-1:0] inf_s2;
   reg [SLOT_W-1:0] slot_s2;
-  reg final_s2;
 
   always @(posedge clk) begin
-    if (s1_valid_q) begin
+    if (advance && s1_valid_q) begin
       for (li = 0; li < LANES; li = li + 1) begin
         low_s2[li]  <= lane_low[li];
         high_s2[li] <= lane_high[li];
         esum_s2[li] <= lane_esum[li];
       end
-      sign_s2  <= lane_sign;
-      zero_s2  <= lane_zero;
-      nan_s2   <= lane_nan;
-      inf_s2   <= lane_inf;
-      slot_s2  <= slot_s1;
-      final_s2 <= final_s1;
+      sign_s2 <= lane_sign;
+      zero_s2 <= lane_zero;
+      nan_s2  <= lane_nan;
+      inf_s2  <= lane_inf;
+      slot_s2 <= slot_s1;
     end
   end
 
   // ==========================================================================
   // ---- Stage 3 : exact product ----
   // ==========================================================================
-  reg [PROD_W-1:0] prod_s3[0:LANES-1];
-  reg [ESUM_W-1:0] esum_s3[0:LANES-1];
-  reg [LANES-1:0] sign_s3;
-  reg [LANES-1:0] zero_s3;
-  reg [LANES-1:0] nan_s3;
-  reg [LANES-1:0] inf_s3;
+  // The product, the exponent sum and the class flags are the same for any
+  // element format, and only the rounding stage below reads the format.
+  reg [PROD_W-1:0] prod_s3 [0:LANES-1];
+  reg [ESUM_W-1:0] esum_s3 [0:LANES-1];
+  reg [ LANES-1:0] sign_s3;
+  reg [ LANES-1:0] zero_s3;
+  reg [ LANES-1:0] nan_s3;
+  reg [ LANES-1:0] inf_s3;
   reg [SLOT_W-1:0] slot_s3;
-  reg final_s3;
 
   always @(posedge clk) begin
-    if (s2_valid_q) begin
+    if (advance && s2_valid_q) begin
       for (li = 0; li < LANES; li = li + 1) begin
         prod_s3[li] <= {high_s2[li], {PART_SIG_W{1'b0}}} + {{PART_SIG_W{1'b0}}, low_s2[li]};
         esum_s3[li] <= esum_s2[li];
       end
-      sign_s3  <= sign_s2;
-      zero_s3  <= zero_s2;
-      nan_s3   <= nan_s2;
-      inf_s3   <= inf_s2;
-      slot_s3  <= slot_s2;
-      final_s3 <= final_s2;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= issue && !run_start;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
+      sign_s3 <= sign_s2;
+      zero_s3 <= zero_s2;
+      nan_s3  <= nan_s2;
+      inf_s3  <= inf_s2;
+      slot_s3 <= slot_s2;
     end
   end
 
   // ==========================================================================
   // ---- Stage 4 : round and clamp ----
   // ==========================================================================
-  // With a normal r the product is at least 2^esum x 2^-254, so a sum of
-  // 261 or more is at least 128 and a sum of 251 or less is below one half.
-  // The window between keeps eight integer bits after a left shift of
-  // esum - 252.
   reg [QUANT_W-1:0] value[0:LANES-1];
-  reg [LANES-1:0] sat;
-  reg [PROD_W+QUANT_W-1:0] shifted;
-  reg [QUANT_W:0] rounded;
-  reg [QUANT_W-2:0] magnitude;
-  reg [SHIFT_W-1:0] shift;
+  reg [  LANES-1:0] sat;
 
-  always @(*) begin
-    for (li = 0; li < LANES; li = li + 1) begin
-      shift = esum_s3[li][SHIFT_W-1:0] - ESUM_ROUND_LO[SHIFT_W-1:0];
-      shifted = {{QUANT_W{1'b0}}, prod_s3[li]} << shift;
-      rounded   = {1'b0, shifted[PROD_W+:QUANT_W]} +
-          {{QUANT_W{1'b0}}, shifted[PROD_W-1] && ((|shifted[PROD_W-2:0]) || shifted[PROD_W])};
-      magnitude = rounded[QUANT_W-2:0];
-      sat[li] = 1'b0;
-      if (zero_s3[li] || nan_s3[li] || (esum_s3[li] < ESUM_ROUND_LO)) begin
-        magnitude = {(QUANT_W - 1) {1'b0}};
-        sat[li]   = nan_s3[li];
-      end else if (inf_s3[li] || (esum_s3[li] >= ESUM_SAT) || (rounded > {1'b0, QMAX})) begin
-        magnitude = QMAX[QUANT_W-2:0];
-        sat[li]   = 1'b1;
+  generate
+    if (VARIANT == AW_VARIANT_I8) begin : g_int8
+      // With a normal r the product is at least 2^esum x 2^-254, so a sum of
+      // 261 or more is at least 128 and a sum of 251 or less is below one
+      // half. The window between keeps eight integer bits after a left shift
+      // of esum - 252.
+      reg [PROD_W+QUANT_W-1:0] shifted;
+      reg [QUANT_W:0] rounded;
+      reg [QUANT_W-2:0] magnitude;
+      reg [SHIFT_W-1:0] shift;
+
+      always @(*) begin
+        for (li = 0; li < LANES; li = li + 1) begin
+          shift = esum_s3[li][SHIFT_W-1:0] - ESUM_ROUND_LO[SHIFT_W-1:0];
+          shifted = {{QUANT_W{1'b0}}, prod_s3[li]} << shift;
+          rounded   = {1'b0, shifted[PROD_W+:QUANT_W]} +
+              {{QUANT_W{1'b0}}, shifted[PROD_W-1] && ((|shifted[PROD_W-2:0]) || shifted[PROD_W])};
+          magnitude = rounded[QUANT_W-2:0];
+          sat[li] = 1'b0;
+          if (zero_s3[li] || nan_s3[li] || (esum_s3[li] < ESUM_ROUND_LO)) begin
+            magnitude = {(QUANT_W - 1) {1'b0}};
+            sat[li]   = nan_s3[li];
+          end else if (inf_s3[li] || (esum_s3[li] >= ESUM_SAT) || (rounded > {1'b0, QMAX})) begin
+            magnitude = QMAX[QUANT_W-2:0];
+            sat[li]   = 1'b1;
+          end
+          value[li] = sign_s3[li] ? ({QUANT_W{1'b0}} - {1'b0, magnitude}) : {1'b0, magnitude};
+        end
       end
-      value[li] = sign_s3[li] ? ({QUANT_W{1'b0}} - {1'b0, magnitude}) : {1'b0, magnitude};
     end
-  end
+  endgenerate
 
+  // ---- Write beat ----
   reg [AW_DATA_W-1:0] out_q;
   reg [LANES-1:0] sat_s4;
-  reg final_s4;
 
   always @(posedge clk) begin
-    if (s3_valid_q) begin
+    if (advance && s3_valid_q) begin
       for (li = 0; li < LANES; li = li + 1) begin
         out_q[(slot_s3*LANES+li)*QUANT_W+:QUANT_W] <= value[li];
       end
@@ -538,27 +565,31 @@ module aw_append_quant (
     if (!rst_n) begin
       out_full_q <= 1'b0;
       sat_s4     <= {LANES{1'b0}};
-      final_s4   <= 1'b0;
+      done_q     <= 1'b0;
+    end else if (flush) begin
+      out_full_q <= 1'b0;
+      sat_s4     <= {LANES{1'b0}};
+      done_q     <= 1'b0;
     end else begin
-      sat_s4   <= s3_valid_q ? sat : {LANES{1'b0}};
-      final_s4 <= s3_valid_q && final_s3;
-      if (s3_valid_q && (slot_s3 == {SLOT_W{1'b1}})) begin
+      sat_s4 <= (advance && s3_valid_q) ? sat : {LANES{1'b0}};
+      done_q <= out_fire && (out_beat_q == {OUT_BEAT_W{1'b1}});
+      if (advance && s3_valid_q && (slot_s3 == {SLOT_W{1'b1}})) begin
         out_full_q <= 1'b1;
-      end else if (wd_fire) begin
+      end else if (out_fire) begin
         out_full_q <= 1'b0;
       end
     end
   end
 
-  assign wd_valid = out_full_q;
-  assign wd_data  = out_q;
-  assign wd_last  = out_beat_q[0];
+  assign out_valid = out_full_q;
+  assign out_data  = out_q;
 
   // ==========================================================================
   // ---- Saturation count ----
   // ==========================================================================
+  // The last beat is taken no earlier than the cycle its saturations reach
+  // sat_s4, so the count is complete when done_q rises a cycle later.
   reg [AW_SAT_W-1:0] count_q;
-  reg [AW_SAT_W-1:0] sat_q[0:AW_CTX_NUM-1];
   reg [LANE_COUNT_W-1:0] sat_lanes;
 
   always @(*) begin
@@ -568,36 +599,17 @@ module aw_append_quant (
     end
   end
 
-  wire [AW_SAT_W-1:0] count_next = count_q + {{(AW_SAT_W - LANE_COUNT_W) {1'b0}}, sat_lanes};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {AW_SAT_W{1'b0}};
-      for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
-        sat_q[ti] <= {AW_SAT_W{1'b0}};
-      end
+    end else if (flush) begin
+      count_q <= {AW_SAT_W{1'b0}};
     end else begin
-      if (run_start || final_s4) begin
-        count_q <= {AW_SAT_W{1'b0}};
-      end else begin
-        count_q <= count_next;
-      end
-      for (ti = 0; ti < AW_CTX_NUM; ti = ti + 1) begin
-        if (final_s4 && (run_ctx_q == ti[AW_CTX_W-1:0])) begin
-          sat_q[ti] <= count_next;
-        end
-        if (csr_start_valid && (csr_start_ctx == ti[AW_CTX_W-1:0])) begin
-          sat_q[ti] <= {AW_SAT_W{1'b0}};
-        end
-      end
+      count_q <= count_q + {{(AW_SAT_W - LANE_COUNT_W) {1'b0}}, sat_lanes};
     end
   end
 
-  genvar gi;
-  generate
-    for (gi = 0; gi < AW_CTX_NUM; gi = gi + 1) begin : g_sat
-      assign sat_count[gi*AW_SAT_W+:AW_SAT_W] = sat_q[gi];
-    end
-  endgenerate
+  assign run_done = done_q;
+  assign run_sat  = count_q;
 
 endmodule

@@ -4,6 +4,8 @@
 
 module tb_aw_append_quant;
 
+  import aw_append_ref_pkg::*;
+
   `include "aw_params.vh"
   `include "aw_formats.vh"
 
@@ -28,17 +30,20 @@ module tb_aw_append_quant;
   logic [AW_FP_W-1:0] ptw_tail_vscale;
   logic run_start;
   logic [AW_CTX_W-1:0] run_ctx;
+  logic run_abort;
+  wire src_ready;
   logic src_valid;
   logic [AW_DATA_W-1:0] src_data;
-  wire src_ready;
-  wire wd_valid;
-  logic wd_ready;
-  wire [AW_DATA_W-1:0] wd_data;
-  wire wd_last;
+  wire out_valid;
+  logic out_ready;
+  wire [AW_DATA_W-1:0] out_data;
   wire [AW_CTX_NUM-1:0] scale_ready;
-  wire [AW_CTX_NUM*AW_SAT_W-1:0] sat_count;
+  wire run_done;
+  wire [AW_SAT_W-1:0] run_sat;
 
-  aw_append_quant u_quant (
+  aw_append_quant #(
+      .VARIANT(AW_VARIANT_I8)
+  ) u_quant (
       .clk            (clk),
       .rst_n          (rst_n),
       .csr_start_valid(csr_start_valid),
@@ -47,65 +52,19 @@ module tb_aw_append_quant;
       .ptw_tail_ctx   (ptw_tail_ctx),
       .ptw_tail_kscale(ptw_tail_kscale),
       .ptw_tail_vscale(ptw_tail_vscale),
+      .scale_ready    (scale_ready),
       .run_start      (run_start),
       .run_ctx        (run_ctx),
+      .run_abort      (run_abort),
+      .src_ready      (src_ready),
       .src_valid      (src_valid),
       .src_data       (src_data),
-      .src_ready      (src_ready),
-      .wd_valid       (wd_valid),
-      .wd_ready       (wd_ready),
-      .wd_data        (wd_data),
-      .wd_last        (wd_last),
-      .scale_ready    (scale_ready),
-      .sat_count      (sat_count)
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out_data       (out_data),
+      .run_done       (run_done),
+      .run_sat        (run_sat)
   );
-
-  // ---- Reference ------------------------------------------------------------
-  // Element results follow the append rules of the specification. Normal test
-  // scales are powers of two, so their reciprocals are exact in a real.
-  real positive_inf;
-  initial positive_inf = $bitstoreal(64'h7FF0_0000_0000_0000);
-
-  function automatic real bf16_value(bit [15:0] x);
-    int  exponent = x[14:7];
-    real magnitude = 2.0 ** (exponent - 127) * (1.0 + real'(x[6:0]) / 128.0);
-    return x[15] ? -magnitude : magnitude;
-  endfunction
-
-  // Zero and subnormal scales give an infinite reciprocal of the scale's sign.
-  function automatic real reciprocal(bit [31:0] scale);
-    int exponent = scale[30:23];
-    if (exponent == 0) return scale[31] ? -positive_inf : positive_inf;
-    if (scale[22:0] != 0 || exponent == 255)
-      $fatal(1, "scale %08h is not a finite power of two", scale);
-    return scale[31] ? -(2.0 ** (127 - exponent)) : 2.0 ** (127 - exponent);
-  endfunction
-
-  function automatic int round_even(real value);
-    real low = $floor(value);
-    real rest = value - low;
-    if (rest > 0.5 || (rest == 0.5 && $rtoi(low) % 2 != 0)) low = low + 1.0;
-    return $rtoi(low);
-  endfunction
-
-  function automatic bit [7:0] quantize(bit [15:0] x, real r, ref int saturations);
-    real product;
-    if (x[14:7] == 8'hFF && x[6:0] != 0) begin
-      saturations++;
-      return 8'd0;
-    end
-    if (x[14:7] == 8'd0) return 8'd0;
-    if (x[14:7] == 8'hFF) begin
-      saturations++;
-      return (x[15] ^ (r < 0.0)) ? -8'sd127 : 8'sd127;
-    end
-    product = bf16_value(x) * r;
-    if (product >= 127.5 || product <= -127.5) begin
-      saturations++;
-      return product > 0.0 ? 8'sd127 : -8'sd127;
-    end
-    return 8'(round_even(product));
-  endfunction
 
   // ---- Elements -------------------------------------------------------------
   // Each row starts with fixed edge values, then magnitudes from 2^-9 to
@@ -149,6 +108,7 @@ module tb_aw_append_quant;
   int failed;
   int reported;
   bit [7:0] written[Elements];
+  int saturations_seen;
 
   task automatic pulse_start(int ctx);
     @(negedge clk);
@@ -175,51 +135,81 @@ module tb_aw_append_quant;
       $fatal(1, "scales of context %0d not ready after %0d cycles", ctx, cycles);
   endtask
 
-  // The source is offered a beat at a time while the quantizer is ready, and
-  // the write side stalls every third cycle.
-  task automatic run_row(int ctx);
+  // The source is read like the append RAM: a beat is asked for in a cycle
+  // with src_ready high and arrives in the next. Reads are skipped in one
+  // cycle of five and the write side stalls every third cycle. With
+  // abort_after above 0 the run is dropped once that many beats have been
+  // written and then started again, which must give the same rows.
+  task automatic run_row(int ctx, int abort_after = 0);
     int fed = 0;
     int taken = 0;
     int cycles = 0;
+    int done_pulses = 0;
+    bit read_now;
+    bit read_last = 1'b0;
     @(negedge clk);
     run_start = 1'b1;
     run_ctx   = ctx[AW_CTX_W-1:0];
     @(negedge clk);
     run_start = 1'b0;
-    while (taken < WriteBeats && cycles < RowTimeout) begin
-      src_valid = 1'b0;
-      if (src_ready && fed < SourceBeats) begin
+    while (done_pulses == 0 && cycles < RowTimeout) begin
+      src_valid = read_last;
+      if (read_last) begin
         for (int e = 0; e < ElementsPerSource; e++)
         src_data[e*AW_BF_W+:AW_BF_W] = element[fed*ElementsPerSource+e];
-        src_valid = 1'b1;
         fed++;
       end
-      wd_ready = (cycles % 3) != 2;
-      if (wd_valid && wd_ready) begin
-        for (int b = 0; b < AW_DATA_W / 8; b++) written[taken*(AW_DATA_W/8)+b] = wd_data[b*8+:8];
-        if (wd_last != (taken % 2 == 1)) begin
-          failed++;
-          $display("MISMATCH write beat %0d has last = %0b", taken, wd_last);
-        end
+      out_ready = out_valid && (cycles % 3) != 2;
+      #1;
+      read_now = src_ready && fed < SourceBeats && (cycles % 5) != 4;
+      if (out_valid && out_ready) begin
+        for (int b = 0; b < AW_DATA_W / 8; b++) written[taken*(AW_DATA_W/8)+b] = out_data[b*8+:8];
         taken++;
       end
+      if (run_done) begin
+        done_pulses++;
+        saturations_seen = run_sat;
+      end
+      if (abort_after > 0 && taken == abort_after) begin
+        run_abort = 1'b1;
+        @(negedge clk);
+        run_abort = 1'b0;
+        src_valid = 1'b0;
+        out_ready = 1'b0;
+        $display("run of context %0d dropped after %0d beats, started again", ctx, taken);
+        run_row(ctx);
+        return;
+      end
+      read_last = read_now;
       @(negedge clk);
       cycles++;
     end
     src_valid = 1'b0;
-    wd_ready  = 1'b1;
-    if (taken < WriteBeats) $fatal(1, "context %0d wrote %0d of %0d beats", ctx, taken, WriteBeats);
-    repeat (6) @(negedge clk);
+    out_ready = 1'b0;
+    if (taken != WriteBeats || done_pulses != 1)
+      $fatal(
+          1,
+          "context %0d wrote %0d of %0d beats with %0d done pulses",
+          ctx,
+          taken,
+          WriteBeats,
+          done_pulses
+      );
+    repeat (4) begin
+      @(negedge clk);
+      if (run_done) $fatal(1, "context %0d: second done pulse", ctx);
+    end
   endtask
 
-  task automatic check_case(string name, int ctx, bit [31:0] kscale, bit [31:0] vscale);
+  task automatic check_case(string name, int ctx, bit [31:0] kscale, bit [31:0] vscale,
+                            int abort_after = 0);
     int saturations = 0;
     int mismatches = 0;
     bit [7:0] expected;
     real r;
     pulse_start(ctx);
     load_scales(ctx, kscale, vscale);
-    run_row(ctx);
+    run_row(ctx, abort_after);
     for (int i = 0; i < Elements; i++) begin
       r = reciprocal(i < AW_HEAD_DIM ? kscale : vscale);
       expected = quantize(element[i], r, saturations);
@@ -240,10 +230,9 @@ module tb_aw_append_quant;
           );
       end
     end
-    if (sat_count[ctx*AW_SAT_W+:AW_SAT_W] != saturations[AW_SAT_W-1:0]) begin
+    if (saturations_seen != saturations) begin
       mismatches++;
-      $display("MISMATCH %s saturations %0d expected %0d", name, sat_count[ctx*AW_SAT_W+:AW_SAT_W],
-               saturations);
+      $display("MISMATCH %s saturations %0d expected %0d", name, saturations_seen, saturations);
     end
     failed += mismatches;
     $display("%s, K scale %08h, V scale %08h: %0d saturations, %0d mismatches", name, kscale,
@@ -261,9 +250,10 @@ module tb_aw_append_quant;
     ptw_tail_vscale = '0;
     run_start = 1'b0;
     run_ctx = '0;
+    run_abort = 1'b0;
     src_valid = 1'b0;
     src_data = '0;
-    wd_ready = 1'b1;
+    out_ready = 1'b0;
     fill_elements();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -273,6 +263,7 @@ module tb_aw_append_quant;
     check_case("subnormal scales", 2, 32'h0000_0001, 32'h807F_FFFF);
     check_case("subnormal K, smallest normal V", 3, 32'h0040_0000, 32'h0080_0000);
     check_case("largest power of two K, subnormal V", 0, 32'h7F00_0000, 32'h8000_0001);
+    check_case("normal scales, run dropped and repeated", 1, 32'h3C00_0000, 32'hBE00_0000, 2);
 
     if (failed == 0) begin
       $display("TEST PASSED");
