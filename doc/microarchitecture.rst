@@ -562,6 +562,13 @@ when both responses are OK, so aw_fetch can pick the page's first KV burst
 in that cycle. A source read error, a write error or an abort before
 the writes raises ``append_fail``.
 
+In -I8 the rows are quantized ahead of the write, because the quantization
+needs only the source and the reciprocals of the tail page's scales, which
+arrive with ``ptw_tail_valid``. Both reciprocals are ready 18 cycles after
+``ptw_tail_valid``, and the quantized rows are stored in the upper half of
+the source buffer about 60 cycles after it. The write also waits for the
+quantized rows, and a new start or tail of the context discards them.
+
 10. Protocol models
 ===================
 

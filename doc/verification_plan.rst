@@ -1045,8 +1045,18 @@ against a reference of its own.
    * - append_quant_scales
      - aw_append_quant on one K and one V row of edge and random elements
        under five pairs of page scales (powers of two, zero, subnormal and
-       the smallest normal), with write stalls, against the append rules of
-       section 9
+       the smallest normal), with read gaps and write stalls, and a sixth
+       pair whose run is dropped after two beats and repeated, against the
+       append rules of section 9
+   * - append_random, append_random_i8
+     - aw_append with 80 jobs per context in -B16 and -I8: source bursts
+       split at 4 KiB, source read errors, tails before and after the
+       source, aborts before and during the write, response errors, random
+       backpressure, a reset under traffic with a start in the first cycle
+       after it, and restarts within a few cycles of a job's end, which in
+       -I8 drop quantizer runs still in progress. Row addresses, row data
+       and saturation counts are checked against the append rules of
+       section 9.
    * - fetch_random, fetch_random_i8
      - aw_fetch read issue, client routing, KV fill and quarter closes
        with -B16 and -I8 page quarters, random for 40,000 cycles
@@ -1396,16 +1406,26 @@ the label of every property are listed below.
        a_wd_strobes, a_write_gate
    * -
      - Write responses only for appends outstanding, no overrun of
-       the response, quantizer and write data queues
-     - a_resp_expected, a_resp_room, a_quant_room,
-       a_wd_room
+       the response and write data queues, one user of the source
+       buffer port a cycle, one tail per job
+     - a_resp_expected, a_resp_room, a_wd_room,
+       a_port_single, a_tail_once
+   * -
+     - -I8 rows quantized only from a complete source of the job,
+       read only after they were written for the job, never written
+       by a run that a start or tail overtook, complete before the
+       write, and held until the buffer port takes them
+     - a_source_ready, a_source_read, a_row_ready,
+       a_quant_fresh, a_quant_complete, a_quant_gate,
+       a_quant_out_held
    * -
      - No context both ok and failed
      - a_ok_fail_exclusive
    * -
-     - Saturation count in range and held after the outcome, error
-       code and rank well formed
-     - a_sat_range, a_sat_held, a_err_shape
+     - Saturation count in range, held after the outcome and 0
+       before the writes start, error code and rank well formed
+     - a_sat_range, a_sat_held, a_sat_unwritten,
+       a_err_shape
    * - aw_attn_sva
      - No valid on the master port in reset and for two cycles
        after, rready and bready low in reset and high outside it

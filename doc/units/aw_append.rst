@@ -3,7 +3,10 @@ aw_append
 
 aw_append reads the append source of a job at its start and writes the new
 token's K and V rows into the tail page once the job allows it. Each context
-has its own state, and one write engine serves the contexts in turn.
+has its own state, and one write engine serves the contexts in turn. In -I8
+the rows are quantized ahead of the write, as soon as the source and the
+reciprocals of the tail page's scales are ready, so that the write engine
+sends them at one beat a cycle as in -B16.
 
 Source read
 -----------
@@ -11,7 +14,7 @@ Source read
 At a start with the append flag the 8-beat source is requested on client
 AW_CL_APPEND, as one burst or as two where it meets a 4 KiB boundary. The
 user field holds the first beat of the burst, so each returned beat is
-written to word ``{ctx, first + beat}`` of the source buffer.
+written to word ``{0, ctx, first + beat}`` of the source buffer.
 ``append_src_done`` rises once all eight beats are back without error, and
 at once for a job without append. A beat in error gives ``append_err``
 (BUSERR, rank ``{APPSRC, 0, 0}``) and ``append_fail`` once every beat is
@@ -21,12 +24,12 @@ Row write
 ---------
 
 A context is queued for writing when the source is complete,
-``ptw_tail_valid`` has been seen for it, in -I8 the reciprocals of its scales
-are ready, ``mask_setup_done`` and ``sched_q_done`` are high and
-``sched_abort`` is low. An abort before the
-engine takes the context gives ``append_fail`` and no write. The engine
-issues the two row bursts listed below, with all strobes set, and offers
-each row's data only after its address has been taken.
+``ptw_tail_valid`` has been seen for it, in -I8 its rows have been quantized
+for the current tail, ``mask_setup_done`` and ``sched_q_done`` are high and
+``sched_abort`` is low. An abort before the engine takes the context gives
+``append_fail`` and no write. The engine issues the two row bursts listed
+below, with all strobes set, and offers each row's data only after its
+address has been taken.
 
 .. list-table::
    :header-rows: 1
@@ -35,46 +38,62 @@ each row's data only after its address has been taken.
    * - Row
      - -B16 address (4 beats)
      - -I8 address (2 beats)
-     - Source
+     - Data
    * - K
      - tail + 256 x slot
      - tail + 128 x slot
-     - Beats 0 to 3
+     - Source beats 0 to 3, or quantized beats 0 and 1
    * - V
      - tail + 16,384 + 256 x slot
      - tail + 8,192 + 128 x slot
-     - Beats 4 to 7
+     - Source beats 4 to 7, or quantized beats 2 and 3
 
-Here slot is ``(context length - 1) mod 64``. The engine moves to the next
-context once both bursts and all data have been taken, without waiting for
-the responses. Responses arrive in order and are matched through a
-four-entry queue of contexts. Two OK responses give ``append_ok``. An
-error gives ``append_err`` (BUSERR, rank ``{PAGE, tail idx, APPEND}``) and
-``append_fail``. ``append_ok`` and ``append_fail`` are levels held until the
-context's next start.
+Here slot is ``(context length - 1) mod 64``. The engine reads the rows from
+the buffer at one word a cycle into a four-entry write data queue, so with no
+backpressure the data beats leave one a cycle. It moves to the next context once
+both bursts and all data have been taken, without waiting for the
+responses. Responses arrive in order and are matched through a four-entry
+queue of contexts. Two OK responses give ``append_ok``, which rises in the
+cycle of the second response. An error gives ``append_err`` (BUSERR, rank
+``{PAGE, tail idx, APPEND}``) and ``append_fail``. ``append_ok`` and
+``append_fail`` are levels held until the context's next start.
 
 ``append_ctx_busy`` is high from the start of an append job until its
 outcome and while a source burst is requested or outstanding or an error is
 still to be reported.
 
+-I8 reciprocals
+---------------
+
+The K and V scales that arrive with ``ptw_tail_valid`` are kept per context,
+and a restoring divider replaces both with their correctly rounded FP32
+reciprocals r. The two scales are divided side by side, two quotient bits a
+cycle. A pair of reciprocals takes 16 cycles (a load, 13 division cycles,
+and two cycles in which the results are rounded and written), so with the
+divider free they are ready 18 cycles after ``ptw_tail_valid``. A subnormal scale is read as zero.
+A zero scale gives an infinite r of the same sign, an infinite scale gives a
+zero r, and a NaN scale gives a NaN r. The contexts are served in order of
+context number, and a start or a new tail for the context being served
+discards its result.
+
 -I8 quantizer
 -------------
 
-In -I8 the source beats pass through aw_append_quant on their way to the
-write data queue. The K and V scales that arrive with ``ptw_tail_valid`` are
-kept per context, and one restoring divider replaces them with their
-correctly rounded FP32 reciprocals r, one quotient bit per cycle. A
-reciprocal takes 29 cycles: a load, 26 quotient bits, and two cycles in
-which the result is rounded and written. A subnormal scale is read as zero.
-A zero scale gives an infinite r of the same sign, an infinite scale gives
-a zero r, and a NaN scale gives a NaN r. The contexts
-are served in order of context number, and a start or a new tail for the
-context being served discards its result.
+A context is quantized once its source is complete and its reciprocals are
+ready, whatever its other write conditions. The quantizer reads the eight
+source beats from the buffer, converts eight elements a cycle in four stages
+(operands, two 8 by 12-bit partial products of the significands, their exact
+sum, and rounding and clamping), and writes four 64-byte beats to words
+``{1, ctx, 0, beat}`` of the buffer. A source read is issued as the last
+group of the previous beat enters the stages, and the first group of a beat
+is taken from the RAM output in the cycle it arrives. The stages move
+together and stand still while a finished beat waits for the buffer port.
+Without other users of the port a context takes 40 cycles from its pick to
+its last written beat, and its done flag is seen 2 cycles later. Only the
+rounding stage depends on the element format.
 
-The quantizer converts eight elements per cycle in four stages (operands,
-two 8 by 12-bit partial products of the significands, their exact sum, and
-rounding and clamping), so one append keeps the engine for 60 cycles. Each element x is written as
-``clamp(rne(x x r), -127, 127)``, with the outcomes listed below.
+Each element x is written as ``clamp(rne(x x r), -127, 127)``, with the
+outcomes listed below.
 
 .. list-table::
    :header-rows: 1
@@ -99,29 +118,87 @@ rounding and clamping), so one append keeps the engine for 60 cycles. Each eleme
      - ``rne(x x r)``
      - No
 
-The saturations of both rows are counted, and the count is placed on the
-context's field of ``append_sat_count`` when the last element has been
-converted, before the last data beat is offered. The field is cleared at
-the context's next start and stays 0 for an append that is never written.
-It is always 0 in -B16.
+The saturations of both rows are counted while they are quantized and kept
+with the context's done flag. The count is shown on the context's field of
+``append_sat_count`` from the cycle the write engine takes the context until
+the context's next start, so an append that is never written reports 0. The
+field is always 0 in -B16.
+
+Stale rows
+----------
+
+Quantized rows belong to one start and one tail of their context. The done
+flag is cleared by either, and a quantizer run for the context is dropped:
+its stages are emptied, a source read in flight is discarded, and no done
+flag is set. The cases in which these events meet are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Start or tail in the cycle the context would be picked
+     - The context is not picked in that cycle.
+   * - Start or tail in the cycle a run ends
+     - The done flag stays clear, because clearing wins.
+   * - Start or tail in the cycle a quantized beat is written
+     - The write lands in the context's row words, but the done flag stays
+       clear, and the next run writes all four words before it sets it.
+   * - ``sched_abort`` during a run
+     - The run ends normally. The context is in FAIL and is never written,
+       and its next start clears the done flag.
+   * - Start after an abort, while the abandoned append is still being
+       quantized
+     - The run is dropped and the new job's source is quantized later.
+   * - Tail after the context was queued or taken
+     - Not handled, because aw_ptw sends one tail per append job. A second
+       tail would not stop a queued write, and the checker asserts that none
+       arrives.
+   * - Reset
+     - Every flag and run is cleared. The buffer keeps its words, and none
+       is read before the current job has written it.
 
 Storage
 -------
 
 The source buffer is one aw_lib_ram_sp of 512 bits x 64 words (two
-fakeram7_64x256), of which the lower 32 words are used. Returned beats take
-the port ahead of the engine's reads. A two-entry FIFO holds the read data
-for ``append_wd``. In -I8 the quantizer adds flops for the scale table
-(4 x 64 bits), one source beat, one assembled write beat and its pipeline.
+fakeram7_64x256). The lower 32 words hold the sources, and in -I8 16 of the
+upper 32 words hold the quantized rows. The single port is given to one user
+a cycle, in this order: returned beats, which cannot wait, the write engine's
+reads, the quantizer's writes and the quantizer's reads. A four-entry FIFO
+holds the read data for ``append_wd``. In -I8 the quantizer adds flops for
+the scale table (4 x 64 bits), the two divider datapaths, one source beat,
+one assembled write beat, the stages between them and a count per context.
 
 Checker
 -------
 
-aw_append_sva asserts the following: no valid in reset, source read, write
-address and write data held until ready, source bursts of 1 to 8 beats that
-do not cross 4 KiB, row bursts of one row with all strobes, no write before
-its conditions hold, no write response without an append outstanding, room
-in both queues and, in -I8, in the quantizer for every source beat read,
-``append_ok`` and ``append_fail`` never together, a saturation count of at
-most 256 (0 in -B16) that holds while the outcome is held, and the error
-code and rank.
+aw_append_sva asserts the following.
+
+* No valid in reset, and known control outputs.
+* Source read, write address and write data held until ready.
+* Source bursts of 1 to 8 beats that do not cross 4 KiB, and row bursts of
+  one row with all strobes.
+* No write before its conditions hold, and no write response without an
+  append outstanding.
+* Room in the response order queue and in the write data queue.
+* At most one user of the buffer port a cycle.
+* One tail per job and context.
+* ``append_ok`` and ``append_fail`` never together, and the error code and
+  rank.
+* A saturation count of at most 256 (0 in -B16) that holds while the
+  outcome is held, and is 0 until the context's writes have started.
+
+In -I8 it keeps a flag for each source and row word, set when the word is
+written and cleared by a start (source) or by a start or tail (rows) of its
+context, and asserts the following.
+
+* A context is picked for quantizing only with all eight source words of
+  its job written, and every quantizer read finds its word written.
+* Every word read by the write engine is a row word written for the job.
+* A quantizer run that a start or tail has overtaken writes no word and
+  sets no done flag.
+* A run ends with all four row words written, and the engine takes only a
+  context whose done flag is set.
+* A finished quantized beat is held until the port takes it.
