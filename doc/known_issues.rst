@@ -51,22 +51,6 @@ targets that the design misses.
        and a rounding register. Every module laid out by make pnr, aw_sched
        included, meets 2.5 ns at both corners after place and route
        (README, section Layout).
-   * - urgent_slot_sweep_append_i8
-     - make test
-     - The first KV read of an urgent append job waits for both of its
-       append write responses, about 260 cycles in -I8 that an urgent job
-       without append does not spend, because the append quantizer offers
-       the four row beats 14 cycles apart and the last V beat leaves 58
-       cycles after the K row's address is taken. With three bulk jobs
-       streaming, a one-page urgent append job issued its first KV read
-       872 to 912 cycles after its doorbell. When two bulk jobs without
-       visited pages are rung in the same cycle as the urgent job, their
-       control reads come ahead of its Q read, its append is requested 737
-       cycles after the doorbell, and its first KV read follows at 1,003
-       cycles, against the target of 1,000. The append bursts themselves
-       are taken in the cycle they are requested, because two write bursts
-       are kept for appends (Awasa-ATTN Microarchitecture, section 8). The
-       -B16 run meets the target, with a worst start of 964 cycles.
 
 2. Limits of the design
 =======================
