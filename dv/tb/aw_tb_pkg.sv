@@ -843,9 +843,10 @@ package aw_tb_pkg;
     // ---- Job construction ----
     // Allocates the job's structures, writes Q, mask, block table, append
     // source and the KV pages that it visits. The caller may change memory
-    // before the doorbell.
+    // before the doorbell. Q sits on a 4 KiB boundary unless q_offset gives
+    // its distance past one, a multiple of 64 below 4,096.
     function aw_tb_job make_job(aw_tb_seq s, int unsigned len, bit append, aw_maskd mask,
-                                bit urgent = 1'b0, string name = "job");
+                                bit urgent = 1'b0, string name = "job", int q_offset = -1);
       aw_tb_job j = new();
       aw_job    d = new();
       j.name = name;
@@ -858,7 +859,7 @@ package aw_tb_pkg;
       d.append = append;
       d.head = s.head;
       d.scale = to_fp32(1.0 / $sqrt(128.0));
-      d.qaddr = alloc(4096);
+      d.qaddr = q_offset < 0 ? alloc(4096) : alloc(q_offset + 4096) + 48'(q_offset);
       d.btaddr = s.btaddr;
       d.scaddr = cfg.variant ? s.scaddr : 64'h0;
       d.maskaddr = alloc(128 + 64 * 32, 128);
