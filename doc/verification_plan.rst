@@ -515,6 +515,17 @@ test list, named with the suffix _i8 (one_page_i8).
        append.
      - -B16
      - R2-05
+   * - q_unaligned
+     - Eight jobs whose Q arrays are placed 64, 1,984 and 4,032 bytes and
+       a random multiple of 64 bytes past a 4 KiB boundary, in two rounds of
+       four jobs of different offsets in flight over both rings, with random
+       latency and backpressure. Three are append jobs, and one of them
+       opens a new page. Every read that touches a Q array must lie inside
+       it, hold at most 16 beats and stay within one 4 KiB page, and every
+       Q line must be read. The log lists each job's Q bursts on its
+       Q_UNALIGNED line.
+     - Both
+     - Section 11.1
    * - reset_mid_traffic
      - Reset asserted with four jobs in flight, then a register access in
        the first cycle after release and a fresh set of jobs. No AXI valid

@@ -3361,6 +3361,7 @@ module tb_aw_attn;
 
   `include "tests/bulk_pause.svh"
   `include "tests/error_rank.svh"
+  `include "tests/q_unaligned.svh"
   `include "tests/soak.svh"
 
   // ---------------------------------------------------------------------------
@@ -3490,6 +3491,7 @@ module tb_aw_attn;
       "urgent_slot_sweep_append":  test_urgent_slot_sweep_append();
       "bulk_pause":                test_bulk_pause();
       "error_rank":                test_error_rank();
+      "q_unaligned":               test_q_unaligned();
       "soak":                      test_soak();
       "urgent_append_fail_pause":  test_urgent_append_fail_pause();
       default:                     env.error($sformatf("no test named %s", test_name));
