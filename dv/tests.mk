@@ -167,8 +167,8 @@ $(call test, error_rank,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 101,
 $(call test, error_rank_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,  both,      +TEST=error_rank)
 
 # ---- Q arrays across a 4 KiB boundary ----
-$(call test, q_unaligned,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 120,  both,      +TEST=q_unaligned)
-$(call test, q_unaligned_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 121,  both,      +TEST=q_unaligned)
+$(call test, q_unaligned,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 140,  both,      +TEST=q_unaligned)
+$(call test, q_unaligned_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 141,  both,      +TEST=q_unaligned)
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.
