@@ -18,11 +18,12 @@ descriptor, the query, the mask, the block table and the KV pages through one
 512-bit AXI4 master port, writes the results, and posts a 16-byte completion
 record to a completion ring. Up to four jobs are in flight.
 
-This specification describes version 1.1 of the block, which the VERSION
-register reports as 0x0101 (section 4.2).
+This specification describes version 1.2 of the block, which the VERSION
+register reports as 0x0102 (section 4.2).
 
-Two variants are built from one source. They differ only in the KV page
-format.
+Three variants are built from one source. They differ only in the KV page
+format. -I8 and -F8 are called the 8-bit variants below. They share the page
+layout and the scales, and differ only in how an element is encoded.
 
 .. list-table::
    :header-rows: 1
@@ -38,6 +39,10 @@ format.
      - aw_attn_i8
      - K and V in INT8 with one FP32 K scale and V scale per page and head,
        16 KiB per page and head
+   * - -F8
+     - aw_attn_f8
+     - K and V in FP8 E4M3 with one FP32 K scale and V scale per page and
+       head, 16 KiB per page and head
 
 2. Ports
 ========
@@ -291,7 +296,8 @@ The master port has no region or user signals. The ports are listed below.
      - 1
      - Level interrupt, high while any enabled interrupt status bit is set
 
-The generic top aw_attn has one parameter, VARIANT (0 for -B16, 1 for -I8).
+The generic top aw_attn has one parameter, VARIANT (0 for -B16, 1 for -I8,
+2 for -F8).
 The variant tops have none.
 
 3. Reset
@@ -345,9 +351,9 @@ The register map is listed below. The access types are RO (read only), RW
    * - 0x004
      - VERSION
      - RO
-     - 0x00000101 (-B16), 0x00010101 (-I8)
-     - VERSION [15:0] = 0x0101 (version 1.1, major [15:8], minor [7:0]),
-       VARIANT [16] (0 -B16, 1 -I8)
+     - 0x00000102 (-B16), 0x00010102 (-I8), 0x00020102 (-F8)
+     - VERSION [15:0] = 0x0102 (version 1.2, major [15:8], minor [7:0]),
+       VARIANT [17:16] (0 -B16, 1 -I8, 2 -F8)
    * - 0x008
      - CTRL
      - RW
@@ -480,7 +486,7 @@ The register map is listed below. The access types are RO (read only), RW
      - CNT_SATURATIONS
      - RO
      - 0
-     - Sum of the saturation counts of posted records (-I8)
+     - Sum of the saturation counts of posted records (8-bit variants)
 
 Counters wrap at 2^32. The C header sw/aw_attn_regs.h is generated from the
 register include file and holds the same offsets, fields and reset values.
@@ -626,7 +632,7 @@ The job descriptor is 64 bytes. Its fields are listed below.
      - Block table address, 64-byte aligned
    * - [319:256]
      - SCADDR
-     - Scale array address, 64-byte aligned (-I8 only)
+     - Scale array address, 64-byte aligned (8-bit variants only)
    * - [383:320]
      - MASKADDR
      - Mask descriptor address, 128-byte aligned
@@ -652,7 +658,8 @@ descriptor without any further read or write, when any of these holds:
 5. SCALE is an infinity or a NaN.
 6. QADDR, BTADDR, MASKADDR or OUTADDR has a bit set in [63:48], or is not
    aligned as the table requires.
-7. In -I8, SCADDR has a bit set in [63:48] or is not 64-byte aligned.
+7. In an 8-bit variant, SCADDR has a bit set in [63:48] or is not 64-byte
+   aligned.
 8. APPEND is set and APADDR has a bit set in [63:48] or is not 64-byte
    aligned.
 
@@ -752,21 +759,21 @@ for a job with LEN above 0. A job with LEN 0 reads no mask descriptor.
 The block table has one 32-bit entry per logical page at ``BTADDR + 4p``.
 Bit 31 is VALID and bits [30:0] hold the physical page number PPN. The page
 of KV head h is at ``KV_BASE + (PPN x KV_HEADS + h) x S`` modulo 2^48, with
-S = 32 KiB in -B16 and 16 KiB in -I8.
+S = 32 KiB in -B16 and 16 KiB in the 8-bit variants.
 
-In -I8 the scale array holds an FP32 K scale (bits [31:0]) and an FP32 V
+In the 8-bit variants the scale array holds an FP32 K scale (bits [31:0]) and an FP32 V
 scale (bits [63:32]) per logical page and head at
 ``SCADDR + 8 x (p x KV_HEADS + h)``. Software writes a new page's scales
 before it rings for a job that appends into it.
 
-In -I8 both the block-table line and the scale line of a page are read
+In the 8-bit variants both the block-table line and the scale line of a page are read
 before its entry is checked, so a read error on either line takes precedence
 over an invalid entry of that page.
 
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
-page's block-table line (and, in -I8, its scale line), in any order with its
+page's block-table line (and, in the 8-bit variants, its scale line), in any order with its
 mask reads. An error on such an early read counts only when a page that the
 job translates uses the line. It caches lines only for the job that read them,
 so every write that software makes before a doorbell is seen by the job it
@@ -794,6 +801,18 @@ listed below.
      - byte 128t + d
      - byte 8,192 + 128t + d
      - INT8, two's complement
+   * - -F8
+     - byte 128t + d
+     - byte 8,192 + 128t + d
+     - FP8 E4M3
+
+An E4M3 element has a sign bit [7], a 4-bit exponent [6:3] with bias 7 and a
+3-bit fraction [2:0]. A code with exponent e above 0 has the value
+``(-1)^s x (1 + f/8) x 2^(e - 7)``, and a code with exponent 0 the value
+``(-1)^s x f x 2^-9`` (zero and subnormals). The codes 0x7F and 0xFF are NaN.
+There are no infinities, and the largest finite magnitude is 448 (0x7E). Every
+element is converted exactly to BF16 when it is read, subnormals included,
+and both NaN codes are read as the BF16 NaN 0x7FC0.
 
 6.6 Q array, append source and result area
 ------------------------------------------
@@ -840,8 +859,8 @@ The completion record is 16 bytes. Its fields are listed below.
      - Page count (section 10.2)
    * - [95:80]
      - SATURATIONS
-     - Elements clamped by the -I8 append if its writes were issued,
-       otherwise 0. Always 0 in -B16.
+     - Elements clamped by the append of an 8-bit variant if its writes
+       were issued, otherwise 0. Always 0 in -B16.
    * - [127:96]
      - CYCLES
      - Clock cycles from the issue of the descriptor read, one cycle
@@ -887,8 +906,9 @@ visited token t and s the softmax scale, the block computes
    \qquad
    \mathrm{lse}_r = \ln \sum_t e^{s\, q\cdot k_t}
 
-over all valid tokens of all visited pages. In -I8, k_t and v_t are the
-dequantized values (INT8 value times the page's K or V scale). The results
+over all valid tokens of all visited pages. In the 8-bit variants, k_t and
+v_t are the dequantized values (the element's INT8 or E4M3 value times the
+page's K or V scale). The results
 are rounded to BF16 with round-to-nearest-even.
 
 8.2 Arithmetic
@@ -900,10 +920,10 @@ that range it becomes an infinity and below it a zero, both with the product's
 sign. Sums use FP32 with round-to-nearest-even and flush subnormal results to
 zero. The order in which a page's terms are summed is not specified. Scores
 are formed in the log2 domain with ``c = s x log2(e)`` (times the K scale in
--I8). The running row maximum is the exact FP32 maximum of the scores. Weights
+the 8-bit variants). The running row maximum is the exact FP32 maximum of the scores. Weights
 ``P = 2^(score - max)`` are rounded to BF16 before they multiply V, and the
-row sum adds exactly the weights that multiply V. In -I8 the weight that
-multiplies V is ``P x V scale`` rounded once to BF16, and the row sum adds
+row sum adds exactly the weights that multiply V. In the 8-bit variants the
+weight that multiplies V is ``P x V scale`` rounded once to BF16, and the row sum adds
 that weight times the reciprocal of the V scale, or the rounded P where the V
 scale is zero. A K or V scale that is subnormal is read as zero, here and in
 the append of section 9, so it acts exactly as a zero scale of the same kind.
@@ -913,7 +933,7 @@ Each page is summed from zero and merged into the job's running sums.
 ------------
 
 Each row's relative L2 error against an FP64 evaluation of section 8.1 is at
-most 2^-8 (in -I8 against the dequantized cache). The error is taken over the
+most 2^-8 (in the 8-bit variants against the dequantized cache). The error is taken over the
 result row after BF16 rounding, and rows whose FP64 result is all zero are
 compared by absolute error. The log-sum-exp is within 2^-8 absolute or
 2^-12 relative (whichever is larger) of the FP64 value. The absolute term
@@ -924,15 +944,15 @@ error of at most 2^-14 over [-126, 0].
 These bounds and the results of sections 8.1 and 8.2 hold for a job whose
 Q elements, valid K and V elements and used K and V scales are finite, and
 whose products, score constant c, scores, row sums and accumulators all stay
-within the FP32 range. In -I8 this requires every dequantized K and V value
-to be finite in FP32. For any other job the results and log-sum-exps are
+within the FP32 range. In the 8-bit variants this requires every
+dequantized K and V value to be finite in FP32. For any other job the results and log-sum-exps are
 undefined and may hold infinities or NaN. Its status and record, and every
 other job, are not affected.
 
 Within that range the row sum l of a row is never 0 once the job has visited
 a token. The score at the row maximum gives ``P = 1`` exactly, so l is
 at least 1 in -B16, and at least 1 to within the BF16 rounding of
-``P x V scale`` in -I8. A row therefore gives zero results and a log-sum-exp
+``P x V scale`` in the 8-bit variants. A row therefore gives zero results and a log-sum-exp
 of negative infinity only in a job without visited tokens (section 8.4).
 
 8.4 Jobs without visited tokens
@@ -941,6 +961,20 @@ of negative infinity only in a job without visited tokens (section 8.4).
 A job with status ok that visits no page (including LEN 0) writes +0
 (0x0000) to every result and negative infinity (0xFF800000) to every
 log-sum-exp. No result is NaN.
+
+8.5 NaN elements
+----------------
+
+A NaN element (a BF16 NaN in -B16, an E4M3 NaN code in -F8) in a valid token
+gives a defined outcome, whatever the other elements hold. A NaN in the K of
+a valid token makes that token's score NaN in every row, so every result of
+the job is the BF16 NaN 0x7FC0 and every log-sum-exp the FP32 NaN 0x7FC00000.
+A NaN at dimension d of the V of a valid token makes result d of every row
+0x7FC0. It changes no other result and no log-sum-exp, so a job that is
+otherwise within the range of section 8.3 meets the bounds of that section
+in every other result. The status, record and other jobs are not affected.
+A NaN element in a masked token has no effect (section 7), and INT8 has no
+NaN.
 
 9. Append
 =========
@@ -951,15 +985,51 @@ that the block-table entry of page qp points to. A token in slot 0 opens a
 new page. The translation of the query page is required for an append job
 whether or not the mask visits the page, and an invalid entry is a page fault.
 
-In -B16 the rows are copied. In -I8 each BF16 element x of the K row (V row)
-is written as ``clamp(rne(x x r), -127, 127)`` (a subnormal x is read as
-zero), where r is the correctly rounded FP32 reciprocal of the page's K scale
-(V scale), the product is taken exactly and rne rounds to the nearest integer
-with ties to even. A zero x gives 0. A NaN x, or a NaN product (a NaN scale,
-or an infinite x with an infinite scale), gives 0 and counts as a saturation,
-as does every element whose rounded product lies outside -127 to 127 or is
-infinite. A zero scale gives an infinite r, so every nonzero element
-saturates.
+In -B16 the rows are copied. In the 8-bit variants each BF16 element x of
+the K row (V row) is quantized with r, the correctly rounded FP32 reciprocal
+of the page's K scale (V scale). The product ``x x r`` is taken exactly and
+rounded once, to the nearest integer in -I8 and to the nearest E4M3 value in
+-F8, with ties to even in both. A subnormal x is read as zero, and a zero
+scale gives an infinite r, so every nonzero element of such a row saturates.
+The outcomes are listed below. An element counts as a saturation where the
+table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Element
+     - -I8 result
+     - -F8 result
+     - Saturation
+   * - x zero or subnormal
+     - 0
+     - Zero with the product's sign
+     - No
+   * - x NaN, or the product NaN (a NaN scale, or x infinite and r zero)
+     - 0
+     - 0x00
+     - Yes
+   * - Product infinite
+     - 127 with the product's sign
+     - 448 with the product's sign
+     - Yes
+   * - Rounded product above the largest value in magnitude
+     - 127 with the product's sign
+     - 448 with the product's sign
+     - Yes
+   * - Otherwise
+     - ``rne(x x r)``
+     - ``rne(x x r)``
+     - No
+
+The product's sign is the sign of x exclusive-or the sign bit of the scale.
+In -F8 the rounding is to the E4M3 grid with the exponent unbounded above,
+subnormals included, and a tie goes to the code whose fraction bit 0 is 0.
+So a product of magnitude up to 464 gives 448 without saturating, and any
+larger one saturates. A product below 2^-10 in magnitude gives a zero with
+its sign, and one of exactly 2^-10 gives that zero too. The NaN codes are
+never written.
 
 The append is written only after the mask header, the leaf lines that the job
 needs (section 6.3), the append source and Q have been read without error and
@@ -1095,7 +1165,7 @@ returns each write response 200 cycles after the last write beat, with no
 backpressure on any channel.
 
 The latency of a job that visits P pages is at most ``520 P + 1,500`` cycles
-in both variants, measured from the cycle in which the producer index write
+in every variant, measured from the cycle in which the producer index write
 is accepted (the AXI4-Lite W handshake) to the cycle in which the record's
 write response is accepted.
 

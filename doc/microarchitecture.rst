@@ -47,7 +47,7 @@ The units and the storage they hold are listed below.
    * - aw_kvbuf
      - Four page buffers of four 32-token quarters (K0, K1, V0, V1), owner
        state per quarter
-     - 64 x fakeram7_64x256 (-B16), 32 (-I8)
+     - 64 x fakeram7_64x256 (-B16), 32 (-I8, -F8)
    * - aw_qk
      - Q registers, 16 x 32 BF16 products, 16 adder trees, score constant,
        tail masking, page row maxima
@@ -63,7 +63,7 @@ The units and the storage they hold are listed below.
      - 1/l, log2(l), normalization, BF16 rounding, write arbiter
      - Write tracking for 8 outstanding bursts
    * - aw_append
-     - Append source read, tail-page write, -I8 quantization
+     - Append source read, tail-page write, -I8 and -F8 quantization
      - Append source buffer (512 x 64 bits, 32 words used)
 
 2. Conventions
@@ -80,6 +80,13 @@ aw_params.vh, aw_codes.vh and aw_formats.vh.
 
 Assertions for every handshake, FIFO and ownership rule below are written as
 bound SystemVerilog checkers in dv/checkers.
+
+The two 8-bit variants share every page size, burst count, quarter depth and
+scale path, and the text below names them for -I8. -F8 differs from -I8 only
+in the element converters of aw_qk and aw_pv (section 7.6) and in the
+rounding stage of the append quantizer (section 9). Every unit decides the
+page layout from ``VARIANT != AW_VARIANT_B16`` and the element format from
+``VARIANT == AW_VARIANT_F8``.
 
 3. Job start and end
 ====================
@@ -433,7 +440,8 @@ aw_qk takes slot queue entries in order. It reloads its Q registers from the
 Q store (64 words, word ``{ctx, w}`` holding row ``w/4``, dimensions
 ``32(w mod 4)`` to ``32(w mod 4) + 31``) when the context differs from the
 loaded one or the page is the job's first. For every token it reads four K
-beats (-B16) or two (-I8, one beat every two cycles), forms 16 x 32 BF16
+beats (-B16) or two (-I8, one beat every two cycles, each half beat converted
+to BF16 as in section 7.6), forms 16 x 32 BF16
 products per cycle, sums each row's 32 products in a pipelined FP32 tree and
 combines the four chunks. The score is the sum times
 ``c = softmax scale x log2(e)`` (times the K scale in -I8), formed once per
@@ -528,6 +536,43 @@ log-sum-exp beat ``(m + log2 l) x ln 2``. Rows with ``l = 0`` give zeros
 and negative infinity. Result bursts are at most 16 beats and never cross a
 4 KiB boundary.
 
+7.6 Element conversion
+----------------------
+
+aw_qk converts 64 K elements and aw_pv 64 V elements in each read of an
+8-bit variant, one aw_fp_kv8_to_bf16 per element. The converter is
+combinational and exact, and its FORMAT parameter selects INT8 or E4M3. It
+sits in the stage of the read data register that held the INT8 conversion of
+the earlier release. The two forms are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Code
+     - BF16 result
+   * - INT8 0
+     - 0x0000
+   * - INT8 n, nonzero
+     - Sign of n, exponent ``127 + k`` with k the position of the leading one
+       of ``|n|``, the bits below it as the fraction
+   * - E4M3 exponent 0, fraction 0
+     - Zero with the code's sign
+   * - E4M3 exponent 0, fraction f nonzero
+     - Sign, exponent ``127 - 9 + k`` with k the position of the leading one
+       of f, the bits below it as the fraction
+   * - E4M3 exponent e from 1 to 15, code not NaN
+     - Sign, exponent ``e + 120``, fraction ``{f, 0000}``
+   * - E4M3 0x7F or 0xFF
+     - 0x7FC0
+
+Every E4M3 result is a normal BF16 number or zero, so the arithmetic of
+section 8.2 of the Awasa-ATTN Interface Specification reads no converted
+element as zero. A NaN element reaches the products as the BF16 NaN, and the
+FP32 units give the canonical NaN 0x7FC00000 for it. aw_fp_max orders that
+NaN above every number, so a NaN score becomes the row maximum, and every
+later alpha, weight, row sum and result of the row is NaN.
+
 8. Write channel
 ================
 
@@ -555,12 +600,23 @@ arrived. Jobs without append raise it at once. It issues the K and V row
 writes only when all of these hold: ``ptw_tail_valid`` has been seen for the
 job, ``mask_setup_done`` and ``sched_q_done`` are high, and
 ``sched_abort`` is low. Slot ``(context length - 1) mod 64`` of the tail page
-is written (256 bytes per row in -B16, 128 in -I8). The write engine starts
+is written (256 bytes per row in -B16, 128 in the 8-bit variants). The write engine starts
 in the cycle these conditions hold and sends the rows at one beat a cycle.
 ``append_ok`` rises in the cycle of the second ``out_append_bresp_valid``
 when both responses are OK, so aw_fetch can pick the page's first KV burst
 in that cycle. A source read error, a write error or an abort before
 the writes raises ``append_fail``.
+
+The quantizer of the 8-bit variants forms each exact product ``x x r`` as a
+sign, an exponent and the 32-bit product of the significands, in a stage that
+does not depend on the format. Only its rounding stage differs. -I8 rounds at
+the units bit and clamps to 127. -F8 rounds at bit ``max(E - 3, -9)`` of the
+product, where E is the exponent of its leading one, so normal results keep
+three fraction bits and subnormal ones are multiples of 2^-9. A carry out of
+the rounded fraction moves the result up one binade. A result above 448 in
+magnitude, or an infinite product, gives 448 with the product's sign
+(0x7E or 0xFE), and a NaN element or product gives 0x00. Both forms count
+saturations the same way (Awasa-ATTN Interface Specification, section 9).
 
 10. Protocol models
 ===================

@@ -26,7 +26,8 @@ COMPUTING. An entry that needs no reload and whose K0 is ready starts its
 run in the cycle after the pop, so the pages of one context follow each
 other without a gap. -B16 reads one beat per cycle (beats 4t to 4t + 3 for
 token t). -I8 reads one beat every two cycles (beats 2t and 2t + 1) and
-converts each half beat of 32 INT8 values exactly to BF16.
+converts each half beat of 32 INT8 (-F8: E4M3) values exactly to BF16
+through aw_fp_kv8_to_bf16 (section 7.6).
 
 Token 32 is read only once K1 is COMPUTING. The front end checks K1 in the
 last cycle of token 31 and, if K1 is still FILLING, holds with the read
@@ -123,7 +124,7 @@ The stages of a K read are listed below, counted from the read enable.
    * - 2
      - Beat captured, ``qk_k_release`` on the last beat of a quarter
    * - 3
-     - Chunk select (-I8 INT8 to BF16 conversion) into the K chunk copy of
+     - Chunk select (8-bit element to BF16 conversion) into the K chunk copy of
        each row, Q chunk selected into a register
    * - 4 to 6
      - 16 x 32 BF16 products, mantissa product then normalization
