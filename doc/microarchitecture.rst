@@ -541,7 +541,9 @@ and negative infinity. Result bursts are at most 16 beats and never cross a
 
 aw_qk converts 64 K elements and aw_pv 64 V elements in each read of an
 8-bit variant, one aw_fp_kv8_to_bf16 per element. The converter is
-combinational and exact, and its FORMAT parameter selects INT8 or E4M3. It
+combinational and exact. Its FORMAT parameter (``AW_ELEM_INT8`` or
+``AW_ELEM_E4M3``) selects the form, and its ports are ``code`` (8 bits in)
+and ``result`` (BF16 out). It
 sits in the stage of the read data register that held the INT8 conversion of
 the earlier release. The two forms are listed below.
 

@@ -45,8 +45,8 @@
 #define AW_VERSION_VERSION_W       16u
 #define AW_VERSION_VERSION_MASK    0x0000FFFFu
 #define AW_VERSION_VARIANT_LSB     16u
-#define AW_VERSION_VARIANT_W       1u
-#define AW_VERSION_VARIANT_MASK    0x00010000u
+#define AW_VERSION_VARIANT_W       2u
+#define AW_VERSION_VARIANT_MASK    0x00030000u
 #define AW_CTRL_ENABLE_LSB         0u
 #define AW_CTRL_ENABLE_W           1u
 #define AW_CTRL_ENABLE_MASK        0x00000001u
@@ -113,8 +113,9 @@
 
 /* ---- Reset values ---- */
 #define AW_ID_RST                  0x41574154u
-#define AW_VERSION_B16_RST         0x00000101u
-#define AW_VERSION_I8_RST          0x00010101u
+#define AW_VERSION_B16_RST         0x00000102u
+#define AW_VERSION_I8_RST          0x00010102u
+#define AW_VERSION_F8_RST          0x00020102u
 #define AW_CTRL_RST                0x00000000u
 #define AW_KV_HEADS_RST            0x00000001u
 #define AW_KV_INFLIGHT_RST         0x00000010u

@@ -39,7 +39,7 @@ localparam [11:0] AW_REG_CNT_SATURATIONS = 12'h0B0;
 localparam AW_VERSION_VERSION_LSB    = 0;
 localparam AW_VERSION_VERSION_W      = 16;
 localparam AW_VERSION_VARIANT_LSB    = 16;
-localparam AW_VERSION_VARIANT_W      = 1;
+localparam AW_VERSION_VARIANT_W      = 2;
 localparam AW_CTRL_ENABLE_LSB        = 0;
 localparam AW_CTRL_ENABLE_W          = 1;
 localparam AW_STATUS_BUSY_LSB        = 0;
@@ -85,8 +85,9 @@ localparam AW_RING_INDEX_VALUE_W     = 16;
 
 // ---- Reset values ----
 localparam [31:0] AW_ID_RST              = 32'h4157_4154;
-localparam [31:0] AW_VERSION_B16_RST     = 32'h0000_0101;
-localparam [31:0] AW_VERSION_I8_RST      = 32'h0001_0101;
+localparam [31:0] AW_VERSION_B16_RST     = 32'h0000_0102;
+localparam [31:0] AW_VERSION_I8_RST      = 32'h0001_0102;
+localparam [31:0] AW_VERSION_F8_RST      = 32'h0002_0102;
 localparam [31:0] AW_CTRL_RST            = 32'h0000_0000;
 localparam [31:0] AW_KV_HEADS_RST        = 32'h0000_0001;
 localparam [31:0] AW_KV_INFLIGHT_RST     = 32'h0000_0010;
