@@ -388,6 +388,126 @@ design.
        asserts unchanged m and l on a drop by aw_pv.
      - Passed
 
+The -F8 variant (Awasa-ATTN Interface Specification, sections 6.5, 8.5 and
+9) was reviewed as a specification before its RTL was written, by a reader
+who had no part in it, with every E4M3 code, the append rounding rule and its
+ties, NaN elements on every page position, zero, subnormal, infinite and NaN
+scales and the register fields. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 27 7 24 26 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - FR-01
+     - The VERSION values move to 1.2, but the testbench still expects
+       0x0101 in the start-up check of every top-level test, and
+       aw_csr_regs chooses between two values only, so -F8 would report
+       the -B16 value.
+     - High
+     - aw_csr_regs takes the VARIANT field from the variant code. The
+       testbench takes the expected VERSION of each variant from
+       Interface section 4.2.
+     - registers and registers_f8, and the start-up check of every top-
+       level test (make test)
+     - Not yet run
+   * - FR-02
+     - With the variant in [17:16] as 2, bit 16 of -F8 reads 0, so
+       software written for version 1.1 takes an -F8 block for -B16 and
+       uses 32 KiB pages without scales.
+     - Medium
+     - -F8 is code 3. Bit 16 keeps its meaning (8-bit layout with scales)
+       and bit 17 marks E4M3 elements (Interface, section 4.2).
+     - registers_f8 (make test)
+     - Not yet run
+   * - FR-03
+     - The append outcome rows overlap. An x of -0 with a NaN scale
+       matches both the zero row (0x80, no saturation) and the NaN row
+       (0x00, saturation), and a zero x with a zero scale gives a NaN
+       product.
+     - Medium
+     - The first row that applies gives the outcome, so a zero or
+       subnormal x always gives a zero without saturation (Interface,
+       section 9).
+     - append_zero_scales and its -F8 line (make test), append_quant_f8
+       (make test)
+     - Not yet run
+   * - FR-04
+     - The product's sign comes from the scale, but the divider returns
+       +NaN for every NaN scale, so x = +0 with scale 0xFFC00000 would
+       give 0x00 where the rule gives 0x80.
+     - Low
+     - The divider gives a NaN scale a NaN reciprocal with the scale's
+       sign (microarchitecture, section 9).
+     - append_zero_scales_f8 and append_quant_f8 (make test)
+     - Not yet run
+   * - FR-05
+     - A V scale of 2^127 has a subnormal reciprocal, which is flushed,
+       so the row sum loses the page's weights. One token with V elements
+       1.0 gives zero results and a log-sum-exp of negative infinity, and
+       a NaN V element there gives 0 instead of NaN. -I8 has the same
+       path.
+     - Medium
+     - The bounds of Interface section 8.3 and the NaN V rule of section
+       8.5 require every used scale to be zero or between 2^-64 and 2^64
+       in magnitude.
+     - scale_extremes and its -F8 line (make test), with scales of 2^-64
+       and 2^64
+     - Not yet run
+   * - FR-06
+     - A weight times a subnormal E4M3 element can be flushed where FP64
+       keeps it. With a V scale of 2^-111 and V elements 0x01, the row is
+       0 in the design and about 2^-121.6 in FP64.
+     - Medium
+     - The same scale range. Within it the weighted terms that can be
+       flushed come from weights below 2^-53 (Interface, section 8.3).
+     - scale_extremes_f8 with elements 0x7E, 0xFE, 0x01 and 0x81 (make
+       test)
+     - Not yet run
+   * - FR-07
+     - With a NaN V element at dimension d, the relative L2 error of the
+       whole row is NaN, so the bound on the other results cannot be
+       checked as written.
+     - Low
+     - The bound is taken over the dimensions without a NaN V element in
+       a valid token (Interface, section 8.5).
+     - nan_elements and its -F8 line (make test)
+     - Not yet run
+   * - FR-08
+     - aw_fp_max keys only a NaN with a clear sign bit above every
+       number, and section 8.5 now depends on it.
+     - Low
+     - No unit passes on a NaN with its sign set, which the
+       microarchitecture states (section 7.6). The maximum is tested with
+       the canonical NaN.
+     - fp_arith (make test), nan_elements and its -F8 line
+     - Not yet run
+   * - FR-09
+     - For a scale above 2^126, r is subnormal, so the leading one of the
+       product is not where the exponent sum puts it. x = 0x7F70 with
+       scale 0x7F400000 must give 0x3A, but rounding from the exponent
+       sum gives 0x38.
+     - Low
+     - A leading-one search over the significand product in a stage of
+       its own (microarchitecture, section 9).
+     - append_quant_f8 (make test)
+     - Not yet run
+   * - FR-10
+     - Fourteen files decide the variant with VARIANT == AW_VARIANT_I8,
+       and each one missed would make -F8 act as -B16 there. An -F8
+       descriptor with a bad SCADDR would pass check 7.
+     - Low
+     - Every unit, checker and testbench decides the layout from VARIANT
+       != AW_VARIANT_B16, and the VERSION value from the code.
+     - bad_descriptor_f8 and registers_f8 (make test), lint of the -F8
+       top
+     - Not yet run
+
 2. Runs
 =======
 

@@ -297,7 +297,8 @@ The master port has no region or user signals. The ports are listed below.
      - Level interrupt, high while any enabled interrupt status bit is set
 
 The generic top aw_attn has one parameter, VARIANT (0 for -B16, 1 for -I8,
-2 for -F8).
+3 for -F8). Bit 0 of the code selects the 8-bit page layout with scales and
+bit 1 the E4M3 element format, and no other value is legal.
 The variant tops have none.
 
 3. Reset
@@ -351,9 +352,11 @@ The register map is listed below. The access types are RO (read only), RW
    * - 0x004
      - VERSION
      - RO
-     - 0x00000102 (-B16), 0x00010102 (-I8), 0x00020102 (-F8)
+     - 0x00000102 (-B16), 0x00010102 (-I8), 0x00030102 (-F8)
      - VERSION [15:0] = 0x0102 (version 1.2, major [15:8], minor [7:0]),
-       VARIANT [17:16] (0 -B16, 1 -I8, 2 -F8)
+       VARIANT [17:16] (0 -B16, 1 -I8, 3 -F8). Bit 16 is set for the 8-bit
+       page layout with scales, as in version 1.1, and bit 17 for E4M3
+       elements.
    * - 0x008
      - CTRL
      - RW
@@ -945,7 +948,11 @@ These bounds and the results of sections 8.1 and 8.2 hold for a job whose
 Q elements, valid K and V elements and used K and V scales are finite, and
 whose products, score constant c, scores, row sums and accumulators all stay
 within the FP32 range. In the 8-bit variants this requires every
-dequantized K and V value to be finite in FP32. For any other job the results and log-sum-exps are
+dequantized K and V value to be finite in FP32, and every used K and V
+scale to be zero or between 2^-64 and 2^64 in magnitude. Outside that range
+the reciprocal of a V scale can be flushed to zero, and in -F8 a weight times
+a subnormal element can be flushed, so a row can lose terms that the FP64
+evaluation keeps. For any other job the results and log-sum-exps are
 undefined and may hold infinities or NaN. Its status and record, and every
 other job, are not affected.
 
@@ -970,9 +977,12 @@ gives a defined outcome, whatever the other elements hold. A NaN in the K of
 a valid token makes that token's score NaN in every row, so every result of
 the job is the BF16 NaN 0x7FC0 and every log-sum-exp the FP32 NaN 0x7FC00000.
 A NaN at dimension d of the V of a valid token makes result d of every row
-0x7FC0. It changes no other result and no log-sum-exp, so a job that is
-otherwise within the range of section 8.3 meets the bounds of that section
-in every other result. The status, record and other jobs are not affected.
+0x7FC0, provided the job's used V scales meet the range of section 8.3. It
+changes no other result and no log-sum-exp. For a job otherwise within that
+range, the error bound of section 8.3 then applies to each row over the
+dimensions that hold no NaN V element in any valid token, and the
+log-sum-exp bound applies as usual. The status, record and other jobs are
+not affected.
 A NaN element in a masked token has no effect (section 7), and INT8 has no
 NaN.
 
@@ -991,8 +1001,8 @@ of the page's K scale (V scale). The product ``x x r`` is taken exactly and
 rounded once, to the nearest integer in -I8 and to the nearest E4M3 value in
 -F8, with ties to even in both. A subnormal x is read as zero, and a zero
 scale gives an infinite r, so every nonzero element of such a row saturates.
-The outcomes are listed below. An element counts as a saturation where the
-table says so.
+The outcomes are listed below. The first row that applies gives the
+outcome, and an element counts as a saturation where that row says so.
 
 .. list-table::
    :header-rows: 1
@@ -1023,7 +1033,8 @@ table says so.
      - ``rne(x x r)``
      - No
 
-The product's sign is the sign of x exclusive-or the sign bit of the scale.
+The product's sign is the sign of x exclusive-or the sign bit of the scale,
+a NaN scale included.
 In -F8 the rounding is to the E4M3 grid with the exponent unbounded above,
 subnormals included, and a tie goes to the code whose fraction bit 0 is 0.
 So a product of magnitude up to 464 gives 448 without saturating, and any

@@ -86,7 +86,9 @@ scale path, and the text below names them for -I8. -F8 differs from -I8 only
 in the element converters of aw_qk and aw_pv (section 7.6) and in the
 rounding stage of the append quantizer (section 9). Every unit decides the
 page layout from ``VARIANT != AW_VARIANT_B16`` and the element format from
-``VARIANT == AW_VARIANT_F8``.
+``VARIANT == AW_VARIANT_F8`` (the codes are 0, 1 and 3, so bit 0 is the
+layout and bit 1 the format). aw_csr_regs takes the VARIANT field of VERSION
+from the code, and the bound checkers and testbench decide as the units do.
 
 3. Job start and end
 ====================
@@ -573,7 +575,11 @@ section 8.2 of the Awasa-ATTN Interface Specification reads no converted
 element as zero. A NaN element reaches the products as the BF16 NaN, and the
 FP32 units give the canonical NaN 0x7FC00000 for it. aw_fp_max orders that
 NaN above every number, so a NaN score becomes the row maximum, and every
-later alpha, weight, row sum and result of the row is NaN.
+later alpha, weight, row sum and result of the row is NaN. aw_fp_max keys
+only a NaN with a clear sign bit above every number, which is enough,
+because no unit passes on a NaN with its sign set. The multipliers and
+adders replace every NaN operand by the canonical NaN, and the converters
+give 0x7FC0 for both NaN codes.
 
 8. Write channel
 ================
@@ -614,7 +620,11 @@ sign, an exponent and the 32-bit product of the significands, in a stage that
 does not depend on the format. Only its rounding stage differs. -I8 rounds at
 the units bit and clamps to 127. -F8 rounds at bit ``max(E - 3, -9)`` of the
 product, where E is the exponent of its leading one, so normal results keep
-three fraction bits and subnormal ones are multiples of 2^-9. A carry out of
+three fraction bits and subnormal ones are multiples of 2^-9. Because r is
+subnormal for a scale above 2^126, E comes from a leading-one search over the
+32-bit significand product, not from the exponent sum alone, and the search
+gets its own pipeline stage. The divider gives a NaN scale a NaN reciprocal
+with the scale's sign, so the sign of r is always that of the scale. A carry out of
 the rounded fraction moves the result up one binade. A result above 448 in
 magnitude, or an infinite product, gives 448 with the product's sign
 (0x7E or 0xFE), and a NaN element or product gives 0x00. Both forms count

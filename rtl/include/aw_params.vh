@@ -6,7 +6,7 @@
 // -I8 and -F8 share the page layout and the *_I8 sizes below
 localparam AW_VARIANT_B16     = 0;
 localparam AW_VARIANT_I8      = 1;
-localparam AW_VARIANT_F8      = 2;
+localparam AW_VARIANT_F8      = 3;
 
 // ---- Jobs and contexts ----
 localparam AW_CTX_NUM         = 4;
