@@ -7,6 +7,8 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
   localparam real ROW_LIMIT = 1.0 / 256.0;
   localparam real LSE_REL_LIMIT = 1.0 / 4096.0;
   localparam real LSE_ABS_LIMIT = 1.0 / 256.0;
+  localparam bit [15:0] NAN_RESULT = 16'h7FC0;
+  localparam bit [31:0] NAN_LSE = 32'h7FC0_0000;
   bit            pass;
   int            notes;
   bit    [127:0] record;
@@ -45,8 +47,34 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
     msg  = {msg, $sformatf("%s: record CYCLES is 0\n", name)};
   end
 
+  // ---- Results with a NaN K element ----
+  if (e.writes_results && e.nan_k) begin
+    int wrong;
+    wrong = 0;
+    for (int r = 0; r < AW_ROWS; r++) begin
+      for (int d = 0; d < AW_HEAD_DIM; d++) begin
+        if (mem.read16(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 2 * d)) != NAN_RESULT) wrong++;
+      end
+      if (mem.read32(e.out_addr + 48'(AW_OUT_LSE_OFFSET + 4 * r)) != NAN_LSE) wrong++;
+    end
+    if (wrong != 0) begin
+      pass = 1'b0;
+      msg = {
+        msg,
+        $sformatf(
+            "%s: NaN K element, yet %0d results and log-sum-exps are not the canonical NaN\n",
+            name,
+            wrong
+        )
+      };
+    end
+  end
+
   // ---- Results ----
-  if (e.writes_results) begin
+  // Dimensions with a NaN V element must hold the canonical NaN, and the
+  // bound applies over the others. Values are not compared when a used scale
+  // lies outside the range of the bound.
+  if (e.writes_results && !e.nan_k && !e.scale_out_of_range) begin
     for (int r = 0; r < AW_ROWS; r++) begin
       real        diff;
       real        norm;
@@ -54,10 +82,12 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
       real        lse;
       real        tolerance;
       bit         nan;
+      int         nan_wrong;
       bit  [31:0] lse_bits;
-      diff = 0.0;
-      norm = 0.0;
-      nan  = 1'b0;
+      diff      = 0.0;
+      norm      = 0.0;
+      nan       = 1'b0;
+      nan_wrong = 0;
       for (int l = 0; l < 4; l++) begin
         bit [511:0] line;
         line = mem.read_line(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 64 * l));
@@ -66,6 +96,10 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
           real        got;
           real        want;
           element = line[16*j+:16];
+          if (e.nan_v[32*l+j]) begin
+            if (element != NAN_RESULT) nan_wrong++;
+            continue;
+          end
           if (element[14:7] == 8'hFF) nan = 1'b1;
           got  = bf16_to_real_exact(element);
           want = e.result[r][32*l+j];
@@ -85,6 +119,20 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
                 "%s: row %0d holds Inf or NaN\n", name, r
             ) : $sformatf(
                 "%s: row %0d relative L2 err %.3f x 2^-8\n", name, r, err / ROW_LIMIT
+            )
+          };
+        end
+      end
+      if (nan_wrong != 0) begin
+        pass = 1'b0;
+        if (notes++ < 8) begin
+          msg = {
+            msg,
+            $sformatf(
+                "%s: row %0d has %0d results of NaN V dimensions that are not 7fc0\n",
+                name,
+                r,
+                nan_wrong
             )
           };
         end

@@ -31,6 +31,10 @@ class aw_model;
   local real          page_kscale     [        $];
   local real          page_vscale     [        $];
 
+  // NaN elements met in the valid tokens of the job being computed
+  local bit           walk_nan_k;
+  local bit           walk_nan_v      [128];
+
   // Query rows and softmax scale of the job being computed
   local real          walk_q          [ 16] [128];
   local real          walk_scale;
@@ -61,7 +65,7 @@ class aw_model;
     if (job.scale[30:23] == 8'hFF) return 5;
     if (addr_bad(job.qaddr, 6) || addr_bad(job.btaddr, 6)) return 6;
     if (addr_bad(job.maskaddr, 7) || addr_bad(job.outaddr, 6)) return 6;
-    if (cfg.variant == AW_VARIANT_I8 && addr_bad(job.scaddr, 6)) return 7;
+    if (cfg.eight_bit() && addr_bad(job.scaddr, 6)) return 7;
     if (job.append && addr_bad(job.apaddr, 6)) return 8;
     return 0;
   endfunction
@@ -107,6 +111,15 @@ class aw_model;
     return fp_decode(bits, 23, 8, 1'b1);
   endfunction
 
+  // The accuracy bound holds only for used scales that are zero or between
+  // 2^-64 and 2^64 in magnitude
+  static function bit scale_in_range(bit [31:0] bits);
+    real magnitude;
+    magnitude = scale_value({1'b0, bits[30:0]});
+    if (fp_is_nan(magnitude)) return 1'b0;
+    return magnitude == 0.0 || (magnitude >= fp_pow2(-64) && magnitude <= fp_pow2(64));
+  endfunction
+
   // ---- Line reads and writes ----
   // Returns 1 when any of the lines fails
   local function bit read_lines(bit [47:0] addr, int count);
@@ -150,17 +163,17 @@ class aw_model;
         48'(AW_SC_ENTRY_BYTES) * (48'(page) * 48'(walk_cfg.kv_heads) + 48'(walk_job.head));
   endfunction
 
-  // Returns the status of the step and the page's address and scales
-  local function bit [1:0] translate(int unsigned page, output bit [47:0] addr, output real kscale,
-                                     output real vscale);
+  // Returns the status of the step and the page's address and scale bits
+  local function bit [1:0] translate(int unsigned page, output bit [47:0] addr,
+                                     output bit [31:0] kscale, output bit [31:0] vscale);
     bit        line_err;
     bit [31:0] entry;
     bit [63:0] scales;
     addr     = '0;
-    kscale   = 1.0;
-    vscale   = 1.0;
+    kscale   = AW_FP_ONE;
+    vscale   = AW_FP_ONE;
     line_err = read_lines(bt_entry_addr(page) & ~48'h3F, 1);
-    if (walk_cfg.variant == AW_VARIANT_I8) begin
+    if (walk_cfg.eight_bit()) begin
       line_err |= read_lines(scale_entry_addr(page) & ~48'h3F, 1);
     end
     if (line_err) return AW_ST_BUSERR;
@@ -169,10 +182,10 @@ class aw_model;
     addr = walk_cfg.kv_base +
         ((48'(entry[AW_PPN_W-1:0]) * 48'(walk_cfg.kv_heads) + 48'(walk_job.head)) <<
          walk_cfg.page_shift());
-    if (walk_cfg.variant == AW_VARIANT_I8) begin
+    if (walk_cfg.eight_bit()) begin
       scales = walk_mem.read64(scale_entry_addr(page));
-      kscale = scale_value(scales[AW_SC_K_LSB+:32]);
-      vscale = scale_value(scales[AW_SC_V_LSB+:32]);
+      kscale = scales[AW_SC_K_LSB+:32];
+      vscale = scales[AW_SC_V_LSB+:32];
     end
     return AW_ST_OK;
   endfunction
@@ -224,8 +237,87 @@ class aw_model;
     return real_to_fp32(1.0 / scale);
   endfunction
 
+  // Reciprocal of a page scale as the append uses it. A subnormal scale reads
+  // as zero and so gives an infinity of its sign.
+  static function bit [31:0] scale_reciprocal(bit [31:0] scale);
+    return reciprocal(scale_value(scale));
+  endfunction
+
+  // Nearest E4M3 magnitude of a nonzero product, ties to even, with the
+  // exponent unbounded above. Normal results keep three fraction bits and
+  // subnormal ones are multiples of 2^-9, so the step is 2^max(E - 3, -9).
+  // Returns the rounded magnitude and whether the product lay on a tie.
+  static function real e4m3_round(real magnitude, output bit tie);
+    bit  [63:0] bits;
+    int         exponent;
+    real        step;
+    real        units;
+    bits     = $realtobits(magnitude);
+    exponent = int'(bits[62:52]) - 1023;
+    step     = fp_pow2(exponent - 3 > -9 ? exponent - 3 : -9);
+    units    = magnitude / step;
+    tie      = units - $floor(units) == 0.5;
+    return fp_rne_int(units) * step;
+  endfunction
+
+  // E4M3 code of a magnitude on the grid, at most 448
+  static function bit [6:0] e4m3_code(real magnitude);
+    bit [63:0] bits;
+    int        exponent;
+    if (magnitude < fp_pow2(-6)) return 7'($rtoi(magnitude / fp_pow2(-9)));
+    bits     = $realtobits(magnitude);
+    exponent = int'(bits[62:52]) - 1023;
+    return {4'(exponent + 7), 3'($rtoi(magnitude / fp_pow2(exponent - 3)) - 8)};
+  endfunction
+
+  // -F8 element, the first row of the append table that applies
+  static function bit [7:0] quantize_e4m3(bit [15:0] x, bit [31:0] recip, bit scale_sign,
+                                          ref aw_quant_tally_t tally);
+    bit  sign;
+    bit  x_inf;
+    bit  recip_nan;
+    bit  recip_inf;
+    bit  recip_zero;
+    bit  tie;
+    real rounded;
+    sign       = x[15] ^ scale_sign;
+    x_inf      = x[14:0] == 15'h7F80;
+    recip_nan  = recip[30:23] == 8'hFF && recip[22:0] != 0;
+    recip_inf  = recip[30:0] == 31'h7F80_0000;
+    recip_zero = recip[30:0] == 0;
+
+    // Zero or subnormal x
+    if (x[14:7] == 0) return {sign, 7'd0};
+
+    // NaN x or NaN product
+    if (bf16_is_nan(x) || recip_nan || (x_inf && recip_zero)) begin
+      tally.saturations++;
+      tally.nans++;
+      return 8'h00;
+    end
+
+    // Infinite product
+    if (x_inf || recip_inf) begin
+      tally.saturations++;
+      return {sign, 7'h7E};
+    end
+
+    // Exact product, rounded once
+    if (recip_zero) return {sign, 7'd0};
+    rounded = e4m3_round(bf16_to_real_exact({1'b0, x[14:0]}) * fp32_to_real({1'b0, recip[30:0]}),
+                         tie);
+    if (tie) tally.ties++;
+    if (rounded > 448.0) begin
+      tally.saturations++;
+      return {sign, 7'h7E};
+    end
+    if (rounded != 0.0 && rounded < fp_pow2(-6)) tally.subnormals++;
+    return {sign, e4m3_code(rounded)};
+  endfunction
+
   // Fills the append bytes and addresses of e for the page at addr
-  local function void append_data(aw_expect e, bit [47:0] addr, real kscale, real vscale);
+  local function void append_data(aw_expect e, bit [47:0] addr, bit [31:0] kscale,
+                                  bit [31:0] vscale);
     int unsigned slot;
     bit [31:0] krecip;
     bit [31:0] vrecip;
@@ -234,19 +326,27 @@ class aw_model;
     e.append_k.delete();
     e.append_v.delete();
     e.saturations = 0;
-    if (walk_cfg.variant == AW_VARIANT_I8) begin
+    e.tally       = '{default: 0};
+    if (walk_cfg.eight_bit()) begin
       e.append_k_addr = addr + 48'(AW_HEAD_DIM * slot);
       e.append_v_addr = addr + 48'(AW_HALF_BEATS_I8 * AW_BEAT_BYTES + AW_HEAD_DIM * slot);
-      krecip = reciprocal(kscale);
-      vrecip = reciprocal(vscale);
-      for (int d = 0; d < AW_HEAD_DIM; d++) begin
-        element = walk_mem.read16(walk_job.apaddr[47:0] + 48'(2 * d));
-        e.append_k.push_back(quantize(element, krecip, e.saturations));
+      krecip = scale_reciprocal(kscale);
+      vrecip = scale_reciprocal(vscale);
+      for (int half = 0; half < 2; half++) begin
+        for (int d = 0; d < AW_HEAD_DIM; d++) begin
+          bit [7:0] code;
+          element = walk_mem.read16(walk_job.apaddr[47:0] + 48'(256 * half + 2 * d));
+          if (walk_cfg.variant == AW_VARIANT_F8) begin
+            code = quantize_e4m3(element, half ? vrecip : krecip, half ? vscale[31] : kscale[31],
+                                 e.tally);
+          end else begin
+            code = quantize(element, half ? vrecip : krecip, e.tally.saturations);
+          end
+          if (half) e.append_v.push_back(code);
+          else e.append_k.push_back(code);
+        end
       end
-      for (int d = 0; d < AW_HEAD_DIM; d++) begin
-        element = walk_mem.read16(walk_job.apaddr[47:0] + 48'(256 + 2 * d));
-        e.append_v.push_back(quantize(element, vrecip, e.saturations));
-      end
+      e.saturations = e.tally.saturations;
     end else begin
       e.append_k_addr = addr + 48'(2 * AW_HEAD_DIM * slot);
       e.append_v_addr = addr + 48'(AW_HALF_BEATS_B16 * AW_BEAT_BYTES + 2 * AW_HEAD_DIM * slot);
@@ -269,15 +369,16 @@ class aw_model;
   endfunction
 
   local function int unsigned kv_lines();
-    return walk_cfg.variant == AW_VARIANT_I8 ? 2 * AW_HALF_BEATS_I8 : 2 * AW_HALF_BEATS_B16;
+    return walk_cfg.eight_bit() ? 2 * AW_HALF_BEATS_I8 : 2 * AW_HALF_BEATS_B16;
   endfunction
 
   // ---- Results in FP64 ----
   // Key and value of token t of visited page i, with the appended token in
-  // its slot when overlay is set
+  // its slot when overlay is set. Every token loaded is valid, so its NaN
+  // elements are noted.
   local function void load_token(aw_expect e, int i, int t, bit overlay, output real key[128],
                                  output real value[128]);
-    if (walk_cfg.variant == AW_VARIANT_I8) begin
+    if (walk_cfg.eight_bit()) begin
       for (int d = 0; d < 128; d++) begin
         bit [7:0] k8;
         bit [7:0] v8;
@@ -288,8 +389,15 @@ class aw_model;
           k8 = walk_mem.read8(page_addr[i] + 48'(128 * t + d));
           v8 = walk_mem.read8(page_addr[i] + 48'(8192 + 128 * t + d));
         end
-        key[d]   = real'($signed(k8)) * page_kscale[i];
-        value[d] = real'($signed(v8)) * page_vscale[i];
+        if (walk_cfg.variant == AW_VARIANT_F8) begin
+          if (e4m3_is_nan(k8)) walk_nan_k = 1'b1;
+          if (e4m3_is_nan(v8)) walk_nan_v[d] = 1'b1;
+          key[d]   = e4m3_to_real(k8) * page_kscale[i];
+          value[d] = e4m3_to_real(v8) * page_vscale[i];
+        end else begin
+          key[d]   = real'($signed(k8)) * page_kscale[i];
+          value[d] = real'($signed(v8)) * page_vscale[i];
+        end
       end
     end else begin
       for (int l = 0; l < 4; l++) begin
@@ -305,6 +413,8 @@ class aw_model;
           vline = walk_mem.read_line(page_addr[i] + 48'(16384 + 256 * t + 64 * l));
         end
         for (int j = 0; j < 32; j++) begin
+          if (bf16_is_nan(kline[16*j+:16])) walk_nan_k = 1'b1;
+          if (bf16_is_nan(vline[16*j+:16])) walk_nan_v[32*l+j] = 1'b1;
           key[32*l+j]   = bf16_value[kline[16*j+:16]];
           value[32*l+j] = bf16_value[vline[16*j+:16]];
         end
@@ -363,6 +473,8 @@ class aw_model;
     slot       = (walk_job.len - 1) % AW_PAGE_TOKENS;
     walk_scale = fp32_to_real(walk_job.scale);
     e.tokens   = 0;
+    walk_nan_k = 1'b0;
+    foreach (walk_nan_v[d]) walk_nan_v[d] = 1'b0;
 
     for (int r = 0; r < 16; r++) begin
       for (int l = 0; l < 4; l++) begin
@@ -434,6 +546,8 @@ class aw_model;
       for (int d = 0; d < 128; d++) e.result[r][d] = acc[r][d] / row_sum[r];
       e.lse[r] = running_max[r] + $ln(row_sum[r]);
     end
+    e.nan_k = walk_nan_k;
+    e.nan_v = walk_nan_v;
   endfunction
 
   // ---- Record ----

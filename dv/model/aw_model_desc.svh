@@ -7,10 +7,23 @@ class aw_cfg;
   bit          [47:0] kv_base;
   int unsigned        kv_heads = 1;
 
+  // -I8 and -F8 share the 8-bit page layout and the scales
+  function bit eight_bit();
+    return variant != AW_VARIANT_B16;
+  endfunction
+
   function int page_shift();
-    return variant == AW_VARIANT_I8 ? AW_PAGE_SHIFT_I8 : AW_PAGE_SHIFT_B16;
+    return eight_bit() ? AW_PAGE_SHIFT_I8 : AW_PAGE_SHIFT_B16;
   endfunction
 endclass
+
+// ---- Counts of one quantized append ----
+typedef struct {
+  int unsigned saturations;
+  int unsigned ties;
+  int unsigned subnormals;
+  int unsigned nans;
+} aw_quant_tally_t;
 
 // ---- Job descriptor ----
 class aw_job;
@@ -186,12 +199,20 @@ class aw_expect;
   real                 result               [          16] [128];
   real                 lse                  [          16];
   bit                  zero_results;
+
+  // NaN elements in valid tokens: one in K makes every result NaN, one in V
+  // dimension d makes result d NaN. A used scale outside the range of the
+  // accuracy bound leaves the result values undefined.
+  bit                  nan_k;
+  bit                  nan_v                [         128];
+  bit                  scale_out_of_range;
   bit                  append_written;
   bit          [ 47:0] append_k_addr;
   bit          [ 47:0] append_v_addr;
   bit          [  7:0] append_k             [           $];
   bit          [  7:0] append_v             [           $];
   int unsigned         saturations;
+  aw_quant_tally_t     tally;
   bit          [127:0] record;
   bit          [ 47:0] record_addr;
 

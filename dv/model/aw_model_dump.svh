@@ -134,6 +134,17 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
       )
     };
   end
+  // NaN elements and the scale range are listed only where they apply. The
+  // results are not listed after a NaN K element, which makes every one NaN,
+  // nor for a scale outside the range of the bound, which leaves them
+  // undefined.
+  if (e.writes_results && e.nan_k) text = {text, "    \"nan_k\": 1,\n"};
+  items = "";
+  foreach (e.nan_v[d]) begin
+    if (e.writes_results && e.nan_v[d]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", d)};
+  end
+  if (items != "") text = {text, "    \"nan_v\": [", items, "],\n"};
+  if (e.writes_results && e.scale_out_of_range) text = {text, "    \"scale_out_of_range\": 1,\n"};
   if (e.writes_results) begin
     items = "";
     for (int r = 0; r < AW_ROWS; r++) begin
@@ -141,9 +152,9 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
     end
     text  = {text, "    \"lse\": [", items, "],\n"};
     items = "";
-    for (int r = 0; r < AW_ROWS; r++) begin
+    for (int r = 0; r < AW_ROWS && !e.nan_k && !e.scale_out_of_range; r++) begin
       for (int d = 0; d < AW_HEAD_DIM; d++) begin
-        if (e.result[r][d] != 0.0) begin
+        if (e.result[r][d] != 0.0 || fp_is_nan(e.result[r][d])) begin
           items = {
             items,
             items == "" ? "\n      " : ",\n      ",

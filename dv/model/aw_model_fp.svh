@@ -66,6 +66,29 @@ function automatic real fp32_to_real(bit [31:0] bits);
   return fp_decode(bits, 23, 8, 1'b0);
 endfunction
 
+// ---- E4M3 elements ----
+// Value of an FP8 E4M3 code, exact in a double. Codes 0x7F and 0xFF are NaN,
+// and there is no infinity.
+function automatic bit e4m3_is_nan(bit [7:0] code);
+  return code[6:0] == 7'h7F;
+endfunction
+
+function automatic real e4m3_to_real(bit [7:0] code);
+  real magnitude;
+  if (e4m3_is_nan(code)) return $bitstoreal(64'h7FF8_0000_0000_0000);
+  if (code[6:3] == 0) begin
+    if (code[2:0] == 0) return $bitstoreal({code[7], 63'd0});
+    magnitude = real'(code[2:0]) * fp_pow2(-9);
+  end else begin
+    magnitude = real'(8 + code[2:0]) * fp_pow2(int'(code[6:3]) - 10);
+  end
+  return code[7] ? -magnitude : magnitude;
+endfunction
+
+function automatic bit bf16_is_nan(bit [15:0] bits);
+  return bits[14:7] == 8'hFF && bits[6:0] != 0;
+endfunction
+
 // ---- Encoding ----
 // Rounds a double to the nearest format value, ties to even, with gradual
 // underflow and overflow to infinity. One rounding from the double is

@@ -56,8 +56,8 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   bit                 kv_fail_below_tail;
   bit                 tail_known;
   bit          [47:0] addr;
-  real                kscale;
-  real                vscale;
+  bit          [31:0] kscale;
+  bit          [31:0] vscale;
 
   e               = new();
   e.job           = job.copy();
@@ -148,8 +148,11 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
       bit [1:0] step;
       step = translate(e.visited[i], addr, kscale, vscale);
       page_addr.push_back(addr);
-      page_kscale.push_back(kscale);
-      page_vscale.push_back(vscale);
+      page_kscale.push_back(scale_value(kscale));
+      page_vscale.push_back(scale_value(vscale));
+      if (walk_cfg.eight_bit() && !(scale_in_range(kscale) && scale_in_range(vscale))) begin
+        e.scale_out_of_range = 1'b1;
+      end
       if (step != AW_ST_OK) begin
         status    = step;
         pages     = i;
@@ -165,7 +168,7 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
           pages                  = i;
           done                   = 1'b1;
           e.fail_op              = AW_OP_APPEND_WRITE;
-          e.saturations_optional = cfg.variant == AW_VARIANT_I8;
+          e.saturations_optional = cfg.eight_bit();
           break;
         end
         e.append_written = 1'b1;
@@ -198,7 +201,7 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
         status                 = AW_ST_BUSERR;
         pages                  = e.visited.size();
         done                   = 1'b1;
-        e.saturations_optional = cfg.variant == AW_VARIANT_I8;
+        e.saturations_optional = cfg.eight_bit();
       end else begin
         e.append_written = 1'b1;
       end
@@ -237,7 +240,7 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
       append_data(e, addr, kscale, vscale);
       if (!append_write(e)) begin
         e.append_optional      = 1'b1;
-        e.saturations_optional = cfg.variant == AW_VARIANT_I8;
+        e.saturations_optional = cfg.eight_bit();
         tail_saturations       = e.saturations;
       end
     end

@@ -44,7 +44,7 @@ module tb_model_dump;
   localparam bit [47:0] MASK_ADDR = 48'h0000_0006_0080;
   localparam bit [47:0] OUT_ADDR = 48'h0000_0007_0000;
   localparam bit [47:0] AP_ADDR = 48'h0000_0008_0040;
-  localparam int CASES = 32;
+  localparam int CASES = 40;
 
   // ---- Case kinds ----
   typedef enum int {
@@ -79,7 +79,15 @@ module tb_model_dump;
     I8_SCALE_ERR,
     MASK_STRADDLE,
     LEAF_UNNEEDED_ERR,
-    I8_SUBNORMAL_SCALES
+    I8_SUBNORMAL_SCALES,
+    F8_WINDOW_ONE,
+    F8_WINDOW,
+    F8_APPEND_SAT,
+    F8_NAN_V,
+    F8_NAN_K,
+    F8_ZERO_SCALES,
+    F8_SCALE_RANGE,
+    F8_BAD_SCADDR
   } kind_e;
 
   aw_model model;
@@ -108,6 +116,17 @@ module tb_model_dump;
     return 8'(rng.range(-127, 127));
   endfunction
 
+  // Any E4M3 code but the two NaN codes
+  function automatic bit [7:0] random_e4m3();
+    int code;
+    code = rng.range(0, 253);
+    return 8'(code < 127 ? code : code + 1);
+  endfunction
+
+  function automatic bit [7:0] random_kv8();
+    return cfg.variant == AW_VARIANT_F8 ? random_e4m3() : random_int8();
+  endfunction
+
   function automatic bit [47:0] page_base(int ppn);
     return cfg.kv_base + ((48'(ppn) * 48'(cfg.kv_heads) + 48'(job.head)) << cfg.page_shift());
   endfunction
@@ -124,12 +143,12 @@ module tb_model_dump;
   function automatic void fill_token(int ppn, int t, real gain);
     bit [47:0] base;
     base = page_base(ppn);
-    if (cfg.variant == 1) begin
+    if (cfg.variant != AW_VARIANT_B16) begin
       for (int d = q_first; d < q_first + q_width; d++) begin
-        mem.write8(base + 48'(128 * t + d), random_int8());
+        mem.write8(base + 48'(128 * t + d), random_kv8());
       end
       for (int d = v_first; d < v_first + v_width; d++) begin
-        mem.write8(base + 48'(8192 + 128 * t + d), random_int8());
+        mem.write8(base + 48'(8192 + 128 * t + d), random_kv8());
       end
     end else begin
       for (int d = q_first; d < q_first + q_width; d++) begin
@@ -145,7 +164,10 @@ module tb_model_dump;
   function automatic void fill_stale(int ppn, int t);
     bit [47:0] base;
     base = page_base(ppn);
-    if (cfg.variant == 1) begin
+    if (cfg.variant == AW_VARIANT_F8) begin
+      mem.write8(base + 48'(128 * t + q_first), 8'hFF);
+      mem.write8(base + 48'(8192 + 128 * t + v_first), 8'h7F);
+    end else if (cfg.variant == AW_VARIANT_I8) begin
       mem.write8(base + 48'(128 * t + q_first), 8'h80);
       mem.write8(base + 48'(8192 + 128 * t + v_first), 8'h7F);
     end else begin
@@ -188,7 +210,7 @@ module tb_model_dump;
       p   = pages[i];
       ppn = p == qp ? tail_ppn : ppn_pool[rng.range(0, ppn_pool.size()-1)];
       mem.write32(BT_ADDR + 48'(4 * p), 32'h8000_0000 | 32'(ppn));
-      if (cfg.variant == 1) write_scales(p, random_scale(), random_scale());
+      if (cfg.variant != AW_VARIANT_B16) write_scales(p, random_scale(), random_scale());
       if (!filled.exists(ppn)) begin
         filled[ppn] = 1'b1;
         if (p == qp) fill_page(ppn, job.len - 64 * qp, 1'b1, key_gain);
@@ -222,6 +244,7 @@ module tb_model_dump;
     cfg = new();
     cfg.variant  = kind inside {I8_WINDOW, I8_BITMAP, I8_APPEND_SAT, I8_ZERO_VSCALE, I8_HEADS,
                                 I8_SCALE_ERR, I8_SUBNORMAL_SCALES};
+    if (kind >= F8_WINDOW_ONE) cfg.variant = AW_VARIANT_F8;
     cfg.kv_heads = rng.range(1, 8);
     cfg.kv_base = 48'(rng.range(1, 4096)) << 28;
     job = new();
@@ -247,11 +270,12 @@ module tb_model_dump;
 
     // Length and mask
     case (kind)
-      WINDOW_ONE: begin
+      WINDOW_ONE, F8_WINDOW_ONE: begin
         job.len     = rng.range(1, 64);
         mask.win_en = 1'b1;
       end
-      WINDOW, I8_WINDOW, RESULT_ERR, SUBNORMAL, DESC_READ_ERR, I8_SCALE_ERR: begin
+      WINDOW, I8_WINDOW, RESULT_ERR, SUBNORMAL, DESC_READ_ERR, I8_SCALE_ERR, F8_WINDOW, F8_NAN_V,
+          F8_NAN_K, F8_BAD_SCADDR: begin
         job.len     = rng.range(65, 640);
         mask.win_en = 1'b1;
         mask.w      = 8'(rng.range(1, 4));
@@ -323,12 +347,12 @@ module tb_model_dump;
         end
       end
       APPEND_NEW_PAGE, I8_APPEND_SAT, I8_ZERO_VSCALE, KV_ERR_APPEND, APPEND_WRITE_ERR,
-          I8_SUBNORMAL_SCALES: begin
+          I8_SUBNORMAL_SCALES, F8_APPEND_SAT, F8_ZERO_SCALES, F8_SCALE_RANGE: begin
         job.len     = 64 * rng.range(1, 6) + 1;
         job.append  = 1'b1;
         mask.win_en = 1'b1;
         mask.w      = 8'(rng.range(1, 2));
-        if (kind != APPEND_NEW_PAGE) job.len += rng.range(0, 62);
+        if (kind != APPEND_NEW_PAGE && kind != F8_APPEND_SAT) job.len += rng.range(0, 62);
       end
       APPEND_UNVISITED: begin
         job.len         = rng.range(300, 3000);
@@ -468,6 +492,54 @@ module tb_model_dump;
           if (entry[31]) write_scales(p, random_scale(), 32'(rng.range(1, 32'h007F_FFFF)));
         end
       end
+      // Products on the E4M3 grid: 58 x 8 = 464 ties to 448, 60 x 8 = 480
+      // saturates, 2^-13 x 8 = 2^-10 ties to zero, 7.5 x 2^-12 x 8 ties up
+      // to 2^-6, and a NaN, a negative zero and a subnormal element
+      F8_APPEND_SAT: begin
+        bit [15:0] specials[8];
+        specials = '{
+          real_to_bf16(58.0), real_to_bf16(60.0), 16'h7FC0, 16'h8000, 16'h0001,
+          real_to_bf16(fp_pow2(-13)), real_to_bf16(7.5 * fp_pow2(-12)), real_to_bf16(-1.0)
+        };
+        write_scales(job.query_page(), real_to_fp32(0.125), real_to_fp32(1.0 / 3.0));
+        foreach (specials[i]) mem.write16(AP_ADDR + 48'(2 * (q_first + i)), specials[i]);
+        mem.write16(AP_ADDR + 48'(256 + 2 * v_first), real_to_bf16(200.0));
+      end
+      // NaN V codes and subnormal codes in token 0 of the first visited page
+      F8_NAN_V: begin
+        int unsigned pages[$];
+        bit [47:0] base;
+        model.visited_pages(job, mask, pages);
+        base = page_base(int'(mem.read32(BT_ADDR + 48'(4 * pages[0])) & 32'h7FFF_FFFF));
+        mem.write8(base + 48'(8192 + v_first), 8'h7F);
+        mem.write8(base + 48'(8192 + v_first + 2), 8'hFF);
+        mem.write8(base + 48'(8192 + v_first + 1), 8'h81);
+        mem.write8(base + 48'(q_first), 8'h01);
+      end
+      F8_NAN_K: begin
+        int unsigned pages[$];
+        model.visited_pages(job, mask, pages);
+        mem.write8(page_base(int'(mem.read32(BT_ADDR + 48'(4 * pages[$])) & 32'h7FFF_FFFF)) +
+                   48'(q_first + 1), 8'hFF);
+      end
+      // Zero K scale on the query page, so the K row saturates, and negative
+      // subnormal V scales below it
+      F8_ZERO_SCALES: begin
+        int unsigned qp;
+        qp = job.query_page();
+        write_scales(qp, 32'h0000_0000, random_scale());
+        for (int p = 0; p < int'(qp); p++) write_scales(p, random_scale(), 32'h807F_FFFF);
+        mem.write16(AP_ADDR + 48'(2 * q_first), 16'h8000);
+      end
+      // A K scale above 2^126 with x = 0x7F70 gives 0x3A, and a negative NaN
+      // V scale gives +0 the code 0x80. Both scales lie outside the range of
+      // the accuracy bound.
+      F8_SCALE_RANGE: begin
+        write_scales(job.query_page(), 32'h7F40_0000, 32'hFFC0_0000);
+        mem.write16(AP_ADDR + 48'(2 * q_first), 16'h7F70);
+        mem.write16(AP_ADDR + 48'(256 + 2 * v_first), 16'h0000);
+      end
+      F8_BAD_SCADDR: job.scaddr = 64'(SC_ADDR) + 64'h8;
       SUBNORMAL: begin
         mem.write16(Q_ADDR + 48'(2 * q_first), 16'h0045);
         mem.write16(Q_ADDR + 48'(256 + 2 * q_first), 16'h8001);

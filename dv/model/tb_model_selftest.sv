@@ -116,9 +116,11 @@ module tb_model_selftest;
     if (e.writes_results) begin
       for (int r = 0; r < 16; r++) begin
         for (int d = 0; d < 128; d++) begin
-          put_bf16(mem, OUT_ADDR + 48'(256 * r + 2 * d), e.result[r][d]);
+          if (e.nan_k || e.nan_v[d]) mem.write16(OUT_ADDR + 48'(256 * r + 2 * d), 16'h7FC0);
+          else put_bf16(mem, OUT_ADDR + 48'(256 * r + 2 * d), e.result[r][d]);
         end
-        mem.write32(OUT_ADDR + 48'(4096 + 4 * r), real_to_fp32(e.lse[r]));
+        if (e.nan_k) mem.write32(OUT_ADDR + 48'(4096 + 4 * r), 32'h7FC0_0000);
+        else mem.write32(OUT_ADDR + 48'(4096 + 4 * r), real_to_fp32(e.lse[r]));
       end
     end
     if (e.zero_results) begin
@@ -336,6 +338,12 @@ module tb_model_selftest;
         12: job.apaddr = 64'h8000_0000_0000_0000;
       endcase
       e = model.predict(mem, kind == 10 ? cfg_i8 : cfg, job, 1'b0, 1'b0, 16'd3);
+      if (kind == 10) begin
+        aw_expect e_f8;
+        e_f8 = model.predict(mem, make_cfg(AW_VARIANT_F8), job, 1'b0, 1'b0, 16'd3);
+        expect_true(e_f8.status == AW_ST_BADDESC && e_f8.desc_check == 7,
+                    "descriptor check 7 in -F8");
+      end
       expect_outcome(e, AW_ST_BADDESC, 0, $sformatf("descriptor check %0d", kind));
       expect_true(!e.append_written && !e.writes_results && e.visited.size() == 0, $sformatf(
                   "descriptor check %0d writes nothing", kind));
@@ -848,6 +856,143 @@ module tb_model_selftest;
                 "-I8 append: %0d saturations, expected 64", e.saturations));
   endtask
 
+  // ---- E4M3 elements and the -F8 append ----
+  function automatic bit [7:0] quantize_f8(bit [15:0] x, bit [31:0] recip, bit scale_sign,
+                                           ref aw_quant_tally_t tally);
+    return aw_model::quantize_e4m3(x, recip, scale_sign, tally);
+  endfunction
+
+  task automatic test_e4m3();
+    aw_quant_tally_t        tally;
+    bit              [ 7:0] codes   [9];
+    real                    values  [9];
+    bit              [15:0] inputs  [18];
+    bit              [31:0] recips  [18];
+    bit                     signs   [18];
+    bit              [ 7:0] want    [18];
+    bit              [31:0] eight;
+    bit              [31:0] big_recip;
+
+    // Decoding
+    codes  = '{8'h7E, 8'h01, 8'h08, 8'h38, 8'h77, 8'h81, 8'hFE, 8'h07, 8'h00};
+    values = '{448.0, fp_pow2(-9), fp_pow2(-6), 1.0, 240.0, -fp_pow2(-9), -448.0,
+               7.0 * fp_pow2(-9), 0.0};
+    foreach (codes[i]) begin
+      expect_true(e4m3_to_real(codes[i]) == values[i], $sformatf(
+                  "E4M3 %02h reads %g, expected %g", codes[i], e4m3_to_real(codes[i]), values[i]));
+    end
+    expect_true(fp_is_nan(e4m3_to_real(8'h7F)) && fp_is_nan(e4m3_to_real(8'hFF)) &&
+                    $realtobits(e4m3_to_real(8'h80)) == 64'h8000_0000_0000_0000,
+                "E4M3 0x7F and 0xFF are NaN and 0x80 is -0");
+
+    // Quantization, one row of the append table after another
+    eight     = real_to_fp32(8.0);
+    big_recip = aw_model::scale_reciprocal(32'h7F40_0000);
+    expect_true(big_recip == 32'h002A_AAAB, $sformatf(
+                "reciprocal of 0x7F400000 is the subnormal %08h", big_recip));
+    inputs = '{
+        real_to_bf16(58.0), real_to_bf16(60.0), real_to_bf16(-60.0), 16'h7FC1, 16'h0000,
+        16'h8000, 16'h0001, real_to_bf16(1.0), 16'h7F80, 16'h7F80, 16'hFF80,
+        real_to_bf16(fp_pow2(-13)), 16'h3901, real_to_bf16(7.5 * fp_pow2(-12)),
+        real_to_bf16(6.5 * fp_pow2(-12)), 16'h7F70, real_to_bf16(1.0), real_to_bf16(468.0)
+    };
+    recips = '{
+        eight, eight, eight, eight, 32'h7FC0_0000, 32'h7FC0_0000, 32'h7F80_0000, 32'h7F80_0000,
+        32'h0000_0000, eight, eight, eight, eight, eight, eight, big_recip, 32'hBF80_0000,
+        AW_FP_ONE
+    };
+    signs = '{0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0};
+    want = '{
+        8'h7E, 8'h7E, 8'hFE, 8'h00, 8'h80, 8'h80, 8'h00, 8'h7E, 8'h00, 8'h7E, 8'hFE, 8'h00,
+        8'h01, 8'h08, 8'h06, 8'h3A, 8'hB8, 8'h7E
+    };
+    tally = '{default: 0};
+    foreach (inputs[i]) begin
+      bit [7:0] got;
+      got = quantize_f8(inputs[i], recips[i], signs[i], tally);
+      expect_true(got == want[i], $sformatf(
+                  "E4M3 append of %04h with reciprocal %08h: %02h, expected %02h", inputs[i],
+                  recips[i], got, want[i]));
+    end
+    expect_true(tally.saturations == 8 && tally.nans == 2 && tally.ties == 4, $sformatf(
+                "E4M3 append: %0d saturations, %0d NaN and %0d ties, expected 8, 2 and 4",
+                tally.saturations, tally.nans, tally.ties));
+  endtask
+
+  // One -F8 token with a NaN V element, then a NaN K element, then a scale
+  // outside the range of the bound
+  task automatic test_nan_elements();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_expect e;
+    real      worst;
+    mem = new();
+    cfg = make_cfg(AW_VARIANT_F8);
+    job = make_job(1, 1'b0);
+    window_mask(0).store(mem, MASK_ADDR);
+    map_pages(mem, 1);
+    mem.write64(SC_ADDR + 8 * HEAD, {real_to_fp32(0.5), real_to_fp32(0.25)});
+    for (int r = 0; r < 16; r++) put_bf16(mem, Q_ADDR + 48'(256 * r), real'(r + 1));
+    for (int d = 0; d < 128; d++) begin
+      mem.write8(page_base(cfg, 100) + 48'(d), 8'(d % 120));
+      mem.write8(page_base(cfg, 100) + 48'(8192 + d), 8'(d + 3));
+    end
+    mem.write8(page_base(cfg, 100) + 48'(128), 8'hFF);
+    mem.write8(page_base(cfg, 100) + 48'(8192 + 128 + 9), 8'hFF);
+
+    // V NaN at dimension 124 (code 0x7F), NaN codes in the masked token 1
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(!e.nan_k && e.nan_v[124] && !e.nan_v[9] && !e.scale_out_of_range,
+                "NaN V element of the valid token found, those of the masked token left out");
+    expect_true(e4m3_to_real(8'h03) * 0.5 == e.result[7][0], "-F8 result is the dequantized V");
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "NaN V: check of correct memory");
+    after.write16(OUT_ADDR + 48'(256 * 4 + 2 * 124), 16'hFFC0);
+    expect_true(!passes(after, cfg, e, worst), "NaN V: check finds a NaN that is not 7fc0");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 4 + 2 * 30), 16'h7FC0);
+    expect_true(!passes(after, cfg, e, worst), "NaN V: check finds a NaN in another dimension");
+
+    // K NaN: every result and log-sum-exp is the canonical NaN
+    mem.write8(page_base(cfg, 100) + 48'(77), 8'hFF);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(e.nan_k, "NaN K element found");
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "NaN K: check of correct memory");
+    after.write32(OUT_ADDR + 48'(4096 + 4 * 15), 32'hFFC0_0000);
+    expect_true(!passes(after, cfg, e, worst), "NaN K: check finds a log-sum-exp that is not 7fc00000");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 15 + 2 * 127), 16'h3F80);
+    expect_true(!passes(after, cfg, e, worst), "NaN K: check finds a number");
+
+    // Scales at the limits of the range, then past them
+    mem.write8(page_base(cfg, 100) + 48'(77), 8'h00);
+    mem.write64(SC_ADDR + 8 * HEAD, {32'h5F80_0000, 32'h1F80_0000});
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(!e.scale_out_of_range, "scales of 2^64 and 2^-64 lie inside the range");
+    mem.write64(SC_ADDR + 8 * HEAD, {32'h3F80_0000, 32'h6000_0000});
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(e.scale_out_of_range, "a V scale of 2^65 lies outside the range");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(2 * 3), 16'h4000);
+    expect_true(passes(after, cfg, e, worst), "results outside the range are not compared");
+    after.write8(REC_ADDR, 8'h00);
+    expect_true(!passes(after, cfg, e, worst), "the record is compared outside the range");
+    mem.write64(SC_ADDR + 8 * HEAD, {32'h8000_0000, 32'h7FC0_0000});
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(e.scale_out_of_range, "a NaN K scale lies outside the range");
+    mem.write64(SC_ADDR + 8 * HEAD, {32'h8000_0000, 32'h0000_0001});
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(!e.scale_out_of_range, "zero and subnormal scales lie inside the range");
+  endtask
+
   // ---- Special values ----
   // Q row 1 holds +Inf and row 2 a NaN against one token with k[0] = 4.
   // Neither log-sum-exp may be a number, and the other rows stay finite.
@@ -917,6 +1062,8 @@ module tb_model_selftest;
     test_quantize();
     test_subnormal_scales();
     test_special_values();
+    test_e4m3();
+    test_nan_elements();
     test_packing();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) $display("TEST PASSED");
