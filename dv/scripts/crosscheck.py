@@ -5,9 +5,10 @@
 """Recompute dumped cases of the reference model and compare.
 
 Each case holds a job, the memory lines the job reads, the lines that fail,
-and the model's prediction. The visited pages, status, page count, record
-and append bytes must match exactly, the results and log-sum-exp within
-1e-9 relative of the model's FP64 values.
+and the model's prediction. The visited pages, status, page count, record,
+append bytes, NaN elements and scale range must match exactly, the results
+and log-sum-exp within 1e-9 relative of the model's FP64 values, with NaN
+in the same places.
 """
 
 import argparse
@@ -25,7 +26,9 @@ PAGE_TOKENS = 64
 PAGE_MAX = 16383
 OUT_BEATS = 65
 ST_OK, ST_FAULT, ST_BUSERR, ST_BADDESC = 0, 1, 2, 3
+B16, I8, F8 = 0, 1, 3
 RESULT_TOLERANCE = 1e-9
+E4M3_MAX = 448.0
 
 
 def bits(value, low, width):
@@ -88,6 +91,65 @@ def scale_value(word):
     return fp32_value(word)
 
 
+def kv8_values(raw, variant):
+    """8-bit elements to float64, E4M3 through ml_dtypes, NaN codes as NaN."""
+    codes = np.frombuffer(raw, dtype=np.uint8)
+    if variant == F8:
+        return codes.view(ml_dtypes.float8_e4m3fn).astype(np.float64)
+    return codes.view(np.int8).astype(np.float64)
+
+
+def scale_in_range(scale):
+    """Zero, or between 2^-64 and 2^64 in magnitude, as the accuracy bound needs."""
+    magnitude = abs(scale)
+    return magnitude == 0.0 or 2.0 ** -64 <= magnitude <= 2.0 ** 64
+
+
+def round_to_odd_float32(values):
+    """Float64 to float32, truncated with the sticky bit in the last place.
+
+    Rounding this value to E4M3 gives the same result as rounding the float64
+    value once, because float32 keeps at least two bits more than E4M3 at
+    every E4M3 magnitude. It keeps a conversion through float32 inside
+    ml_dtypes from rounding twice.
+    """
+    rounded = values.astype(np.float32)
+    toward_zero = np.where(np.abs(rounded.astype(np.float64)) > np.abs(values),
+                           np.nextafter(rounded, np.float32(0.0)), rounded)
+    bits = toward_zero.view(np.uint32).copy()
+    inexact = toward_zero.astype(np.float64) != values
+    bits[inexact] |= 1
+    return bits.view(np.float32)
+
+
+def quantize_e4m3(raw, scale_word):
+    """-F8 append of one BF16 row, the first row of the append table that applies.
+
+    The product of a BF16 element and the float32 reciprocal is exact in
+    float64. ml_dtypes rounds it to E4M3 after round_to_odd_float32. It turns
+    values above 464 into NaN, so saturation is decided here from the
+    magnitude first, and NaN elements and products are decided before it.
+    """
+    with np.errstate(divide="ignore", over="ignore", invalid="ignore"):
+        scale = scale_value(scale_word)
+        recip = np.float64(np.float32(1.0) / np.float32(scale))
+        half = np.frombuffer(raw, dtype="<u2")
+        values = half.view(ml_dtypes.bfloat16).astype(np.float64)
+        zero = (half & 0x7F80) == 0
+        values[zero] = 0.0
+        sign = ((half >> 15) ^ (scale_word >> 31)).astype(np.uint8) << 7
+        product = values * recip
+        nan = ~zero & (np.isnan(values) | np.isnan(product))
+        infinite = ~zero & ~nan & np.isinf(product)
+        magnitude = np.where(zero | nan | infinite, 0.0, np.abs(product))
+        codes = round_to_odd_float32(magnitude).astype(ml_dtypes.float8_e4m3fn).view(np.uint8)
+        large = ~zero & ~nan & ~infinite & (magnitude > 464.0)
+        codes = np.where(large | infinite, 0x7E, codes) | sign
+        codes = np.where(nan, 0x00, codes).astype(np.uint8)
+        saturated = nan | infinite | large
+    return codes.tobytes(), int(saturated.sum())
+
+
 def quantize(raw, scale):
     """-I8 append of one BF16 row with the page scale."""
     with np.errstate(divide="ignore", over="ignore", invalid="ignore"):
@@ -127,7 +189,7 @@ def descriptor_bad(job, variant, heads):
             or job.head >= heads or bits(job.scale, 23, 8) == 0xFF
             or address_bad(job.qaddr, 64) or address_bad(job.btaddr, 64)
             or address_bad(job.maskaddr, 128) or address_bad(job.outaddr, 64)
-            or (variant == 1 and address_bad(job.scaddr, 64))
+            or (variant != B16 and address_bad(job.scaddr, 64))
             or (job.append and address_bad(job.apaddr, 64)))
 
 
@@ -179,12 +241,13 @@ class Prediction:
         self.status, self.pages, self.visited = ST_OK, 0, []
         self.saturations, self.append, self.append_optional = 0, None, False
         self.result = self.lse = None
+        self.nan_k, self.nan_v, self.scale_out_of_range = False, [], False
 
 
 def recompute(case):
     memory, job = Memory(case), Job(case)
     variant, heads, kv_base = case["variant"], case["kv_heads"], int(case["kv_base"], 16)
-    page_shift = 14 if variant == 1 else 15
+    page_shift = 15 if variant == B16 else 14
     out = Prediction()
 
     def fail(status, pages=0):
@@ -222,25 +285,28 @@ def recompute(case):
         scale_addr = job.scaddr + 8 * (page * heads + job.head)
         if memory.read_fails(entry_addr & ~63, 1):
             return ST_BUSERR, None
-        if variant == 1 and memory.read_fails(scale_addr & ~63, 1):
+        if variant != B16 and memory.read_fails(scale_addr & ~63, 1):
             return ST_BUSERR, None
         entry = memory.word(entry_addr, 4)
         if not entry >> 31:
             return ST_FAULT, None
         addr = (kv_base + (((entry & 0x7FFFFFFF) * heads + job.head) << page_shift)) % (1 << 48)
-        scales = (1.0, 1.0)
-        if variant == 1:
-            scales = (scale_value(memory.word(scale_addr, 4)),
-                      scale_value(memory.word(scale_addr + 4, 4)))
+        scales = (0x3F800000, 0x3F800000)
+        if variant != B16:
+            scales = (memory.word(scale_addr, 4), memory.word(scale_addr + 4, 4))
         return ST_OK, (addr, scales)
 
     def append_bytes(page):
         addr, (kscale, vscale) = page
         slot = (job.len - 1) % PAGE_TOKENS
         source = memory.read(job.apaddr, 512)
-        if variant == 1:
-            kbytes, ksat = quantize(source[:256], kscale)
-            vbytes, vsat = quantize(source[256:], vscale)
+        if variant == F8:
+            kbytes, ksat = quantize_e4m3(source[:256], kscale)
+            vbytes, vsat = quantize_e4m3(source[256:], vscale)
+            return (addr + 128 * slot, kbytes, addr + 8192 + 128 * slot, vbytes, ksat + vsat)
+        if variant == I8:
+            kbytes, ksat = quantize(source[:256], scale_value(kscale))
+            vbytes, vsat = quantize(source[256:], scale_value(vscale))
             return (addr + 128 * slot, kbytes, addr + 8192 + 128 * slot, vbytes, ksat + vsat)
         return (addr + 256 * slot, source[:256], addr + 16384 + 256 * slot, source[256:], 0)
 
@@ -261,7 +327,7 @@ def recompute(case):
             out.append, out.append_optional, out.saturations = data, True, data[4]
 
     # Pages in ascending order, then the append of an unvisited tail
-    kv_lines = 256 if variant == 1 else 512
+    kv_lines = 512 if variant == B16 else 256
     translated = []
     for index, page in enumerate(out.visited):
         status, info = translate(page)
@@ -295,32 +361,45 @@ def recompute(case):
 
     # FP64 attention over the valid tokens of the visited pages
     q = bf16_values(memory.read(job.qaddr, 4096)).reshape(16, 128)
-    keys, values = [], []
-    for page, (addr, (kscale, vscale)) in zip(out.visited, translated):
+    keys, values, key_nan, value_nan = [], [], [], []
+    for page, (addr, (kword, vword)) in zip(out.visited, translated):
         valid = job.len - PAGE_TOKENS * job.qp if page == job.qp else PAGE_TOKENS
-        if variant == 1:
-            k = np.frombuffer(memory.read(addr, 128 * valid), dtype=np.int8).astype(np.float64)
-            v = np.frombuffer(memory.read(addr + 8192, 128 * valid), dtype=np.int8).astype(np.float64)
-            k, v = k.reshape(valid, 128), v.reshape(valid, 128)
+        if variant != B16:
+            kscale, vscale = scale_value(kword), scale_value(vword)
+            if not (scale_in_range(kscale) and scale_in_range(vscale)):
+                out.scale_out_of_range = True
+            k = kv8_values(memory.read(addr, 128 * valid), variant).reshape(valid, 128)
+            v = kv8_values(memory.read(addr + 8192, 128 * valid), variant).reshape(valid, 128)
             if job.append and page == job.qp:
-                k[-1] = np.frombuffer(out.append[1], dtype=np.int8)
-                v[-1] = np.frombuffer(out.append[3], dtype=np.int8)
-            k, v = k * kscale, v * vscale
+                k[-1] = kv8_values(out.append[1], variant)
+                v[-1] = kv8_values(out.append[3], variant)
+            key_nan.append(np.isnan(k))
+            value_nan.append(np.isnan(v))
+            with np.errstate(invalid="ignore"):
+                k, v = k * kscale, v * vscale
         else:
             k = bf16_values(memory.read(addr, 256 * valid)).reshape(valid, 128)
             v = bf16_values(memory.read(addr + 16384, 256 * valid)).reshape(valid, 128)
             if job.append and page == job.qp:
                 k[-1] = bf16_values(out.append[1])
                 v[-1] = bf16_values(out.append[3])
+            key_nan.append(np.isnan(k))
+            value_nan.append(np.isnan(v))
         keys.append(k)
         values.append(v)
     keys, values = np.concatenate(keys), np.concatenate(values)
-    scores = fp32_value(job.scale) * (q @ keys.T)
-    peak = scores.max(axis=1, keepdims=True)
-    weights = np.exp(scores - peak)
-    sums = weights.sum(axis=1)
-    out.result = (weights @ values) / sums[:, None]
-    out.lse = peak[:, 0] + np.log(sums)
+    # NaN elements are counted before the scales, which can be NaN themselves
+    out.nan_k = bool(np.concatenate(key_nan).any())
+    out.nan_v = [int(d) for d in np.flatnonzero(np.concatenate(value_nan).any(axis=0))]
+    # NaN spreads as the interface specification has it: a NaN key makes
+    # every score, result and log-sum-exp NaN, a NaN value only its column
+    with np.errstate(invalid="ignore", over="ignore"):
+        scores = fp32_value(job.scale) * (q @ keys.T)
+        peak = scores.max(axis=1, keepdims=True)
+        weights = np.exp(scores - peak)
+        sums = weights.sum(axis=1)
+        out.result = (weights @ values) / sums[:, None]
+        out.lse = peak[:, 0] + np.log(sums)
     return out
 
 
@@ -370,20 +449,45 @@ def compare(case):
     if zero != bool(expect["zero_results"]):
         notes.append(f"zero results {zero} against {bool(expect['zero_results'])}")
     if writes and expect["writes_results"]:
-        model = np.zeros((16, 128))
-        for row, dim, value in expect["result"]:
-            model[row, dim] = hex_double(value)
-        row_scale = np.maximum(np.abs(model).max(axis=1, keepdims=True), np.finfo(float).tiny)
-        error = np.abs(out.result - model) / np.maximum(np.abs(model), row_scale)
-        if not np.all(error <= RESULT_TOLERANCE):
-            row, dim = np.unravel_index(np.nanargmax(error), error.shape)
-            notes.append(f"result [{row}][{dim}] {out.result[row, dim]!r} against "
-                         f"{model[row, dim]!r}")
-        model_lse = np.array([hex_double(value) for value in expect["lse"]])
-        lse_error = np.abs(out.lse - model_lse) / np.maximum(np.abs(model_lse), 1.0)
-        if not np.all(lse_error <= RESULT_TOLERANCE):
-            row = int(np.nanargmax(lse_error))
-            notes.append(f"log-sum-exp row {row} {out.lse[row]!r} against {model_lse[row]!r}")
+        notes += compare_results(out, expect)
+    return notes
+
+
+def compare_results(out, expect):
+    """NaN flags exactly, then results and log-sum-exp where they are numbers."""
+    notes = []
+    flags = (out.nan_k, out.nan_v, out.scale_out_of_range)
+    model_flags = (bool(expect.get("nan_k", 0)), expect.get("nan_v", []),
+                   bool(expect.get("scale_out_of_range", 0)))
+    if flags != model_flags:
+        notes.append(f"NaN K, NaN V dimensions and scale range {flags} against {model_flags}")
+    if out.nan_k:
+        if not np.all(np.isnan(out.result)) or not np.all(np.isnan(out.lse)):
+            notes.append("a NaN key leaves a number among the results")
+        return notes
+    if out.scale_out_of_range:
+        return notes
+    nan_columns = np.zeros(128, dtype=bool)
+    nan_columns[out.nan_v] = True
+    if not np.array_equal(np.isnan(out.result), np.broadcast_to(nan_columns, (16, 128))):
+        notes.append("NaN results lie outside the NaN V dimensions")
+    model = np.zeros((16, 128))
+    for row, dim, value in expect["result"]:
+        model[row, dim] = hex_double(value)
+    if not np.array_equal(np.isnan(model), np.isnan(out.result)):
+        notes.append("NaN results differ from the model's")
+    result = np.where(nan_columns, 0.0, out.result)
+    model = np.where(nan_columns, 0.0, model)
+    row_scale = np.maximum(np.abs(model).max(axis=1, keepdims=True), np.finfo(float).tiny)
+    error = np.abs(result - model) / np.maximum(np.abs(model), row_scale)
+    if not np.all(error <= RESULT_TOLERANCE):
+        row, dim = np.unravel_index(np.nanargmax(error), error.shape)
+        notes.append(f"result [{row}][{dim}] {result[row, dim]!r} against {model[row, dim]!r}")
+    model_lse = np.array([hex_double(value) for value in expect["lse"]])
+    lse_error = np.abs(out.lse - model_lse) / np.maximum(np.abs(model_lse), 1.0)
+    if not np.all(lse_error <= RESULT_TOLERANCE):
+        row = int(np.nanargmax(lse_error))
+        notes.append(f"log-sum-exp row {row} {out.lse[row]!r} against {model_lse[row]!r}")
     return notes
 
 
