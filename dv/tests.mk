@@ -8,6 +8,8 @@ $(call test, lib_two_state, dv/unit/lib/tb_aw_lib.f, tb_aw_lib, 7,    sim,      
 $(call test, fp_exp2_sweep, dv/unit/arith/tb_aw_fp_exp2.f, tb_aw_fp_exp2, 1, both, )
 $(call test, fp_arith,      dv/unit/arith/tb_aw_fp_arith.f, tb_aw_fp_arith, 1, both, )
 $(call test, append_quant_scales, dv/unit/append/tb_aw_append_quant.f, tb_aw_append_quant, 1, both, )
+$(call test, append_quant_f8, dv/unit/append/tb_aw_append_quant_f8.f, tb_aw_append_quant_f8, 1, both, )
+$(call test, kv8_codes,     dv/unit/kv8/tb_aw_fp_kv8_to_bf16.f, tb_aw_fp_kv8_to_bf16, 1, both, )
 $(call test, fetch_random,    dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch,    1, both, +cycles=40000)
 $(call test, fetch_random_i8, dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch_i8, 2, both, +cycles=40000)
 $(call test, model_selftest, dv/model/tb_model_selftest.f, tb_model_selftest, 1, both,    )

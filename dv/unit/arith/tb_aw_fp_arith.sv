@@ -446,6 +446,26 @@ module tb_aw_fp_arith;
       end
     end
 
+    // ---- Maximum with the canonical NaN --------------------------------------
+    // A NaN score must become the row maximum, so the canonical NaN wins
+    // against infinities, zeros, subnormals and numbers in either operand.
+    begin
+      bit [31:0] others[10] = '{
+          32'h7F80_0000, 32'hFF80_0000, 32'h0000_0000, 32'h8000_0000, 32'h0000_0001,
+          32'h3F80_0000, 32'hBF80_0000, 32'h7F7F_FFFF, 32'hFF7F_FFFF, 32'h7FC0_0000
+      };
+      foreach (others[i]) begin
+        max_a = AW_FP32_QNAN;
+        max_b = others[i];
+        #1;
+        check_exact("max", max_result, AW_FP32_QNAN, max_a, max_b);
+        max_a = others[i];
+        max_b = AW_FP32_QNAN;
+        #1;
+        check_exact("max", max_result, AW_FP32_QNAN, max_a, max_b);
+      end
+    end
+
     // ---- Summary ------------------------------------------------------------
     total_failed = 0;
     foreach (checked[unit]) begin
