@@ -67,6 +67,7 @@ $(call test, append_last_slot_unvisited, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,
 $(call test, two_parked,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 90,   both,      +TEST=two_parked)
 $(call test, kv_inflight_lower,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,   both,      +TEST=kv_inflight_lower +max_cycles=150000)
 $(call test, register_share,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 93,   both,      +TEST=register_share)
+$(call test, nan_elements,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 120,  both,      +TEST=nan_elements)
 
 # ---- Top level, -I8 ----
 $(call test, one_page_i8,               dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 31,   both,      +TEST=one_page)
@@ -89,6 +90,28 @@ $(call test, append_last_slot_unvisited_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 9
 $(call test, two_parked_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 92,   both,      +TEST=two_parked)
 $(call test, kv_inflight_lower_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 90,   both,      +TEST=kv_inflight_lower +max_cycles=150000)
 $(call test, register_share_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94,   both,      +TEST=register_share)
+$(call test, scale_extremes,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 121,  both,      +TEST=scale_extremes)
+$(call test, append_zero_scales,        dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 122,  both,      +TEST=append_zero_scales)
+
+# ---- Top level, -F8 ----
+# Runs that reach the E4M3 converters, the -F8 append, the 8-bit layout or
+# the VERSION value run in both simulators. The rest repeat paths that do
+# not depend on the element format and run in the simulator only, or with
+# make long.
+#       name                       file list                  top         seed  simulator  plusargs                            random start
+$(call test, one_page_f8,               dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 123,  both,      +TEST=one_page)
+$(call test, accuracy_random_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 124,  both,      +TEST=accuracy_random)
+$(call test, nan_elements_f8,           dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 125,  both,      +TEST=nan_elements)
+$(call test, scale_extremes_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 126,  both,      +TEST=scale_extremes)
+$(call test, append_f8,                 dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 127,  both,      +TEST=append)
+$(call test, append_zero_scales_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 128,  both,      +TEST=append_zero_scales)
+$(call test, registers_f8,              dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 129,  both,      +TEST=registers,                    aw_attn)
+$(call test, bad_descriptor_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 130,  both,      +TEST=bad_descriptor)
+$(call test, append_new_page_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 131,  sim,       +TEST=append_new_page)
+$(call test, latency_append_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 132,  sim,       +TEST=latency_append)
+$(call test, error_ops_f8,              dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 133,  sim,       +TEST=error_ops)
+$(call test, latency_f8,                dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 134,  sim,       +TEST=latency)
+$(call test, random_f8,                 dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 135,  sim,       +TEST=random)
 
 # ---- Compute arrays: dropped pages and the score page period ----
 $(call test, drop_start,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 62,   both,      +TEST=drop_start)
@@ -182,6 +205,8 @@ $(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   
 $(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
 $(call long_test, max_rise_1000,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 41,   both,      +TEST=max_rise_1000)
 $(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   both,      +TEST=max_rise_1000)
+$(call long_test, multi_page_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 136,  sim,       +TEST=multi_page)
+$(call long_test, random_seed2_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 137,  sim,       +TEST=random)
 
 # Random soak, one run a seed and variant, in the simulator only because
 # Verilator would need about twelve times as long (Awasa-ATTN Verification

@@ -121,6 +121,12 @@ package aw_tb_pkg;
     return {bits[63], exponent[7:0], bits[51:29]};
   endfunction
 
+  // Any E4M3 code but the two NaN codes
+  function automatic bit [7:0] rand_e4m3();
+    int code = $urandom_range(0, 253);
+    return 8'(code < 127 ? code : code + 1);
+  endfunction
+
   // Uniform in [-range, range)
   function automatic real rand_real(real range);
     return (real'($urandom_range(0, 1 << 20)) / real'(1 << 19) - 1.0) * range;
@@ -241,6 +247,10 @@ package aw_tb_pkg;
     int                  kscale_class        = 2;
     int                  vscale_class        = 2;
 
+    // -F8: element classes met in the valid tokens of the first two visited
+    // pages, one bit per class of aw_tb_cov::e4m3_class
+    bit          [  4:0] e4m3_classes;
+
     // Visited page addresses, built at the first bus log entry
     bit                  kv_page        [bit [47:0]];
     bit                  kv_page_built;
@@ -301,6 +311,14 @@ package aw_tb_pkg;
     bit                poisoned;
     int                kscale_class;
     int                vscale_class;
+
+    // ---- -F8 ----
+    localparam int F8_RECORD = 0;
+    localparam int F8_ELEMENT = 1;
+    localparam int F8_APPEND = 2;
+    int                f8_event;
+    int                element_class;
+    int                append_class;
 
     // ---- Sampling events of the shared covergroups ----
     localparam int EV_STATUS = 0;
@@ -379,9 +397,10 @@ package aw_tb_pkg;
     // Failing operations follow the program order of the model
     covergroup cg_status;
       cp_status: coverpoint status;
-      cp_variant: coverpoint variant {bins b16 = {0}; bins i8 = {1};}
+      cp_variant: coverpoint variant {bins b16 = {0}; bins i8 = {1}; bins f8 = {3};}
+      cp_pair: coverpoint variant {bins b16 = {0}; bins i8 = {1};}
       cp_urgent: coverpoint urgent;
-      cp_status_ring: cross cp_status, cp_variant, cp_urgent;
+      cp_status_ring: cross cp_status, cp_pair, cp_urgent;
       cp_fail_op: coverpoint fail_op {
         bins none = {AW_OP_NONE};
         bins desc_read = {AW_OP_DESC_READ};
@@ -418,11 +437,11 @@ package aw_tb_pkg;
       }
       cp_query_visited: coverpoint query_visited iff (append);
       cp_new_page_visited: cross cp_slot, cp_query_visited;
-      cp_saturations: coverpoint saturations iff (append && variant == 1) {
+      cp_saturations: coverpoint saturations iff (append && variant != 0) {
         bins none = {0}; bins some = {[1 : 255]}; bins all = {256};
       }
       cp_nan: coverpoint append_nan iff (append);
-      cp_zero_scale: coverpoint zero_scale iff (append && variant == 1);
+      cp_zero_scale: coverpoint zero_scale iff (append && variant != 0);
       cp_parked: coverpoint parked iff (append);
     endgroup
 
@@ -435,6 +454,25 @@ package aw_tb_pkg;
         bins zero = {0}; bins subnormal = {1}; bins normal = {2};
       }
       cp_vscale: coverpoint vscale_class iff (variant == 1 && query_visited) {
+        bins zero = {0}; bins subnormal = {1}; bins normal = {2};
+      }
+    endgroup
+
+    // -F8 runs only: statuses, E4M3 element classes in valid tokens, the
+    // outcomes of the -F8 append and the scales of the query page
+    covergroup cg_f8;
+      cp_status: coverpoint status iff (f8_event == F8_RECORD);
+      cp_element: coverpoint element_class iff (f8_event == F8_ELEMENT) {
+        bins zero = {0}; bins subnormal = {1}; bins normal = {2}; bins largest = {3};
+        bins nan = {4};
+      }
+      cp_append: coverpoint append_class iff (f8_event == F8_APPEND) {
+        bins subnormal_result = {0}; bins tie = {1}; bins saturation = {2}; bins nan = {3};
+      }
+      cp_kscale: coverpoint kscale_class iff (f8_event == F8_RECORD && query_visited) {
+        bins zero = {0}; bins subnormal = {1}; bins normal = {2};
+      }
+      cp_vscale: coverpoint vscale_class iff (f8_event == F8_RECORD && query_visited) {
         bins zero = {0}; bins subnormal = {1}; bins normal = {2};
       }
     endgroup
@@ -519,6 +557,7 @@ package aw_tb_pkg;
       cg_status = new();
       cg_append = new();
       cg_tail = new();
+      cg_f8 = new();
       cg_occupancy = new();
       cg_memory = new();
       cg_csr = new();
@@ -528,6 +567,14 @@ package aw_tb_pkg;
       if (value[30:0] == 0) return 0;
       if (value[30:23] == 0) return 1;
       return 2;
+    endfunction
+
+    // 0 zero, 1 subnormal, 2 normal below 448, 3 448, 4 NaN
+    static function int e4m3_class(bit [7:0] code);
+      if (code[6:0] == 7'h7F) return 4;
+      if (code[6:0] == 7'h7E) return 3;
+      if (code[6:3] != 0) return 2;
+      return code[2:0] == 0 ? 0 : 1;
     endfunction
 
     // At the doorbell
@@ -572,6 +619,26 @@ package aw_tb_pkg;
       cg_status.sample();
       cg_append.sample();
       cg_tail.sample();
+      if (variant == AW_VARIANT_F8) sample_f8(j);
+    endfunction
+
+    function void sample_f8(aw_tb_job j);
+      bit [3:0] outcomes;
+      f8_event = F8_RECORD;
+      cg_f8.sample();
+      f8_event = F8_ELEMENT;
+      for (int c = 0; c < 5; c++) begin
+        element_class = c;
+        if (j.e4m3_classes[c]) cg_f8.sample();
+      end
+      if (!j.exp.append_written) return;
+      outcomes = {j.exp.tally.nans != 0, j.exp.tally.saturations != 0, j.exp.tally.ties != 0,
+                  j.exp.tally.subnormals != 0};
+      f8_event = F8_APPEND;
+      for (int c = 0; c < 4; c++) begin
+        append_class = c;
+        if (outcomes[c]) cg_f8.sample();
+      end
     endfunction
 
     function void sample_occupancy(bit [31:0] status_reg);
@@ -673,6 +740,7 @@ package aw_tb_pkg;
           cg_mask.get_coverage(), cg_status.get_coverage(), cg_append.get_coverage(),
           cg_tail.get_coverage(), cg_occupancy.get_coverage(), cg_memory.get_coverage(),
           cg_csr.get_coverage());
+      if (variant == AW_VARIANT_F8) $display("COVERAGE f8=%0.1f", cg_f8.get_coverage());
     endfunction
   endclass
 
@@ -782,7 +850,10 @@ package aw_tb_pkg;
         for (int offset = 0; offset < half; offset += 64) begin
           int token = offset / row_bytes;
           bit stale = token >= valid_tokens;
-          if (cfg.variant) begin
+          if (cfg.variant == AW_VARIANT_F8) begin
+            for (int b = 0; b < 64; b++)
+              line[8*b+:8] = stale && poison_tail ? (b % 2 ? 8'h7F : 8'hFF) : rand_e4m3();
+          end else if (cfg.variant) begin
             for (int b = 0; b < 64; b++) line[8*b+:8] = 8'($urandom_range(0, 255));
           end else begin
             for (int e = 0; e < 32; e++) begin
@@ -940,6 +1011,16 @@ package aw_tb_pkg;
         j.kscale_class = aw_tb_cov::scale_class(tb_mem.read32(entry));
         j.vscale_class = aw_tb_cov::scale_class(tb_mem.read32(entry + 4));
       end
+      if (cfg.variant == AW_VARIANT_F8)
+        for (int i = 0; i < j.visited.size() && i < 2; i++) begin
+          bit [47:0] page = page_addr(j.seq, j.visited[i]);
+          int        valid = j.visited[i] == j.qp ? j.job.len - 64 * j.qp : 64;
+          for (int half = 0; half < 2; half++)
+            for (int offset = 0; offset < 128 * valid; offset += 64) begin
+              bit [511:0] line = tb_mem.read_line(page + half * page_bytes() / 2 + offset);
+              for (int b = 0; b < 64; b++) j.e4m3_classes[aw_tb_cov::e4m3_class(line[8*b+:8])] = 1'b1;
+            end
+        end
     endfunction
 
     function bit is_control_read(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
@@ -1226,7 +1307,7 @@ package aw_tb_pkg;
       j.record = rec;
       j.exp.record_addr = addr;
       j.record_cycle = record_write_cycle.exists(addr) ? record_write_cycle[addr] : tb_cycle;
-      if (j.results_undefined) skip_results(j);
+      if (j.results_undefined || (j.exp.scale_out_of_range && !j.exp.nan_k)) skip_results(j);
       if (!model.check(tb_mem, cfg, j.exp, msg, err))
         error($sformatf("%s tag %h: %s", j.name, j.job.tag, msg));
       if (err > worst_err) worst_err = err;
@@ -1250,8 +1331,10 @@ package aw_tb_pkg;
       predict_ready();
     endfunction
 
-    // Only the result values of an ok job are left out. Every result line
-    // must still be written, and the record after the last of them.
+    // Only the result values of an ok job are left out. The test marks a job
+    // whose inputs leave the FP32 range, and the model one whose used scales
+    // leave the range of the accuracy bound. Every result line must still be
+    // written, and the record after the last of them.
     function void skip_results(aw_tb_job j);
       string missing = "";
       if (j.exp.status != 0 || !j.exp.writes_results) return;
@@ -1263,8 +1346,8 @@ package aw_tb_pkg;
                         j.name, j.record_cycle, j.last_result_cycle));
       j.exp.writes_results = 1'b0;
       undefined_skipped++;
-      $display("[%0d] %s: results and log-sum-exps not compared, undefined for inputs outside the FP32 range",
-               tb_cycle, j.name);
+      $display("[%0d] %s: results and log-sum-exps not compared, undefined for inputs outside %s",
+               tb_cycle, j.name, j.results_undefined ? "the FP32 range" : "the scale range");
     endfunction
 
     function int unsigned tail_ordinal(aw_tb_job j);

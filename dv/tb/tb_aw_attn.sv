@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-`ifdef AW_TB_I8
+`ifdef AW_TB_F8
+`define AW_TB_TOP aw_attn_f8
+`elsif AW_TB_I8
 `define AW_TB_TOP aw_attn_i8
 `else
 `define AW_TB_TOP aw_attn_b16
@@ -18,12 +20,19 @@ module tb_aw_attn;
   `include "aw_regs.vh"
   `include "aw_codes.vh"
 
-`ifdef AW_TB_I8
+`ifdef AW_TB_F8
+  localparam int VARIANT = 3;
+`elsif AW_TB_I8
   localparam int VARIANT = 1;
 `else
   localparam int VARIANT = 0;
 `endif
   localparam int KV_HEADS = 2;
+
+  // VERSION of each variant, version 1.2
+  localparam bit [31:0] VERSION_VALUE = VARIANT == 3 ? 32'h0003_0102 :
+      VARIANT == 1 ? 32'h0001_0102 : 32'h0000_0102;
+  localparam string VARIANT_NAME = VARIANT == 3 ? "-F8" : VARIANT == 1 ? "-I8" : "-B16";
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the block
@@ -291,7 +300,7 @@ module tb_aw_attn;
 
   task automatic init_block();
     expect_reg(AW_REG_ID, AW_ID_RST, "identifier");
-    expect_reg(AW_REG_VERSION, VARIANT ? 32'h0001_0101 : 32'h0000_0101, "version");
+    expect_reg(AW_REG_VERSION, VERSION_VALUE, "version");
     expect_reg(AW_REG_KV_INFLIGHT, AW_KV_INFLIGHT_RST, "KV_INFLIGHT reset value");
     u_axil.write32(AW_REG_KV_BASE_LO, env.cfg.kv_base[31:0]);
     u_axil.write32(AW_REG_KV_BASE_HI, {16'd0, env.cfg.kv_base[47:32]});
@@ -504,14 +513,35 @@ module tb_aw_attn;
     wait_idle();
   endtask
 
+  // With a reciprocal of 8: 100, -200, NaN and 32,768 saturate, 58 gives the
+  // tie 464, 7.5 x 2^-12 the tie 7.5 x 2^-9 and 3 x 2^-12 a subnormal result
+  localparam bit [15:0] F8_APPEND_EDGES[7] = '{
+      16'h42C8, 16'hC348, 16'h7FC1, 16'h4700, 16'h4268, 16'h3AF0, 16'h3A40
+  };
+  localparam int F8_APPEND_SATURATING = 4;
+
   task automatic test_append();
     aw_tb_job first = window_job(100, 1, 1'b1, "append");
     aw_tb_job reader = env.make_job(
         first.seq, 101, 1'b0, env.window_mask(1), 1'b0, "append_reader"
     );
     aw_tb_job batch[$] = '{first, reader};
+    // In -F8 the tail page gets scales of 1/8, and each row a few elements
+    // that saturate, tie or give a subnormal result
+    if (VARIANT == AW_VARIANT_F8) begin
+      set_scales(first, 1, 0.125, 0.125);
+      foreach (F8_APPEND_EDGES[i]) begin
+        tb_mem.write16(first.job.apaddr[47:0] + 2 * (7 * i), F8_APPEND_EDGES[i]);
+        tb_mem.write16(first.job.apaddr[47:0] + 256 + 2 * (5 * i + 1), F8_APPEND_EDGES[i]);
+      end
+    end
     submit(batch, 1'b0);
     wait_idle();
+    if (VARIANT == AW_VARIANT_F8 && (first.exp.saturations < 2 * F8_APPEND_SATURATING ||
+                                     first.exp.tally.ties < 4 || first.exp.tally.subnormals < 2))
+      env.error($sformatf("%s: %0d saturations, %0d ties and %0d subnormal results predicted",
+                          first.name, first.exp.saturations, first.exp.tally.ties,
+                          first.exp.tally.subnormals));
     submit_one(window_job(64, 0, 1'b1, "append_last_slot"));
     wait_idle();
   endtask
@@ -2783,10 +2813,9 @@ module tb_aw_attn;
   localparam int REG_RANGE = 3;
 
   function automatic void register_map(output aw_reg_t map[$]);
-    bit [31:0] version = VARIANT ? 32'h0001_0101 : 32'h0000_0101;
     map = '{
         '{AW_REG_ID, AW_ID_RST, 32'h0, REG_RO},
-        '{AW_REG_VERSION, version, 32'h0, REG_RO},
+        '{AW_REG_VERSION, VERSION_VALUE, 32'h0, REG_RO},
         '{AW_REG_CTRL, AW_CTRL_RST, 32'h1, REG_RW},
         '{AW_REG_STATUS, 32'h0, 32'h0, REG_RO},
         '{AW_REG_INT_STATUS, 32'h0, 32'h7, REG_W1C},
@@ -3332,6 +3361,7 @@ module tb_aw_attn;
   `include "tests/bulk_pause.svh"
   `include "tests/error_rank.svh"
   `include "tests/soak.svh"
+  `include "tests/formats.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3362,7 +3392,7 @@ module tb_aw_attn;
     if ($value$plusargs("max_cycles=%d", cycles_arg)) max_cycles = cycles_arg;
     if (!$value$plusargs("dump_cases=%s", env.dump_dir)) env.dump_dir = "";
     env.verbose = $test$plusargs("verbose");
-    $display("test %s on %s, watchdog at %0d cycles", test_name, VARIANT ? "-I8" : "-B16",
+    $display("test %s on %s, watchdog at %0d cycles", test_name, VARIANT_NAME,
              max_cycles);
 
     // A small completion ring fills up under the random mix
@@ -3462,6 +3492,10 @@ module tb_aw_attn;
       "error_rank":                test_error_rank();
       "soak":                      test_soak();
       "urgent_append_fail_pause":  test_urgent_append_fail_pause();
+      "nan_elements":              test_nan_elements();
+      "scale_extremes":            test_scale_extremes();
+      "append_zero_scales":        test_append_zero_scales();
+      "bad_descriptor":            test_bad_descriptor();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
