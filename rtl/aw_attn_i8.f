@@ -4,6 +4,7 @@ rtl/lib/macros/fakeram7_64x256.v
 rtl/lib/aw_fp_add.v
 rtl/lib/aw_fp_bf16_mul.v
 rtl/lib/aw_fp_exp2.v
+rtl/lib/aw_fp_kv8_to_bf16.v
 rtl/lib/aw_fp_log2.v
 rtl/lib/aw_fp_max.v
 rtl/lib/aw_fp_mul.v

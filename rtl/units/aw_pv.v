@@ -107,7 +107,8 @@ module aw_pv (
 
   localparam LANES = 32;
   localparam ACCUM_W = ROWS * LANES * AW_FP_W;
-  localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
+  localparam IS_I8 = (VARIANT != AW_VARIANT_B16);
+  localparam ELEM_FORMAT = (VARIANT == AW_VARIANT_F8) ? AW_ELEM_E4M3 : AW_ELEM_INT8;
   localparam [AW_TOKEN_W-1:0] TOKEN_LAST = {AW_TOKEN_W{1'b1}};
   localparam [AW_TOKEN_W-1:0] TOKEN_PART_LAST = AW_QTR_TOKENS - 1;
   localparam [AW_PARTS-1:0] PART_V1 = 2'b10;
@@ -295,10 +296,10 @@ module aw_pv (
   reg [AW_DATA_W/2-1:0] upper_q;
   wire [LANES*AW_BF_W-1:0] value_b16 = kvbuf_v_rdata;
   wire [LANES*AW_INT8_W-1:0] value_int8 = chunk_s2[0] ? upper_q : kvbuf_v_rdata[AW_DATA_W/2-1:0];
-  reg [LANES*AW_BF_W-1:0] value_i8;
+  wire [LANES*AW_BF_W-1:0] value_i8;
 
-  integer lane;
   integer row;
+  genvar lane;
 
   always @(posedge clk) begin
     if (!chunk_s2[0]) begin
@@ -306,11 +307,16 @@ module aw_pv (
     end
   end
 
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      value_i8[lane*AW_BF_W+:AW_BF_W] = int8_to_bf16(value_int8[lane*AW_INT8_W+:AW_INT8_W]);
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_convert
+      aw_fp_kv8_to_bf16 #(
+          .FORMAT(ELEM_FORMAT)
+      ) u_convert (
+          .code  (value_int8[lane*AW_INT8_W+:AW_INT8_W]),
+          .result(value_i8[lane*AW_BF_W+:AW_BF_W])
+      );
     end
-  end
+  endgenerate
 
   // ---- Operand register ----
   // Masked tokens multiply +0 by +0, because stale V may hold Inf or NaN.
@@ -495,31 +501,5 @@ module aw_pv (
       .pv_out_m       (pv_out_m),
       .pv_out_l       (pv_out_l)
   );
-
-  // ==========================================================================
-  // INT8 to BF16, exact
-  // ==========================================================================
-  function [AW_BF_W-1:0] int8_to_bf16;
-    input [AW_INT8_W-1:0] value;
-    reg [AW_INT8_W-1:0] magnitude;
-    reg [AW_INT8_LEAD_W-1:0] lead;
-    reg [AW_BF16_FRAC_W-1:0] fraction;
-    integer bit_index;
-    begin
-      magnitude = value[AW_INT8_W-1] ? (~value + 1'b1) : value;
-      lead = {AW_INT8_LEAD_W{1'b0}};
-      for (bit_index = 0; bit_index < AW_INT8_W; bit_index = bit_index + 1) begin
-        if (magnitude[bit_index]) lead = bit_index[AW_INT8_LEAD_W-1:0];
-      end
-      fraction = magnitude[AW_BF16_FRAC_W-1:0] << (AW_BF16_FRAC_W - lead);
-      if (magnitude == {AW_INT8_W{1'b0}}) int8_to_bf16 = {AW_BF_W{1'b0}};
-      else
-        int8_to_bf16 = {
-          value[AW_INT8_W-1],
-          AW_FP32_BIAS + {{(AW_FP32_EXP_W - AW_INT8_LEAD_W) {1'b0}}, lead},
-          fraction
-        };
-    end
-  endfunction
 
 endmodule

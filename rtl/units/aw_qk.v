@@ -113,7 +113,8 @@ module aw_qk (
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam I8 = (VARIANT == AW_VARIANT_I8);
+  localparam I8 = (VARIANT != AW_VARIANT_B16);
+  localparam ELEM_FORMAT = (VARIANT == AW_VARIANT_F8) ? AW_ELEM_E4M3 : AW_ELEM_INT8;
   localparam Q_WORDS = AW_ROWS * AW_CHUNKS;
   localparam Q_WORD_W = AW_ROW_W + AW_CHUNK_W;
   localparam CYCLE_W = AW_TOKEN_W + AW_CHUNK_W;
@@ -163,30 +164,6 @@ module aw_qk (
   localparam TAG_CHUNK = TAG_BANK + AW_SCORE_BANK_W;
   localparam TAG_TOKEN = TAG_CHUNK + AW_CHUNK_W;
   localparam TAG_W = TAG_TOKEN + AW_TOKEN_W;
-
-  // ---- INT8 to BF16, exact ----
-  function [AW_BF_W-1:0] int8_to_bf16;
-    input [AW_INT8_W-1:0] value;
-    reg [AW_INT8_W-1:0] magnitude;
-    reg [AW_INT8_LEAD_W-1:0] top;
-    reg [AW_BF16_FRAC_W-1:0] shifted;
-    integer bit_index;
-    begin
-      magnitude = value[AW_INT8_W-1] ? (~value + 1'b1) : value;
-      top = {AW_INT8_LEAD_W{1'b0}};
-      for (bit_index = 1; bit_index < AW_INT8_W; bit_index = bit_index + 1) begin
-        if (magnitude[bit_index]) top = bit_index[AW_INT8_LEAD_W-1:0];
-      end
-      shifted = magnitude[AW_BF16_FRAC_W-1:0] << (AW_BF16_FRAC_W - top);
-      if (magnitude == {AW_INT8_W{1'b0}}) int8_to_bf16 = {AW_BF_W{1'b0}};
-      else
-        int8_to_bf16 = {
-          value[AW_INT8_W-1],
-          AW_FP32_BIAS + {{(AW_FP32_EXP_W - AW_INT8_LEAD_W) {1'b0}}, top},
-          shifted
-        };
-    end
-  endfunction
 
   // ---- Score bank after the given one ----
   function [AW_SCORE_BANK_W-1:0] bank_after;
@@ -484,19 +461,21 @@ module aw_qk (
     end
   end
 
+  genvar dim;
+
   generate
-    if (I8) begin : g_int8
+    if (I8) begin : g_kv8
       // Chunks 2h and 2h+1 are the low and high 32 bytes of beat h
       wire [AW_DATA_W/2-1:0] half_beat = tag_q[ST_CONV][TAG_CHUNK] ?
           beat_q[AW_DATA_W-1:AW_DATA_W/2] : beat_q[AW_DATA_W/2-1:0];
-      reg [AW_DATA_W-1:0] converted;
-      integer dim;
-      always @(*) begin
-        for (dim = 0; dim < AW_DATA_W / AW_BF_W; dim = dim + 1) begin
-          converted[dim*AW_BF_W+:AW_BF_W] = int8_to_bf16(half_beat[dim*AW_INT8_W+:AW_INT8_W]);
-        end
+      for (dim = 0; dim < AW_DATA_W / AW_BF_W; dim = dim + 1) begin : g_dim
+        aw_fp_kv8_to_bf16 #(
+            .FORMAT(ELEM_FORMAT)
+        ) u_convert (
+            .code  (half_beat[dim*AW_INT8_W+:AW_INT8_W]),
+            .result(k_chunk[dim*AW_BF_W+:AW_BF_W])
+        );
       end
-      assign k_chunk = converted;
     end else begin : g_bf16
       assign k_chunk = beat_q;
     end

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/lib/aw_fp_add.v
 rtl/lib/aw_fp_bf16_mul.v
+rtl/lib/aw_fp_kv8_to_bf16.v
 rtl/lib/aw_fp_max.v
 rtl/lib/aw_fp_mul.v
 rtl/units/aw_qk_qregs.v
