@@ -133,6 +133,16 @@ module aw_attn #(
   input wire [AW_AXI_RESP_W-1:0] m_axi_bresp;
   output wire irq;
 
+  // ---- Variant check ----
+  // Verilog-2005 has no elaboration error, so an illegal VARIANT selects an
+  // instance of a module that does not exist, which fails to elaborate.
+  generate
+    if ((VARIANT != AW_VARIANT_B16) && (VARIANT != AW_VARIANT_I8) &&
+        (VARIANT != AW_VARIANT_F8)) begin : g_illegal_variant
+      aw_attn_illegal_variant u_illegal_variant ();
+    end
+  endgenerate
+
   // ---- Reset ----
   wire rst_n_sync;
 

@@ -285,7 +285,7 @@ module aw_csr_ring #(
       chk_desc[AW_DESC_OUTADDR_LSB+:LOW_W],
       LINE_ALIGN
   );
-  wire bad_scaddr = (VARIANT == AW_VARIANT_I8) & addr_bad(
+  wire bad_scaddr = (VARIANT != AW_VARIANT_B16) & addr_bad(
       chk_desc[AW_DESC_SCADDR_LSB+AW_ADDR_W+:HIGH_W],
       chk_desc[AW_DESC_SCADDR_LSB+:LOW_W],
       LINE_ALIGN

@@ -174,9 +174,9 @@ module aw_fetch #(
   output wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
 
   // ---- Variant shape ----
-  localparam HALF_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_HALF_BURSTS_I8 : AW_HALF_BURSTS_B16;
-  localparam QTR_BURSTS = (VARIANT == AW_VARIANT_I8) ? AW_QTR_BURSTS_I8 : AW_QTR_BURSTS_B16;
-  localparam HALF_SHIFT = (VARIANT == AW_VARIANT_I8) ? 3 : 4;
+  localparam HALF_BURSTS = (VARIANT != AW_VARIANT_B16) ? AW_HALF_BURSTS_I8 : AW_HALF_BURSTS_B16;
+  localparam QTR_BURSTS = (VARIANT != AW_VARIANT_B16) ? AW_QTR_BURSTS_I8 : AW_QTR_BURSTS_B16;
+  localparam HALF_SHIFT = (VARIANT != AW_VARIANT_B16) ? 3 : 4;
   localparam PAGE_BURSTS = 2 * HALF_BURSTS;
   localparam IDX_W = 6;
   localparam QCNT_W = 4;

@@ -81,8 +81,8 @@ module aw_kvbuf #(
   input wire pv_v_release_drop;
 
   // ---- Variant shape ----
-  localparam QTR_BIT = (VARIANT == AW_VARIANT_I8) ? AW_QTR_BIT_I8 : AW_QTR_BIT_B16;
-  localparam QTR_DEPTH = (VARIANT == AW_VARIANT_I8) ? AW_QTR_DEPTH_I8 : AW_QTR_DEPTH_B16;
+  localparam QTR_BIT = (VARIANT != AW_VARIANT_B16) ? AW_QTR_BIT_I8 : AW_QTR_BIT_B16;
+  localparam QTR_DEPTH = (VARIANT != AW_VARIANT_B16) ? AW_QTR_DEPTH_I8 : AW_QTR_DEPTH_B16;
   localparam HALF_QTRS = AW_SLOTS * AW_PARTS;
 
   // ---- Quarter address ----

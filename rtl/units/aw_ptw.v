@@ -125,7 +125,7 @@ module aw_ptw #(
   output wire [AW_CTX_NUM-1:0] ptw_ctx_busy;
 
   localparam CTX = AW_CTX_NUM;
-  localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
+  localparam IS_I8 = (VARIANT != AW_VARIANT_B16);
   localparam LINES = 16;
   localparam LINE_IDX_W = 4;
   localparam LINE_W = AW_ADDR_W - AW_BEAT_SHIFT;

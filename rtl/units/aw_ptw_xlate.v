@@ -109,7 +109,7 @@ module aw_ptw_xlate #(
   output wire [AW_FP_W-1:0] ptw_tail_vscale;
   output wire [CTX-1:0] stage_ctx_busy;
 
-  localparam PAGE_SHIFT = (VARIANT == AW_VARIANT_I8) ? AW_PAGE_SHIFT_I8 : AW_PAGE_SHIFT_B16;
+  localparam PAGE_SHIFT = (VARIANT != AW_VARIANT_B16) ? AW_PAGE_SHIFT_I8 : AW_PAGE_SHIFT_B16;
 
   // ---- Local copies of KV_HEADS and KV_BASE ----
   // Both change only while the block is idle. The copies keep the register
@@ -271,7 +271,7 @@ module aw_ptw_xlate #(
        ptw_pg_end} <= token_s4;
       ptw_pg_fault <= fault_s4;
       ptw_pg_addr <= ((fault_s4 == AW_FAULT_NONE) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) ? addr_s4 : {AW_ADDR_W{1'b0}};
-      if ((VARIANT == AW_VARIANT_I8) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) begin
+      if ((VARIANT != AW_VARIANT_B16) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) begin
         ptw_pg_kscale <= scales_s4[AW_SC_K_LSB+:AW_FP_W];
         ptw_pg_vscale <= scales_s4[AW_SC_V_LSB+:AW_FP_W];
       end else begin

@@ -87,7 +87,7 @@ module aw_smax #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam I8 = (VARIANT == AW_VARIANT_I8);
+  localparam I8 = (VARIANT != AW_VARIANT_B16);
   localparam LANES = 4;
   localparam LANE_W = 2;
   localparam PHASES = AW_ROWS / LANES;

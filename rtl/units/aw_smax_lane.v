@@ -26,7 +26,7 @@ module aw_smax_lane #(
   `include "aw_params.vh"
   `include "aw_arith.vh"
 
-  localparam I8 = (VARIANT == AW_VARIANT_I8);
+  localparam I8 = (VARIANT != AW_VARIANT_B16);
   localparam PHASES = 4;
   localparam PHASE_W = 2;
   localparam DIRECT_DELAY = AW_LAT_FMUL_SPLIT + AW_LAT_FMUL_SPLIT + 1;
