@@ -1,5 +1,5 @@
 // ============================================================================
-// aw_fp_max.v : FP32 maximum of two NaN-free values
+// aw_fp_max.v : FP32 maximum, canonical NaN above every number
 // ============================================================================
 
 module aw_fp_max (
@@ -20,7 +20,9 @@ module aw_fp_max (
 
   // ---- Compare as ordered integers -------------------------------------------
   // Negative values are inverted and positive values get the top bit set, so
-  // an unsigned compare orders -inf < -0 < +0 < +inf.
+  // an unsigned compare orders -inf < -0 < +0 < +inf < +NaN. The canonical
+  // NaN 0x7FC00000 therefore wins. A NaN with its sign set would lose, but no
+  // unit passes one on.
   wire [AW_FP32_W-1:0] key_a = flushed_a[AW_FP32_W-1] ? ~flushed_a : {1'b1, flushed_a[AW_FP32_W-2:0]};
   wire [AW_FP32_W-1:0] key_b = flushed_b[AW_FP32_W-1] ? ~flushed_b : {1'b1, flushed_b[AW_FP32_W-2:0]};
 
