@@ -112,7 +112,7 @@ module aw_attn_sva #(
   `include "aw_codes.vh"
   `include "aw_formats.vh"
 
-  localparam int PAGE_BYTES = VARIANT == AW_VARIANT_I8 ? 16384 : 32768;
+  localparam int PAGE_BYTES = VARIANT != AW_VARIANT_B16 ? 16384 : 32768;
   localparam int TICKETS = 8;
 
   // Read by the testbench for its verdict
@@ -408,7 +408,7 @@ module aw_attn_sva #(
   // ---- Buffer quarter owners ----
   // Quarter {half, part} of a slot. A drop release of a FILLING quarter
   // marks it, and it goes FREE at its close.
-  localparam int QTR_BIT = (VARIANT == AW_VARIANT_I8) ? AW_QTR_BIT_I8 : AW_QTR_BIT_B16;
+  localparam int QTR_BIT = (VARIANT != AW_VARIANT_B16) ? AW_QTR_BIT_I8 : AW_QTR_BIT_B16;
 
   logic [1:0] qtr_state                                                [4] [4];
   logic       qtr_err                                                  [4] [4];

@@ -98,7 +98,7 @@ module aw_csr_sva #(
     addr_bad |= addr_fault(d[255:192], 6);
     addr_bad |= addr_fault(d[383:320], 7);
     addr_bad |= addr_fault(d[447:384], 6);
-    if (VARIANT == 1) addr_bad |= addr_fault(d[319:256], 6);
+    if (VARIANT != 0) addr_bad |= addr_fault(d[319:256], 6);
     if (app) addr_bad |= addr_fault(d[511:448], 6);
     return field_fault || addr_bad;
   endfunction
@@ -537,7 +537,7 @@ module aw_csr_sva #(
       csr_tkt_record[35:34] == 2'd0 && csr_tkt_record[36] == urgent[csr_tkt_ctx] &&
       csr_tkt_record[47:37] == 11'd0 && csr_tkt_record[63:48] == ring_index[csr_tkt_ctx] &&
       csr_tkt_record[79:64] == {1'b0, end_pages[csr_tkt_ctx]} &&
-      (csr_tkt_record[95:80] == 16'd0 || (VARIANT == 1 && !own_end[csr_tkt_ctx])) &&
+      (csr_tkt_record[95:80] == 16'd0 || (VARIANT != 0 && !own_end[csr_tkt_ctx])) &&
       csr_tkt_out_addr == desc[csr_tkt_ctx][431:384])
   else $error("aw_csr: ticket fields of context %0d differ from its job", csr_tkt_ctx);
 

@@ -164,8 +164,8 @@ module aw_fetch_sva #(
   // ---- Slot shadow ----
   // Quarter {slot, half, part} is entry 4s + 2h + p. A slot is busy from
   // its command until its fourth quarter is reported.
-  localparam int QTR_BIT = (VARIANT == 1) ? 6 : 7;
-  localparam int QTR_BEATS = (VARIANT == 1) ? 64 : 128;
+  localparam int QTR_BIT = (VARIANT != 0) ? 6 : 7;
+  localparam int QTR_BEATS = (VARIANT != 0) ? 64 : 128;
 
   logic [ 3:0] slot_busy_q;
   logic [ 3:0] slot_hold_q;

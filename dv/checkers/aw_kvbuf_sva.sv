@@ -53,7 +53,7 @@ module aw_kvbuf_sva #(
   // Quarter {slot, half, part} is entry 4s + 2h + p
   localparam int QTRS = 4 * SLOTS;
   localparam int QTR_W = SLOT_W + 2;
-  localparam int QTR_BIT = (VARIANT == 1) ? 6 : 7;
+  localparam int QTR_BIT = (VARIANT != 0) ? 6 : 7;
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] FILLING = 2'd1;
   localparam logic [1:0] COMPUTING = 2'd2;

@@ -40,9 +40,9 @@ module aw_pv_sva #(
     input logic [ 511:0] pv_out_l
 );
 
-  localparam int READS_PER_PAGE = (VARIANT == 1) ? 128 : 256;
+  localparam int READS_PER_PAGE = (VARIANT != 0) ? 128 : 256;
   localparam int READS_PER_PART = READS_PER_PAGE / 2;
-  localparam int PART_BIT = (VARIANT == 1) ? 6 : 7;
+  localparam int PART_BIT = (VARIANT != 0) ? 6 : 7;
 
   wire header_fire = smax_pg_valid && pv_pg_ready;
   wire weight_fire = smax_p_valid && pv_p_ready;

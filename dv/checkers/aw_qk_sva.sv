@@ -62,9 +62,9 @@ module aw_qk_sva #(
   localparam int ROWS = 16;
   localparam int BANKS = 3;
   localparam int SLOTS = 4;
-  localparam int QTR_BIT = (VARIANT == 1) ? 6 : 7;
-  localparam logic [8:0] K0_END = (VARIANT == 1) ? 9'd64 : 9'd128;
-  localparam logic [8:0] K1_END = (VARIANT == 1) ? 9'd128 : 9'd256;
+  localparam int QTR_BIT = (VARIANT != 0) ? 6 : 7;
+  localparam logic [8:0] K0_END = (VARIANT != 0) ? 9'd64 : 9'd128;
+  localparam logic [8:0] K1_END = (VARIANT != 0) ? 9'd128 : 9'd256;
 
   wire slot_take = sched_slot_valid && qk_slot_ready;
   wire page_take = qk_page_valid && smax_page_ready;

@@ -300,7 +300,8 @@ module aw_smax_sva #(
   ))
   else $error("aw_smax: NaN weight from finite scores (token %0d)", smax_p_token);
 
-  // In -I8 the weight carries the V scale, so only -B16 weights are P itself
+  // In the 8-bit variants the weight carries the V scale, so only -B16 weights
+  // are P itself
   if (VARIANT == 0) begin : g_weight_range
     a_weights_in_unit :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,7 +2,9 @@
 // aw_gls_bind.sv : Binds the unknown-value check to the netlist top
 // ============================================================================
 
-`ifdef AW_TB_I8
+`ifdef AW_TB_F8
+`define AW_GLS_TOP aw_attn_f8
+`elsif AW_TB_I8
 `define AW_GLS_TOP aw_attn_i8
 `else
 `define AW_GLS_TOP aw_attn_b16
