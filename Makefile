@@ -8,7 +8,7 @@ SHELL       := bash
 .SECONDEXPANSION:
 
 BUILD        ?= build
-VARIANTS     ?= aw_attn_b16 aw_attn_i8
+VARIANTS     ?= aw_attn_b16 aw_attn_i8 aw_attn_f8
 RTL_LISTS    ?= rtl
 MACRO_MODELS := rtl/lib/macros/
 WAIVERS      := rtl/lint/waivers.vlt
@@ -410,8 +410,9 @@ KNOWN_CHECKS += $(GLS_CHECKS)
 
 gls.aw_attn_b16 := one_page
 gls.aw_attn_i8  := one_page_i8
+gls.aw_attn_f8  := one_page_f8
 
-# Both variants run even when the first fails
+# Every variant runs even when an earlier one fails
 gls:
 	@$(MAKE) --no-print-directory -k $(VARIANTS:%=gls-%)
 
