@@ -36,8 +36,10 @@ The operand pipeline is listed below.
    * - 1
      - Buffer read in flight
    * - 2
-     - V data returns. -I8 and -F8 select the half beat and convert INT8 or
-       E4M3 to BF16 exactly (section 7.6). Masked tokens and idle cycles select their forced operands.
+     - V data returns. -I8 and -F8 select the half beat and convert its 32
+       INT8 or E4M3 values to BF16 exactly, one aw_fp_kv8_to_bf16 per lane
+       (Awasa-ATTN Microarchitecture, section 7.6). Masked tokens and idle
+       cycles select their forced operands.
    * - 3
      - Operand register, 512 split BF16 multipliers (2 cycles)
    * - 5

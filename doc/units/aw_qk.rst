@@ -27,7 +27,8 @@ run in the cycle after the pop, so the pages of one context follow each
 other without a gap. -B16 reads one beat per cycle (beats 4t to 4t + 3 for
 token t). -I8 reads one beat every two cycles (beats 2t and 2t + 1) and
 converts each half beat of 32 INT8 (-F8: E4M3) values exactly to BF16
-through aw_fp_kv8_to_bf16 (section 7.6).
+through 32 instances of aw_fp_kv8_to_bf16 (Awasa-ATTN Microarchitecture,
+section 7.6).
 
 Token 32 is read only once K1 is COMPUTING. The front end checks K1 in the
 last cycle of token 31 and, if K1 is still FILLING, holds with the read
