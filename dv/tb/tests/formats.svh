@@ -120,8 +120,8 @@
   endfunction
 
   // Scales of 2^-64 and 2^64 in both roles, a negative one, a single token
-  // whose V scale is 2^64, and V elements that a V scale of 2^-64 makes the
-  // smallest terms of the row
+  // whose V scale is 2^64, V elements that a V scale of 2^-64 makes the
+  // smallest terms of the row, and zero and subnormal scales
   task automatic test_scale_extremes();
     aw_tb_job batch[$];
     aw_tb_job j;
@@ -164,6 +164,14 @@
       for (int t = 0; t < 64; t++)
         for (int d = 0; d < 128; d++) kv_code(j, p, 1, t, d, extreme_code(2 + d % 2));
     end
+    batch.push_back(j);
+
+    // Zero and subnormal scales, the other end of the range, on query pages
+    j = window_job(64 + 12, 1, 1'b0, "kscale_zero_vscale_subnormal");
+    scale_bits(j, 1, 32'h0000_0000, 32'h0000_0001);
+    batch.push_back(j);
+    j = window_job(2 * 64 + 50, 1, 1'b0, "kscale_subnormal_vscale_zero");
+    scale_bits(j, 2, 32'h807F_FFFF, 32'h8000_0000);
     batch.push_back(j);
 
     submit(batch, 1'b0);
@@ -332,7 +340,7 @@
     tb_mem.rd_err[(j.job.qaddr[47:0]+64*9)>>6] = 1'b1;
     jobs.push_back(j);
     check.push_back(0);
-    jobs.push_back(window_job(2 * 64, 1, 1'b1, "good_append"));
+    jobs.push_back(window_job(2 * 64, 1, 1'b0, "good_job"));
     check.push_back(0);
 
     foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
