@@ -67,6 +67,26 @@ targets that the design misses.
        are taken in the cycle they are requested, because two write bursts
        are kept for appends (Awasa-ATTN Microarchitecture, section 8). The
        -B16 run meets the target, with a worst start of 964 cycles.
+   * - -F8 append (append_f8, append_new_page_f8, append_zero_scales_f8,
+       latency_append_f8, error_ops_f8, random_f8, registers_f8 and the
+       long run random_seed2_f8)
+     - make test, make long
+     - The -F8 append is not built yet. aw_append writes the K and V rows of
+       an -F8 append job as 256 copied BF16 bytes each at the -B16 offsets
+       of the tail page and counts no saturation, so the bound checker of
+       aw_attn sees writes outside the tail slot and the tail page is read
+       before the append responses it waits for. Each of these tests holds
+       at least one -F8 append job. The -F8 tests without an append job
+       pass.
+   * - append_quant_f8
+     - make test
+     - aw_append_quant has no VARIANT parameter and no E4M3 rounding stage
+       yet, so the unit test of its -F8 form does not elaborate.
+   * - Coverage of the -F8 append
+     - make coverage
+     - The bins of cg_f8.cp_append (subnormal result, tie, saturation, NaN)
+       are filled only by passing -F8 append runs, and none passes until
+       the -F8 append is built.
 
 2. Limits of the design
 =======================
@@ -105,6 +125,15 @@ The points below are known weaknesses that no failing test shows.
        bank number is below 3 while it is used. The bank of aw_qk's scale
        stage has no name of its own and is checked through cur_bank_q, of
        which it is a delayed copy.
+   * - Accuracy bound where V cancels
+     - The bound of 2^-8 on a row's relative L2 error cannot hold where the
+       V values of a column cancel, because the weights are rounded to BF16
+       before they multiply V (Awasa-ATTN Interface Specification, section
+       8.2). A result near zero then keeps the absolute error of the
+       rounding, up to 2^-9 of the V values, and the row's relative error
+       grows without limit. With V elements of 1 and -1 alternating over
+       the tokens of every column and a V scale of 2^-64, an -I8 row came
+       to 2.7 x 2^-8. The tests draw V so that columns do not cancel.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
@@ -164,15 +193,19 @@ only in part.
        but not with KV read errors, whose rank aw_sched takes from its slot
        table. Those are covered only by a_err_rank_falls and the records.
    * - Tests in one simulator
-     - Every top-level test and every unit test but one run in both
-       simulators. lib_two_state runs in the simulator only, because it
+     - Every -B16 and -I8 top-level test and every unit test but one run in
+       both simulators. lib_two_state runs in the simulator only, because it
        starts chosen modules from random two-state values, which every
        Verilator run does for the whole design. Of the long runs,
        max_rise_1000 and single_bit_full run in both simulators, and
        two_level_full and the soak in the simulator only. Verilator, built at -O0,
        needed 1,559 s of CPU time for the 513,612 cycles of max_rise_1000
        (-B16), so the 8.4 million cycles of two_level_full would take about
-       7 hours, beyond the four-hour limit of a long run.
+       7 hours, beyond the four-hour limit of a long run. Of the -F8 lines, those
+       that reach only paths shared with -I8 (append_new_page_f8,
+       latency_append_f8, error_ops_f8, latency_f8, random_f8 and the long
+       runs multi_page_f8 and random_seed2_f8) run in the simulator only, to
+       keep the one -F8 Verilator build to the runs that need it.
    * - CI run time
      - The release asks for a CI run of about 30 minutes. ``.ci/run`` took
        2,029 s (34 minutes) on the CI host at the last landing. This release

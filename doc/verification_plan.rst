@@ -9,8 +9,8 @@ Awasa-ATTN Verification Plan
 1. Testbench
 ============
 
-The top-level testbench drives one variant top (aw_attn_b16 or aw_attn_i8)
-through its ports only. An AXI4-Lite driver writes the registers and rings
+The top-level testbench drives one variant top (aw_attn_b16, aw_attn_i8 or
+aw_attn_f8) through its ports only. An AXI4-Lite driver writes the registers and rings
 doorbells, and an AXI4 memory model serves the master port from a sparse
 line memory that the testbench and the reference model share. Every test
 is self-checking. A job's expected outcome comes from the reference model,
@@ -87,8 +87,11 @@ from the interface specification alone. It has no notion of time. For one
 job and a memory snapshot it predicts the status, the page count, the
 visited pages, the append bytes and saturations, the record and the results.
 Visited pages, addresses, appends and records are exact, and results are
-computed in FP64 from the BF16 inputs (in -I8 from the dequantized cache) as
-section 8.1 defines. The model is not a bit model of the datapath. A
+computed in FP64 from the BF16 inputs (in the 8-bit variants from the
+dequantized cache, with E4M3 elements decoded exactly) as section 8.1
+defines. It also notes the NaN elements of valid tokens (section 8.5) and
+whether every used scale lies in the range of the accuracy bound
+(section 8.3). The model is not a bit model of the datapath. A
 physical page that a job visits again with the same scales is summed once on
 its own and merged by its row maxima, which keeps a 16,384-page context with
 one physical page tractable. The prediction also names the failing operation
@@ -149,13 +152,13 @@ operation reads or writes are listed below.
    * - Q read
      - 64 lines at QADDR
    * - Translation of each visited page
-     - The block-table line of the page, then in -I8 its scale line, then
-       the VALID check
+     - The block-table line of the page, then in the 8-bit variants its
+       scale line, then the VALID check
    * - Append write
      - The K row and V row lines of the tail slot (4 each in -B16, 2 each in
-       -I8), after the query page's translation
+       the 8-bit variants), after the query page's translation
    * - KV read of each visited page
-     - 512 lines in -B16, 256 in -I8, K half first
+     - 512 lines in -B16, 256 in the 8-bit variants, K half first
    * - Translation and append of an unvisited query page
      - After the last visited page
    * - Result writes
@@ -198,9 +201,15 @@ decide.
    * - Zero results
      - Every result is +0 (0x0000) and every log-sum-exp 0xFF800000
    * - Sign of a zero or subnormal scale
-     - Kept, so a negative zero K or V scale gives the -I8 append a
-       reciprocal of negative infinity. No top-level test uses a negative
-       zero or negative subnormal scale.
+     - Kept, so a negative zero K or V scale gives the 8-bit append a
+       reciprocal of negative infinity. append_zero_scales and its -F8 line
+       use negative zero and negative subnormal scales.
+   * - NaN elements
+     - Counted from the element codes of valid tokens, before the scales,
+       so a NaN scale makes no NaN element
+   * - Used scales
+     - The K and V scales of the visited pages. The scales of a query page
+       that the mask leaves out serve only the append.
 
 2.5 Check of a finished job
 ---------------------------
@@ -218,10 +227,17 @@ below. It returns the worst row error in units of 2^-8.
      - Every field except CYCLES equal to the prediction, CYCLES nonzero
    * - Results of an ok job
      - Per-row relative L2 error of the BF16 row against FP64 at most 2^-8
-       (absolute where the FP64 row is zero), no Inf or NaN
+       (absolute where the FP64 row is zero), taken over the dimensions
+       without a NaN V element, no Inf or NaN there. Every result of a
+       dimension with a NaN V element is exactly 0x7FC0
+   * - Job with a NaN K element
+     - Every result exactly 0x7FC0 and every log-sum-exp exactly 0x7FC00000
+   * - Job with a used scale outside the range
+     - Result and log-sum-exp values are not compared (section 8.3), and
+       the testbench handles the job as one outside the FP32 range
    * - Log-sum-exp
      - Within 2^-8 absolute or 2^-12 relative, whichever is larger, and not
-       NaN
+       NaN, except after a NaN K element
    * - Job without visited pages
      - Results exactly 0x0000 and log-sum-exp exactly 0xFF800000
    * - Append
@@ -235,8 +251,9 @@ below. It returns the worst row error in units of 2^-8.
      - Its result area is unchanged, except after a result write error
    * - Job outside the FP32 range
      - Result and log-sum-exp values are not compared, because the interface
-       specification (section 8.3) leaves them undefined. Only a test can
-       mark a job so, and the log names every job left out. The record is
+       specification (section 8.3) leaves them undefined. A test marks a
+       job so, and the model marks a job with a used scale outside the
+       range. The log names every job left out. The record is
        compared as usual, every result line must be written, and the
        record's write response must come after the last result response.
 
@@ -250,10 +267,13 @@ every descriptor and mask check, fault order, leaf line needs, the lines
 and bursts of the mask start read, appends with each error position, -I8
 quantization and reciprocal rounding, subnormal K and V scales against zero
 scales, the NaN and infinity tests with a query that holds an infinite and
-a NaN element, and the descriptor layout. It also plants faults in correct memory and
+a NaN element, E4M3 decoding, the -F8 append on every row of its table
+(ties at 464, 7.5 x 2^-9 and 2^-10, a subnormal tie, 0x7F70 with the scale
+0x7F400000), NaN K and V elements in valid and masked tokens, the ends of
+the scale range and the descriptor layout. It also plants faults in correct memory and
 expects the check to find each one.
 
-model_cases builds 32 cases from a fixed seed with the model alone and
+model_cases builds 40 cases from a fixed seed with the model alone and
 compares them with the committed files in dv/tests/cases. A case holds the
 job, the lines the job reads (zero bytes trimmed), the failing lines and the
 prediction. The generator fills only a few tokens and dimensions per page,
@@ -264,8 +284,12 @@ dv/scripts/crosscheck.py recomputes each case with NumPy and ml_dtypes. It
 repeats the descriptor and mask checks, the visited pages, the program order,
 the append (with a float32 reciprocal, subnormal scales read as zero) and
 the attention in FP64, and fails
-on any difference. Visited pages, status, page count, record and append
-bytes must be equal. Results must agree within 1e-9 of the larger of the
+on any difference. ml_dtypes' float8_e4m3fn decodes the -F8 elements and
+rounds the -F8 append. Because it turns values above 464 into NaN and may
+round through float32, the script decides NaN and saturation first and
+hands it the product rounded to odd in float32, which keeps the single
+rounding. Visited pages, status, page count, record, append bytes, the NaN
+K flag, the NaN V dimensions and the scale range must be equal. Results must agree within 1e-9 of the larger of the
 element and the row's largest magnitude, and log-sum-exp within 1e-9
 relative. It ends with a line ``N passed, N failed`` and exits 1 on a
 failure or when it finds no case.
@@ -297,6 +321,13 @@ The case kinds are listed below.
      - The DR-07 token, a row maximum rising on the last page, subnormal
        inputs, KV_HEADS 256 with head 255, subnormal K and V scales with an
        append
+   * - -F8
+     - One page and several pages of random E4M3 codes, an append into a
+       new tail page with saturations, ties, a NaN, a negative zero and a
+       subnormal element, NaN V codes beside subnormal codes, a NaN K code,
+       a zero K scale and negative subnormal V scales with an append, scales
+       outside the range with 0x7F70 under the scale 0x7F400000 and +0
+       under 0xFFC00000, and an unaligned SCADDR
 
 4. Top-level tests
 ==================
@@ -308,7 +339,9 @@ or when the records it checked differ in number from the jobs it submitted
 since that reset. The tests are listed below,
 with the builds in which each runs and the findings of the design review,
 or the section of the interface specification, that each covers. The -I8 run of a test has its own line in the
-test list, named with the suffix _i8 (one_page_i8).
+test list, named with the suffix _i8 (one_page_i8), and the -F8 run one
+named with the suffix _f8 (section 4.3 lists them). In the Variant column,
+Both stands for -B16 and -I8.
 
 .. list-table::
    :header-rows: 1
@@ -874,6 +907,40 @@ test list, named with the suffix _i8 (one_page_i8).
        its URGENT_START lines.
      - Both
      - DR-09, DR-13
+   * - nan_elements
+     - NaN V elements (both NaN codes in -F8, 0x7FC1 and 0xFFC0 in -B16) in
+       valid tokens of the first and last pages, in -F8 on a page whose V
+       scale is zero, NaN K in the first token of the first page and the
+       last token of the last page, NaN K and V in masked slots, an
+       ordinary job beside them and an urgent job with a NaN V element in
+       its last valid token. The model's NaN flags must match the stimulus.
+     - -B16, -F8
+     - Section 8.5, FR-07, FR-08
+   * - scale_extremes
+     - K and V scales of 2^-64 and 2^64 in both roles, one of them negative,
+       with the largest and smallest elements of the format (0x7E, 0xFE,
+       0x01, 0x81 in -F8, 127, -127, 1, -1 in -I8), a score of about 2^55
+       that takes all the weight, one token whose V scale is 2^64, and
+       the smallest V elements under a V scale of 2^-64. Then zero and
+       subnormal K and V scales on query pages. Every result is compared.
+     - -I8, -F8
+     - FR-05, FR-06
+   * - append_zero_scales
+     - Appends of +0, -0, subnormal, infinite, NaN and ordinary elements
+       under zero, negative zero, subnormal and negative subnormal scales of
+       a visited query page, each followed by a job that reads the token
+       back, then under infinite and NaN scales of both signs on a query
+       page the mask leaves out. The saturations predicted must follow the
+       first row of the append table that applies, and in -F8 -0 under a
+       zero scale and +0 under the scale 0xFFC00000 must give 0x80.
+     - -I8, -F8
+     - FR-03, FR-04
+   * - bad_descriptor
+     - Each of the eight descriptor checks, check 7 with SCADDR above 48
+       bits and unaligned, on both rings, beside a page fault, a Q read
+       error and an ok job. No read may follow a failed check.
+     - -F8
+     - FR-10
 
 The tests from kv_error_k1_late_k0 to urgent_slot_sweep_append follow
 every page slot from one allocation to the next on the nets between
@@ -906,8 +973,8 @@ the bursts of the split rule and in ascending order. The job whose mask
 lines lie over a KV page is not checked, because the KV reads of that page
 cover the same lines.
 
-Every top-level run uses both simulators. Verilator starts every
-register from random values. In the simulator the -B16 runs of one_page,
+Every -B16 and -I8 top-level run uses both simulators. Verilator starts
+every register from random values. In the simulator the -B16 runs of one_page,
 random and registers start the top level from random values as well.
 
 4.1 Long runs
@@ -917,7 +984,8 @@ The runs listed below take from minutes to hours and are left out of
 ``make test``. ``make long`` runs them in both variants in the simulator,
 and max_rise_1000 and single_bit_full also in Verilator, under a build
 folder of their own and a timeout of four hours. ``make long
-LONG_ONLY=soak`` runs the soak alone.
+LONG_ONLY=soak`` runs the soak alone. The -F8 lines multi_page_f8 and
+random_seed2_f8 (section 4.3) also run with make long.
 
 .. list-table::
    :header-rows: 1
@@ -1041,12 +1109,25 @@ against a reference of its own.
        inputs, against double-precision exp2 within 2^-14
    * - fp_arith
      - BF16 multiplier, FP32 adder, multiplier, maximum, BF16 rounding,
-       log2 and reciprocal on 576 corner pairs and 24,000 random inputs
+       log2 and reciprocal on 576 corner pairs and 24,000 random inputs,
+       and the maximum of the canonical NaN with infinities, zeros,
+       subnormals and numbers in either operand (FR-08)
    * - append_quant_scales
      - aw_append_quant on one K and one V row of edge and random elements
        under five pairs of page scales (powers of two, zero, subnormal and
        the smallest normal), with write stalls, against the append rules of
        section 9
+   * - append_quant_f8
+     - aw_append_quant built for -F8, through its ports, on ten pairs of
+       page scales (powers of two of both signs, inexact reciprocals, zero,
+       subnormal, infinite and NaN of both signs, above 2^126, the smallest
+       normal, 2^64 and 2^-64) with special elements, elements whose
+       products land on and beside every tie of the E4M3 grid, and random
+       elements. Every byte and the saturation count against the model
+       (FR-03, FR-04, FR-09)
+   * - kv8_codes
+     - aw_fp_kv8_to_bf16 in both forms on all 256 codes, against values
+       computed from the element formats of section 6.5
    * - fetch_random, fetch_random_i8
      - aw_fetch read issue, client routing, KV fill and quarter closes
        with -B16 and -I8 page quarters, random for 40,000 cycles
@@ -1102,6 +1183,56 @@ against a reference of its own.
 The NumPy cross-check of section 3 (model_crosscheck.py) is also part of
 ``make test``.
 
+4.3 -F8 runs
+------------
+
+The -F8 lines of the test list are given below. A line runs in both
+simulators where it reaches a path that depends on the element format or
+the VERSION value: the E4M3 converters, the -F8 append, the 8-bit layout
+checks or the register map. The other lines repeat paths that -F8 shares
+with -I8 and run in the simulator only, or with make long, so that the one
+-F8 Verilator build serves only the runs that need it. Every -F8 run also
+checks VERSION 0x00030102 at start-up (FR-01, FR-02).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Line
+     - Simulators
+     - Intent
+   * - one_page_f8
+     - Both
+     - E4M3 pages end to end
+   * - accuracy_random_f8
+     - Both
+     - Every E4M3 code but NaN in K and V, against FP64 over the
+       dequantized cache within 2^-8 per row
+   * - nan_elements_f8, scale_extremes_f8
+     - Both
+     - Section 4
+   * - append_f8
+     - Both
+     - The append test with a tail page scale of 1/8 and elements that
+       saturate at both signs, tie at 464 and 7.5 x 2^-9, give subnormal
+       results and hold a NaN
+   * - append_zero_scales_f8, bad_descriptor_f8
+     - Both
+     - Section 4
+   * - registers_f8
+     - Both
+     - The register test, with the -F8 VERSION value
+   * - append_new_page_f8, latency_append_f8, error_ops_f8
+     - Simulator
+     - An append opening a page, the append latency budget, and every
+       failing operation with the scale line and check 7
+   * - latency_f8, random_f8
+     - Simulator
+     - The latency budget for 1, 2 and 16 pages, and the random mix
+   * - multi_page_f8, random_seed2_f8
+     - Simulator, make long
+     - Visited order over eight pages, and the random mix on a second seed
+
 5. Coverage
 ===========
 
@@ -1129,7 +1260,8 @@ the end of every run. The covergroups are listed below.
        256 or more); query page visited
    * - cg_status
      - Record
-     - Status x variant x ring; failing operation from the model
+     - Variant (-B16, -I8, -F8); status x variant (-B16, -I8) x ring;
+       failing operation from the model
        (descriptor read, descriptor check, mask read, mask check, leaf read,
        append source, Q, block-table line, scale line, invalid entry, append
        write, KV read, result write); which of the eight descriptor checks
@@ -1139,13 +1271,19 @@ the end of every run. The covergroups are listed below.
    * - cg_append
      - Record
      - Slot (0, 1 to 62, 63) x query page visited; saturations (0, 1 to
-       255, 256); NaN element in the source; zero K or V scale (-I8); job
-       parked behind a dependent one
+       255, 256); NaN element in the source; zero K or V scale (8-bit
+       variants); job parked behind a dependent one
    * - cg_tail
      - Record
      - Valid tokens on the query page (1, 2 to 63, 64); Inf or NaN in the
        masked slots; K and V scale of the query page (-I8) zero, subnormal,
        normal
+   * - cg_f8
+     - Record, -F8 only
+     - Status; E4M3 classes in the valid tokens of the first two visited
+       pages (zero, subnormal, normal, 448, NaN); outcomes of the -F8
+       append (subnormal result, tie, saturation, NaN); K and V scale of
+       the query page zero, subnormal, normal
    * - cg_occupancy
      - STATUS read, urgent doorbell, burst issue
      - Contexts busy (0 to 4); contexts busy while an urgent job is present
@@ -1170,7 +1308,10 @@ the end of every run. The covergroups are listed below.
 A ring index that wraps at 2^16 is no cover point of the top-level runs,
 which would need 65,536 jobs on one ring. The unit test csr_ring_wrap takes
 every ring through the wrap instead (section 4.2). The subnormal bins of
-cp_kscale and cp_vscale are filled by i8_subnormal_scales. The bin of
+cp_kscale and cp_vscale are filled by i8_subnormal_scales, and those of
+cg_f8 by scale_extremes_f8. The bins of cg_f8.cp_append are filled by
+append_f8 and append_zero_scales_f8, which fail until the -F8 append is
+built (Awasa-ATTN Known Issues, section 1). The bin of
 cp_new_page_visited for slot 63 with the query page not visited is filled by
 append_last_slot_unvisited, and the bin of two or more parked contexts of
 cg_occupancy.cp_parked by two_parked.
@@ -1241,7 +1382,8 @@ points in the known issues, section 1. It merges every Verilator run of the
 test list that passes (99 runs are listed, and the failing -B16 run of
 latency_append is left out). The simulator-only unit run and the long runs
 do not count, because the simulator writes no file that Verilator can
-merge.
+merge. It was not run again after the -F8 lines and the points of cg_f8
+were added.
 
 The figures of each unit below come from an earlier run over the 66
 Verilator runs that the test list then held, with totals of 99.4% and
