@@ -141,7 +141,9 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
   if (e.writes_results && e.nan_k) text = {text, "    \"nan_k\": 1,\n"};
   items = "";
   foreach (e.nan_v[d]) begin
-    if (e.writes_results && e.nan_v[d]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", d)};
+    if (e.writes_results && e.nan_v[d]) begin
+      items = {items, items == "" ? "" : ", ", $sformatf("%0d", d)};
+    end
   end
   if (items != "") text = {text, "    \"nan_v\": [", items, "],\n"};
   if (e.writes_results && e.scale_out_of_range) text = {text, "    \"scale_out_of_range\": 1,\n"};

@@ -965,7 +965,8 @@ module tb_model_selftest;
     write_outcome(after, e);
     expect_true(passes(after, cfg, e, worst), "NaN K: check of correct memory");
     after.write32(OUT_ADDR + 48'(4096 + 4 * 15), 32'hFFC0_0000);
-    expect_true(!passes(after, cfg, e, worst), "NaN K: check finds a log-sum-exp that is not 7fc00000");
+    expect_true(!passes(after, cfg, e, worst),
+                "NaN K: check finds a log-sum-exp that is not 7fc00000");
     after = mem.clone();
     write_outcome(after, e);
     after.write16(OUT_ADDR + 48'(256 * 15 + 2 * 127), 16'h3F80);

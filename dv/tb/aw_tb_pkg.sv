@@ -1018,7 +1018,8 @@ package aw_tb_pkg;
           for (int half = 0; half < 2; half++)
             for (int offset = 0; offset < 128 * valid; offset += 64) begin
               bit [511:0] line = tb_mem.read_line(page + half * page_bytes() / 2 + offset);
-              for (int b = 0; b < 64; b++) j.e4m3_classes[aw_tb_cov::e4m3_class(line[8*b+:8])] = 1'b1;
+              for (int b = 0; b < 64; b++)
+                j.e4m3_classes[aw_tb_cov::e4m3_class(line[8*b+:8])] = 1'b1;
             end
         end
     endfunction

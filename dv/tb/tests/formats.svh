@@ -27,7 +27,8 @@
       return;
     end
     foreach (j.exp.nan_v[d]) count += j.exp.nan_v[d];
-    if (j.exp.nan_k != nan_k) env.error($sformatf("%s: NaN K predicted as %0b", j.name, j.exp.nan_k));
+    if (j.exp.nan_k != nan_k)
+      env.error($sformatf("%s: NaN K predicted as %0b", j.name, j.exp.nan_k));
     if (!nan_k) begin
       if (count != dims.size())
         env.error($sformatf("%s: %0d NaN V dimensions predicted, built for %0d", j.name, count,
@@ -261,7 +262,8 @@
       int want;
       j = jobs[i];
       if (!j.job.append) continue;
-      for (int half = 0; half < 2; half++) source_kinds(j, half, zero[half], nan[half], other[half]);
+      for (int half = 0; half < 2; half++)
+        source_kinds(j, half, zero[half], nan[half], other[half]);
       if (i < 4) want = other[0] + nan[0] + other[1] + nan[1];
       else want = 4 + other[1] + nan[1];
       if (!j.exp.append_written || j.exp.saturations != want)
