@@ -131,15 +131,15 @@ module aw_append #(
   localparam [LINE_W-1:0] SPLIT_LINE = (1 << LINE_W) - AW_APSRC_BEATS;
 
   // ---- Variant shape ----
-  localparam IS_I8 = (VARIANT == AW_VARIANT_I8);
-  localparam [AW_BEATS_W-1:0] ROW_BEATS = IS_I8 ? 2 : 4;
+  localparam EIGHT_BIT = (VARIANT != AW_VARIANT_B16);
+  localparam [AW_BEATS_W-1:0] ROW_BEATS = EIGHT_BIT ? 2 : 4;
   localparam [SRC_COUNT_W-1:0] SRC_BEATS = AW_APSRC_BEATS;
-  localparam [SRC_COUNT_W-1:0] WR_BEATS = IS_I8 ? 4 : 8;
-  localparam [AW_ADDR_W-1:0] V_OFFSET = IS_I8 ? AW_HALF_BEATS_I8 * AW_BEAT_BYTES : AW_HALF_BEATS_B16 * AW_BEAT_BYTES;
-  localparam ROW_SHIFT = IS_I8 ? 7 : 8;
+  localparam [SRC_COUNT_W-1:0] WR_BEATS = EIGHT_BIT ? 4 : 8;
+  localparam [AW_ADDR_W-1:0] V_OFFSET = EIGHT_BIT ? AW_HALF_BEATS_I8 * AW_BEAT_BYTES : AW_HALF_BEATS_B16 * AW_BEAT_BYTES;
+  localparam ROW_SHIFT = EIGHT_BIT ? 7 : 8;
 
   // RAM half that the write engine reads
-  localparam [0:0] ROW_AREA = IS_I8 ? 1'b1 : 1'b0;
+  localparam [0:0] ROW_AREA = EIGHT_BIT ? 1'b1 : 1'b0;
 
   // ---- Context states ----
   localparam ST_W = 3;
@@ -266,9 +266,9 @@ module aw_append #(
   // ---- Source buffer ----
   // ==========================================================================
   // One 64-word RAM holds the four sources in its lower half (word
-  // {0, ctx, beat}) and, in -I8, their quantized rows in the upper half
-  // (word {1, ctx, 0, beat}). Returned beats take the port first, then the
-  // write engine's reads, then the quantizer's writes and reads.
+  // {0, ctx, beat}) and, in the 8-bit variants, their quantized rows in the
+  // upper half (word {1, ctx, 0, beat}). Returned beats take the port first,
+  // then the write engine's reads, then the quantizer's writes and reads.
   reg eng_active_q;
   reg [AW_CTX_W-1:0] eng_ctx_q;
   reg [SRC_COUNT_W-1:0] eng_rd_q;
@@ -309,7 +309,7 @@ module aw_append #(
 
   wire buf_we = beat_in || quant_wr;
   wire [BUF_ADDR_W-1:0] buf_addr = beat_in ? beat_addr : buf_rd ? buf_rd_addr : quant_wr ? quant_wr_addr : quant_rd_addr;
-  wire [AW_DATA_W-1:0] buf_wdata = (IS_I8 && !beat_in) ? quant_out_data : fetch_rd_data;
+  wire [AW_DATA_W-1:0] buf_wdata = (EIGHT_BIT && !beat_in) ? quant_out_data : fetch_rd_data;
 
   aw_lib_ram_sp #(
       .WIDTH(AW_DATA_W),
@@ -368,14 +368,14 @@ module aw_append #(
   // ---- Write engine ----
   // ==========================================================================
   // ---- Write conditions ----
-  // In -I8 the rows must also have been quantized for the current tail.
+  // 8-bit rows must also have been quantized for the current tail.
   reg [AW_CTX_NUM-1:0] quant_done_q;
   reg [AW_CTX_NUM-1:0] ready_to_write;
 
   always @(*) begin
     for (ri = 0; ri < AW_CTX_NUM; ri = ri + 1) begin
       ready_to_write[ri] = tail_seen_q[ri] && mask_setup_done[ri] && sched_q_done[ri] &&
-          (quant_done_q[ri] || !IS_I8);
+          (quant_done_q[ri] || !EIGHT_BIT);
     end
   end
 
@@ -457,7 +457,7 @@ module aw_append #(
   assign append_wr_beats = ROW_BEATS;
 
   // ==========================================================================
-  // ---- -I8 quantizer ----
+  // ---- 8-bit quantizer ----
   // ==========================================================================
   // A context is quantized once its source is complete and the reciprocals
   // of its tail page's scales are ready, ahead of the other write
@@ -483,7 +483,7 @@ module aw_append #(
     end
   end
 
-  wire quant_pick = IS_I8 && run_q && !quant_active_q && (|quant_want);
+  wire quant_pick = EIGHT_BIT && run_q && !quant_active_q && (|quant_want);
   wire quant_abort = quant_active_q && renewed[quant_ctx_q];
 
   always @(posedge clk or negedge rst_n) begin
@@ -515,7 +515,7 @@ module aw_append #(
   end
 
   generate
-    if (IS_I8) begin : g_quant
+    if (EIGHT_BIT) begin : g_quant
       aw_append_quant #(
           .VARIANT(VARIANT)
       ) u_quant (
@@ -590,7 +590,7 @@ module aw_append #(
 
   always @(*) begin
     for (ui = 0; ui < AW_CTX_NUM; ui = ui + 1) begin
-      sat_level[ui*AW_SAT_W+:AW_SAT_W] = (IS_I8 && sat_shown_q[ui]) ? quant_sat_q[ui] : {AW_SAT_W{1'b0}};
+      sat_level[ui*AW_SAT_W+:AW_SAT_W] = (EIGHT_BIT && sat_shown_q[ui]) ? quant_sat_q[ui] : {AW_SAT_W{1'b0}};
     end
   end
 
@@ -828,7 +828,7 @@ module aw_append #(
   assign append_sat_count = sat_level;
 
   // ---- Unused inputs ----
-  // Only the -I8 quantizer reads the scales.
+  // Only the 8-bit quantizer reads the scales.
   wire unused_inputs = &{1'b0, ptw_tail_kscale, ptw_tail_vscale, fetch_rd_user[AW_USER_W-1:SRC_BEAT_W],
                          fetch_rd_beat[AW_BEAT_IDX_W-1:SRC_BEAT_W], resp_pop_valid, resp_count, wd_push_ready,
                          quant_rd_pend_q};

@@ -1,5 +1,5 @@
 // ============================================================================
-// aw_append_quant.v : -I8 append row quantizer and scale reciprocals
+// aw_append_quant.v : 8-bit append row quantizer and scale reciprocals
 // ============================================================================
 
 module aw_append_quant #(
@@ -52,6 +52,8 @@ module aw_append_quant #(
   output wire run_done;
   output wire [AW_SAT_W-1:0] run_sat;
 
+  localparam FORMAT = (VARIANT == AW_VARIANT_F8) ? AW_ELEM_E4M3 : AW_ELEM_INT8;
+
   localparam LANES = 8;
   localparam LANE_COUNT_W = 4;
   localparam GROUP_W = 2;
@@ -87,6 +89,16 @@ module aw_append_quant #(
 
   localparam [QUANT_W-1:0] QMAX = 127;
 
+  // ---- E4M3 rounding ----
+  localparam LEAD_W = 5;
+  localparam FIELD_W = AW_E4M3_EXP_W;
+  localparam ALIGN_W = PROD_W + 4;
+  localparam ALIGN_SHIFT_W = 6;
+  localparam [LEAD_W-1:0] LEAD_TOP = {LEAD_W{1'b1}};
+  localparam [EXP_W-1:0] ESUM_FIELD = 10'd246;
+  localparam [EXP_W-1:0] ESUM_ALIGN = 10'd243;
+  localparam [ALIGN_SHIFT_W-1:0] LEAD_ALIGN = 6'd4;
+
   // ---- Divider states ----
   localparam DV_W = 3;
   localparam [DV_W-1:0] DV_IDLE = 3'd0;
@@ -98,6 +110,17 @@ module aw_append_quant #(
   integer ci;
   integer li;
   integer ti;
+
+  function [LEAD_W-1:0] leading_zeros;
+    input [PROD_W-1:0] product;
+    integer k;
+    begin
+      leading_zeros = LEAD_TOP;
+      for (k = 0; k < PROD_W; k = k + 1) begin
+        if (product[k]) leading_zeros = LEAD_TOP - k[LEAD_W-1:0];
+      end
+    end
+  endfunction
 
   // ==========================================================================
   // ---- Scale table ----
@@ -246,10 +269,14 @@ module aw_append_quant #(
       always @(posedge clk) begin
         case (dv_state_q)
           DV_LOAD: begin
+            // A NaN scale keeps its sign in r, because the -F8 zero of a
+            // zero x takes the sign of the scale from r.
             sign_q <= operand[FP_SIGN];
             special_q <= op_nan || op_inf || op_zero;
-            special_value_q <= op_nan ? AW_FP32_QNAN :
-                {operand[FP_SIGN], op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]};
+            special_value_q <= {
+              operand[FP_SIGN],
+              op_nan ? AW_FP32_QNAN[FP_SIGN-1:0] : op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]
+            };
             sig_q <= {1'b1, op_frac};
             exp_q <= $signed({{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}) - 10'sd127;
             rem_q <= {2'b01, {AW_FP32_FRAC_W{1'b0}}};
@@ -512,13 +539,19 @@ module aw_append_quant #(
   end
 
   // ==========================================================================
-  // ---- Stage 4 : round and clamp ----
+  // ---- Rounding stages ----
   // ==========================================================================
+  // Each form gives the values and saturations of one group, with the valid
+  // and slot of the stage that holds it.
   reg [QUANT_W-1:0] value[0:LANES-1];
-  reg [  LANES-1:0] sat;
+  reg [LANES-1:0] sat;
+  wire round_valid;
+  wire [SLOT_W-1:0] round_slot;
 
   generate
-    if (VARIANT == AW_VARIANT_I8) begin : g_int8
+    if (FORMAT == AW_ELEM_INT8) begin : g_int8
+
+      // ---- Stage 4 : round and clamp ----
       // With a normal r the product is at least 2^esum x 2^-254, so a sum of
       // 261 or more is at least 128 and a sum of 251 or less is below one
       // half. The window between keeps eight integer bits after a left shift
@@ -546,17 +579,161 @@ module aw_append_quant #(
           value[li] = sign_s3[li] ? ({QUANT_W{1'b0}} - {1'b0, magnitude}) : {1'b0, magnitude};
         end
       end
+
+      assign round_valid = s3_valid_q;
+      assign round_slot  = slot_s3;
+
+    end else begin : g_e4m3
+
+      // ---- Stage 4 : leading one ----
+      // The product is prod x 2^(esum - 284), so with lead leading zeros its
+      // E4M3 exponent field is esum - lead - 246. A field of 0 or less gives
+      // a subnormal result, whose bit of weight 2^-9 is placed by esum alone
+      // and lands on bit 32 after a left shift of esum - 243. An esum below
+      // 243 leaves a product under 2^-10, which rounds to zero.
+      reg [LEAD_W-1:0] lead;
+      reg [EXP_W-1:0] field;
+      reg [EXP_W-1:0] align;
+      reg normal;
+      reg [ALIGN_SHIFT_W-1:0] lane_shift[0:LANES-1];
+      reg [FIELD_W-1:0] lane_field[0:LANES-1];
+      reg [LANES-1:0] lane_tiny;
+      reg [LANES-1:0] lane_huge;
+
+      always @(*) begin
+        for (li = 0; li < LANES; li = li + 1) begin
+          lead = leading_zeros(prod_s3[li]);
+          field = {1'b0, esum_s3[li]} - ESUM_FIELD - {{(EXP_W - LEAD_W) {1'b0}}, lead};
+          align = {1'b0, esum_s3[li]} - ESUM_ALIGN;
+          normal = !field[EXP_W-1] && (|field);
+          lane_shift[li] = normal ? ({1'b0, lead} + LEAD_ALIGN) : align[ALIGN_SHIFT_W-1:0];
+          lane_field[li] = normal ? field[FIELD_W-1:0] : {FIELD_W{1'b0}};
+          lane_tiny[li] = !nan_s3[li] && (zero_s3[li] || (!inf_s3[li] && !normal && align[EXP_W-1]));
+          lane_huge[li] = !nan_s3[li] && !zero_s3[li] && (inf_s3[li] || (normal && (|field[EXP_W-2:FIELD_W])));
+        end
+      end
+
+      reg [PROD_W-1:0] prod_s4[0:LANES-1];
+      reg [ALIGN_SHIFT_W-1:0] shift_s4[0:LANES-1];
+      reg [FIELD_W-1:0] field_s4[0:LANES-1];
+      reg [LANES-1:0] sign_s4;
+      reg [LANES-1:0] nan_s4;
+      reg [LANES-1:0] tiny_s4;
+      reg [LANES-1:0] huge_s4;
+      reg [SLOT_W-1:0] slot_s4;
+      reg s4_valid_q;
+
+      always @(posedge clk) begin
+        if (advance && s3_valid_q) begin
+          for (li = 0; li < LANES; li = li + 1) begin
+            prod_s4[li]  <= prod_s3[li];
+            shift_s4[li] <= lane_shift[li];
+            field_s4[li] <= lane_field[li];
+          end
+          sign_s4 <= sign_s3;
+          nan_s4  <= nan_s3;
+          tiny_s4 <= lane_tiny;
+          huge_s4 <= lane_huge;
+          slot_s4 <= slot_s3;
+        end
+      end
+
+      // ---- Stage 5 : alignment ----
+      // A normal result has its leading one on bit 35 and a subnormal one
+      // below it, so no set bit is shifted out.
+      reg [ALIGN_W-1:0] aligned;
+      reg [AW_E4M3_FRAC_W-1:0] lane_frac[0:LANES-1];
+      reg [LANES-1:0] lane_guard;
+      reg [LANES-1:0] lane_sticky;
+
+      always @(*) begin
+        for (li = 0; li < LANES; li = li + 1) begin
+          aligned = {{(ALIGN_W - PROD_W) {1'b0}}, prod_s4[li]} << shift_s4[li];
+          lane_frac[li] = aligned[PROD_W+:AW_E4M3_FRAC_W];
+          lane_guard[li] = aligned[PROD_W-1];
+          lane_sticky[li] = |aligned[PROD_W-2:0];
+        end
+      end
+
+      reg [AW_E4M3_FRAC_W-1:0] frac_s5[0:LANES-1];
+      reg [FIELD_W-1:0] field_s5[0:LANES-1];
+      reg [LANES-1:0] guard_s5;
+      reg [LANES-1:0] sticky_s5;
+      reg [LANES-1:0] sign_s5;
+      reg [LANES-1:0] nan_s5;
+      reg [LANES-1:0] tiny_s5;
+      reg [LANES-1:0] huge_s5;
+      reg [SLOT_W-1:0] slot_s5;
+      reg s5_valid_q;
+
+      always @(posedge clk) begin
+        if (advance && s4_valid_q) begin
+          for (li = 0; li < LANES; li = li + 1) begin
+            frac_s5[li]  <= lane_frac[li];
+            field_s5[li] <= field_s4[li];
+          end
+          guard_s5  <= lane_guard;
+          sticky_s5 <= lane_sticky;
+          sign_s5   <= sign_s4;
+          nan_s5    <= nan_s4;
+          tiny_s5   <= tiny_s4;
+          huge_s5   <= huge_s4;
+          slot_s5   <= slot_s4;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          s4_valid_q <= 1'b0;
+          s5_valid_q <= 1'b0;
+        end else if (flush) begin
+          s4_valid_q <= 1'b0;
+          s5_valid_q <= 1'b0;
+        end else if (advance) begin
+          s4_valid_q <= s3_valid_q;
+          s5_valid_q <= s4_valid_q;
+        end
+      end
+
+      // ---- Stage 6 : round and saturate ----
+      // The field and fraction are incremented as one code, so a carry out of
+      // the fraction moves a result up one binade, and a subnormal 7.5 x 2^-9
+      // becomes 0x08.
+      reg [QUANT_W-1:0] rounded;
+      reg over;
+
+      always @(*) begin
+        for (li = 0; li < LANES; li = li + 1) begin
+          rounded = {1'b0, field_s5[li], frac_s5[li]} +
+              {{(QUANT_W - 1) {1'b0}}, guard_s5[li] && (sticky_s5[li] || frac_s5[li][0])};
+          over = huge_s5[li] || (rounded > AW_E4M3_MAX);
+          sat[li] = nan_s5[li] || (!tiny_s5[li] && over);
+          if (nan_s5[li]) begin
+            value[li] = {QUANT_W{1'b0}};
+          end else if (tiny_s5[li]) begin
+            value[li] = {sign_s5[li], {(QUANT_W - 1) {1'b0}}};
+          end else if (over) begin
+            value[li] = {sign_s5[li], AW_E4M3_MAX[QUANT_W-2:0]};
+          end else begin
+            value[li] = {sign_s5[li], rounded[QUANT_W-2:0]};
+          end
+        end
+      end
+
+      assign round_valid = s5_valid_q;
+      assign round_slot  = slot_s5;
+
     end
   endgenerate
 
   // ---- Write beat ----
   reg [AW_DATA_W-1:0] out_q;
-  reg [LANES-1:0] sat_s4;
+  reg [LANES-1:0] beat_sat_q;
 
   always @(posedge clk) begin
-    if (advance && s3_valid_q) begin
+    if (advance && round_valid) begin
       for (li = 0; li < LANES; li = li + 1) begin
-        out_q[(slot_s3*LANES+li)*QUANT_W+:QUANT_W] <= value[li];
+        out_q[(round_slot*LANES+li)*QUANT_W+:QUANT_W] <= value[li];
       end
     end
   end
@@ -564,16 +741,16 @@ module aw_append_quant #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_full_q <= 1'b0;
-      sat_s4     <= {LANES{1'b0}};
+      beat_sat_q <= {LANES{1'b0}};
       done_q     <= 1'b0;
     end else if (flush) begin
       out_full_q <= 1'b0;
-      sat_s4     <= {LANES{1'b0}};
+      beat_sat_q <= {LANES{1'b0}};
       done_q     <= 1'b0;
     end else begin
-      sat_s4 <= (advance && s3_valid_q) ? sat : {LANES{1'b0}};
-      done_q <= out_fire && (out_beat_q == {OUT_BEAT_W{1'b1}});
-      if (advance && s3_valid_q && (slot_s3 == {SLOT_W{1'b1}})) begin
+      beat_sat_q <= (advance && round_valid) ? sat : {LANES{1'b0}};
+      done_q     <= out_fire && (out_beat_q == {OUT_BEAT_W{1'b1}});
+      if (advance && round_valid && (round_slot == {SLOT_W{1'b1}})) begin
         out_full_q <= 1'b1;
       end else if (out_fire) begin
         out_full_q <= 1'b0;
@@ -588,14 +765,14 @@ module aw_append_quant #(
   // ---- Saturation count ----
   // ==========================================================================
   // The last beat is taken no earlier than the cycle its saturations reach
-  // sat_s4, so the count is complete when done_q rises a cycle later.
+  // beat_sat_q, so the count is complete when done_q rises a cycle later.
   reg [AW_SAT_W-1:0] count_q;
   reg [LANE_COUNT_W-1:0] sat_lanes;
 
   always @(*) begin
     sat_lanes = {LANE_COUNT_W{1'b0}};
     for (li = 0; li < LANES; li = li + 1) begin
-      sat_lanes = sat_lanes + {{(LANE_COUNT_W - 1) {1'b0}}, sat_s4[li]};
+      sat_lanes = sat_lanes + {{(LANE_COUNT_W - 1) {1'b0}}, beat_sat_q[li]};
     end
   end
 
