@@ -59,7 +59,7 @@ module aw_append_sva #(
     input logic [511:0] quant_out_data
 );
 
-  localparam logic [4:0] ROW_BEATS = (VARIANT == 1) ? 5'd2 : 5'd4;
+  localparam logic [4:0] ROW_BEATS = (VARIANT != 0) ? 5'd2 : 5'd4;
 
   logic started = 1'b0;
 
@@ -194,7 +194,7 @@ module aw_append_sva #(
     end
   end
 
-  if (VARIANT == 1) begin : g_rows
+  if (VARIANT != 0) begin : g_rows
     a_row_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_rd |-> buf_addr[5] && !buf_addr[2] && row_written_q[{buf_addr[4:3], buf_addr[1:0]}])
@@ -233,6 +233,19 @@ module aw_append_sva #(
     else $error("aw_append: quantized beat withdrawn or changed before it was written");
   end
 
+  // ---- E4M3 codes ----
+  if (VARIANT == 3) begin : g_e4m3
+    logic [63:0] nan_byte;
+
+    always_comb begin
+      for (int b = 0; b < 64; b++) nan_byte[b] = quant_out_data[b*8+:7] == 7'h7F;
+    end
+
+    a_no_nan_code :
+    assert property (@(posedge clk) disable iff (!rst_n) quant_out_valid |-> nan_byte == '0)
+    else $error("aw_append: NaN code in a quantized -F8 beat");
+  end
+
   // ---- Saturations ----
   for (genvar c = 0; c < 4; c++) begin : g_sat
     a_sat_unwritten :
@@ -242,7 +255,7 @@ module aw_append_sva #(
 
     a_sat_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        append_sat_count[c*9+:9] <= (VARIANT == 1 ? 9'd256 : 9'd0))
+        append_sat_count[c*9+:9] <= (VARIANT != 0 ? 9'd256 : 9'd0))
     else $error("aw_append: saturation count of context %0d out of range", c);
 
     a_sat_held :
