@@ -616,26 +616,29 @@ in that cycle. A source read error, a write error or an abort before
 the writes raises ``append_fail``.
 
 The quantizer of the 8-bit variants forms each exact product ``x x r`` as a
-sign, an exponent and the 32-bit product of the significands, in a stage that
-does not depend on the format. Only its rounding stage differs. -I8 rounds at
-the units bit and clamps to 127. -F8 rounds at bit ``max(E - 3, -9)`` of the
-product, where E is the exponent of its leading one, so normal results keep
-three fraction bits and subnormal ones are multiples of 2^-9. Because r is
-subnormal for a scale above 2^126, E comes from a leading-one search over the
-32-bit significand product, not from the exponent sum alone, and the search
-gets its own pipeline stage. The divider gives a NaN scale a NaN reciprocal
-with the scale's sign, so the sign of r is always that of the scale. A carry out of
-the rounded fraction moves the result up one binade. A result above 448 in
-magnitude, or an infinite product, gives 448 with the product's sign
-(0x7E or 0xFE), and a NaN element or product gives 0x00. Both forms count
-saturations the same way (Awasa-ATTN Interface Specification, section 9).
+sign, an exponent and the 32-bit product of the significands, in stages that
+do not depend on the format. Only the rounding stages that follow differ, and
+aw_append_quant takes them from its ``VARIANT`` parameter. -I8 rounds at the
+units bit and clamps to 127 in one stage. -F8 rounds at bit ``max(E - 3, -9)``
+of the product, where E is the exponent of its leading one, so normal results
+keep three fraction bits and subnormal ones are multiples of 2^-9. Because r
+is subnormal for a scale above 2^126, E comes from a leading-one search over
+the 32-bit significand product, not from the exponent sum alone. The search,
+the alignment shift and the rounding take one pipeline stage each to meet
+400 MHz. The divider gives a NaN scale a NaN reciprocal with the scale's sign, so
+the sign of r is always that of the scale. A carry out of the rounded fraction
+moves the result up one binade. A result above 448 in magnitude, or an
+infinite product, gives 448 with the product's sign (0x7E or 0xFE), and a NaN
+element or product gives 0x00. Both forms count saturations the same way
+(Awasa-ATTN Interface Specification, section 9).
 
-In the 8-bit variants the rows are quantized ahead of the write, because the quantization
-needs only the source and the reciprocals of the tail page's scales, which
-arrive with ``ptw_tail_valid``. Both reciprocals are ready 18 cycles after
-``ptw_tail_valid``, and the quantized rows are stored in the upper half of
-the source buffer about 60 cycles after it. The write also waits for the
-quantized rows, and a new start or tail of the context discards them.
+In the 8-bit variants the rows are quantized ahead of the write, because the
+quantization needs only the source and the reciprocals of the tail page's
+scales, which arrive with ``ptw_tail_valid``. Both reciprocals are ready 18
+cycles after ``ptw_tail_valid``, and the quantized rows are stored in the
+upper half of the source buffer about 60 cycles after it in both 8-bit
+variants. The write also waits for the quantized rows, and a new start or tail
+of the context discards them.
 
 10. Protocol models
 ===================

@@ -3,10 +3,12 @@ aw_append
 
 aw_append reads the append source of a job at its start and writes the new
 token's K and V rows into the tail page once the job allows it. Each context
-has its own state, and one write engine serves the contexts in turn. In -I8
-the rows are quantized ahead of the write, as soon as the source and the
-reciprocals of the tail page's scales are ready, so that the write engine
-sends them at one beat a cycle as in -B16.
+has its own state, and one write engine serves the contexts in turn. In the
+8-bit variants (-I8 and -F8) the rows are quantized ahead of the write, as
+soon as the source and the reciprocals of the tail page's scales are ready,
+so that the write engine sends them at one beat a cycle as in -B16. The page
+layout follows from ``VARIANT != AW_VARIANT_B16``, and only the rounding
+stage of the quantizer depends on the element format.
 
 Source read
 -----------
@@ -24,8 +26,8 @@ Row write
 ---------
 
 A context is queued for writing when the source is complete,
-``ptw_tail_valid`` has been seen for it, in -I8 its rows have been quantized
-for the current tail, ``mask_setup_done`` and ``sched_q_done`` are high and
+``ptw_tail_valid`` has been seen for it, in the 8-bit variants its rows have
+been quantized for the current tail, ``mask_setup_done`` and ``sched_q_done`` are high and
 ``sched_abort`` is low. An abort before the engine takes the context gives
 ``append_fail`` and no write. The engine issues the two row bursts listed
 below, with all strobes set, and offers each row's data only after its
@@ -37,7 +39,7 @@ address has been taken.
 
    * - Row
      - -B16 address (4 beats)
-     - -I8 address (2 beats)
+     - -I8 and -F8 address (2 beats)
      - Data
    * - K
      - tail + 256 x slot
@@ -62,8 +64,8 @@ cycle of the second response. An error gives ``append_err`` (BUSERR, rank
 outcome and while a source burst is requested or outstanding or an error is
 still to be reported.
 
--I8 reciprocals
----------------
+Reciprocals
+-----------
 
 The K and V scales that arrive with ``ptw_tail_valid`` are kept per context,
 and a restoring divider replaces both with their correctly rounded FP32
@@ -72,28 +74,48 @@ cycle. A pair of reciprocals takes 16 cycles (a load, 13 division cycles,
 and two cycles in which the results are rounded and written), so with the
 divider free they are ready 18 cycles after ``ptw_tail_valid``. A subnormal scale is read as zero.
 A zero scale gives an infinite r of the same sign, an infinite scale gives a
-zero r, and a NaN scale gives a NaN r. The contexts are served in order of
+zero r of the same sign, and a NaN scale gives the NaN 0x7FC00000 with the
+scale's sign bit. The sign of r is therefore always that of the scale, which
+the -F8 zero results need. The contexts are served in order of
 context number, and a start or a new tail for the context being served
 discards its result.
 
--I8 quantizer
--------------
+Quantizer
+---------
 
 A context is quantized once its source is complete and its reciprocals are
 ready, whatever its other write conditions. The quantizer reads the eight
-source beats from the buffer, converts eight elements a cycle in four stages
-(operands, two 8 by 12-bit partial products of the significands, their exact
-sum, and rounding and clamping), and writes four 64-byte beats to words
-``{1, ctx, 0, beat}`` of the buffer. A source read is issued as the last
+source beats from the buffer, converts eight elements a cycle and writes four
+64-byte beats to words ``{1, ctx, 0, beat}`` of the buffer. The first three
+stages are the same in both formats: operands, two 8 by 12-bit partial
+products of the significands, and their exact 32-bit sum with the exponent
+sum and the class of the product. The rounding stages that follow are chosen
+by the ``VARIANT`` parameter and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Variant
+     - Rounding stages
+   * - -I8
+     - Stage 4 shifts the product by the exponent sum, rounds at the units
+       bit and clamps to 127.
+   * - -F8
+     - Stage 4 counts the leading zeros of the product and forms the E4M3
+       exponent field and the shift. Stage 5 aligns the product and keeps
+       three fraction bits, a guard bit and a sticky bit. Stage 6 rounds
+       the field and fraction as one code and saturates. A source read is issued as the last
 group of the previous beat enters the stages, and the first group of a beat
 is taken from the RAM output in the cycle it arrives. The stages move
 together and stand still while a finished beat waits for the buffer port.
 Without other users of the port a context takes 40 cycles from its pick to
-its last written beat, and its done flag is seen 2 cycles later. Only the
-rounding stage depends on the element format.
+its last written beat in -I8 and 39 in -F8, and its done flag is seen 2
+cycles later. The two further stages of -F8 cost no cycle, because they move
+the write beats off cycles in which a source read would otherwise wait.
 
-Each element x is written as ``clamp(rne(x x r), -127, 127)``, with the
-outcomes listed below.
+In -I8 each element x is written as ``clamp(rne(x x r), -127, 127)``, with
+the outcomes listed below.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +139,48 @@ outcomes listed below.
    * - Otherwise
      - ``rne(x x r)``
      - No
+
+In -F8 the product ``p = x x r`` is held as ``prod x 2^(esum - 284)``, with
+prod the 32-bit significand product and esum the sum of the biased
+exponents (1 for a subnormal r). With lead leading zeros in prod, the E4M3
+exponent field is ``esum - lead - 246``. A field of 1 or more gives a normal
+result, which is rounded below its three fraction bits. A field of 0 or
+less gives a subnormal result, rounded at 2^-9, which is bit 32 of prod
+after a left shift of ``esum - 243``. An esum below 243 means that ``|p|``
+is below 2^-10. Because r is subnormal for a scale above 2^126, lead cannot
+be taken from esum. The outcomes are listed below, first row first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Element
+     - Result
+     - Saturation
+   * - x zero or subnormal
+     - Zero with the sign of the product
+     - No
+   * - x NaN, or the product NaN
+     - 0x00
+     - Yes
+   * - Product infinite, or exponent field above 15
+     - 0x7E or 0xFE
+     - Yes
+   * - esum below 243, or r zero
+     - Zero with the sign of the product
+     - No
+   * - Rounded code above 0x7E
+     - 0x7E or 0xFE
+     - Yes
+   * - Otherwise
+     - The rounded code with the sign of the product
+     - No
+
+The field and fraction are incremented as one 7-bit code, so a carry out of
+the fraction moves the result up one binade and a subnormal 7.5 x 2^-9
+becomes 0x08. A product of 464 rounds to 448 without a carry, and one above
+it gives 0x7F or more before the check, so it saturates. The NaN codes are
+never written.
 
 The saturations of both rows are counted while they are quantized and kept
 with the context's done flag. The count is shown on the context's field of
@@ -163,13 +227,15 @@ Storage
 -------
 
 The source buffer is one aw_lib_ram_sp of 512 bits x 64 words (two
-fakeram7_64x256). The lower 32 words hold the sources, and in -I8 16 of the
+fakeram7_64x256). The lower 32 words hold the sources, and in the 8-bit
+variants 16 of the
 upper 32 words hold the quantized rows. The single port is given to one user
 a cycle, in this order: returned beats, which cannot wait, the write engine's
 reads, the quantizer's writes and the quantizer's reads. A four-entry FIFO
-holds the read data for ``append_wd``. In -I8 the quantizer adds flops for
-the scale table (4 x 64 bits), the two divider datapaths, one source beat,
-one assembled write beat, the stages between them and a count per context.
+holds the read data for ``append_wd``. In the 8-bit variants the quantizer
+adds flops for the scale table (4 x 64 bits), the two divider datapaths, one
+source beat, one assembled write beat, the stages between them and a count
+per context. The two further stages of -F8 add about 480 flops.
 
 Checker
 -------
@@ -190,7 +256,7 @@ aw_append_sva asserts the following.
 * A saturation count of at most 256 (0 in -B16) that holds while the
   outcome is held, and is 0 until the context's writes have started.
 
-In -I8 it keeps a flag for each source and row word, set when the word is
+In the 8-bit variants it keeps a flag for each source and row word, set when the word is
 written and cleared by a start (source) or by a start or tail (rows) of its
 context, and asserts the following.
 
@@ -202,3 +268,6 @@ context, and asserts the following.
 * A run ends with all four row words written, and the engine takes only a
   context whose done flag is set.
 * A finished quantized beat is held until the port takes it.
+
+In -F8 it also asserts that no byte of a finished quantized beat is a NaN
+code (0x7F or 0xFF).
