@@ -54,6 +54,14 @@ targets that the design misses.
        partial-product stage and a rounding register. Every module laid out
        by make pnr, aw_sched included, meets 2.5 ns at both corners after
        place and route (README, section Layout).
+   * - append_quant_f8
+     - make test
+     - The unit test of the -F8 append quantizer connects the ports that
+       the quantizer had before the rows were quantized ahead of the write
+       (``wd_valid``, ``wd_ready``, ``wd_data``, ``wd_last`` and a
+       saturation count per context) and leaves out ``run_abort``, so it
+       does not elaborate. The -F8 rounding it would check is covered at
+       the top level by append_f8, append_zero_scales_f8 and random_f8.
 
 2. Limits of the design
 =======================
@@ -92,6 +100,15 @@ The points below are known weaknesses that no failing test shows.
        bank number is below 3 while it is used. The bank of aw_qk's scale
        stage has no name of its own and is checked through cur_bank_q, of
        which it is a delayed copy.
+   * - Accuracy bound where V cancels
+     - The bound of 2^-8 on a row's relative L2 error cannot hold where the
+       V values of a column cancel, because the weights are rounded to BF16
+       before they multiply V (Awasa-ATTN Interface Specification, section
+       8.2). A result near zero then keeps the absolute error of the
+       rounding, up to 2^-9 of the V values, and the row's relative error
+       grows without limit. With V elements of 1 and -1 alternating over
+       the tokens of every column and a V scale of 2^-64, an -I8 row came
+       to 2.7 x 2^-8. The tests draw V so that columns do not cancel.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
@@ -151,15 +168,19 @@ only in part.
        but not with KV read errors, whose rank aw_sched takes from its slot
        table. Those are covered only by a_err_rank_falls and the records.
    * - Tests in one simulator
-     - Every top-level test and every unit test but one run in both
-       simulators. lib_two_state runs in the simulator only, because it
+     - Every -B16 and -I8 top-level test and every unit test but one run in
+       both simulators. lib_two_state runs in the simulator only, because it
        starts chosen modules from random two-state values, which every
        Verilator run does for the whole design. Of the long runs,
        max_rise_1000 and single_bit_full run in both simulators, and
        two_level_full and the soak in the simulator only. Verilator, built at -O0,
        needed 1,559 s of CPU time for the 513,612 cycles of max_rise_1000
        (-B16), so the 8.4 million cycles of two_level_full would take about
-       7 hours, beyond the four-hour limit of a long run.
+       7 hours, beyond the four-hour limit of a long run. Of the -F8 lines, those
+       that reach only paths shared with -I8 (append_new_page_f8,
+       latency_append_f8, error_ops_f8, latency_f8, random_f8 and the long
+       runs multi_page_f8 and random_seed2_f8) run in the simulator only, to
+       keep the one -F8 Verilator build to the runs that need it.
    * - CI run time
      - The release asks for a CI run of about 30 minutes. ``.ci/run`` took
        2,029 s (34 minutes) on the CI host at the last landing. This release
