@@ -541,8 +541,9 @@ and negative infinity. Result bursts are at most 16 beats and never cross a
 7.6 Element conversion
 ----------------------
 
-aw_qk converts 64 K elements and aw_pv 64 V elements in each read of an
-8-bit variant, one aw_fp_kv8_to_bf16 per element. The converter is
+In an 8-bit variant a beat holds 64 elements and is used in two cycles,
+one half beat a cycle. aw_qk and aw_pv each convert the 32 elements of the
+current half beat, with one aw_fp_kv8_to_bf16 per element. The converter is
 combinational and exact. Its FORMAT parameter (``AW_ELEM_INT8`` or
 ``AW_ELEM_E4M3``) selects the form, and its ports are ``code`` (8 bits in)
 and ``result`` (BF16 out). It
