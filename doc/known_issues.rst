@@ -54,14 +54,6 @@ targets that the design misses.
        partial-product stage and a rounding register. Every module laid out
        by make pnr, aw_sched included, meets 2.5 ns at both corners after
        place and route (README, section Layout).
-   * - append_quant_f8
-     - make test
-     - The unit test of the -F8 append quantizer connects the ports that
-       the quantizer had before the rows were quantized ahead of the write
-       (``wd_valid``, ``wd_ready``, ``wd_data``, ``wd_last`` and a
-       saturation count per context) and leaves out ``run_abort``, so it
-       does not elaborate. The -F8 rounding it would check is covered at
-       the top level by append_f8, append_zero_scales_f8 and random_f8.
 
 2. Limits of the design
 =======================

@@ -32,15 +32,16 @@ module tb_aw_append_quant_f8;
   logic [AW_FP_W-1:0] ptw_tail_vscale;
   logic run_start;
   logic [AW_CTX_W-1:0] run_ctx;
+  logic run_abort;
+  wire src_ready;
   logic src_valid;
   logic [AW_DATA_W-1:0] src_data;
-  wire src_ready;
-  wire wd_valid;
-  logic wd_ready;
-  wire [AW_DATA_W-1:0] wd_data;
-  wire wd_last;
+  wire out_valid;
+  logic out_ready;
+  wire [AW_DATA_W-1:0] out_data;
   wire [AW_CTX_NUM-1:0] scale_ready;
-  wire [AW_CTX_NUM*AW_SAT_W-1:0] sat_count;
+  wire run_done;
+  wire [AW_SAT_W-1:0] run_sat;
 
   aw_append_quant #(
       .VARIANT(AW_VARIANT_F8)
@@ -53,17 +54,18 @@ module tb_aw_append_quant_f8;
       .ptw_tail_ctx   (ptw_tail_ctx),
       .ptw_tail_kscale(ptw_tail_kscale),
       .ptw_tail_vscale(ptw_tail_vscale),
+      .scale_ready    (scale_ready),
       .run_start      (run_start),
       .run_ctx        (run_ctx),
+      .run_abort      (run_abort),
+      .src_ready      (src_ready),
       .src_valid      (src_valid),
       .src_data       (src_data),
-      .src_ready      (src_ready),
-      .wd_valid       (wd_valid),
-      .wd_ready       (wd_ready),
-      .wd_data        (wd_data),
-      .wd_last        (wd_last),
-      .scale_ready    (scale_ready),
-      .sat_count      (sat_count)
+      .out_valid      (out_valid),
+      .out_ready      (out_ready),
+      .out_data       (out_data),
+      .run_done       (run_done),
+      .run_sat        (run_sat)
   );
 
   // ---- Elements -------------------------------------------------------------
@@ -124,8 +126,10 @@ module tb_aw_append_quant_f8;
       index++;
     end
     while (index < AW_HEAD_DIM) begin
-      int unsigned draw = next_random();
-      real         magnitude = 2.0 ** (int'(draw[27:23]) - 12) * (1.0 + real'(draw[22:16]) / 128.0);
+      int unsigned draw;
+      real         magnitude;
+      draw      = next_random();
+      magnitude = fp_pow2(int'(draw[27:23]) - 12) * (1.0 + real'(draw[22:16]) / 128.0);
       if (recip_usable) magnitude = magnitude / (recip < 0.0 ? -recip : recip);
       element[first+index] = real_to_bf16(draw[31] ? -magnitude : magnitude);
       index++;
@@ -139,6 +143,7 @@ module tb_aw_append_quant_f8;
   int subnormals;
   int saturations_seen;
   bit [7:0] written[Elements];
+  bit [AW_SAT_W-1:0] run_saturations;
 
   task automatic pulse_start(int ctx);
     @(negedge clk);
@@ -165,41 +170,61 @@ module tb_aw_append_quant_f8;
       $fatal(1, "scales of context %0d not ready after %0d cycles", ctx, cycles);
   endtask
 
-  // The source is offered a beat at a time while the quantizer is ready, and
-  // the write side stalls every third cycle.
+  // A source beat is asked for in a cycle with src_ready high and arrives in
+  // the next, and the write side stalls every third cycle. The run must
+  // write exactly four beats and pulse run_done once, with the saturation
+  // count of both rows on run_sat.
   task automatic run_row(int ctx);
     int fed = 0;
     int taken = 0;
     int cycles = 0;
+    int done_pulses = 0;
+    bit read_now;
+    bit read_last = 1'b0;
     @(negedge clk);
     run_start = 1'b1;
     run_ctx   = ctx[AW_CTX_W-1:0];
     @(negedge clk);
     run_start = 1'b0;
-    while (taken < WriteBeats && cycles < RowTimeout) begin
-      src_valid = 1'b0;
-      if (src_ready && fed < SourceBeats) begin
+    while (done_pulses == 0 && cycles < RowTimeout) begin
+      src_valid = read_last;
+      if (read_last) begin
         for (int e = 0; e < ElementsPerSource; e++)
-          src_data[e*AW_BF_W+:AW_BF_W] = element[fed*ElementsPerSource+e];
-        src_valid = 1'b1;
+        src_data[e*AW_BF_W+:AW_BF_W] = element[fed*ElementsPerSource+e];
         fed++;
       end
-      wd_ready = (cycles % 3) != 2;
-      if (wd_valid && wd_ready) begin
-        for (int b = 0; b < AW_DATA_W / 8; b++) written[taken*(AW_DATA_W/8)+b] = wd_data[b*8+:8];
-        if (wd_last != (taken % 2 == 1)) begin
-          failed++;
-          $display("MISMATCH write beat %0d has last = %0b", taken, wd_last);
-        end
+      out_ready = out_valid && (cycles % 3) != 2;
+      #1;
+      read_now = src_ready && fed < SourceBeats;
+      if (out_valid && out_ready) begin
+        if (taken < WriteBeats)
+          for (int b = 0; b < AW_DATA_W / 8; b++) written[taken*(AW_DATA_W/8)+b] = out_data[b*8+:8];
         taken++;
       end
+      if (run_done) begin
+        done_pulses++;
+        run_saturations = run_sat;
+      end
+      read_last = read_now;
       @(negedge clk);
       cycles++;
     end
     src_valid = 1'b0;
-    wd_ready  = 1'b1;
-    if (taken < WriteBeats) $fatal(1, "context %0d wrote %0d of %0d beats", ctx, taken, WriteBeats);
-    repeat (6) @(negedge clk);
+    out_ready = 1'b0;
+    if (taken != WriteBeats || done_pulses != 1)
+      $fatal(
+          1,
+          "context %0d wrote %0d of %0d beats with %0d done pulses",
+          ctx,
+          taken,
+          WriteBeats,
+          done_pulses
+      );
+    repeat (6) begin
+      @(negedge clk);
+      if (run_done) $fatal(1, "context %0d: second done pulse", ctx);
+      if (out_valid) $fatal(1, "context %0d: write beat after run_done", ctx);
+    end
   endtask
 
   // Both rows against the model, element by element, and the saturation count
@@ -224,10 +249,10 @@ module tb_aw_append_quant_f8;
                    element[i], scale, written[i], expected);
       end
     end
-    if (sat_count[ctx*AW_SAT_W+:AW_SAT_W] != tally.saturations[AW_SAT_W-1:0]) begin
+    if (run_saturations != tally.saturations[AW_SAT_W-1:0]) begin
       mismatches++;
-      $display("MISMATCH %s saturations %0d, expected %0d", name,
-               sat_count[ctx*AW_SAT_W+:AW_SAT_W], tally.saturations);
+      $display("MISMATCH %s saturations %0d, expected %0d", name, run_saturations,
+               tally.saturations);
     end
     failed += mismatches;
     ties += tally.ties;
@@ -248,9 +273,10 @@ module tb_aw_append_quant_f8;
     ptw_tail_vscale = '0;
     run_start = 1'b0;
     run_ctx = '0;
+    run_abort = 1'b0;
     src_valid = 1'b0;
     src_data = '0;
-    wd_ready = 1'b1;
+    out_ready = 1'b0;
     failed = 0;
     reported = 0;
     ties = 0;
