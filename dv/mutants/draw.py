@@ -12,6 +12,9 @@ import sys
 UNITS = ["aw_csr", "aw_sched", "aw_mask", "aw_ptw", "aw_fetch", "aw_kvbuf",
          "aw_qk", "aw_smax", "aw_pv", "aw_out", "aw_append"]
 
+# Shared library modules counted in the share of one unit
+LIBRARY_OWNERS = {"aw_fp_kv8_to_bf16": "aw_pv"}
+
 OPERATORS = ["eq_flip", "rel_bound", "and_or", "logic_and_or", "add_sub",
              "const_bit", "negate", "index_shift", "reset_flip", "swap"]
 
@@ -421,6 +424,8 @@ def split(need, control_target):
 
 def unit_of(path):
     name = os.path.basename(path)[:-2]
+    if name in LIBRARY_OWNERS:
+        return LIBRARY_OWNERS[name]
     for unit in sorted(UNITS, key=len, reverse=True):
         if name == unit or name.startswith(unit + "_"):
             return unit
