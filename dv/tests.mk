@@ -94,6 +94,7 @@ $(call test, kv_inflight_lower_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 90, 
 $(call test, register_share_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 94,   both,      +TEST=register_share)
 $(call test, scale_extremes,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 121,  both,      +TEST=scale_extremes)
 $(call test, append_zero_scales,        dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 122,  both,      +TEST=append_zero_scales)
+$(call test, append_small_products_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 139,  both,      +TEST=append_small_products)
 
 # ---- Top level, -F8 ----
 # Runs that reach the E4M3 converters, the -F8 append, the 8-bit layout or
@@ -107,6 +108,7 @@ $(call test, nan_elements_f8,           dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 125,
 $(call test, scale_extremes_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 126,  both,      +TEST=scale_extremes)
 $(call test, append_f8,                 dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 127,  both,      +TEST=append)
 $(call test, append_zero_scales_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 128,  both,      +TEST=append_zero_scales)
+$(call test, append_large_scales_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 138,  both,      +TEST=append_large_scales)
 $(call test, registers_f8,              dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 129,  both,      +TEST=registers,                    aw_attn)
 $(call test, bad_descriptor_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 130,  both,      +TEST=bad_descriptor)
 $(call test, append_new_page_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 131,  sim,       +TEST=append_new_page)

@@ -3525,6 +3525,8 @@ module tb_aw_attn;
       "nan_elements":              test_nan_elements();
       "scale_extremes":            test_scale_extremes();
       "append_zero_scales":        test_append_zero_scales();
+      "append_small_products":     test_append_small_products();
+      "append_large_scales":       test_append_large_scales();
       "bad_descriptor":            test_bad_descriptor();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase

@@ -282,6 +282,80 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Append products either side of one half
+  // ---------------------------------------------------------------------------
+
+  // The K row sweeps every element of [0.125, 0.25) under r = 3 and the V row
+  // every element of [0.25, 0.5) under r = -1.5. The products fill
+  // [0.375, 0.75) at the lowest exponent sum that INT8 rounding keeps, so
+  // those above one half must give +1 or -1.
+  localparam bit [31:0] SCALE_THIRD = 32'h3EAA_AAAB;
+  localparam bit [31:0] SCALE_TWO_THIRDS = 32'h3F2A_AAAB;
+
+  task automatic test_append_small_products();
+    aw_tb_job    j;
+    aw_tb_seq    s;
+    int unsigned globals[$] = '{0};
+    if (VARIANT != AW_VARIANT_I8) begin
+      env.error("append_small_products runs in -I8");
+      return;
+    end
+
+    // Query page left out of the mask, so only the append uses its scales
+    s = env.new_seq(3);
+    j = env.make_job(s, 2 * 64 + 40, 1'b1, env.global_mask(globals), 1'b0,
+                     "append_small_products");
+    scale_bits(j, 2, SCALE_THIRD, {1'b1, SCALE_TWO_THIRDS[30:0]});
+    for (int d = 0; d < 128; d++) begin
+      tb_mem.write16(j.job.apaddr[47:0] + 2 * d, 16'h3E00 | 16'(d));
+      tb_mem.write16(j.job.apaddr[47:0] + 256 + 2 * d, 16'h3E80 | 16'(d));
+    end
+    submit_one(j);
+    wait_idle();
+
+    // 0.125 x 3 and 0.1875 x 3, then 0.375 x -1.5
+    if (!j.exp.append_written || j.exp.append_k[0] != 8'h00 || j.exp.append_k[64] != 8'h01 ||
+        j.exp.append_v[64] != 8'hFF)
+      env.error($sformatf("%s: products predicted as %02h %02h and %02h", j.name,
+                          j.exp.append_k[0], j.exp.append_k[64], j.exp.append_v[64]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Append under scales above 2^127
+  // ---------------------------------------------------------------------------
+
+  // The reciprocal of 0x7F000001 is subnormal and rounds up to exactly 2^-127.
+  // 0x7E18 x 2^-127 is then the E4M3 tie 0.296875, so a reciprocal one unit
+  // low gives 0x29 or 0xA9 instead of the even 0x2A or 0xAA.
+  localparam bit [31:0] SCALE_ABOVE_2_127 = 32'h7F00_0001;
+  localparam bit [15:0] TIE_UNDER_2_M127 = 16'h7E18;
+
+  task automatic test_append_large_scales();
+    aw_tb_job    j;
+    aw_tb_seq    s;
+    int unsigned globals[$] = '{0};
+    if (VARIANT != AW_VARIANT_F8) begin
+      env.error("append_large_scales runs in -F8");
+      return;
+    end
+
+    // Query page left out of the mask, so only the append uses its scales
+    s = env.new_seq(3);
+    j = env.make_job(s, 2 * 64 + 30, 1'b1, env.global_mask(globals), 1'b0, "append_large_scales");
+    scale_bits(j, 2, SCALE_ABOVE_2_127, {1'b1, SCALE_ABOVE_2_127[30:0]});
+    tb_mem.write16(j.job.apaddr[47:0], TIE_UNDER_2_M127);
+    tb_mem.write16(j.job.apaddr[47:0] + 2, {1'b1, TIE_UNDER_2_M127[14:0]});
+    tb_mem.write16(j.job.apaddr[47:0] + 256, TIE_UNDER_2_M127);
+    submit_one(j);
+    wait_idle();
+
+    if (!j.exp.append_written || j.exp.append_k[0] != 8'h2A || j.exp.append_k[1] != 8'hAA ||
+        j.exp.append_v[0] != 8'hAA)
+      env.error($sformatf("%s: ties predicted as %02h %02h and %02h", j.name, j.exp.append_k[0],
+                          j.exp.append_k[1], j.exp.append_v[0]));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Descriptor checks
   // ---------------------------------------------------------------------------
 
