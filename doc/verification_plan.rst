@@ -935,6 +935,22 @@ Both stands for -B16 and -I8.
        zero scale and +0 under the scale 0xFFC00000 must give 0x80.
      - -I8, -F8
      - FR-03, FR-04
+   * - append_small_products
+     - An append whose K row holds every element of [0.125, 0.25) under a
+       K scale of 0x3EAAAAAB (r = 3) and whose V row holds every element of
+       [0.25, 0.5) under a V scale of 0xBF2AAAAB (r = -1.5), on a query
+       page the mask leaves out. The products from 0.375 to 0.75 have the
+       lowest exponent sum that INT8 rounding keeps, and those above one
+       half must give 1 or -1.
+     - -I8
+     - Section 9
+   * - append_large_scales
+     - An append under a K scale of 0x7F000001 and a V scale of 0xFF000001,
+       whose reciprocals round to the subnormal 2^-127 and -2^-127, on a
+       query page the mask leaves out. The elements 0x7E18 and 0xFE18 then
+       give the E4M3 ties of 0.296875, which must round to 0x2A and 0xAA.
+     - -F8
+     - Section 9
    * - bad_descriptor
      - Each of the eight descriptor checks, check 7 with SCADDR above 48
        bits and unaligned, on both rings, beside a page fault, a Q read
@@ -1226,7 +1242,7 @@ checks VERSION 0x00030102 at start-up (FR-01, FR-02).
      - The append test with a tail page scale of 1/8 and elements that
        saturate at both signs, tie at 464 and 7.5 x 2^-9, give subnormal
        results and hold a NaN
-   * - append_zero_scales_f8, bad_descriptor_f8
+   * - append_zero_scales_f8, append_large_scales_f8, bad_descriptor_f8
      - Both
      - Section 4
    * - registers_f8
@@ -2087,15 +2103,58 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 30 one-line faults, drawn
-once across the eleven units, half of them in control logic. Each row gives
-the line, the old and new text, the operator and the test that must catch
-it. ``make mutants`` applies every row to a copy of rtl/ in the build folder
-and runs that test on it. A row counts as killed only when the test fails
-by its own checks, never by a build error or a time-out. Rows m12 and m13
-are waived as equivalent, and the reason column of the table gives the
-argument for each. Neither was proved equivalent by a tool. The result of
-the last run is given in the README, section Measured results.
+The mutant table (dv/mutants/mutants.tsv) holds 34 one-line faults. Rows
+m01 to m30 were drawn once across the eleven units, half of them in control
+logic. Each row gives the line, the old and new text, the operator and the
+test that must catch it. ``make mutants`` applies every row to a copy of
+rtl/ in the build folder and runs that test on it. A row counts as killed
+only when the test fails by its own checks, never by a build error or a
+time-out. Rows m12 and m13 are waived as equivalent, and the reason column
+of the table gives the argument for each. Neither was proved equivalent by
+a tool. The result of the last run is given in the README, section Measured
+results.
+
+Row m26 was drawn in aw_pv and moved with its line into
+aw_fp_kv8_to_bf16.v when the INT8 conversion of aw_pv became that shared
+module. The draw script counts that module in the share of aw_pv, the
+unit of m26, although aw_qk instantiates it as well.
+
+Rows m31 to m34 were added by a later draw over the two files of the -F8
+element path, aw_fp_kv8_to_bf16.v and aw_append_quant.v, with
+``--total 19``. The script draws whole files, not line ranges, and that
+total leaves aw_append four rows to fill (two in control logic) and aw_pv
+none. The rows therefore fall on lines of aw_append_quant.v that -F8
+shares with -I8 (the reciprocal divider and the write beat), and m33 on
+the INT8 rounding stage, which -F8 does not elaborate. None lies in the
+E4M3 form of the converter or in the E4M3 rounding stages. The unit test
+append_quant_f8 does not elaborate with the present ports of the quantizer
+(a known issue), so the rows that -F8 reaches run top-level tests. The rows
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 22 40
+
+   * - Row
+     - Fault
+     - Test
+     - Outcome
+   * - m31
+     - Subnormal reciprocal rounds on the wrong guard bit
+     - append_large_scales_f8
+     - Survived append_f8, killed by the new test
+   * - m32
+     - Reciprocal sign read past the top bit of the scale
+     - append_f8
+     - Killed
+   * - m33
+     - Exponent sum 252 flushed to zero in INT8
+     - append_small_products_i8
+     - Survived append_quant_scales, killed by the new test
+   * - m34
+     - Write beat marked full on every flush
+     - append_f8
+     - Killed
 
 8. Running
 ==========
