@@ -2257,12 +2257,15 @@ module tb_aw_attn;
     aw_tb_job    batch[$];
     bit   [47:0] slot;
     tb_mem_cfg.set_random(100, 400, 20);
-    writer = env.make_job(env.new_seq(4), 3 * 64 + 10, 1'b1, env.window_mask(0), 1'b0,
+    // Slot 11, so the mask two lines below it is not 1 KiB aligned in either
+    // layout, where the memory model would take its 16-beat first burst for
+    // a KV burst
+    writer = env.make_job(env.new_seq(4), 3 * 64 + 12, 1'b1, env.window_mask(0), 1'b0,
                           "overlap_writer");
     over_results = env.make_job(s, 1048576, 1'b0, env.window_mask(0), 1'b0, "over_results");
     place_mask(over_results, writer.job.outaddr[47:0] - 128);
     over_slot = env.make_job(s, 1048576, 1'b0, env.window_mask(0), 1'b0, "over_append_slot");
-    slot = env.page_addr(writer.seq, 3) + (VARIANT ? 128 : 256) * 9;
+    slot = env.page_addr(writer.seq, 3) + (VARIANT ? 128 : 256) * 11;
     place_mask(over_slot, slot - 128);
 
     for (int line = 0; line < 33; line++) tb_control_line[(slot-128)/64+line] = 1'b1;
