@@ -238,8 +238,8 @@ fails any test that breaks it.
      - High
      - Not fixed. The missed figure is listed in the known issues.
      - latency_append, latency_append_i8 (make test)
-     - latency_append fails in -B16 and is listed in the known issues.
-       latency_append_i8 passed.
+     - latency_append failed in -B16 on that design and has passed since
+       the quarter buffers. latency_append_i8 passed.
    * - MR-06
      - Lines that a job reads but does not need can lie over another job's
        results or appended token, and the specification gave no order for
@@ -282,8 +282,9 @@ design.
        -I8 lines (make test), with the checker assertions a_bulk_limit and
        a_pause_slot_free
      - urgent_start_loaded, urgent_slot_sweep and urgent_append_fail_drain
-       passed. urgent_slot_sweep_append passes in -B16 and fails in -I8
-       (Awasa-ATTN Known Issues, section 1).
+       passed. urgent_slot_sweep_append passed in -B16 and failed in -I8
+       until the -I8 rows were quantized ahead of the write (Awasa-ATTN
+       Microarchitecture, section 9), and has passed in both since.
    * - DR-14
      - K1 of a page returns SLVERR after 100 cycles while the bursts of K0
        are still outstanding at 400. The arrays skip the page and free its
@@ -415,7 +416,7 @@ scales and the register fields. The findings are listed below.
        Interface section 4.2.
      - registers and registers_f8, and the start-up check of every top-
        level test (make test)
-     - Not yet run
+     - Passed
    * - FR-02
      - With the variant in [17:16] as 2, bit 16 of -F8 reads 0, so
        software written for version 1.1 takes an -F8 block for -B16 and
@@ -424,7 +425,7 @@ scales and the register fields. The findings are listed below.
      - -F8 is code 3. Bit 16 keeps its meaning (8-bit layout with scales)
        and bit 17 marks E4M3 elements (Interface, section 4.2).
      - registers_f8 (make test)
-     - Not yet run
+     - Passed
    * - FR-03
      - The append outcome rows overlap. An x of -0 with a NaN scale
        matches both the zero row (0x80, no saturation) and the NaN row
@@ -436,7 +437,7 @@ scales and the register fields. The findings are listed below.
        section 9).
      - append_zero_scales and its -F8 line (make test), append_quant_f8
        (make test)
-     - Not yet run
+     - Passed
    * - FR-04
      - The product's sign comes from the scale, but the divider returns
        +NaN for every NaN scale, so x = +0 with scale 0xFFC00000 would
@@ -445,7 +446,7 @@ scales and the register fields. The findings are listed below.
      - The divider gives a NaN scale a NaN reciprocal with the scale's
        sign (microarchitecture, section 9).
      - append_zero_scales_f8 and append_quant_f8 (make test)
-     - Not yet run
+     - Passed
    * - FR-05
      - A V scale of 2^127 has a subnormal reciprocal, which is flushed,
        so the row sum loses the page's weights. One token with V elements
@@ -458,7 +459,7 @@ scales and the register fields. The findings are listed below.
        in magnitude.
      - scale_extremes and its -F8 line (make test), with scales of 2^-64
        and 2^64
-     - Not yet run
+     - Passed
    * - FR-06
      - A weight times a subnormal E4M3 element can be flushed where FP64
        keeps it. With a V scale of 2^-111 and V elements 0x01, the row is
@@ -468,7 +469,7 @@ scales and the register fields. The findings are listed below.
        flushed come from weights below 2^-53 (Interface, section 8.3).
      - scale_extremes_f8 with elements 0x7E, 0xFE, 0x01 and 0x81 (make
        test)
-     - Not yet run
+     - Passed
    * - FR-07
      - With a NaN V element at dimension d, the relative L2 error of the
        whole row is NaN, so the bound on the other results cannot be
@@ -477,7 +478,7 @@ scales and the register fields. The findings are listed below.
      - The bound is taken over the dimensions without a NaN V element in
        a valid token (Interface, section 8.5).
      - nan_elements and its -F8 line (make test)
-     - Not yet run
+     - Passed
    * - FR-08
      - aw_fp_max keys only a NaN with a clear sign bit above every
        number, and section 8.5 now depends on it.
@@ -486,7 +487,7 @@ scales and the register fields. The findings are listed below.
        microarchitecture states (section 7.6). The maximum is tested with
        the canonical NaN.
      - fp_arith (make test), nan_elements and its -F8 line
-     - Not yet run
+     - Passed
    * - FR-09
      - For a scale above 2^126, r is subnormal, so the leading one of the
        product is not where the exponent sum puts it. x = 0x7F70 with
@@ -496,7 +497,7 @@ scales and the register fields. The findings are listed below.
      - A leading-one search over the significand product in a stage of
        its own (microarchitecture, section 9).
      - append_quant_f8 (make test)
-     - Not yet run
+     - Passed
    * - FR-10
      - Fourteen files decide the variant with VARIANT == AW_VARIANT_I8,
        and each one missed would make -F8 act as -B16 there. An -F8
@@ -506,7 +507,7 @@ scales and the register fields. The findings are listed below.
        != AW_VARIANT_B16, and the VERSION value from the code.
      - bad_descriptor_f8 and registers_f8 (make test), lint of the -F8
        top
-     - Not yet run
+     - Passed
 
 2. Runs
 =======
@@ -519,6 +520,9 @@ whole, with every test above passing except latency_append (-B16), which
 the known issues list with its figure. make long was run as one command
 on the current design, and every long run passed. The figures that these tests measure are given once, in the README,
 section Measured results.
+
+The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
+as lines of make test, and every one passed.
 
 The tests of DR-13 to QR-06 were run on the quarter design. Every line of
 the test list was run in the simulator, and every line passed except

@@ -148,6 +148,15 @@ only in part.
        (fresh_q) is redundant by the ownership proof, which passes
        without it (Awasa-ATTN Formal Proofs, section 2). It was kept,
        and no test or proof can observe it.
+   * - KV burst count at control lines
+     - The memory model tells KV bursts from control reads by address. A
+       16-beat burst that starts on a 1 KiB boundary at a line that a test
+       has marked as a control line is counted as a KV burst, because a
+       KV burst of another job can have the same address and shape. The
+       KV_INFLIGHT check can therefore count a mask read as KV where a test
+       places a mask on a 1 KiB boundary inside a KV page, and misses a KV
+       burst only if such a line is marked as control and read with
+       another shape. mask_overlap_write keeps its masks off that boundary.
    * - Mutants m12 and m13
      - Waived as equivalent with written reasons. Neither was proved
        equivalent by a tool: an equivalence run on m12 had proved 499 of
