@@ -600,23 +600,76 @@ module aw_qk (
   assign qk_sc_wr_data = score_q;
 
   // ---- Page row maxima ----
+  // The compare of aw_fp_max is built here on keys formed a stage ahead, and
+  // the page in flight keeps its maxima as keys in a register of its own, so
+  // no flush, fan-out or bank select comes ahead of the compare. The register
+  // equals the entry of the score's bank, because each page reaches this
+  // stage from token 0 with no other page between.
+  function [AW_FP_W-1:0] order_key;
+    input [AW_FP_W-1:0] value;
+    reg [AW_FP_W-1:0] flushed;
+    begin
+      flushed = (~|value[AW_FP32_FRAC_W+:AW_FP32_EXP_W]) ?
+          {value[AW_FP_W-1], {(AW_FP_W - 1) {1'b0}}} : value;
+      order_key = flushed[AW_FP_W-1] ? ~flushed : {1'b1, flushed[AW_FP_W-2:0]};
+    end
+  endfunction
+
+  function [AW_FP_W-1:0] key_value;
+    input [AW_FP_W-1:0] key;
+    begin
+      key_value = key[AW_FP_W-1] ? {1'b0, key[AW_FP_W-2:0]} : ~key;
+    end
+  endfunction
+
+  // Negative infinity keys as its complement
+  localparam [AW_FP_W-1:0] NEG_INF_KEY = ~AW_FP_NEG_INF;
+
   reg [SCORES_W-1:0] max_q[0:AW_SCORE_BANKS-1];
-  wire [SCORES_W-1:0] max_old = max_q[bank_index(score_bank_q)];
-  wire [SCORES_W-1:0] max_new;
+  reg score_first_q;
+  reg [AW_SCORE_BANKS-1:0] max_write_q;
+  wire [SCORES_W-1:0] max_next;
 
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_max
-      aw_fp_max u_max (
-          .a     (max_old[row*AW_FP_W+:AW_FP_W]),
-          .b     (score_q[row*AW_FP_W+:AW_FP_W]),
-          .result(max_new[row*AW_FP_W+:AW_FP_W])
-      );
+      reg  [AW_FP_W-1:0] score_key_q;
+      reg  [AW_FP_W-1:0] page_key_q;
+      wire               keep_page = page_key_q >= score_key_q;
+      wire [AW_FP_W-1:0] page_value = key_value(page_key_q);
+      wire [AW_FP_W-1:0] score_value = key_value(score_key_q);
+      wire [AW_FP_W-1:0] score_raw = score_q[row*AW_FP_W+:AW_FP_W];
+      wire [AW_FP_W-1:0] row_key = order_key(row_score[row*AW_FP_W+:AW_FP_W]);
+
+      assign max_next[row*AW_FP_W+:AW_FP_W] = score_first_q ? score_raw :
+          keep_page ? page_value : score_value;
+
+      always @(posedge clk) begin
+        score_key_q <= masked ? NEG_INF_KEY : row_key;
+        if (score_valid_q & (score_first_q | ~keep_page)) begin
+          page_key_q <= score_key_q;
+        end
+      end
     end
   endgenerate
 
+  integer max_bank;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      score_first_q <= 1'b0;
+      max_write_q   <= {AW_SCORE_BANKS{1'b0}};
+    end else begin
+      score_first_q <= (mask_token == {AW_TOKEN_W{1'b0}});
+      for (max_bank = 0; max_bank < AW_SCORE_BANKS; max_bank = max_bank + 1) begin
+        max_write_q[max_bank] <= mask_token_end & (mask_bank == max_bank[AW_SCORE_BANK_W-1:0]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (score_valid_q) begin
-      max_q[score_bank_q] <= (score_token_q == {AW_TOKEN_W{1'b0}}) ? score_q : max_new;
+    for (max_bank = 0; max_bank < AW_SCORE_BANKS; max_bank = max_bank + 1) begin
+      if (max_write_q[max_bank]) begin
+        max_q[max_bank] <= max_next;
+      end
     end
   end
 
@@ -627,9 +680,7 @@ module aw_qk (
 
   // A page dropped before its first read is complete at once, and one
   // dropped at token 32 once the scores of tokens 0 to 31 are written. Either
-  // is handed over as skipped in its turn. The bank of the second case has a
-  // register of its own, to keep load off score_bank_q, which starts the
-  // row maxima path.
+  // is handed over as skipped in its turn.
   integer bank;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
