@@ -28,7 +28,7 @@ localparam AW_LAT_FADD_SPLIT = 4;
 localparam AW_LAT_FMUL = 3;
 localparam AW_LAT_FMUL_SPLIT = 5;
 localparam AW_LAT_EXP2 = 8;
-localparam AW_LAT_LOG2 = 9;
+localparam AW_LAT_LOG2 = 12;
 localparam AW_LAT_RECIP = 8;
 localparam AW_LAT_RECIP_SPLIT = 11;
 
