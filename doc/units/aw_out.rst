@@ -41,7 +41,9 @@ field zero) give +0 results.
 
 The log-sum-exp of row r is ``(m + log2 l) x ln 2``, formed by an adder and a
 multiplier behind log2, and is 0xFF800000 for a zero l. Its beat holds row r
-at bits ``32r`` and is written last, at result address + 4,096.
+at bits ``32r`` and is written last, at result address + 4,096. The last row
+leaves the log-sum-exp pipeline about 38 cycles after the rows are fed, long
+before the 64th result word is pushed, so that beat never waits for it.
 
 The arithmetic of the unit uses the split forms of the library's adder,
 multiplier and reciprocal, which give the same bits as the plain forms in
@@ -62,13 +64,15 @@ miss the clock in the timing of the netlist. The pipelines are listed below.
      - Table seed and one Newton step, its residual product in three
        cycles and its step product in two
    * - log2 of l
-     - 9
-     - Table and quadratic, the last product in three cycles
+     - 12
+     - Table and quadratic, the curve product in two cycles from two
+       14 x 6 parts, the slope product in four from six parts of about
+       8 x 7, normalization and rounding in a cycle each
    * - Normalization multiplier
      - 5
      - Eight 12 x 6 pieces, then quarters, halves, the product and rounding
    * - log-sum-exp
-     - 18
+     - 21
      - log2, a split adder (4 cycles) and a split multiplier (5 cycles)
 
 Result beats enter a 32-beat FIFO. A word is accepted only when the FIFO has

@@ -67,8 +67,19 @@ negative infinity after the multiplier, so stale Inf or NaN in the K half
 never reaches a score or the row maximum.
 
 Scores are written to the page's score bank in token order (word = token,
-row r at bits 32r). The row maxima are kept per bank with aw_fp_max. The page
+row r at bits 32r). The row maxima of the page being scored are kept in one
+register and written to the bank's own row maxima with every score. The page
 is offered on ``qk_page_*`` in the cycle after its last score write.
+
+The maxima follow aw_fp_max, which flushes subnormal inputs to zero and
+compares the values as ordered integers (keys). Each score's key is formed
+in the mask stage, and the running register holds keys, so that the score
+stage holds only the 32-bit key compare and the selects. The register always
+equals the entry of the bank being scored, because pages reach the score
+stage one after another and each starts at token 0, which loads it. Token 0
+writes its score to the bank's entry as it is, and every later token the
+flushed maximum. The token 0 select and the three bank write enables are
+registered from the mask stage, to keep their fan-out out of the path.
 
 Dropped pages
 -------------
@@ -136,7 +147,7 @@ The stages of a K read are listed below, counted from the read enable.
    * - 34 to 39
      - Multiply by the page constant
    * - 39
-     - Tail mask
+     - Tail mask, keys of the scores for the row maxima
    * - 40
      - Score write and row maximum update, bank of a page dropped at
        token 32 complete
@@ -216,6 +227,9 @@ aw_qk uses no RAM. Its flops are listed below.
    * - Row maxima
      - 3 x 512
      - one set per score bank
+   * - Running row maxima
+     - 2 x 512
+     - keys of the page's maxima and of the scores in the score stage
    * - K chunk copies
      - 16 x 512
      - one BF16 chunk per row
