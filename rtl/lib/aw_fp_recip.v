@@ -211,33 +211,43 @@ module aw_fp_recip #(
 
   generate
     if (SPLIT != 0) begin : g_step_split
-      // The error is split into a signed high part and an unsigned low part
-      wire signed [SEED_W+ERROR_HIGH_W:0] high_product = $signed(
-          {1'b0, seed_s4}
-      ) * $signed(
-          error_s4[ERROR_W-1:ERROR_LOW_W]
-      );
-      wire [SEED_W+ERROR_LOW_W-1:0] low_product = seed_s4 * error_s4[ERROR_LOW_W-1:0];
+      // The seed is split in halves and the error into a signed high part and
+      // an unsigned low part, so that no product holds a carry chain over 20
+      // bits. The four products are summed in the second cycle.
+      localparam HIGH_PRODUCT_W = SEED_HIGH_W + ERROR_HIGH_W + 1;
+      localparam LOW_PRODUCT_W = SEED_LOW_W + ERROR_HIGH_W + 1;
 
-      reg [SEED_W+ERROR_HIGH_W:0] high_q;
-      reg [SEED_W+ERROR_LOW_W-1:0] low_q;
+      wire [SEED_LOW_W-1:0] seed_low = seed_s4[SEED_LOW_W-1:0];
+      wire [SEED_HIGH_W-1:0] seed_high = seed_s4[SEED_W-1:SEED_LOW_W];
+      wire signed [ERROR_HIGH_W-1:0] error_high = error_s4[ERROR_W-1:ERROR_LOW_W];
+      wire [ERROR_LOW_W-1:0] error_low = error_s4[ERROR_LOW_W-1:0];
+
+      reg signed [HIGH_PRODUCT_W-1:0] high_high_q;
+      reg signed [LOW_PRODUCT_W-1:0] low_high_q;
+      reg [SEED_HIGH_W+ERROR_LOW_W-1:0] high_low_q;
+      reg [SEED_LOW_W+ERROR_LOW_W-1:0] low_low_q;
       reg [SEED_W-1:0] seed_q;
       reg [SIDE_W-1:0] side_q;
 
       // Low product bits lie below the kept precision
       // verilator lint_off UNUSEDSIGNAL
-      wire [PROD_W-1:0] step = {high_q, {ERROR_LOW_W{1'b0}}} +
-          {{(PROD_W - SEED_W - ERROR_LOW_W) {1'b0}}, low_q};
+      wire [PROD_W-1:0] step = {high_high_q, {(SEED_LOW_W + ERROR_LOW_W) {1'b0}}} +
+          {{(PROD_W - LOW_PRODUCT_W - ERROR_LOW_W) {low_high_q[LOW_PRODUCT_W-1]}}, low_high_q,
+           {ERROR_LOW_W{1'b0}}} +
+          {{(PROD_W - SEED_W - ERROR_LOW_W) {1'b0}}, high_low_q, {SEED_LOW_W{1'b0}}} +
+          {{(PROD_W - SEED_LOW_W - ERROR_LOW_W) {1'b0}}, low_low_q};
       // verilator lint_on UNUSEDSIGNAL
 
       always @(posedge clk) begin
-        high_q  <= high_product;
-        low_q   <= low_product;
-        seed_q  <= seed_s4;
-        side_q  <= side_s4;
-        seed_s5 <= seed_q;
-        step_s5 <= step[PROD_W-1:PROD_W-STEP_W];
-        side_s5 <= side_q;
+        high_high_q <= $signed({1'b0, seed_high}) * error_high;
+        low_high_q  <= $signed({1'b0, seed_low}) * error_high;
+        high_low_q  <= seed_high * error_low;
+        low_low_q   <= seed_low * error_low;
+        seed_q      <= seed_s4;
+        side_q      <= side_s4;
+        seed_s5     <= seed_q;
+        step_s5     <= step[PROD_W-1:PROD_W-STEP_W];
+        side_s5     <= side_q;
       end
     end else begin : g_step_whole
       // Low product bits lie below the kept precision
