@@ -23,37 +23,42 @@ targets that the design misses.
    * - Timing at 400 MHz
      - make synth
      - Synthesis meets 2.5 ns at the slow corner by its estimate of the
-       layout in both variants (+3 ps in -B16, +14 ps in -I8), but the
-       unbuffered netlist with ideal clocks misses it in both. -B16 misses
-       by 45.9 ps at 97 endpoints: 96 bits of aw_qk's row maxima
-       (``max_q``), whose worst path from ``score_bank_q`` passes nets of
-       up to 71 loads that are left unbuffered, and one bit of the log2
-       result of aw_out (-14.6 ps). -I8 misses by 3.8 ps at one endpoint,
-       a bit of a partial sum of aw_out's log2 (``piece_s4a``), built as a
-       carry chain. Neither unit changed. Synthesis built them anew after the Q
-       read address of aw_sched_q was moved out of its long path, because
-       it trades spare time for area against its own estimate. The RTL
-       before that change met 2.5 ns in -B16 (+70.5 ps) and missed it in
-       -I8 by 226.0 ps at 21 bits of aw_sched_q's ``addr_q``. That address
-       is now advanced from the request register in the cycle after a
-       load, and its worst endpoint has +282.1 ps (-B16) and +355.1 ps
-       (-I8). Four rounds of pipelining were made. The first pipelined the
+       layout in both variants (+4 ps in -B16, +29 ps in -I8). The unbuffered
+       netlist with ideal clocks meets it in -I8 (+72.2 ps) and misses it in
+       -B16 by 40.8 ps at three endpoints, bits 45 to 47 of the completion
+       ring's record address (``rec_addr_q`` of aw_csr_cring), a 48-bit add
+       of the ring base and the masked entry offset behind ``cring_size_q``.
+       That unit did not change, and the same add is the worst path of -I8.
+       It had +80 ps in -I8 on the earlier RTL. In a run of the present RTL
+       without the reciprocal change below it met in -B16 (+85 ps) and missed
+       in -I8 (-37.5 ps), because synthesis builds every unit anew when any
+       source changes and trades spare time for area against its own
+       estimate. Five rounds of pipelining were made. The first pipelined the
        multipliers, reciprocal and log2 of aw_out and the multipliers of
        aw_pv's merge. The second gave the FP32 adder and multiplier split
        forms to aw_qk's trees and scale multipliers and aw_pv's array,
        pipelined the row maxima, exp2 product and multipliers of aw_smax,
        compared the global pages of aw_mask's page generator in pairs and
-       copied aw_qk's K chunk register once per row. The third split the
-       BF16 multipliers of aw_qk, picked the next group of aw_mask_bits'
-       scan one-hot, kept a cycle counter per context in aw_csr's rings
-       and split the tag match and page products of aw_ptw. The fourth
-       gave the split FP32 adder to every adder that still had the
-       one-cycle form (aw_pv's merge lanes, the difference, row-sum and
-       merge adders of aw_smax's lanes and aw_out's log-sum-exp adder), the
-       split BF16 multiplier to aw_pv_array, and the -I8 append quantizer a
-       partial-product stage and a rounding register. Every module laid out
-       by make pnr, aw_sched included, meets 2.5 ns at both corners after
-       place and route (README, section Layout).
+       copied aw_qk's K chunk register once per row. The third split the BF16
+       multipliers of aw_qk, picked the next group of aw_mask_bits' scan
+       one-hot, kept a cycle counter per context in aw_csr's rings and split
+       the tag match and page products of aw_ptw. The fourth gave the split
+       FP32 adder to every adder that still had the one-cycle form (aw_pv's
+       merge lanes, the difference, row-sum and merge adders of aw_smax's
+       lanes and aw_out's log-sum-exp adder), the split BF16 multiplier to
+       aw_pv_array, and the -I8 append quantizer a partial-product stage and
+       a rounding register. The fifth advanced the Q read address of
+       aw_sched_q from its request register. -B16 then missed by 45.9 ps at
+       96 bits of aw_qk's row maxima and one bit of aw_out's log2, and -I8 by
+       3.8 ps at a log2 partial product. The round therefore also kept
+       aw_qk's page row maxima as keys in a running register and cut the
+       products of the log2 into parts, with a rounding cycle of its own. The
+       step product of the reciprocal, which then missed by 43.6 ps in -B16,
+       was split in four. On the present netlists the worst row maximum
+       endpoint has +477 ps (-B16) and +291 ps (-I8), the log2 +402 ps and
+       +284 ps, and the reciprocals +303 ps and +171 ps. Every module laid
+       out by make pnr meets 2.5 ns at both corners after place and route
+       (README, section Layout).
    * - urgent_slot_sweep_append_i8
      - make test
      - The first KV read of an urgent append job waits for both of its
