@@ -209,10 +209,16 @@ module aw_csr_cring #(
 
   // ---- Record address ----
   // Registered like the full flag. CRING_BASE and CRING_SIZE change only
-  // while no job is in flight.
+  // while no job is in flight. The base bits above the offset take the
+  // carry as a select between two precomputed values, so the 48-bit carry
+  // chain stays out of the cycle.
+  wire [REC_OFFSET_W:0] rec_low = {1'b0, regs_cring_base[REC_OFFSET_W-1:0]} +
+      {1'b0, rec_offset(reserved_q, regs_cring_size)};
+  wire [AW_ADDR_W-REC_OFFSET_W-1:0] rec_high = regs_cring_base[AW_ADDR_W-1:REC_OFFSET_W];
+  wire [AW_ADDR_W-REC_OFFSET_W-1:0] rec_high_carry = rec_high + 1'b1;
+
   always @(posedge clk) begin
-    rec_addr_q <= regs_cring_base +
-        {{(AW_ADDR_W - REC_OFFSET_W) {1'b0}}, rec_offset(reserved_q, regs_cring_size)};
+    rec_addr_q <= {rec_low[REC_OFFSET_W] ? rec_high_carry : rec_high, rec_low[REC_OFFSET_W-1:0]};
   end
 
   // ---- Ticket ----
