@@ -245,6 +245,7 @@ module aw_append_quant #(
       reg [AW_FP_W-1:0] special_value_q;
       reg signed [EXP_W-1:0] exp_q;
       reg [SIG_W-1:0] sig_q;
+      reg [SIG_W+1:0] sig_three_q;
       reg [REM_W-1:0] rem_q;
       reg [QUOT_W-1:0] quot_q;
       reg [FP_SIGN-1:0] mag_q;
@@ -260,11 +261,18 @@ module aw_append_quant #(
       wire op_zero = !(|op_exp);
 
       // ---- Two restoring steps ----
-      wire first_ge = (rem_q >= {1'b0, sig_q});
-      wire [SIG_W-1:0] first_rem = first_ge ? (rem_q[SIG_W-1:0] - sig_q) : rem_q[SIG_W-1:0];
-      wire [REM_W-1:0] middle_rem = {first_rem, 1'b0};
-      wire second_ge = (middle_rem >= {1'b0, sig_q});
-      wire [SIG_W-1:0] second_rem = second_ge ? (middle_rem[SIG_W-1:0] - sig_q) : middle_rem[SIG_W-1:0];
+      // The three differences that the two steps can need are formed side
+      // by side, so the cycle holds one subtraction, not two in a row.
+      wire [REM_W+1:0] rem_wide = {2'b00, rem_q};
+      wire [REM_W+1:0] rem_twice = {1'b0, rem_q, 1'b0};
+      wire [REM_W+1:0] diff_one = rem_wide - {3'b000, sig_q};
+      wire [REM_W+1:0] diff_two = rem_twice - {3'b000, sig_q};
+      wire [REM_W+1:0] diff_three = rem_twice - {1'b0, sig_three_q};
+      wire first_ge = !diff_one[REM_W+1];
+      wire second_ge = first_ge ? !diff_three[REM_W+1] : !diff_two[REM_W+1];
+      wire [SIG_W-1:0] second_rem = first_ge ?
+          (second_ge ? diff_three[SIG_W-1:0] : {diff_one[SIG_W-2:0], 1'b0}) :
+          (second_ge ? diff_two[SIG_W-1:0] : {rem_q[SIG_W-2:0], 1'b0});
 
       always @(posedge clk) begin
         case (dv_state_q)
@@ -278,6 +286,7 @@ module aw_append_quant #(
               op_nan ? AW_FP32_QNAN[FP_SIGN-1:0] : op_inf ? {FP_SIGN{1'b0}} : AW_FP32_POS_INF[FP_SIGN-1:0]
             };
             sig_q <= {1'b1, op_frac};
+            sig_three_q <= {1'b0, 1'b1, op_frac, 1'b0} + {2'b00, 1'b1, op_frac};
             exp_q <= $signed({{(EXP_W - AW_FP32_EXP_W) {1'b0}}, op_exp}) - 10'sd127;
             rem_q <= {2'b01, {AW_FP32_FRAC_W{1'b0}}};
             quot_q <= {QUOT_W{1'b0}};
