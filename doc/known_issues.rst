@@ -156,10 +156,12 @@ only in part.
        runs multi_page_f8 and random_seed2_f8) run in the simulator only, to
        keep the one -F8 Verilator build to the runs that need it.
    * - CI run time
-     - The release asks for a CI run of about 30 minutes. ``.ci/run`` took
-       2,029 s (34 minutes) on the CI host at the last landing. This release
-       adds 33 top-level and unit test lines, most of them in both
-       simulators, so it takes longer. On a shared host that was running
-       synthesis, layout and make long beside it, its lint, build and test
-       stages alone took about 58 minutes. Its time on an unloaded host was
-       not measured, and no test was cut to shorten it.
+     - The requirements aim at about 30 minutes for CI. ``.ci/run`` on a
+       clean clone with an empty HOME took 2,598 s (43 minutes) on an
+       eight-core host that was also running synthesis and layout, and
+       2,327 s on an earlier state of this release with other work beside
+       it. Its time on an unloaded host was not measured. No test line
+       only repeats another in the same simulator, and the mutants and
+       coverage already take the runs of make test instead of repeating
+       them, so no check was cut. The -F8 lines that reach only paths
+       shared with -I8 run in the simulator alone or in make long.
