@@ -448,7 +448,7 @@ products per cycle, sums each row's 32 products in a pipelined FP32 tree and
 combines the four chunks. The score is the sum times
 ``c = softmax scale x log2(e)`` (times the K scale in -I8), formed once per
 page. A subnormal K scale is read as zero. Tokens at or past ``count`` get
-negative infinity after the tree. A page takes 256 cycles in both variants
+negative infinity after the tree. A page takes 256 cycles in every variant
 when its quarters are ready.
 
 aw_qk starts a page once K0 is COMPUTING. After the last read of token 31 it
