@@ -130,6 +130,14 @@ only in part.
        places a mask on a 1 KiB boundary inside a KV page, and misses a KV
        burst only if such a line is marked as control and read with
        another shape. mask_overlap_write keeps its masks off that boundary.
+   * - Mutants of the -F8 code
+     - The draw for -F8 added m31 to m34 on aw_append_quant, which holds
+       the -F8 rounding, and all four are killed. The draw script picks
+       lines by file and unit share, so none of the four fell on the E4M3
+       form of aw_fp_kv8_to_bf16 or on the E4M3 rounding stages themselves.
+       Those lines are checked by kv8_codes, append_quant_f8 and the -F8
+       top-level tests, but no mutant shows that the tests catch a fault
+       there.
    * - Mutants m12 and m13
      - Waived as equivalent with written reasons. Neither was proved
        equivalent by a tool: an equivalence run on m12 had proved 499 of
