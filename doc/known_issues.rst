@@ -9,8 +9,9 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-No test of make test or make long fails, and no target of the requirements
-is missed. dv/tests/known_failing.txt holds no test.
+No test of make test or make long fails, and dv/tests/known_failing.txt
+holds no test. Every design target of the requirements is met. The CI run
+time, which the requirements aim at half an hour, is longer (section 3).
 
 2. Limits of the design
 =======================
