@@ -10,13 +10,18 @@ localparam [1:0] AW_ST_BUSERR = 2'd2;
 localparam [1:0] AW_ST_BADDESC = 2'd3;
 
 // ---- Control read clients ----
-localparam AW_CLIENTS         = 5;
+localparam AW_CLIENTS         = 6;
 localparam AW_CLIENT_W        = 3;
 localparam AW_CL_CSR          = 0;
 localparam AW_CL_MASK         = 1;
 localparam AW_CL_PTW          = 2;
 localparam AW_CL_APPEND       = 3;
 localparam AW_CL_SCHED        = 4;
+localparam AW_CL_MERGE        = 5;
+
+// ---- Merge control read user field ----
+// Bit 7 set: log-sum-exp line, buffer in [1:0]; clear: list burst, first line in [2:0]
+localparam AW_MERGE_USER_LSE_BIT = 7;
 
 // ---- Write IDs ----
 localparam [5:0] AW_WID_RESULT = 6'd0;
@@ -43,12 +48,20 @@ localparam [1:0] AW_STEP_XLATE  = 2'd0;
 localparam [1:0] AW_STEP_APPEND = 2'd1;
 localparam [1:0] AW_STEP_KV     = 2'd2;
 
+// Merge ranks reuse MASK and PAGE, so the page count rule gives PAGES
+localparam [2:0] AW_PH_LIST          = AW_PH_MASK;
+localparam [2:0] AW_PH_PARTIAL       = AW_PH_PAGE;
+localparam [1:0] AW_STEP_LIST_READ   = 2'd0;
+localparam [1:0] AW_STEP_LIST_CHECK  = 2'd1;
+localparam [1:0] AW_STEP_PARTIAL     = 2'd2;
+
 // ---- Output ticket modes ----
-localparam AW_MODE_W          = 2;
-localparam [1:0] AW_MODE_NONE = 2'd0;
-localparam [1:0] AW_MODE_ZERO = 2'd1;
-localparam [1:0] AW_MODE_PV   = 2'd2;
-localparam [1:0] AW_MODE_DROP = 2'd3;
+localparam AW_MODE_W           = 3;
+localparam [2:0] AW_MODE_NONE  = 3'd0;
+localparam [2:0] AW_MODE_ZERO  = 3'd1;
+localparam [2:0] AW_MODE_PV    = 3'd2;
+localparam [2:0] AW_MODE_DROP  = 3'd3;
+localparam [2:0] AW_MODE_MERGE = 3'd4;
 
 // ---- Page buffer quarter owner and index ----
 localparam AW_QTR_ST_W            = 2;
@@ -77,4 +90,4 @@ localparam [1:0] AW_FAULT_BUSERR = 2'd2;
 
 // ---- Identification ----
 localparam [31:0] AW_ID_VALUE  = 32'h4157_4154;
-localparam [15:0] AW_VERSION   = 16'h0101;
+localparam [15:0] AW_VERSION   = 16'h0103;

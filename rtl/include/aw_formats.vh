@@ -6,8 +6,11 @@
 localparam AW_DESC_TAG_LSB      = 0;
 localparam AW_DESC_SEQ_LSB      = 32;
 localparam AW_DESC_LEN_LSB      = 64;
-localparam AW_DESC_RSVD_LSB     = 85;
-localparam AW_DESC_RSVD_W       = 2;
+localparam AW_DESC_KIND_BIT     = 85;
+localparam AW_DESC_TREE_BIT     = 86;
+// TREE is the one reserved bit left in this version
+localparam AW_DESC_RSVD_LSB     = 86;
+localparam AW_DESC_RSVD_W       = 1;
 localparam AW_DESC_APPEND_BIT   = 87;
 localparam AW_DESC_HEAD_LSB     = 88;
 localparam AW_DESC_SCALE_LSB    = 96;
@@ -18,6 +21,20 @@ localparam AW_DESC_MASKADDR_LSB = 320;
 localparam AW_DESC_OUTADDR_LSB  = 384;
 localparam AW_DESC_APADDR_LSB   = 448;
 localparam AW_DESC_ADDR_FIELD_W = 64;
+
+// ---- Merge descriptor fields ----
+// K sits in LEN [6:0] and the list address in QADDR once the checks pass
+localparam AW_DESC_K_LSB        = 64;
+localparam AW_DESC_K_W          = 7;
+localparam AW_DESC_LIST_LSB     = 128;
+
+// ---- Partial list and partials ----
+localparam AW_LIST_ENTRY_BYTES  = 8;
+localparam AW_LIST_ENTRY_W      = 64;
+localparam AW_LIST_ADDR_W       = 48;
+localparam AW_PART_RESULT_BEATS = 64;
+localparam AW_PART_LSE_OFFSET   = 4096;
+localparam AW_PART_BEATS        = 65;
 
 // ---- Mask descriptor header (first beat) ----
 localparam AW_MH_WIN_EN_BIT     = 0;

@@ -140,3 +140,23 @@ localparam AW_MASK_BIT_SEL_W    = 3;
 localparam AW_MASK_LINE_LEAVES  = 8;
 localparam AW_MASK_LEAF_SEL_W   = 3;
 localparam AW_BOUNDARY_SHIFT    = 12;
+
+// ---- Merge jobs ----
+localparam AW_MERGE_K_MAX         = 64;
+localparam AW_MERGE_K_W           = 7;
+localparam AW_MERGE_INDEX_W       = 6;
+localparam AW_MERGE_LIST_LINES    = 8;
+localparam AW_MERGE_LIST_LINE_W   = 3;
+localparam AW_MERGE_LINE_ENTRIES  = 8;
+localparam AW_MERGE_BUFS          = 4;
+localparam AW_MERGE_BUF_W         = 2;
+localparam AW_MERGE_BUF_DEPTH     = 64;
+localparam AW_MERGE_BUF_ADDR_W    = 6;
+localparam AW_MERGE_BUF_RD_LAT    = 2;
+localparam AW_MERGE_BUF_BURSTS_MAX = 5;
+localparam AW_MERGE_ACC_BANKS     = 2;
+localparam AW_MERGE_ACC_DEPTH     = 64;
+localparam AW_MERGE_ACC_ADDR_W    = 6;
+localparam AW_MERGE_ACC_RD_LAT    = 2;
+localparam AW_MERGE_WORDS         = 64;
+localparam AW_MERGE_OUT_FIFO      = 4;
