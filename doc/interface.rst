@@ -18,8 +18,15 @@ descriptor, the query, the mask, the block table and the KV pages through one
 512-bit AXI4 master port, writes the results, and posts a 16-byte completion
 record to a completion ring. Up to four jobs are in flight.
 
-This specification describes version 1.2 of the block, which the VERSION
-register reports as 0x0102 (section 4.2).
+A merge job combines the results of up to 64 attention jobs that ran over
+disjoint parts of one context, so a long context can be split across jobs or
+engines. It reads a list of their result areas (the partials), merges them
+row by row with their log-sum-exps, and writes one result area and one
+record as an attention job does. Merge jobs share the rings, the contexts and
+the completion ring with attention jobs.
+
+This specification describes version 1.3 of the block, which the VERSION
+register reports as 0x0103 (section 4.2).
 
 Three variants are built from one source. They differ only in the KV page
 format. -I8 and -F8 are called the 8-bit variants below. They share the page
@@ -313,7 +320,8 @@ asserts a valid. The master port holds rready and bready low in reset and
 high at all other times. The memory and the interconnect must be reset
 together with the block, because responses to requests issued before reset
 are not expected afterwards. A register access that starts in the first
-cycle after the release completes normally.
+cycle after the release completes normally. Merge jobs are abandoned as any
+other job, and the contents of the partial buffers are not cleared.
 
 4. Registers
 ============
@@ -352,8 +360,8 @@ The register map is listed below. The access types are RO (read only), RW
    * - 0x004
      - VERSION
      - RO
-     - 0x00000102 (-B16), 0x00010102 (-I8), 0x00030102 (-F8)
-     - VERSION [15:0] = 0x0102 (version 1.2, major [15:8], minor [7:0]),
+     - 0x00000103 (-B16), 0x00010103 (-I8), 0x00030103 (-F8)
+     - VERSION [15:0] = 0x0103 (version 1.3, major [15:8], minor [7:0]),
        VARIANT [17:16] (0 -B16, 1 -I8, 3 -F8). Bit 16 is set for the 8-bit
        page layout with scales, as in version 1.1, and bit 17 for E4M3
        elements.
@@ -406,8 +414,8 @@ The register map is listed below. The access types are RO (read only), RW
      - KV_INFLIGHT
      - RW
      - 16
-     - Limit of outstanding KV read bursts [5:0], 1 to 32. A write of
-       another value is ignored.
+     - Limit of outstanding data read bursts [5:0] (KV bursts and merge
+       result bursts), 1 to 32. A write of another value is ignored.
    * - 0x040
      - URING_BASE_LO
      - RW
@@ -484,7 +492,8 @@ The register map is listed below. The access types are RO (read only), RW
      - CNT_PAGES
      - RO
      - 0
-     - Sum of the page counts of posted records
+     - Sum of the page counts of posted records (PAGES, which counts
+       partials for a merge job)
    * - 0x0B0
      - CNT_SATURATIONS
      - RO
@@ -507,11 +516,12 @@ stays set.
 A register write takes effect one cycle before its write response becomes
 valid.
 
-KV_INFLIGHT can be changed at any time. The new limit applies to every KV
-burst presented in or after the cycle of the write response, and KV bursts
-already outstanding are never cancelled. When the limit is lowered below
-the number of KV bursts outstanding, those bursts complete normally and no
-new KV burst is issued until fewer than the new limit are outstanding.
+KV_INFLIGHT can be changed at any time. The new limit applies to every data
+burst (section 11.1) presented in or after the cycle of the write response,
+and data bursts already outstanding are never cancelled. When the limit is
+lowered below the number of data bursts outstanding, those bursts complete
+normally and no new data burst is issued until fewer than the new limit are
+outstanding.
 
 Jobs in flight read KV_BASE_LO, KV_BASE_HI and KV_HEADS whenever they check
 a descriptor or translate a page, and CRING_BASE_LO, CRING_BASE_HI and
@@ -566,6 +576,13 @@ and their records may be posted in any order.
 Software must not let an in-flight job append to a page that another
 in-flight, non-dependent job reads. The result of doing so is undefined.
 
+A merge job takes part in this rule with its SEQ and HEAD like any other job.
+Its APPEND is 0, so it is dependent on an earlier append job of the same pair
+that is still in flight, and a later append job of the pair is dependent on
+it. The rule does not order a merge after the attention jobs whose results it
+merges. Software rings for a merge only after the records of those jobs have
+been posted.
+
 5.4 Shared memory
 -----------------
 
@@ -573,8 +590,9 @@ The reads and writes of different jobs in flight are not ordered against
 each other, apart from those of dependent jobs (section 5.3). Software must
 not let a job write its results over a descriptor that a submission ring
 holds, over the completion ring, or over memory that another job in flight
-reads (its Q array, mask descriptor, block table, scale array, append source
-or KV pages). The data that such a read returns is undefined, and so are the
+reads (its Q array, mask descriptor, block table, scale array, append source,
+KV pages, partial list or partials). The data that such a read returns is
+undefined, and so are the
 results and status of the job that reads it. Every accepted job still ends
 with one record.
 
@@ -584,7 +602,8 @@ finished, and which one is free.
 
 A job issues its first result write only after every read of its own has
 returned, so its result area may overlap its own Q array, mask descriptor,
-block table, scale array, append source or KV pages.
+block table, scale array, append source or KV pages. A merge job may
+therefore write its result over one of its own partials or its list.
 
 6. Memory formats
 =================
@@ -614,10 +633,13 @@ The job descriptor is 64 bytes. Its fields are listed below.
    * - [84:64]
      - LEN
      - Context length in tokens, 0 to 1,048,576, including the token being
-       appended
-   * - [86:85]
-     - reserved
-     - Must be 0
+       appended. K, the number of partials, 1 to 64, in a merge job.
+   * - [85]
+     - KIND
+     - 0 attention job, 1 merge job (section 6.8)
+   * - [86]
+     - TREE
+     - Reserved in this version, must be 0
    * - [87]
      - APPEND
      - Append the new token's K and V rows
@@ -629,7 +651,8 @@ The job descriptor is 64 bytes. Its fields are listed below.
      - Softmax scale, FP32, finite
    * - [191:128]
      - QADDR
-     - Q array address, 64-byte aligned
+     - Q array address, 64-byte aligned. Partial list address, 64-byte
+       aligned, in a merge job.
    * - [255:192]
      - BTADDR
      - Block table address, 64-byte aligned
@@ -646,17 +669,19 @@ The job descriptor is 64 bytes. Its fields are listed below.
      - APADDR
      - Append source address, 64-byte aligned (APPEND only)
 
-The query page is ``qp = (LEN - 1) / 64`` for LEN above 0.
+The query page is ``qp = (LEN - 1) / 64`` for LEN above 0. A merge job uses
+TAG, SEQ, HEAD, LEN, QADDR and OUTADDR only.
 
 6.2 Descriptor checks
 ---------------------
 
 A descriptor fails its check, and the job completes with status bad
-descriptor without any further read or write, when any of these holds:
+descriptor without any further read or write, when any of these holds.
+Checks 1 to 8 apply to an attention job (KIND 0):
 
 1. LEN is above 1,048,576.
 2. LEN is 0 and APPEND is set.
-3. The reserved bits [86:85] are not 0.
+3. TREE is set.
 4. HEAD is not below KV_HEADS.
 5. SCALE is an infinity or a NaN.
 6. QADDR, BTADDR, MASKADDR or OUTADDR has a bit set in [63:48], or is not
@@ -666,8 +691,18 @@ descriptor without any further read or write, when any of these holds:
 8. APPEND is set and APADDR has a bit set in [63:48] or is not 64-byte
    aligned.
 
-Fields that a variant or the flags do not use are not checked (SCADDR in
--B16, APADDR without APPEND). A structure that runs past the top of the
+Checks 9 to 13 apply to a merge job (KIND 1):
+
+9. LEN is 0 or above 64.
+10. APPEND or TREE is set.
+11. HEAD is not below KV_HEADS.
+12. QADDR has a bit set in [63:48] or is not 64-byte aligned.
+13. OUTADDR has a bit set in [63:48] or is not 64-byte aligned.
+
+HEAD is checked for a merge job because it names the pair that section 5.3
+orders. Fields that a variant, the kind or the flags do not use are not
+checked (SCADDR in -B16, APADDR without APPEND, and SCALE, BTADDR, SCADDR,
+MASKADDR and APADDR of a merge job). A structure that runs past the top of the
 48-bit address space wraps around and is a software error.
 
 6.3 Mask descriptor
@@ -876,6 +911,26 @@ previous record has been issued. CYCLES therefore includes the waits for a
 free entry and for the writes of earlier jobs, but not the job's own result
 writes, its record write or the record's write response. It wraps at 2^32.
 
+A merge job's record has the same fields. Its PAGES field is given in
+section 10.2 and its SATURATIONS field is 0.
+
+6.8 Partial list
+----------------
+
+A merge job's partial list holds K entries of 64 bits at QADDR. Entry e (e
+from 0 to K - 1) is at ``QADDR + 8e`` and holds the address of partial e in
+bits [47:0]. Bits [63:48] must be 0 and the address must be 64-byte aligned.
+The list occupies ``ceil(K / 8)`` lines of 64 bytes (at most 512 bytes).
+Entries past K in the last line are ignored and never checked. Two entries
+may hold the same address, and that partial is then read and merged twice.
+
+A partial is a result area in the format of section 6.6, as an attention job
+writes it: results O (row r, dimension d as BF16 at byte ``256r + 2d``) and
+log-sum-exp L (row r as FP32 at byte ``4,096 + 4r``), in 4,160 bytes. A
+partial may lie anywhere in the 48-bit address space at a 64-byte aligned
+address, also across a 4 KiB boundary. The block reads every byte of it and
+nothing else.
+
 7. Visited pages
 ================
 
@@ -986,6 +1041,127 @@ not affected.
 A NaN element in a masked token has no effect (section 7), and INT8 has no
 NaN.
 
+8.6 Merge computation
+---------------------
+
+A merge job computes, for each row r, the result and log-sum-exp that one
+attention job over the union of its partials' tokens would give:
+
+.. math::
+
+   o_r = \frac{\sum_e \exp(L_{e,r})\, O_{e,r}}{\sum_e \exp(L_{e,r})},
+   \qquad
+   \mathrm{lse}_r = \ln \sum_e \exp(L_{e,r})
+
+The partials are merged online in list order, with the same operations in
+every variant. All values are FP32 unless named otherwise, every product and
+sum is rounded once with round-to-nearest-even, subnormal inputs are read as
+zero and subnormal results are flushed to zero with their sign, as in section
+8.2. Each row starts with ``M = -inf``, ``l = +0`` and ``A[d] = +0`` for d from
+0 to 127. For each partial e in list order, with L[r] its log-sum-exp and
+O[r][d] its results in the row, the row first forms ``y = L[r] x 0x3FB8AA3B``
+(log2 of Euler's number in FP32), then proceeds by the case that y falls
+in:
+
+* y is negative infinity: the partial adds nothing to the row, and M, l and
+  every A[d] stay exactly as they were, whatever the partial's results hold.
+* y is a NaN or positive infinity: the row is marked NaN.
+* y is finite: the row is updated in the order below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Step
+     - Operation
+     - Note
+   * - 1
+     - ``M' = max(M, y)``
+     - Exact
+   * - 2
+     - ``alpha = exp2(M - M')``, or 1 when ``M' = M``
+     - alpha is exactly 1.0 when the maximum did not rise, and exp2(-inf) is
+       +0 when M is negative infinity
+   * - 3
+     - ``w = exp2(y - M')``
+     - The difference is rounded before exp2
+   * - 4
+     - ``l = (alpha x l) + w``
+     - Product rounded, then the sum
+   * - 5
+     - ``A[d] = (alpha x A[d]) + (w x O[r][d])`` for every d
+     - O[r][d] is the BF16 element widened exactly to FP32. Each product is
+       rounded, then the sum. A is read as +0 while M is negative infinity.
+   * - 6
+     - ``M = M'``
+     -
+
+exp2 is the block's own approximation, the one that the weights of section
+8.2 use. It has a relative error of at most 2^-14 over [-126, 0], gives +0
+for arguments of -128 and below, negative infinity included, and its results
+are identical in every variant, so a bit-exact reference model uses the same
+function. Every other step is exact IEEE binary32 arithmetic with the flush
+rules above, and NaN and infinite operands within a step follow IEEE rules,
+with every NaN result the canonical NaN 0x7FC00000.
+
+After the last partial each row is output as an attention job's row is,
+with the block's own reciprocal and log2, which a bit-exact model also takes
+from the block: result d is ``A[d] x (1 / l)`` rounded to BF16 with
+round-to-nearest-even, and the log-sum-exp is ``(M + log2(l)) x ln 2`` with
+the FP32 constant 0x3F317218, the sum rounded before the product. The
+special rows are listed below, and the first that applies gives the output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Row
+     - Results
+     - Log-sum-exp
+   * - Marked NaN by some partial (y NaN or positive infinity)
+     - 0x7FC0 in every dimension
+     - 0x7FC00000
+   * - y negative infinity in every partial (M still negative infinity)
+     - 0x0000 in every dimension
+     - 0xFF800000
+   * - Otherwise
+     - As above
+     - As above
+
+A NaN or infinity in the results of a partial is not a special case. It
+enters step 5 as any other value, so a NaN at dimension d of a partial whose
+y is finite makes result d of that row 0x7FC0, and an infinity makes it an
+infinity or 0x7FC0 as the IEEE rules of step 5 and the output give. It
+changes no other result and no log-sum-exp. A result NaN is always 0x7FC0 and
+a log-sum-exp NaN always 0x7FC00000, whatever the sign and payload of the
+NaN that caused it. L is classified after the product, so a finite L whose
+product overflows counts as the infinity that the product gives. No input
+of a merge changes its status, its record or any other job.
+
+After each step with a finite y, l is at least the w of the partial that
+holds the maximum, which is within 2^-14 of 1, and at most about K, so such a
+row never gives the zero output of the table.
+
+8.7 Merge accuracy
+------------------
+
+For a merge whose partials hold finite results and finite or negative
+infinite log-sum-exps, each row's relative L2 error against an FP64 merge of
+the same partials (the definition of section 8.6 evaluated in FP64 on the
+BF16 results and FP32 log-sum-exps as read) is at most 2^-8. The error is
+taken over the result row after BF16 rounding, and rows whose FP64 result is
+all zero are compared by absolute error. The log-sum-exp is within 2^-8
+absolute or 2^-12 relative (whichever is larger) of the FP64 value.
+
+When the partials are results of this block over disjoint page sets of one
+job's context, the merged row is compared with FP64 attention over the whole
+context (section 8.1) relative to a different norm, because each partial was
+already rounded to BF16 and those roundings do not cancel where the partials
+do. The L2 error of row r is then at most 2^-8 of the L2 norm of
+``sum_e exp(L_e - lse_r) x |O_e|``, with L_e the partial's log-sum-exp of the
+row, lse_r the exact one of the whole context and ``|O_e|`` the elementwise
+magnitude of partial e's row.
+
 9. Append
 =========
 
@@ -1076,7 +1252,8 @@ Every accepted job ends with one of four statuses.
      - A read or write of the job received SLVERR or DECERR
    * - 3
      - bad descriptor
-     - A check of section 6.2 or 6.3 failed
+     - A check of section 6.2 or 6.3 failed, or an entry of a merge job's
+       partial list is not a valid address (section 6.8)
 
 10.2 Program order
 ------------------
@@ -1103,6 +1280,19 @@ A job in error writes nothing but its record, with one exception: if a KV
 read of a page before the query page fails after the append was written, the
 appended token stays in memory. A job in error disturbs no other job.
 
+The operations of a merge job are ordered as follows: the descriptor read,
+the descriptor check, the read of the partial list, the check of its K
+entries, then for each partial e in list order the read of its log-sum-exp
+line and of its results, then the result writes. A read error on any line of
+the list is a bus error, and only a list read without error is checked. A
+read error on a partial is a bus error, whichever of its reads it hits. The
+record's PAGES field is the number of partials before the failing one: 0 for
+a failure of the list read or check, e for a failure of partial e, and K for
+ok and for a result write failure. A merge job is never a page fault.
+
+A merge job that has failed issues no read of a later partial, and its reads
+already issued complete and are discarded. It writes nothing but its record.
+
 10.3 Record posting
 -------------------
 
@@ -1127,10 +1317,11 @@ Read bursts are INCR with 64-byte beats (arsize 6), 1 to 16 beats, arcache
 0b0011, arprot 0, arlock 0 and arqos 0, and never cross a 4 KiB boundary. A KV
 page is read as 16-beat bursts of 1 KiB in the order of its quarters: tokens
 0 to 31 of K, tokens 32 to 63 of K, then the same two quarters of V. At
-most 32 read bursts are outstanding, and at most KV_INFLIGHT of them are KV
-bursts once those left over from a lowered limit have completed (section
-4.4). Each outstanding burst has its own ID, so data may return in any order,
-interleaved between bursts. rready is high outside reset.
+most 32 read bursts are outstanding, and at most KV_INFLIGHT of them are data
+bursts (KV bursts and merge result bursts, below) once those left over from a
+lowered limit have completed (section 4.4). Each outstanding burst has its
+own ID, so data may return in any order, interleaved between bursts. rready
+is high outside reset.
 
 Inside the block each of the four page slots is held as four quarter buffers
 of 32 tokens (K0, K1, V0 and V1), each with its own owner: FREE, FILLING
@@ -1144,12 +1335,35 @@ written into a slot that holds another page. When the append write of a job
 fails, none of its query page's KV bursts is issued.
 
 Control reads (descriptors, mask lines, block-table and scale lines, append
-source, Q) are issued ahead of KV bursts, and an urgent job's ahead of a bulk
+source, Q, partial lists and log-sum-exp lines) are issued ahead of KV bursts, and an urgent job's ahead of a bulk
 job's. From an urgent job's acceptance until its first KV burst is issued, or
 until it is known to have none, no new bulk KV burst is issued while a page
 slot is free. The pause also ends when an error is recorded for the urgent
 job. Among KV bursts an urgent job's go first. Apart from these
 rules the order of reads is free.
+
+A merge job reads its partial list as one burst of ``ceil(K / 8)`` lines at
+QADDR, split in two where it would cross a 4 KiB boundary. For each partial
+at address P it reads the log-sum-exp line at ``P + 4,096`` as a one-beat
+burst and the 64 result lines at P as bursts of 16 lines at ``P + 1,024 n``
+(n from 0 to 3). When P is not 4 KiB aligned, the burst that holds the 4 KiB
+boundary is split into two there, so a partial is read in four or five result
+bursts. No partial read is issued before the whole list has returned without
+error and passed its check, and every read of partial e is issued before any
+read of partial e + 1.
+
+Each partial is held in one of four partial buffers, which follow the owner
+rule of the quarters above. A partial's reads are issued only once a FREE
+buffer has been given to it, and the buffer becomes FREE again only after
+every read issued for it has returned, so at most four partials have reads
+outstanding or data held by the block.
+
+Reads are of two classes. The list and the log-sum-exp lines are control
+reads. KV bursts and the result bursts of merge jobs are data bursts: they
+count against KV_INFLIGHT, they follow the urgent-first rule above, and a
+bulk job's data burst is held by the urgent pause like a bulk KV burst. A
+merge job issues no KV burst, so an urgent merge job ends its pause once its
+descriptor has been read and found to be a merge.
 
 11.2 Writes
 -----------
@@ -1182,4 +1396,16 @@ write response is accepted.
 
 An urgent job's first KV read is issued within 1,000 cycles of its doorbell
 (the same start point) while three bulk jobs stream and KV_INFLIGHT is at its
-reset value.
+reset value. The bulk jobs may be attention or merge jobs.
+
+A merge job of K partials completes within ``80 K + 1,500`` cycles, measured
+as above, when no other job runs. This is the design's own target.
+
+Merge jobs are served one at a time, the oldest urgent merge first, then the
+oldest bulk merge, and a merge that has started reading its list always
+finishes. An urgent merge therefore waits for at most one bulk merge, the one
+that runs when the urgent merge arrives. With only these two merge jobs
+running, an urgent merge of K partials rung while a bulk merge of K_b
+partials runs completes within ``80 (K + K_b) + 3,000`` cycles, at most
+``80 K + 8,120`` cycles. Its wait behind the bulk merge is at most
+``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64.
