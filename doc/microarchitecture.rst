@@ -9,14 +9,16 @@ Awasa-ATTN Microarchitecture
 1. Block structure
 ==================
 
-Awasa-ATTN is built from eleven units around one clock and one synchronized
+Awasa-ATTN is built from twelve units around one clock and one synchronized
 reset. aw_csr owns the control registers and the job lifecycle from the
 descriptor read to the completion record. aw_mask, aw_ptw and aw_sched turn a
 job into a stream of translated pages and give each page one of four page
 slots. aw_fetch owns the AXI read channels and fills the slot buffers in
 aw_kvbuf. aw_qk, aw_smax and aw_pv compute one page at a time in slot order,
 and aw_out normalizes the finished rows and owns the AXI write channels.
-aw_append writes the new token's K and V rows into the tail page.
+aw_append writes the new token's K and V rows into the tail page. aw_merge
+runs merge jobs, which read their partials through aw_fetch and hand their
+merged rows to aw_out, and use none of the page units.
 
 The units and the storage they hold are listed below.
 
@@ -65,6 +67,12 @@ The units and the storage they hold are listed below.
    * - aw_append
      - Append source read, tail-page write, -I8 and -F8 quantization
      - Append source buffer (512 x 64 bits, 32 words used)
+   * - aw_merge
+     - Merge job queue, partial list read and check, four partial buffers,
+       online merge of partials, final stream to aw_out
+     - Partial buffers (4 x 64 x 512 bits, 8 x fakeram7_64x256), accumulators
+       (2 x 64 x 1024 bits, 8 x fakeram7_64x256, 64 words used), list and
+       log-sum-exp registers
 
 2. Conventions
 ==============
@@ -104,13 +112,24 @@ it in any cycle. aw_sched, aw_mask, aw_ptw and aw_append take their own
 fields from the descriptor and reset their per-context state. aw_ptw drops the
 context's entry-cache lines at this pulse.
 
+``csr_start_merge`` is high with the pulse when the descriptor's KIND bit is
+set. The top drives the start inputs of aw_mask, aw_ptw and aw_append with
+``csr_start_valid & ~csr_start_merge``, which is its only logic, so these
+units never see a merge job and its context stays idle in them. aw_sched
+takes every start. For a merge it issues no Q read, takes no page and holds
+no slot, and in the next cycle it pulses ``sched_merge_valid`` to aw_merge
+with the context, the urgent flag, K and the list address (section 12.1).
+
 Before the start, aw_csr reports accepted urgent jobs on
 ``csr_urgent_accept``, a per-context level for aw_sched's bulk pause
 (section 6.1). A context's bit rises in the cycle after its urgent
 descriptor read is accepted and stays high up to and including the cycle of
 its start pulse. It falls two cycles after the descriptor beat when the read
 failed or the descriptor is bad, because the job then ends without a start,
-and it is low while the job is parked.
+and it is low while the job is parked. It also falls two cycles after the
+descriptor beat of a merge job, which has no KV burst and so holds no urgent
+pause (Awasa-ATTN Interface Specification, section 11.1). aw_sched sets no
+urgent wait flag at the start of a merge.
 
 3.2 Job end and output ticket
 -----------------------------
@@ -120,7 +139,10 @@ an error) and the job is quiet: no slot held, no Q read outstanding, and
 ``mask_ctx_busy``, ``ptw_ctx_busy``, ``fetch_ctx_busy`` and
 ``append_ctx_busy`` all low for the context. It then offers
 ``sched_end_*`` to aw_csr with the status, the page count of the record and
-an output mode.
+an output mode. A merge job ends once aw_sched has seen its ``merge_done``
+pulse and ``fetch_ctx_busy`` is low for the context. Its mode is MERGE when
+``merge_done_ok`` is set and NONE otherwise, and its page count is K for an
+ok job.
 
 The output modes are listed below.
 
@@ -142,10 +164,19 @@ The output modes are listed below.
    * - DROP
      - Take the job's final stream from aw_pv and discard it. Used for a job
        in error whose last visited page received a slot.
+   * - MERGE
+     - Take the job's final stream from aw_merge and write the results. Used
+       for an ok merge job. A failed merge job streams nothing and ends with
+       NONE.
 
 aw_pv emits final streams in slot order, and aw_out takes tickets in order,
 so aw_sched offers PV and DROP ends in the order in which the jobs' last pages
-were allocated. NONE and ZERO ends may pass them.
+were allocated. aw_merge emits its streams in the order of its
+``merge_done`` pulses, so aw_sched offers MERGE ends in that order, and a
+merge context is ended only when no merge context with an earlier
+``merge_done`` still waits to end. PV and MERGE ends may interleave in any
+way, because each takes its stream from its own source. NONE and ZERO ends
+may pass all of them.
 
 aw_csr turns each end into a ticket (``csr_tkt_*``) holding the mode, the
 result address, the completion entry address and the 128-bit record. It
@@ -177,15 +208,47 @@ below it are still read, so that an earlier error can take its place.
 
 Error sources are: aw_mask (``mask_err_*``, phase MASK), aw_append
 (``append_err_*``, phases APPSRC and PAGE/APPEND), aw_ptw (a token with
-``ptw_pg_fault`` set, phase PAGE/XLATE), aw_sched's own Q reads (phase Q) and
+``ptw_pg_fault`` set, phase PAGE/XLATE), aw_sched's own Q reads (phase Q),
 ``fetch_qtr_err`` (phase PAGE/KV, with aw_sched mapping the slot to its
-page ordinal).
+page ordinal) and aw_merge (``merge_err_*``).
+
+A merge job's errors take the ranks listed below, so the lowest rank is the
+first failure of the program order of a merge, and the page count rule above
+gives its PAGES field without a change. The aliases are in aw_codes.vh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 14 16
+
+   * - Error
+     - Rank
+     - Status
+     - PAGES
+   * - Read error on a list line
+     - ``{LIST, 0, LIST_READ}`` = ``{MASK, 0, 0}``
+     - bus error
+     - 0
+   * - Bad entry in a list read without error
+     - ``{LIST, 0, LIST_CHECK}`` = ``{MASK, 0, 1}``
+     - bad descriptor
+     - 0
+   * - Read error on partial e (log-sum-exp line or results)
+     - ``{PARTIAL, e, PARTIAL}`` = ``{PAGE, e, 2}``
+     - bus error
+     - e
+
+aw_merge issues every read of partial e before any of partial e + 1 and
+stops issuing at its job's first error, so every read that ranks below a
+recorded error has been issued and can still replace it. sched_abort and
+``sched_ctx_err`` of a merge context have no effect, because no page unit
+holds the context.
 
 4. Control reads
 ================
 
-All reads go through aw_fetch. Five control clients (aw_csr, aw_mask,
-aw_ptw, aw_append and aw_sched, numbered by ``AW_CL_*``) request bursts with
+All reads go through aw_fetch. Six control clients (aw_csr, aw_mask,
+aw_ptw, aw_append, aw_sched and aw_merge, numbered by ``AW_CL_*`` from 0 to
+5) request bursts with
 ``<client>_rd_valid`` and ``fetch_rd_ready[client]``. A request carries a
 48-bit address, 1 to 16 beats, the context, the urgent flag and an 8-bit user
 field that is returned with the data. A request never crosses a 4 KiB
@@ -200,7 +263,9 @@ of one burst arrive in order; bursts return in any order.
 
 aw_fetch grants control requests ahead of KV bursts, urgent requests ahead of
 bulk ones, and otherwise in the fixed order aw_csr, aw_mask, aw_ptw,
-aw_append, aw_sched. An aw_mask burst that does not start at line 0
+aw_append, aw_sched, aw_merge. aw_merge comes last because its requests
+(a list of at most 8 lines, one log-sum-exp line per partial) are never on
+the path of an attention job's first KV burst. An aw_mask burst that does not start at line 0
 (``mask_rd_user`` above 0) is granted only when no other control request of
 its urgency is waiting. The lines of these bursts are needed only for a
 bitmap that reaches them, and ahead of Q they would delay the append and the
@@ -430,7 +495,8 @@ also when its job is in error, so a quarter is cancelled only in this case.
 aw_fetch keeps a count of the returned bursts of each of its 16 quarters and
 reports closed quarters one per cycle, lowest index first. It takes a new
 command for a slot only after all four of the slot's quarters have been
-reported.
+reported. The result bursts of merge jobs share the KV limit, the urgent
+order and the bulk pause with the slots' bursts (section 12.4).
 
 7. Compute pipeline
 ===================
@@ -534,7 +600,9 @@ another context must be loaded first (drop_start, both variants).
 
 aw_out computes ``1/l`` and ``log2(l)`` per row, scales each value by
 ``1/l``, rounds it to BF16 and writes 64 result beats followed by the
-log-sum-exp beat ``(m + log2 l) x ln 2``. Rows with ``l = 0`` give zeros
+log-sum-exp beat ``(m + log2 l) x ln 2``. It takes the final stream of a PV
+or DROP ticket from aw_pv and that of a MERGE ticket from aw_merge, which
+uses the same form (section 12.6). Rows with ``l = 0`` give zeros
 and negative infinity. Result bursts are at most 16 beats and never cross a
 4 KiB boundary.
 
@@ -907,7 +975,422 @@ burst. It meets the budget in -B16 only because aw_qk and aw_pv start on
 the first quarter of a page (section 7) and so finish about 128 cycles
 after its last KV beat instead of about 260 (latency_append).
 
-12. Units
+12. Merge jobs
+==============
+
+A merge job passes through aw_csr and aw_sched as any job does, and
+everything between its start and its end happens in aw_merge and aw_fetch.
+aw_merge reads the partial list, checks it, reads the partials into four
+partial buffers and merges one beat of 32 elements per cycle into 2,048 FP32
+accumulators. It then streams the merged rows to aw_out, which writes them as
+it writes an attention job's results. The arithmetic is that of the
+Awasa-ATTN Interface Specification, section 8.6, in the same order, and does
+not depend on the variant.
+
+12.1 Hand-off and job order
+---------------------------
+
+aw_sched pulses ``sched_merge_valid`` one cycle after the start of a merge
+job, with the context, the urgent flag, K (``sched_merge_count``, LEN [6:0])
+and the list address (QADDR [47:0]). aw_merge holds one queue entry per
+context, so the pulse cannot be refused. It serves one job at a time. When it
+is idle it takes the oldest urgent entry, or else the oldest bulk entry. A
+taken job runs to its end whatever arrives after it, so an urgent merge
+waits for at most the one bulk merge that runs when it arrives.
+
+A job ends in aw_merge with ``merge_done``, ``merge_done_ctx`` and
+``merge_done_ok``, once all its reads have returned and, for an ok job, its
+last partial has been accumulated. The final stream of an ok job follows on
+``merge_out_*`` and is taken by aw_out when the job's MERGE ticket comes up.
+aw_merge takes the next job in the cycle after ``merge_done``, so its list
+read overlaps the previous job's final stream.
+
+12.2 List read and check
+------------------------
+
+aw_merge reads the list as control reads on client ``AW_CL_MERGE``, one
+request of ``ceil(K / 8)`` beats, or two when the list crosses a 4 KiB
+boundary. The user field of a list request is the number of its first line
+(bit 7 clear, bits [2:0] the line), so beat n of the burst is line
+``user + n``. Each of the K entries is stored in a 48-bit list register (64
+of them) and checked as it arrives. An entry with a bit set in [63:48] or in
+[5:0] is bad. Entries at or past K are discarded unchecked.
+
+When every list beat has returned, a read error on any of them is reported
+with rank ``{LIST, 0, LIST_READ}`` and status bus error, and otherwise a bad
+entry is reported with ``{LIST, 0, LIST_CHECK}`` and status bad descriptor.
+Either ends the job without a partial read. A list that passes starts the
+partial reads in the next cycle.
+
+12.3 Partial buffers
+--------------------
+
+Each of the four partial buffers holds one partial: its 64 result beats in a
+single-port RAM of 64 words of 512 bits (two fakeram7_64x256), and its
+log-sum-exp line in a 512-bit register. Partials take the buffers in
+rotation, so partial e of a job takes the buffer after the one that the
+previous partial (of this job or of the previous one) took, and waits until
+it is FREE. Every buffer has its own owner state, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - State
+     - Owner
+     - Leaves on
+   * - FREE
+     - nobody
+     - Allocation to the next partial in list order (to FILLING, beat count
+       and error flag cleared)
+   * - FILLING
+     - aw_fetch and the list reader of aw_merge
+     - Hand-off to the accumulator, when all 64 result beats and the
+       log-sum-exp line are in without error and the job has no error (to
+       COMPUTING). To FREE when every read issued for the buffer has
+       returned and the buffer or its job has an error.
+   * - COMPUTING
+     - The accumulator of aw_merge
+     - Release after the read data of beat 63 has returned (to FREE)
+
+A partial's reads are requested only after its buffer has become FILLING, so
+no read is issued without room for its data, and a beat is never written to
+a buffer that another partial holds. Writes are legal only to a FILLING
+buffer and reads only from a COMPUTING one. Both go to the same RAM port,
+which the owner state selects. A buffer counts the result beats and the
+log-sum-exp line that have returned against those issued.
+
+The reads of partial e are requested after every read of partial e - 1 has
+been issued. The log-sum-exp line is a one-beat control read on client
+``AW_CL_MERGE`` (user bit 7 set, bits [1:0] the buffer), and the results are
+four or five result bursts on the data-read port (section 12.4). Once the job
+has an error, no further read is requested and no further partial is handed
+to the accumulator. Its FILLING buffers go FREE as their reads return, and
+aw_merge pulses ``merge_done`` with ``merge_done_ok`` low once all of them
+are FREE and the accumulator has finished the partials already handed to it.
+
+A read error on a buffer's log-sum-exp line or on any of its result beats is
+reported on ``merge_err_*`` in the cycle after the beat, with rank
+``{PARTIAL, e, PARTIAL}`` and status bus error. aw_merge reports every error
+it meets, at most one per cycle, and aw_sched keeps the lowest. Every report
+of a job comes at least one cycle before its ``merge_done``.
+
+12.4 Result bursts
+------------------
+
+aw_merge requests result bursts one at a time on ``merge_dr_*`` with the
+address, 1 to 16 beats, the context, the urgent flag, the buffer and the beat
+offset of the burst's first beat in the buffer. A partial at address P is read
+as bursts of 16 beats at offsets 0, 16, 32 and 48. When P is not 4 KiB
+aligned, the boundary lies at offset ``n = 64 - (P mod 4,096) / 64``, and the
+burst that holds it is split into ``n mod 16`` beats and ``16 - (n mod 16)``
+beats. No split is needed when n is a multiple of 16.
+
+aw_fetch treats a result burst as a data burst, like a KV burst:
+
+* It is granted after every control request, and only while the outstanding
+  data bursts (KV and result) are below ``csr_kv_inflight``.
+* A bulk result burst waits while ``sched_bulk_pause`` is high.
+* Urgent data bursts go ahead of bulk ones. Within one urgency, when a slot
+  and aw_merge both have an eligible burst, the two take turns, so neither a
+  streaming attention job nor a merge holds the other off.
+* ``fetch_kv_issue`` is not pulsed for a result burst, because a merge
+  context has no urgent wait.
+
+``fetch_dr_ready`` is the grant, in the cycle in which aw_fetch loads the
+burst into its address register, and the burst is presented on AR in the next
+cycle as any other. The tag table keeps the buffer and the offset in the
+user field of the tag (``{buffer, offset}``, 8 bits). Each returned beat
+leaves one cycle after its R beat on ``fetch_mbuf_wr_*``, at word
+``offset + beat`` of the buffer, with ``fetch_mbuf_wr_err`` set for SLVERR or
+DECERR. Bursts return in any order and interleaved. ``fetch_ctx_busy``
+covers the result bursts of a context like its other tags.
+
+12.5 Merge pipeline
+-------------------
+
+The accumulator takes one partial at a time from the hand-off. For each
+partial it first runs the row pipeline, one row per cycle, and then the beat
+pipeline, one beat per cycle, 64 beats in beat order. Beat b holds row
+``b / 4``, elements ``32 (b mod 4)`` to ``32 (b mod 4) + 31``, and updates
+accumulator word b. Every multiplier and adder is the SPLIT form of the
+library unit, as in aw_out, to meet 2.5 ns.
+
+The row pipeline is listed below, counted from the cycle R0 in which row r is
+issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work
+   * - R0
+     - L of row r from the hand-off's log-sum-exp line, M of the row from
+       its register, ``y = L x 0x3FB8AA3B`` into aw_fp_mul
+   * - R5
+     - y valid. Classification (negative infinity, NaN or positive
+       infinity, finite), ``M' = max(M, y)`` in aw_fp_max, registered
+   * - R6
+     - M' stored for a finite y. The NaN flag of the row set for a NaN or
+       positive infinite y. ``M - M'`` and ``y - M'`` into two aw_fp_add
+   * - R10
+     - Both differences into two aw_fp_exp2
+   * - R18
+     - alpha (1.0 where ``M' = M``) and w stored in the row's parameter set
+       for the partial, with the skip flag (y negative infinity) and the
+       fresh flag (M was negative infinity at R0). ``alpha x l`` into
+       aw_fp_mul.
+   * - R23
+     - ``+ w`` into aw_fp_add
+   * - R27
+     - l stored for a finite y
+
+There are two parameter sets, used by alternate partials, so the rows of
+partial e + 1 run while the beats of partial e stream. The accumulator takes
+partial e + 1 once the first beat of partial e has been issued. Its row r
+then reads M at R0 and l at R18 after partial e has written both, and its
+rows are complete before the last beat of partial e, so the beats of
+consecutive partials follow without a gap.
+
+The beat pipeline is listed below, counted from the cycle B0 in which beat b
+is issued. The first beat of a partial is issued at R18 of its row 0 at the
+earliest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work
+   * - B0
+     - Buffer read of word b (``acc_buf_rd_*``), accumulator read of word b
+   * - B2
+     - Buffer beat and accumulator word valid. The 32 BF16 elements widened
+       to FP32. A replaced by +0 where the row's fresh flag is set. 32
+       aw_fp_mul for ``alpha x A`` and 32 for ``w x O``
+   * - B7
+     - 32 aw_fp_add
+   * - B11
+     - Accumulator word b written, unless the row's skip flag is set
+
+The buffer is released in the cycle after B2 of beat 63. The accumulators
+are two single-port RAMs of 64 words of 1,024 bits (four fakeram7_64x256
+each), one for even and one for odd words, with words 0 to 31 of each used.
+A read and a write 11 cycles apart name words of opposite parity, so a steady
+stream reads one bank and writes the other in every cycle. A beat is not
+issued in a cycle in which the write of an earlier beat goes to its bank,
+which can happen only after a gap in the stream. Word b is written again
+only 64 beats after its last write, so no read meets a write of the same word
+still in the pipeline. ``w x O`` is formed by aw_fp_mul on the widened
+element, so it is rounded once, as the interface specification requires.
+
+12.6 Output stream
+------------------
+
+The control part ends each job with an end command behind its last partial.
+When the job's last partial has passed B11 of its beat 63 (at once for a job
+without a partial), the accumulator pulses ``acc_done`` to the control part,
+which pulses ``merge_done`` in the next cycle once the job's buffers are all
+FREE. For an ok job the accumulator then reads words 0 to 63 in order
+into a four-word output FIFO and offers them on ``merge_out_*``, in the form
+of ``pv_out_*``: row-major words of 32 FP32 values with the row, the chunk
+and the last flag, and the 16 row maxima (M, log2 domain) and row sums (l)
+alongside, held for the whole stream. A row marked NaN is sent with every
+value 0x7FC00000, ``m`` 0x7FC00000 and ``l`` 1.0, so aw_out gives 0x7FC0
+results and a 0x7FC00000 log-sum-exp. A row whose M is still negative
+infinity is sent with +0 values, ``m`` negative infinity and ``l`` +0, which
+aw_out turns into +0 results and negative infinity. The accumulator takes the
+next job's first partial only after the last word has been read, and resets
+M, l and the row flags of all rows then (at once for a failed job).
+
+aw_out holds one ticket at a time. For a MERGE ticket it takes the stream
+from ``merge_out_*`` and for PV and DROP from ``pv_out_*``, with the same
+normalization, rounding, log-sum-exp and result bursts, and then writes the
+record. Each source keeps its streams in the order of its tickets (section
+3.2), so aw_out never waits on one source for a stream that another ticket
+needs.
+
+12.7 Signals
+------------
+
+The new inter-unit signals are listed below, with their driver and receiver.
+aw_fetch's client buses ``fetch_rd_ready`` and ``fetch_rd_valid`` grow to six
+bits (``AW_CLIENTS`` = 6), and bit ``AW_CL_MERGE`` goes to aw_merge, which
+also takes the shared ``fetch_rd_data``, ``fetch_rd_err``, ``fetch_rd_last``,
+``fetch_rd_ctx``, ``fetch_rd_user`` and ``fetch_rd_beat``.
+``sched_end_mode`` and ``csr_tkt_mode`` grow to three bits (``AW_MODE_W`` = 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``csr_start_merge``
+     - 1
+     - aw_csr, aw_sched and top
+     - The start pulse is a merge job
+   * - ``sched_merge_valid``
+     - 1
+     - aw_sched, aw_merge
+     - Pulse: a merge job started
+   * - ``sched_merge_ctx``
+     - 2
+     - aw_sched, aw_merge
+     - Its context
+   * - ``sched_merge_urgent``
+     - 1
+     - aw_sched, aw_merge
+     - Urgent ring
+   * - ``sched_merge_count``
+     - 7
+     - aw_sched, aw_merge
+     - K, 1 to 64
+   * - ``sched_merge_list``
+     - 48
+     - aw_sched, aw_merge
+     - List address
+   * - ``merge_rd_valid``, ``_addr``, ``_beats``, ``_ctx``, ``_urgent``,
+       ``_user``
+     - 1, 48, 5, 2, 1, 8
+     - aw_merge, aw_fetch
+     - Control read request on client 5 (list lines, log-sum-exp lines)
+   * - ``merge_dr_valid``
+     - 1
+     - aw_merge, aw_fetch
+     - Result burst request
+   * - ``fetch_dr_ready``
+     - 1
+     - aw_fetch, aw_merge
+     - Result burst granted
+   * - ``merge_dr_addr``
+     - 48
+     - aw_merge, aw_fetch
+     - Burst address
+   * - ``merge_dr_beats``
+     - 5
+     - aw_merge, aw_fetch
+     - 1 to 16 beats
+   * - ``merge_dr_ctx``
+     - 2
+     - aw_merge, aw_fetch
+     - Context
+   * - ``merge_dr_urgent``
+     - 1
+     - aw_merge, aw_fetch
+     - Urgent job
+   * - ``merge_dr_buf``
+     - 2
+     - aw_merge, aw_fetch
+     - Partial buffer
+   * - ``merge_dr_offset``
+     - 6
+     - aw_merge, aw_fetch
+     - Buffer word of the first beat
+   * - ``fetch_mbuf_wr_en``
+     - 1
+     - aw_fetch, aw_merge
+     - One result beat into a partial buffer
+   * - ``fetch_mbuf_wr_buf``
+     - 2
+     - aw_fetch, aw_merge
+     - Its buffer
+   * - ``fetch_mbuf_wr_addr``
+     - 6
+     - aw_fetch, aw_merge
+     - Its word, offset plus beat number
+   * - ``fetch_mbuf_wr_data``
+     - 512
+     - aw_fetch, aw_merge
+     - Its data
+   * - ``fetch_mbuf_wr_err``
+     - 1
+     - aw_fetch, aw_merge
+     - SLVERR or DECERR on the beat
+   * - ``merge_err_valid``
+     - 1
+     - aw_merge, aw_sched
+     - Pulse: an error of a merge job
+   * - ``merge_err_ctx``
+     - 2
+     - aw_merge, aw_sched
+     - Its context
+   * - ``merge_err_code``
+     - 2
+     - aw_merge, aw_sched
+     - Its status
+   * - ``merge_err_rank``
+     - 20
+     - aw_merge, aw_sched
+     - Its rank (section 3.3)
+   * - ``merge_done``
+     - 1
+     - aw_merge, aw_sched
+     - Pulse: a merge job has ended in aw_merge
+   * - ``merge_done_ctx``
+     - 2
+     - aw_merge, aw_sched
+     - Its context
+   * - ``merge_done_ok``
+     - 1
+     - aw_merge, aw_sched
+     - No error, a final stream follows
+   * - ``merge_out_valid``
+     - 1
+     - aw_merge, aw_out
+     - Final stream word valid
+   * - ``out_merge_ready``
+     - 1
+     - aw_out, aw_merge
+     - Final stream word taken
+   * - ``merge_out_ctx``
+     - 2
+     - aw_merge, aw_out
+     - Context
+   * - ``merge_out_row``
+     - 4
+     - aw_merge, aw_out
+     - Row of the word
+   * - ``merge_out_chunk``
+     - 2
+     - aw_merge, aw_out
+     - Chunk of the word (elements 32 x chunk up)
+   * - ``merge_out_data``
+     - 1,024
+     - aw_merge, aw_out
+     - 32 FP32 values, element k at bits 32k
+   * - ``merge_out_last``
+     - 1
+     - aw_merge, aw_out
+     - Word 63
+   * - ``merge_out_m``
+     - 512
+     - aw_merge, aw_out
+     - Row maxima M, row r at bits 32r
+   * - ``merge_out_l``
+     - 512
+     - aw_merge, aw_out
+     - Row sums l, row r at bits 32r
+
+12.8 Latency budget
+-------------------
+
+The chain of a merge job of one partial with the memory of the interface
+specification (section 12) is about 205 cycles to the start, 210 for the
+list, about 280 for the partial's reads and its 65 beats, 20 for the row
+pipeline, 64 beats and 11 cycles of pipeline, about 100 cycles for aw_out to
+normalize and write 65 beats and the record, and 200 for the record's
+response, about 1,110 cycles in all against 1,580. A buffer is held about
+330 cycles (200 of latency, 65 of fill and 64 of accumulation), so four
+buffers take a partial about every 83 cycles, and the read data channel
+needs 65 cycles per partial. A job of 64 partials then takes about 6,060
+cycles against 6,620. The merge latency test measures K = 1, 2, 16 and 64 in
+every variant.
+
+13. Units
 =========
 
 The sections below describe each unit: its operation, pipeline, storage
@@ -924,3 +1407,4 @@ and the assertions of its bound checker.
 .. include:: units/aw_pv.rst
 .. include:: units/aw_out.rst
 .. include:: units/aw_append.rst
+.. include:: units/aw_merge.rst
