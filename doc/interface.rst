@@ -321,7 +321,10 @@ high at all other times. The memory and the interconnect must be reset
 together with the block, because responses to requests issued before reset
 are not expected afterwards. A register access that starts in the first
 cycle after the release completes normally. Merge jobs are abandoned as any
-other job, and the contents of the partial buffers are not cleared.
+other job, and the contents of the partial buffers are not cleared. Reset
+returns the merge state to its start (every row at the start values of
+section 8.6, no merge queued, every partial buffer free), so a merge rung
+after reset does not depend on one that reset abandoned.
 
 4. Registers
 ============
@@ -928,8 +931,9 @@ A partial is a result area in the format of section 6.6, as an attention job
 writes it: results O (row r, dimension d as BF16 at byte ``256r + 2d``) and
 log-sum-exp L (row r as FP32 at byte ``4,096 + 4r``), in 4,160 bytes. A
 partial may lie anywhere in the 48-bit address space at a 64-byte aligned
-address, also across a 4 KiB boundary. The block reads every byte of it and
-nothing else.
+address, also across a 4 KiB boundary. A merge job that succeeds reads every
+byte of each partial once per list entry and nothing else of it. The reads of
+a failed merge job are given in section 10.2.
 
 7. Visited pages
 ================
@@ -1097,10 +1101,10 @@ in:
      -
 
 exp2 is the block's own approximation, the one that the weights of section
-8.2 use. It has a relative error of at most 2^-14 over [-126, 0], gives +0
-for arguments of -128 and below, negative infinity included, and its results
-are identical in every variant, so a bit-exact reference model uses the same
-function. Every other step is exact IEEE binary32 arithmetic with the flush
+8.2 use. It has a relative error of at most 2^-14 over [-126, 0], gives
+exactly 1.0 at 0 and +0 for every argument below -126, negative infinity
+included, and its results are identical in every variant, so a bit-exact
+reference model uses the same function. Every other step is exact IEEE binary32 arithmetic with the flush
 rules above, and NaN and infinite operands within a step follow IEEE rules,
 with every NaN result the canonical NaN 0x7FC00000.
 
@@ -1130,37 +1134,75 @@ special rows are listed below, and the first that applies gives the output.
 
 A NaN or infinity in the results of a partial is not a special case. It
 enters step 5 as any other value, so a NaN at dimension d of a partial whose
-y is finite makes result d of that row 0x7FC0, and an infinity makes it an
-infinity or 0x7FC0 as the IEEE rules of step 5 and the output give. It
-changes no other result and no log-sum-exp. A result NaN is always 0x7FC0 and
+y is finite makes result d of that row 0x7FC0. An infinity there makes
+result d an infinity of its sign, unless the partial's w or a later alpha of
+the row is +0 or an infinity of the other sign is added, and then result d
+is 0x7FC0. Neither changes another result or any log-sum-exp. A result NaN is always 0x7FC0 and
 a log-sum-exp NaN always 0x7FC00000, whatever the sign and payload of the
 NaN that caused it. L is classified after the product, so a finite L whose
 product overflows counts as the infinity that the product gives. No input
 of a merge changes its status, its record or any other job.
 
 After each step with a finite y, l is at least the w of the partial that
-holds the maximum, which is within 2^-14 of 1, and at most about K, so such a
-row never gives the zero output of the table.
+holds the maximum, which is exactly 1.0, and at most about K, so such a row
+never gives the zero output of the table.
 
 8.7 Merge accuracy
 ------------------
 
-For a merge whose partials hold finite results and finite or negative
-infinite log-sum-exps, each row's relative L2 error against an FP64 merge of
-the same partials (the definition of section 8.6 evaluated in FP64 on the
-BF16 results and FP32 log-sum-exps as read) is at most 2^-8. The error is
-taken over the result row after BF16 rounding, and rows whose FP64 result is
-all zero are compared by absolute error. The log-sum-exp is within 2^-8
-absolute or 2^-12 relative (whichever is larger) of the FP64 value.
+Each row's relative L2 error against an FP64 merge of the same partials (the
+definition of section 8.6 evaluated in FP64 on the BF16 results and FP32
+log-sum-exps as read) is at most 2^-8. The error is taken over the result row
+after BF16 rounding, and rows whose FP64 result is all zero are compared by
+absolute error. The log-sum-exp is within 2^-8 absolute or 2^-12 relative
+(whichever is larger) of the FP64 value.
+
+These bounds hold for a merge in which, in every row, every L is finite or
+negative infinity and every finite L lies within 87 of the row's largest,
+every result element of a partial with a finite L is finite, and every
+nonzero product, A and l stays within the FP32 normal range. The bound of 87
+keeps ``y - M'`` at or above -126, so no weight is flushed, and nonzero
+result elements of at most 2^121 in magnitude keep every product and sum
+below the top of the range for any K. For any other merge the results and
+log-sum-exps are undefined, apart from the special rows of section 8.6, which
+are exact. Its status and record, and every other job, are not affected.
 
 When the partials are results of this block over disjoint page sets of one
-job's context, the merged row is compared with FP64 attention over the whole
-context (section 8.1) relative to a different norm, because each partial was
-already rounded to BF16 and those roundings do not cancel where the partials
-do. The L2 error of row r is then at most 2^-8 of the L2 norm of
-``sum_e exp(L_e - lse_r) x |O_e|``, with L_e the partial's log-sum-exp of the
-row, lse_r the exact one of the whole context and ``|O_e|`` the elementwise
-magnitude of partial e's row.
+context, the merged row can also be compared with FP64 attention over the
+whole context (section 8.1). For one row let o be that FP64 result and lse
+its log-sum-exp, o_e and lse_e the FP64 result and log-sum-exp of partial e's
+own pages, O_e and L_e the partial as the block wrote it, and h the merged
+row. With ``q_e = exp(lse_e - lse)``, ``p_e = exp(L_e) / sum_j exp(L_j)`` and
+m the FP64 merge ``sum_e p_e O_e``, the whole-context result is
+``o = sum_e q_e o_e``, so
+
+.. math::
+
+   \lVert h - o \rVert \le \lVert h - m \rVert
+   + \sum_e q_e \lVert O_e - o_e \rVert
+   + \sum_e \lvert p_e - q_e \rvert\, \lVert O_e \rVert
+
+The first term is at most ``2^-8 ||m||`` by the bound above. Each partial
+meets section 8.3, so ``||O_e - o_e||`` is at most ``2^-8 ||o_e||`` (2^-8 for
+a row whose o_e is zero), and ``|L_e - lse_e|`` is at most
+``eps_e = max(2^-8, 2^-12 |lse_e|)``. With eps (the formula's epsilon) the
+largest eps_e, the ratio
+``p_e / q_e`` lies between ``exp(-2 eps)`` and ``exp(2 eps)``, so
+``|p_e - q_e|`` is at most ``(exp(2 eps) - 1) q_e``. Every row therefore
+meets
+
+.. math::
+
+   \lVert h - o \rVert \le 2^{-8} \lVert m \rVert
+   + \sum_e q_e \left( 2^{-8} \lVert o_e \rVert
+   + (\exp(2\varepsilon) - 1) \lVert O_e \rVert \right)
+
+which a testbench evaluates from the FP64 whole-context result, the FP64
+results and log-sum-exps of the partials' page sets and the partials as
+written. The bound holds when every partial meets the conditions of section
+8.3 and the merge those above. It is relative to the weighted sum of the
+partials' own norms and not to ``||o||``, because the BF16 rounding of each
+partial does not cancel where the partials do.
 
 9. Append
 =========
@@ -1290,8 +1332,14 @@ record's PAGES field is the number of partials before the failing one: 0 for
 a failure of the list read or check, e for a failure of partial e, and K for
 ok and for a result write failure. A merge job is never a page fault.
 
-A merge job that has failed issues no read of a later partial, and its reads
-already issued complete and are discarded. It writes nothing but its record.
+After a failed read of partial e, a merge job may still make the rest of
+partial e's reads and read partials e + 1 to e + 3, in whole bursts. The
+reads that it makes of each of these partials are a leading part of its reads
+in the order of section 11.1 (the log-sum-exp line, then the result bursts in
+offset order), and which of them it makes is free. It never reads partial
+e + 4 or later, and after a failed list read or check it reads no partial.
+Reads already issued complete and are discarded, and the job writes nothing
+but its record.
 
 10.3 Record posting
 -------------------
@@ -1350,7 +1398,8 @@ burst and the 64 result lines at P as bursts of 16 lines at ``P + 1,024 n``
 boundary is split into two there, so a partial is read in four or five result
 bursts. No partial read is issued before the whole list has returned without
 error and passed its check, and every read of partial e is issued before any
-read of partial e + 1.
+read of partial e + 1. A partial's log-sum-exp line is read first, and its
+result bursts follow in offset order.
 
 Each partial is held in one of four partial buffers, which follow the owner
 rule of the quarters above. A partial's reads are issued only once a FREE
@@ -1396,7 +1445,8 @@ write response is accepted.
 
 An urgent job's first KV read is issued within 1,000 cycles of its doorbell
 (the same start point) while three bulk jobs stream and KV_INFLIGHT is at its
-reset value. The bulk jobs may be attention or merge jobs.
+reset value and no other urgent job is in flight. The bulk jobs may be
+attention or merge jobs.
 
 A merge job of K partials completes within ``80 K + 1,500`` cycles, measured
 as above, when no other job runs. This is the design's own target.
@@ -1408,4 +1458,7 @@ that runs when the urgent merge arrives. With only these two merge jobs
 running, an urgent merge of K partials rung while a bulk merge of K_b
 partials runs completes within ``80 (K + K_b) + 3,000`` cycles, at most
 ``80 K + 8,120`` cycles. Its wait behind the bulk merge is at most
-``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64.
+``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64. The urgent merge holds
+its context for all of that time, so while bulk jobs hold the other three
+contexts, an urgent job rung meanwhile waits up to ``80 K + 8,120`` cycles
+for a context.
