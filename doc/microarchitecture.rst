@@ -140,7 +140,8 @@ an error) and the job is quiet: no slot held, no Q read outstanding, and
 ``append_ctx_busy`` all low for the context. It then offers
 ``sched_end_*`` to aw_csr with the status, the page count of the record and
 an output mode. A merge job ends once aw_sched has seen its ``merge_done``
-pulse and ``fetch_ctx_busy`` is low for the context. Its mode is MERGE when
+pulse, ``fetch_ctx_busy`` is low for the context and no error of the context
+is on its way to the ranking, as for an attention job. Its mode is MERGE when
 ``merge_done_ok`` is set and NONE otherwise, and its page count is K for an
 ok job.
 
@@ -176,7 +177,9 @@ were allocated. aw_merge emits its streams in the order of its
 merge context is ended only when no merge context with an earlier
 ``merge_done`` still waits to end. PV and MERGE ends may interleave in any
 way, because each takes its stream from its own source. NONE and ZERO ends
-may pass all of them.
+may pass all of them. aw_csr puts 0 in the SATURATIONS field of a merge
+job's record, because aw_append never holds a merge context and its count
+for the context may be left from an earlier job.
 
 aw_csr turns each end into a ticket (``csr_tkt_*``) holding the mode, the
 result address, the completion entry address and the 128-bit record. It
@@ -1030,7 +1033,9 @@ single-port RAM of 64 words of 512 bits (two fakeram7_64x256), and its
 log-sum-exp line in a 512-bit register. Partials take the buffers in
 rotation, so partial e of a job takes the buffer after the one that the
 previous partial (of this job or of the previous one) took, and waits until
-it is FREE. Every buffer has its own owner state, listed below.
+it is FREE and its job has no error. After reset the rotation starts at
+buffer 0. Every buffer has its own owner state, listed
+below, and an error flag.
 
 .. list-table::
    :header-rows: 1
@@ -1041,17 +1046,18 @@ it is FREE. Every buffer has its own owner state, listed below.
      - Leaves on
    * - FREE
      - nobody
-     - Allocation to the next partial in list order (to FILLING, beat count
-       and error flag cleared)
+     - Allocation to the next partial in list order (to FILLING, counts and
+       error flag cleared)
    * - FILLING
-     - aw_fetch and the list reader of aw_merge
-     - Hand-off to the accumulator, when all 64 result beats and the
-       log-sum-exp line are in without error and the job has no error (to
-       COMPUTING). To FREE when every read issued for the buffer has
-       returned and the buffer or its job has an error.
+     - aw_fetch
+     - All 64 result beats and the log-sum-exp line in without error, the
+       partial handed to the accumulator and the job without error (to
+       COMPUTING). To FREE, by aw_merge itself, when every read issued for
+       the buffer has returned and a read failed or the job has an error.
    * - COMPUTING
      - The accumulator of aw_merge
-     - Release after the read data of beat 63 has returned (to FREE)
+     - Release (to FREE), after the read data of beat 63 has returned, or
+       without a read when the accumulator drops the partial
 
 A partial's reads are requested only after its buffer has become FILLING, so
 no read is issued without room for its data, and a beat is never written to
@@ -1061,19 +1067,38 @@ which the owner state selects. A buffer counts the result beats and the
 log-sum-exp line that have returned against those issued.
 
 The reads of partial e are requested after every read of partial e - 1 has
-been issued. The log-sum-exp line is a one-beat control read on client
-``AW_CL_MERGE`` (user bit 7 set, bits [1:0] the buffer), and the results are
-four or five result bursts on the data-read port (section 12.4). Once the job
-has an error, no further read is requested and no further partial is handed
-to the accumulator. Its FILLING buffers go FREE as their reads return, and
-aw_merge pulses ``merge_done`` with ``merge_done_ok`` low once all of them
-are FREE and the accumulator has finished the partials already handed to it.
+been issued. The log-sum-exp line goes first, as a one-beat control read on
+client ``AW_CL_MERGE`` (user bit 7 set, bits [1:0] the buffer), and the four
+or five result bursts follow on the data-read port (section 12.4) in offset
+order once its request has been granted.
+
+A partial is handed to the accumulator as soon as its log-sum-exp line is in
+without error, the partial is the next in list order and the job has no
+error, so its row pipeline runs while its result beats arrive. The buffer
+stays FILLING until its results are in, and the accumulator's beat pipeline
+reads it only while it is COMPUTING (``ctl_buf_computing``). A buffer never
+becomes COMPUTING once its job has an error.
+
+Once the job has an error, no further read is requested and no further
+partial is handed over. Its FILLING buffers go FREE as their reads return,
+and the accumulator drops a handed partial whose beats have not started
+when it takes the job's end command. aw_merge pulses ``merge_done`` with
+``merge_done_ok`` low once every buffer of the job is FREE and the
+accumulator has finished the partials already handed to it. The job enters
+this state in the cycle after its first error is seen, and a buffer whose
+read failed goes FREE no earlier than that cycle, so the buffer of a failed
+partial e is never allocated again to partial e + 4 of the same job. The
+reads that a failed job still makes are therefore a leading part of the
+reads of partials e + 1 to e + 3 (Awasa-ATTN Interface Specification,
+section 10.2).
 
 A read error on a buffer's log-sum-exp line or on any of its result beats is
 reported on ``merge_err_*`` in the cycle after the beat, with rank
 ``{PARTIAL, e, PARTIAL}`` and status bus error. aw_merge reports every error
 it meets, at most one per cycle, and aw_sched keeps the lowest. Every report
-of a job comes at least one cycle before its ``merge_done``.
+of a job comes at least one cycle before its ``merge_done``, and aw_sched
+ends the job only when no error of its context is on the way to the ranking
+(section 3.2).
 
 12.4 Result bursts
 ------------------
@@ -1109,9 +1134,13 @@ covers the result bursts of a context like its other tags.
 12.5 Merge pipeline
 -------------------
 
-The accumulator takes one partial at a time from the hand-off. For each
-partial it first runs the row pipeline, one row per cycle, and then the beat
-pipeline, one beat per cycle, 64 beats in beat order. Beat b holds row
+The accumulator takes one partial at a time from the hand-off. It runs the
+partial's row pipeline, one row per cycle, from the hand-off, and its beat
+pipeline, one beat per cycle and 64 beats in beat order, once the buffer is
+COMPUTING. When it takes the end command of a failed job, it drops a handed
+partial whose beats have not started. It releases that partial's buffer
+unread if the buffer is COMPUTING, and otherwise leaves it to the control
+part, which frees it when its reads are back. Beat b holds row
 ``b / 4``, elements ``32 (b mod 4)`` to ``32 (b mod 4) + 31``, and updates
 accumulator word b. Every multiplier and adder is the SPLIT form of the
 library unit, as in aw_out, to meet 2.5 ns.
@@ -1154,8 +1183,8 @@ rows are complete before the last beat of partial e, so the beats of
 consecutive partials follow without a gap.
 
 The beat pipeline is listed below, counted from the cycle B0 in which beat b
-is issued. The first beat of a partial is issued at R18 of its row 0 at the
-earliest.
+is issued. The first beat of a partial is issued at R18 of its row 0 or in
+the cycle after its buffer became COMPUTING, whichever is later.
 
 .. list-table::
    :header-rows: 1
@@ -1189,10 +1218,11 @@ element, so it is rounded once, as the interface specification requires.
 ------------------
 
 The control part ends each job with an end command behind its last partial.
-When the job's last partial has passed B11 of its beat 63 (at once for a job
-without a partial), the accumulator pulses ``acc_done`` to the control part,
-which pulses ``merge_done`` in the next cycle once the job's buffers are all
-FREE. For an ok job the accumulator then reads words 0 to 63 in order
+When every partial handed to the accumulator has passed R27 of its row 15
+and has either passed B11 of its beat 63 or been dropped (at once for a job
+without a partial), the accumulator pulses ``acc_done`` to the control
+part, which pulses ``merge_done`` in the next cycle once the job's buffers
+are all FREE. For an ok job the accumulator then reads words 0 to 63 in order
 into a four-word output FIFO and offers them on ``merge_out_*``, in the form
 of ``pv_out_*``: row-major words of 32 FP32 values with the row, the chunk
 and the last flag, and the 16 row maxima (M, log2 domain) and row sums (l)
@@ -1202,7 +1232,10 @@ results and a 0x7FC00000 log-sum-exp. A row whose M is still negative
 infinity is sent with +0 values, ``m`` negative infinity and ``l`` +0, which
 aw_out turns into +0 results and negative infinity. The accumulator takes the
 next job's first partial only after the last word has been read, and resets
-M, l and the row flags of all rows then (at once for a failed job).
+M, l and the row flags of all rows then. For a failed job it resets them at
+``acc_done``, after the last row and accumulator write of the job. Reset sets
+the same start values, empties the job queue, sets every buffer FREE and
+restarts the rotation at buffer 0.
 
 aw_out holds one ticket at a time. For a MERGE ticket it takes the stream
 from ``merge_out_*`` and for PV and DROP from ``pv_out_*``, with the same
@@ -1379,16 +1412,22 @@ also takes the shared ``fetch_rd_data``, ``fetch_rd_err``, ``fetch_rd_last``,
 -------------------
 
 The chain of a merge job of one partial with the memory of the interface
-specification (section 12) is about 205 cycles to the start, 210 for the
-list, about 280 for the partial's reads and its 65 beats, 20 for the row
-pipeline, 64 beats and 11 cycles of pipeline, about 100 cycles for aw_out to
-normalize and write 65 beats and the record, and 200 for the record's
-response, about 1,110 cycles in all against 1,580. A buffer is held about
-330 cycles (200 of latency, 65 of fill and 64 of accumulation), so four
-buffers take a partial about every 83 cycles, and the read data channel
-needs 65 cycles per partial. A job of 64 partials then takes about 6,060
-cycles against 6,620. The merge latency test measures K = 1, 2, 16 and 64 in
-every variant.
+specification (section 12) is about 205 cycles to the start and 210 for the
+list. The partial's reads then take about 10 cycles to issue, 200 of latency
+and 65 beats, and its row pipeline runs meanwhile from the log-sum-exp line.
+The beats take 64 cycles and 11 of pipeline from the close, aw_out about 100
+cycles to normalize and write 65 beats and the record, and the record's
+response 200, about 1,070 cycles in all against 1,580.
+
+A buffer is held about 340 cycles from its allocation to its release (10 of
+issue, 200 of latency, 65 of fill and 66 of accumulation), so four buffers
+take a partial about every 84 cycles, and the read data channel carries 65
+beats per partial. A job of 64 partials then takes about 6,330 cycles
+against 6,620, a margin of about 290 cycles. The margin depends on the row
+pipeline running ahead of the result beats. Were it started only at the
+close, each buffer would be held about 20 cycles longer and the job would
+reach the target. The merge latency test measures K = 1, 2, 16 and 64 in
+every variant, with partials 4 KiB aligned and straddling.
 
 13. Units
 =========

@@ -249,24 +249,32 @@ else the oldest bulk entry. A job runs through the states listed below.
        (section 12.2) and the job goes to DRAIN, otherwise to PARTS.
    * - PARTS
      - Partials are allocated buffers in rotation and their reads issued,
-       complete buffers are handed to aw_merge_acc in list order, and after
-       the hand-off of partial K - 1 the end command is sent with ok set.
+       partials whose log-sum-exp line is in are handed to aw_merge_acc in
+       list order. Once partial K - 1 has been handed and every buffer of the
+       job has closed without error, the end command is sent with ok set and
+       the job goes to END. The first error sends it to DRAIN instead.
    * - DRAIN
-     - Entered at the job's first error. No read is issued and no buffer is
-       handed. The end command is sent with ok clear behind the last
-       partial already handed.
+     - Entered in the cycle after the job's first error is seen. No read is
+       issued and no partial is handed. The end command is sent with ok
+       clear behind the last partial already handed, and the job goes to
+       END.
    * - END
      - Waits for ``acc_done`` and for every buffer of the job to be FREE,
        then pulses ``merge_done`` and returns to idle in the same cycle.
 
-A partial is allocated the next buffer in rotation when that buffer is FREE
-and every read of the previous partial has been issued. Its log-sum-exp
-request and its result bursts (section 12.4) are then requested, the result
-bursts in offset order. The buffer counts issued and returned reads, keeps
-an error flag, and is complete when 64 result beats and the log-sum-exp line
-are in. A complete buffer without error is handed over when it is the next
-in list order. A buffer with an error, or any FILLING buffer of a job in
-DRAIN, goes FREE when its issued reads have all returned.
+A partial is allocated the next buffer in rotation when that buffer is FREE,
+every read of the previous partial has been issued and the job is in PARTS.
+Its log-sum-exp request is presented first, and its result bursts (section
+12.4) follow in offset order once that request has been granted. The buffer
+counts issued and returned reads and keeps an error flag. A partial is
+handed over when its log-sum-exp line is in without error, it is the next in
+list order and the job is in PARTS.
+
+A handed buffer goes to COMPUTING when its 64 result beats are in without
+error and the job is in PARTS. A buffer goes FREE, by aw_merge_ctl, when
+every read issued for it has returned and a read failed or the job is in
+DRAIN, so a buffer whose read failed goes FREE no earlier than the first
+cycle in DRAIN.
 
 A write on ``fetch_mbuf_wr_*`` goes to the buffer RAM at the given word, and
 a log-sum-exp beat to the buffer's 512-bit register. An error on either sets
@@ -276,7 +284,8 @@ per cycle, so at most one report is made per cycle.
 
 Each buffer RAM is an aw_lib_ram_sp of 64 words of 512 bits. Its one port
 takes the fetch write while the buffer is FILLING and the accumulator read
-while it is COMPUTING. The read data of the selected buffer is registered
+while it is COMPUTING. Reset empties the queue, sets every buffer FREE with
+its flags clear, and points the rotation at buffer 0. The read data of the selected buffer is registered
 once more, so it is valid ``AW_MERGE_BUF_RD_LAT`` (2) cycles after the read
 enable. aw_merge_ctl owns the RAMs, the log-sum-exp registers and the owner
 states.
@@ -306,8 +315,8 @@ command channel is a valid/ready pair with the rules of section 2.
    * - ``ctl_cmd_end``
      - 1
      - ctl
-     - 0: partial command, buffer ``ctl_cmd_buf`` holds the job's next
-       partial and its log-sum-exp line is on ``ctl_cmd_lse``. 1: end
+     - 0: partial command, buffer ``ctl_cmd_buf`` is filling with the job's
+       next partial and its log-sum-exp line is on ``ctl_cmd_lse``. 1: end
        command, the job has no further partial.
    * - ``ctl_cmd_ok``
      - 1
@@ -343,10 +352,14 @@ command channel is a valid/ready pair with the rules of section 2.
      - ctl
      - The word, valid 2 cycles after ``acc_buf_rd_en`` and for that cycle
        only
+   * - ``ctl_buf_computing``
+     - 4
+     - ctl
+     - Bit b: buffer b is COMPUTING
    * - ``acc_buf_release``
      - 1
      - acc
-     - Pulse: the buffer is read, it is FREE from the next cycle
+     - Pulse: the buffer is read or dropped, it is FREE from the next cycle
    * - ``acc_buf_release_buf``
      - 2
      - acc
@@ -354,31 +367,42 @@ command channel is a valid/ready pair with the rules of section 2.
    * - ``acc_done``
      - 1
      - acc
-     - Pulse: the end command has been taken and every partial before it
-       has been written to the accumulators
+     - Pulse: the end command has been taken, and every partial before it
+       has passed R27 of row 15 and has been written to the accumulators or
+       dropped
    * - ``acc_done_ctx``
      - 2
      - acc
      - Context of the end command
 
-A partial command moves its buffer from FILLING to COMPUTING at the edge of
-the handshake. aw_merge_acc may read the buffer from the next cycle, and
-releases it exactly once, in the cycle after the read data of its beat 63
-has returned. ``acc_cmd_ready`` is high while aw_merge_acc holds no partial
-whose first beat is still to be issued and no final stream is pending. It
-takes an end command in any such cycle, and pulses ``acc_done`` when the last
-beat of the job's last partial has been written, in the cycle after the
-handshake for a job without a partial. For an ok job the final stream starts
-after ``acc_done``, and ``acc_cmd_ready`` stays low until its last word has
-been read from the accumulators.
+A partial command is offered while its buffer is still FILLING, so the row
+pipeline can start on the log-sum-exp line. A bit of ``ctl_buf_computing``
+is high from the cycle after its buffer becomes COMPUTING until the release,
+and never rises while the job is in DRAIN. aw_merge_acc reads a buffer only while
+its bit is high, and releases it once, in the cycle after the read data of
+its beat 63 has returned.
+
+``acc_cmd_ready`` may depend on ``ctl_cmd_end`` and on no other command
+input. For a partial command it is high while aw_merge_acc holds no partial
+whose first beat is still to be issued and no final stream is pending, and
+for an end command while no final stream is pending. An end command with ok
+clear is offered only in DRAIN, so the ``ctl_buf_computing`` bit of a
+waiting partial is settled when it is taken. aw_merge_acc then drops that
+partial: it releases the buffer without a read if its bit is high, and
+otherwise leaves the buffer to aw_merge_ctl. It pulses ``acc_done`` as the
+table states, in the cycle after the handshake for a job without a partial.
+For an ok job the final stream starts after ``acc_done``, and
+``acc_cmd_ready`` stays low until its last word has been read from the
+accumulators.
 
 Accumulator part
 ----------------
 
 aw_merge_acc runs the row pipeline and the beat pipeline of section 12.5 and
 streams the results as section 12.6 states. Its per-row state is listed
-below. Every entry is reset when the last word of a job's stream has been
-read, or at the end command of a failed job.
+below. Every entry is set to its reset value when the last word of a job's
+stream has been read, for a failed job in the cycle of its ``acc_done``, and
+by reset. No row or accumulator write of a job follows that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -401,8 +425,9 @@ read, or at the end command of a failed job.
      - Four words of 1,024 bits with row and chunk
 
 The beat pipeline issues a beat in a cycle when the partial's row has its
-parameters, the buffer is COMPUTING and no accumulator write of an earlier
-beat goes to the same bank in that cycle. The final stream reads the
+parameters, the buffer's ``ctl_buf_computing`` bit is high, and no
+accumulator write of an earlier beat goes to
+the same bank in that cycle. The final stream reads the
 accumulators only when the output FIFO has room for the word and for every
 read in flight.
 
@@ -446,7 +471,8 @@ buffer, result bursts of at most 16 beats that never cross 4 KiB and cover
 exactly the 64 words of their buffer, every read of partial e issued before
 any of partial e + 1, no read issued in DRAIN, fetch writes only to a FILLING
 buffer and accumulator reads only from a COMPUTING one, one release per
-hand-off, hand-offs in list order, no error report after ``merge_done`` of
-its job, every error report at least one cycle before ``merge_done``, a
-stream only after ``merge_done_ok``, and exactly 64 stream words per ok job
-with row and chunk in order.
+hand-off, hand-offs in list order, no allocation while the job has an
+error, no error report after ``merge_done`` of its job, every error report
+at least one cycle before ``merge_done``, no row or accumulator write of a
+job after its row state was reset, a stream only after ``merge_done_ok``,
+and exactly 64 stream words per ok job with row and chunk in order.
