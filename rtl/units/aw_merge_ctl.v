@@ -496,9 +496,10 @@ module aw_merge_ctl (
   wire [AW_BEATS_W-1:0] dr_beats = dr_cut ? dr_gap[AW_BEATS_W-1:0] : dr_run;
   wire [PAGE_NUM_W-1:0] dr_page = dr_next_page ? cur_page_q : cur_line_q[LINE_ADDR_W-1:PAGE_LINE_W];
 
-  // The first burst waits for the grant of the partial's log-sum-exp
-  // request, which is the only request the control register holds in PARTS.
-  wire dr_load = (state_q == ST_PARTS) && !job_err_q && !beat_err && (cur_next_q != WORDS) && !rd_valid_q &&
+  // The first burst is loaded in the cycle in which the partial's
+  // log-sum-exp request is granted, the only request that the control
+  // register holds in PARTS.
+  wire dr_load = (state_q == ST_PARTS) && !job_err_q && !beat_err && (cur_next_q != WORDS) && rd_free &&
       (!dr_valid_q || fetch_dr_ready);
   wire dr_fire = dr_valid_q && fetch_dr_ready;
 
@@ -608,11 +609,13 @@ module aw_merge_ctl (
       wire quiet = (buf_got_q[b] == buf_issued_q[b]) && (buf_lse_got_q[b] == buf_lse_issued_q[b]) && !offered;
 
       // ---- Owner state ----
-      // A handed buffer closes to COMPUTING once its results are in. A
-      // buffer of a failed job is left FILLING until its issued reads are
-      // all back, so no late beat can reach the partial allocated next.
+      // A handed buffer closes to COMPUTING at the edge that writes its last
+      // result beat. A buffer of a failed job is left FILLING until its
+      // issued reads are all back, so no late beat can reach the partial
+      // allocated next.
       wire [OWN_W-1:0] state = buf_state_q[b*OWN_W+:OWN_W];
-      wire close = buf_handed_q[b] && (buf_got_q[b] == WORDS) && !buf_err_q[b] && parts_clean;
+      wire results_in = (buf_got_q[b] == WORDS) || ((buf_got_q[b] == WORDS - 1'b1) && wr_hit);
+      wire close = buf_handed_q[b] && results_in && !buf_err_q[b] && parts_clean;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
