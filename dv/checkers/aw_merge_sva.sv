@@ -156,10 +156,15 @@ module aw_merge_sva (
   ))
   else $error("aw_merge: stream word dropped or changed before aw_out took it");
 
-  a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (fetch_rd_ready |-> merge_rd_valid) and (fetch_dr_ready |-> merge_dr_valid))
-  else $error("aw_merge: grant without a request");
+  // Each implication is an assertion of its own, because an 'and' of two
+  // implications loses its disable iff in Verilator 5.
+  a_rd_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_rd_ready |-> merge_rd_valid)
+  else $error("aw_merge: control read grant without a request");
+
+  a_dr_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_dr_ready |-> merge_dr_valid)
+  else $error("aw_merge: result burst grant without a request");
 
   // ==========================================================================
   // ---- Job queue and running job ----
@@ -247,19 +252,23 @@ module aw_merge_sva (
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !start_beaten)
   else $error("aw_merge: context %0d taken ahead of an older or urgent merge", merge_rd_ctx);
 
-  a_one_job :
+  a_one_job_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (merge_rd_valid && active |-> merge_rd_ctx == job_ctx) and
-      (merge_dr_valid |-> active && merge_dr_ctx == job_ctx) and
-      (merge_done |-> active && merge_done_ctx == job_ctx) and
-      (ctl_cmd_valid |-> active && ctl_cmd_ctx == job_ctx))
-  else $error("aw_merge: activity of a job other than the running one");
+      merge_rd_valid && active |-> merge_rd_ctx == job_ctx && merge_rd_urgent == queued_urgent[job_ctx])
+  else $error("aw_merge: control read of a job other than the running one");
 
-  a_urgent_flag :
+  a_one_job_dr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (merge_rd_valid && active |-> merge_rd_urgent == queued_urgent[job_ctx]) and
-      (merge_dr_valid |-> merge_dr_urgent == queued_urgent[job_ctx]))
-  else $error("aw_merge: request carries the wrong urgent flag");
+      merge_dr_valid |-> active && merge_dr_ctx == job_ctx && merge_dr_urgent == queued_urgent[job_ctx])
+  else $error("aw_merge: result burst of a job other than the running one");
+
+  a_one_job_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_cmd_valid |-> active && ctl_cmd_ctx == job_ctx)
+  else $error("aw_merge: accumulator command of a job other than the running one");
+
+  a_one_job_done :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_done |-> active && merge_done_ctx == job_ctx)
+  else $error("aw_merge: merge_done of a job other than the running one");
 
   // ==========================================================================
   // ---- List read ----
@@ -451,8 +460,8 @@ module aw_merge_sva (
 
   always_comb begin
     for (int buffer = 0; buffer < BUFS; buffer++) begin
-      close_ok[buffer] = handed[buffer] && written[buffer] == '1 && lse_got[buffer] && !errored[buffer] &&
-          !job_failing && !err_beat;
+      close_ok[buffer] = handed[buffer] && lse_got[buffer] && !errored[buffer] && !job_failing && !err_beat &&
+          (written[buffer] | ((fetch_mbuf_wr_en && fetch_mbuf_wr_buf == buffer) ? 64'(1) << fetch_mbuf_wr_addr : 64'(0))) == '1;
       alloc_ok[buffer] = active && list_got == list_lines && !job_failing && !err_beat;
       quiet[buffer] = issued[buffer] == returned[buffer] && lse_issued[buffer] == lse_got[buffer] &&
           !(merge_dr_valid && merge_dr_buf == buffer) && !(merge_rd_valid && rd_lse && merge_rd_user[1:0] == buffer);
@@ -537,11 +546,18 @@ module aw_merge_sva (
 
   a_write_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fetch_mbuf_wr_en |-> returned[fetch_mbuf_wr_buf] < issued[fetch_mbuf_wr_buf] &&
-                            covered[fetch_mbuf_wr_buf][fetch_mbuf_wr_addr] &&
-                            !written[fetch_mbuf_wr_buf][fetch_mbuf_wr_addr]) and
-      (lse_beat |-> lse_issued[lse_buf] && !lse_got[lse_buf]))
-  else $error("aw_merge: beat returned to a buffer that did not request it");
+      fetch_mbuf_wr_en |-> returned[fetch_mbuf_wr_buf] < issued[fetch_mbuf_wr_buf] &&
+      covered[fetch_mbuf_wr_buf][fetch_mbuf_wr_addr] && !written[fetch_mbuf_wr_buf][fetch_mbuf_wr_addr])
+  else
+    $error(
+        "aw_merge: result beat for buffer %0d word %0d that it did not request",
+        fetch_mbuf_wr_buf,
+        fetch_mbuf_wr_addr
+    );
+
+  a_lse_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) lse_beat |-> lse_issued[lse_buf] && !lse_got[lse_buf])
+  else $error("aw_merge: log-sum-exp line for buffer %0d that it did not request", lse_buf);
 
   a_read_computing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -553,10 +569,17 @@ module aw_merge_sva (
         owner[acc_buf_rd_buf]
     );
 
-  a_request_filling :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (lse_req |-> owner[lse_req_buf] == FILLING) and (merge_dr_valid |-> owner[merge_dr_buf] == FILLING))
-  else $error("aw_merge: read requested for a buffer that is not FILLING");
+  a_lse_request_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) lse_req |-> owner[lse_req_buf] == FILLING)
+  else
+    $error(
+        "aw_merge: log-sum-exp read requested for buffer %0d, which is not FILLING", lse_req_buf
+    );
+
+  a_dr_request_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_dr_valid |-> owner[merge_dr_buf] == FILLING)
+  else
+    $error("aw_merge: result burst requested for buffer %0d, which is not FILLING", merge_dr_buf);
 
   a_one_new_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -611,13 +634,22 @@ module aw_merge_sva (
   else
     $error("aw_merge: partial %0d requested before every read of the previous one", parts_started);
 
-  a_no_new_read_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) (merge_rd_valid && !$past(
-      merge_rd_valid && !fetch_rd_ready
-  ) |-> !job_failing) and(merge_dr_valid && !$past(
-      merge_dr_valid && !fetch_dr_ready
-  ) |-> !job_failing))
-  else $error("aw_merge: read requested after the job's error report");
+  // A request counts as new when it was not held over from the cycle before
+  logic rd_held;
+  logic dr_held;
+
+  always @(posedge clk) begin
+    rd_held <= merge_rd_valid && !fetch_rd_ready;
+    dr_held <= merge_dr_valid && !fetch_dr_ready;
+  end
+
+  a_no_new_rd_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_rd_valid && !rd_held |-> !job_failing)
+  else $error("aw_merge: control read requested after the job's error report");
+
+  a_no_new_dr_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_dr_valid && !dr_held |-> !job_failing)
+  else $error("aw_merge: result burst requested after the job's error report");
 
   // ==========================================================================
   // ---- Hand-off and release ----
