@@ -509,6 +509,162 @@ scales and the register fields. The findings are listed below.
        top
      - Passed
 
+Merge jobs (Awasa-ATTN Interface Specification, sections 6.8, 8.6, 8.7 and
+10.2, and Awasa-ATTN Microarchitecture, section 12) were reviewed once by one
+reader against the requirements, the plan and the specification, before
+their RTL was written. The review of the plan added DR-16 to DR-19, and the
+review of the specification added DR-24 to DR-32. The findings are listed
+below with the test that must cover each one. None of these tests has been
+run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-16
+     - An urgent merge is rung while a bulk merge of 64 partials runs beside
+       two bulk attention jobs. The bulk pause lasts until the urgent job's
+       first KV burst, which the urgent merge cannot issue until the bulk
+       merge ends, and the bulk merge's data reads are paused, so no job
+       moves.
+     - Critical
+     - A merge job has no KV burst and starts no urgent pause. Waiting
+       urgent merges go ahead of waiting bulk merges, a running merge
+       finishes, and the interface specification states the wait (section
+       12).
+     - merge_urgent_wait, merge_urgent_start
+   * - DR-17
+     - K = 64 with every log-sum-exp line counted against KV_INFLIGHT and
+       needed before any merge. The lines return in four waves and whole
+       partial buffers take one partial every 83 cycles, so the job takes
+       about 6,970 cycles against 80 x K + 1,500 = 6,620.
+     - High
+     - Partials are merged online in list order. Each log-sum-exp line is a
+       one-beat control read into its partial's buffer, and only result
+       bursts count against KV_INFLIGHT.
+     - merge_latency
+   * - DR-18
+     - 64 one-page partials with equal log-sum-exps whose exact results lie
+       just off BF16 along orthogonal sign patterns. Their rounding errors
+       add while the results cancel, so the row error against whole-context
+       FP64 attention reaches 2^-5.05 at K = 64, above the 2^-7 first planned.
+     - Medium
+     - The merge is held to 2^-8 against an FP64 merge of the same partials,
+       and the whole-context comparison is made relative to the weighted
+       magnitudes of the partials (Interface, section 8.7).
+     - merge_accuracy, merge_end_to_end
+   * - DR-19
+     - K = 8 on a 100 to 400-cycle memory with SLVERR on the log-sum-exp line
+       of partial 6. With PAGES read as the partials whose reads returned
+       first, it ranged from 0 to 4 with the latency.
+     - Medium
+     - The list is read and checked whole before any partial read. Program
+       order is the list, then each partial's log-sum-exp line and results.
+       PAGES is e for a failure of partial e, 0 for a failed list and K on
+       success.
+     - merge_errors
+   * - DR-24
+     - A failed merge takes its end command once beat 0 of its last handed
+       partial is issued, and its row state is reset then. The rows of that
+       partial still store M (rows 14 and 15) and l (every row) up to 23
+       cycles later, so the next merge starts those rows with a finite M, a
+       clear fresh flag and stale accumulator words, and its record says ok.
+     - High
+     - The row state of a failed job is reset at its acc_done, when every
+       handed partial has passed its row and beat pipelines. The checker
+       asserts that no row-state or accumulator write of a job follows its
+       reset.
+     - merge_fail_then_merge
+   * - DR-25
+     - K = 4. Partial 3's log-sum-exp line fails after 100 cycles and the
+       last beat of partial 1 fails after 400. That error is reported one
+       cycle before merge_done, but the ranking keeps it one cycle after
+       merge_done, and the merge end rule has no term for an error on its
+       way to the ranking. The record gives PAGES 3, or 1 at other
+       latencies.
+     - Medium
+     - A merge context ends only when no error of it is on its way to the
+       ranking, as an attention context does.
+     - merge_error_order
+   * - DR-26
+     - K = 64 with the microarchitecture's own figures. The row pipeline
+       (about 20 cycles) and the read issue lie inside a buffer's hold time,
+       so a buffer is held about 356 cycles and takes one partial every 89.
+       The record lands at about 6,620 to 6,640 against 6,620, where the
+       budget chain gives 6,060.
+     - High
+     - A partial's row pipeline starts once its log-sum-exp line is in,
+       which gives about 6,330 cycles. A fifth partial buffer would give
+       about 5,570. The budget chain is corrected.
+     - merge_latency at K = 1, 2, 16 and 64 in every variant, with aligned
+       and straddling partials
+   * - DR-27
+     - 64 one-page partials over disjoint pages, each with 32 tokens of V
+       +1 and 32 tokens of V -1 at dimension 0 at a weight just past a BF16
+       tie, and a unit V at a dimension of its own. Each partial is within
+       2^-10 of its own result, but the dimension-0 error is the same in all
+       of them and survives the merge, so the error is 1.96 times the stated
+       whole-context bound.
+     - Medium
+     - The whole-context bound is stated relative to the weighted sum of
+       the partials' own norms, with the merge's own error and the weight
+       error from the partials' log-sum-exps, and derived in the text.
+     - merge_end_to_end, with this case among its directed inputs
+   * - DR-28
+     - K = 2, L = 0 and O[0] = 0x7F7F in both partials, so A[0] overflows to
+       infinity and the result is 0x7F80 against 0x7F7F. Also a zero partial
+       at L = 0 beside a partial of 1,024 at L = -90, whose weight is flushed
+       to zero where FP64 keeps a nonzero row. The 2^-8 bound has no range
+       condition that excludes either.
+     - Medium
+     - The merge bound gets the range condition that attention jobs have
+       (every product, A and l within the FP32 normal range or zero), with
+       the inputs that meet it.
+     - merge_range_edges
+   * - DR-29
+     - K = 8 with SLVERR on partial 0's log-sum-exp line after 400 cycles.
+       Partials 1 to 3 have been read by then, which the rule that a failed
+       merge reads no later partial forbids or leaves uncheckable.
+     - Medium
+     - After a failing partial e a merge may still read partials e + 1 to
+       e + 3, each in whole bursts in its own read order, and which of them
+       is free. It never reads partial e + 4, and after a failed list it
+       reads no partial.
+     - merge_error_reads
+   * - DR-30
+     - K = 2, an infinite result element in partial 0 and partial 1 whose y
+       is 126.00005 above it. exp2 is defined only over [-126, 0] and as
+       zero at -128 and below, so alpha may be 2^-126 (result 0x7F80) or
+       zero (result 0x7FC0), and a model cannot tell which.
+     - Low
+     - exp2 gives +0 for every argument below -126, and the outcome of an
+       infinite element is stated in those terms.
+     - merge_special_values
+   * - DR-31
+     - A reset during a merge leaves a finite M in a row, because the text
+       resets the row state only at the end of a stream or of a failed
+       job. The first merge after the reset then merges into stale
+       accumulator words.
+     - Low
+     - The reset sets M to negative infinity and l to +0, clears the NaN
+       and parameter-set flags, the job queue and the buffer owners, and
+       restarts the buffer rotation.
+     - reset_mid_merge
+   * - DR-32
+     - An urgent merge waiting behind a bulk merge of 64 partials holds the
+       fourth context while three bulk jobs stream, so an urgent attention
+       job rung after it has no context for about 6,600 cycles and misses
+       the urgent start as the interface specification states it.
+     - Low
+     - The urgent-start figure is stated for no other urgent job in flight,
+       with the hold time of a waiting urgent merge.
+     - merge_urgent_start, with this case logged as the stated exception
+
 2. Runs
 =======
 
