@@ -448,7 +448,7 @@ The unit's storage is listed below.
      - 4 entries of valid, urgent, K, list address, age
    * - List registers
      - aw_merge_ctl
-     - 64 x 48 bits
+     - 64 x 42 bits (entry bits [47:6])
    * - Partial buffers
      - aw_merge_ctl
      - 4 x 64 x 512 bits, 8 x fakeram7_64x256
@@ -469,7 +469,7 @@ aw_merge_sva asserts the following: a queue entry only for an idle context,
 at most one job in LIST, PARTS, DRAIN or END, no request without a FILLING
 buffer, result bursts of at most 16 beats that never cross 4 KiB and cover
 exactly the 64 words of their buffer, every read of partial e issued before
-any of partial e + 1, no read issued in DRAIN, fetch writes only to a FILLING
+any of partial e + 1, no read requested in DRAIN, fetch writes only to a FILLING
 buffer and accumulator reads only from a COMPUTING one, one release per
 hand-off, hand-offs in list order, no allocation while the job has an
 error, no error report after ``merge_done`` of its job, every error report
