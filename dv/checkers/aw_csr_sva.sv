@@ -44,6 +44,7 @@ module aw_csr_sva #(
     input logic         csr_start_valid,
     input logic [  1:0] csr_start_ctx,
     input logic         csr_start_urgent,
+    input logic         csr_start_merge,
     input logic [511:0] csr_start_desc,
     input logic [  3:0] csr_urgent_accept,
     input logic         sched_end_valid,
@@ -51,12 +52,12 @@ module aw_csr_sva #(
     input logic [  1:0] sched_end_ctx,
     input logic [  1:0] sched_end_status,
     input logic [ 14:0] sched_end_pages,
-    input logic [  1:0] sched_end_mode,
+    input logic [  2:0] sched_end_mode,
     // Tickets and records
     input logic         csr_tkt_valid,
     input logic         out_tkt_ready,
     input logic [  1:0] csr_tkt_ctx,
-    input logic [  1:0] csr_tkt_mode,
+    input logic [  2:0] csr_tkt_mode,
     input logic [ 47:0] csr_tkt_out_addr,
     input logic [ 47:0] csr_tkt_rec_addr,
     input logic [127:0] csr_tkt_record,
@@ -89,10 +90,16 @@ module aw_csr_sva #(
 
   function automatic logic desc_fault(logic [511:0] d, logic [8:0] heads);
     logic [20:0] len;
-    logic app, field_fault, addr_bad;
-    len = d[84:64];
-    app = d[87];
-    field_fault = (len > 21'd1048576) || (len == 21'd0 && app) || (d[86:85] != 2'd0) ||
+    logic app, tree, field_fault, addr_bad;
+    len  = d[84:64];
+    tree = d[86];
+    app  = d[87];
+    // Merge job: K in LEN, the list at QADDR, the result area at OUTADDR
+    if (d[85]) begin
+      return (len == 21'd0) || (len > 21'd64) || app || tree || ({1'b0, d[95:88]} >= heads) ||
+          addr_fault(d[191:128], 6) || addr_fault(d[447:384], 6);
+    end
+    field_fault = (len > 21'd1048576) || (len == 21'd0 && app) || tree ||
         ({1'b0, d[95:88]} >= heads) || (d[126:119] == 8'hFF);
     addr_bad = addr_fault(d[191:128], 6);
     addr_bad |= addr_fault(d[255:192], 6);
@@ -121,8 +128,8 @@ module aw_csr_sva #(
   wire tkt_fire = csr_tkt_valid && out_tkt_ready;
 
   wire [63:0] rd_payload = {csr_rd_addr, csr_rd_beats, csr_rd_ctx, csr_rd_urgent, csr_rd_user};
-  wire [20:0] end_payload = {sched_end_ctx, sched_end_status, sched_end_pages, sched_end_mode};
-  wire [227:0] tkt_payload = {
+  wire [21:0] end_payload = {sched_end_ctx, sched_end_status, sched_end_pages, sched_end_mode};
+  wire [228:0] tkt_payload = {
     csr_tkt_ctx, csr_tkt_mode, csr_tkt_out_addr, csr_tkt_rec_addr, csr_tkt_record
   };
 
@@ -130,13 +137,13 @@ module aw_csr_sva #(
   // A context is in flight from its descriptor read to its posted record.
   logic started = 1'b0;
   int aw_open, w_open, ar_open;
-  logic [CTX-1:0] inflight, fetching, desc_ok, urgent, begun, ended, own_end, ticketed;
+  logic [CTX-1:0] inflight, fetching, desc_ok, urgent, begun, ended, own_end, ticketed, merge;
   logic [CTX-1:0] older[CTX];
   logic [511:0] desc[CTX];
   logic [15:0] ring_index[CTX];
   logic [1:0] end_status[CTX];
   logic [14:0] end_pages[CTX];
-  logic [1:0] end_mode[CTX];
+  logic [2:0] end_mode[CTX];
   logic [1:0] end_order[CTX];
   int end_count;
   logic [1:0] tkt_order[CTX];
@@ -166,6 +173,7 @@ module aw_csr_sva #(
       ended <= '0;
       own_end <= '0;
       ticketed <= '0;
+      merge <= '0;
       end_count <= 0;
       tkt_count <= 0;
       for (int c = 0; c < CTX; c++) older[c] <= '0;
@@ -181,6 +189,7 @@ module aw_csr_sva #(
         ended[csr_rd_ctx] <= 1'b0;
         own_end[csr_rd_ctx] <= 1'b0;
         ticketed[csr_rd_ctx] <= 1'b0;
+        merge[csr_rd_ctx] <= 1'b0;
         ring_index[csr_rd_ctx] <= csr_rd_urgent ? ring_uring_cons : ring_bring_cons;
         accept_cycle[csr_rd_ctx] <= cycle_count;
         for (int c = 0; c < CTX; c++) older[c][csr_rd_ctx] <= 1'b0;
@@ -190,12 +199,13 @@ module aw_csr_sva #(
         fetching[fetch_rd_ctx] <= 1'b0;
         desc_ok[fetch_rd_ctx] <= !fetch_rd_err;
         desc[fetch_rd_ctx] <= fetch_rd_data;
+        merge[fetch_rd_ctx] <= !fetch_rd_err && fetch_rd_data[85];
         // The unit ends a bad or unreadable descriptor on its own.
         if (fetch_rd_err || desc_fault(fetch_rd_data, csr_kv_heads)) begin
           own_end[fetch_rd_ctx] <= 1'b1;
           end_status[fetch_rd_ctx] <= fetch_rd_err ? 2'd2 : 2'd3;
           end_pages[fetch_rd_ctx] <= '0;
-          end_mode[fetch_rd_ctx] <= 2'd0;
+          end_mode[fetch_rd_ctx] <= 3'd0;
         end
       end
       if (csr_start_valid) begin
@@ -268,8 +278,8 @@ module aw_csr_sva #(
   logic [11:0] awaddr_q, araddr_q;
   logic [35:0] w_payload_q;
   logic [63:0] rd_payload_q;
-  logic [20:0] end_payload_q;
-  logic [227:0] tkt_payload_q;
+  logic [21:0] end_payload_q;
+  logic [228:0] tkt_payload_q;
 
   wire live = rst_n && run_q;
 
@@ -336,7 +346,7 @@ module aw_csr_sva #(
   // The unit sees an end of its own and a parked job a cycle after this
   // shadow does, and a released job a cycle later, so each rule below
   // allows that cycle.
-  logic [CTX-1:0] accept_q, urgent_rd_q, parked_q, parked_qq, own_end_q;
+  logic [CTX-1:0] accept_q, urgent_rd_q, parked_q, parked_qq, own_end_q, merge_q;
 
   always @(posedge clk) begin
     accept_q    <= csr_urgent_accept;
@@ -344,6 +354,7 @@ module aw_csr_sva #(
     parked_q    <= parked;
     parked_qq   <= parked_q;
     own_end_q   <= own_end;
+    merge_q     <= merge;
   end
 
   wire [47:0] rec_addr_expected = slot_address(
@@ -477,7 +488,8 @@ module aw_csr_sva #(
   a_start_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
       csr_start_valid |->
-      csr_start_desc == desc[csr_start_ctx] && csr_start_urgent == urgent[csr_start_ctx])
+      csr_start_desc == desc[csr_start_ctx] && csr_start_urgent == urgent[csr_start_ctx] &&
+      csr_start_merge == desc[csr_start_ctx][85])
   else $error("aw_csr: start payload differs from the descriptor read");
 
   // ---- Urgent acceptance ----
@@ -493,10 +505,12 @@ module aw_csr_sva #(
   else $error("aw_csr: urgent acceptance of context %b rose without an urgent descriptor read",
               $sampled(csr_urgent_accept & ~accept_q));
 
+  // A merge job drops the acceptance once its descriptor is known, as a
+  // job ended by the unit does, because it has no KV burst to wait for.
   a_accept_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       (csr_urgent_accept & ~(inflight & urgent & ~begun & ~(own_end & own_end_q) &
-                             ~(parked & parked_q))) == '0)
+                             ~(merge & merge_q) & ~(parked & parked_q))) == '0)
   else $error("aw_csr: urgent acceptance of context %b, which holds no unstarted urgent job",
               $sampled(csr_urgent_accept));
 
@@ -537,7 +551,8 @@ module aw_csr_sva #(
       csr_tkt_record[35:34] == 2'd0 && csr_tkt_record[36] == urgent[csr_tkt_ctx] &&
       csr_tkt_record[47:37] == 11'd0 && csr_tkt_record[63:48] == ring_index[csr_tkt_ctx] &&
       csr_tkt_record[79:64] == {1'b0, end_pages[csr_tkt_ctx]} &&
-      (csr_tkt_record[95:80] == 16'd0 || (VARIANT != 0 && !own_end[csr_tkt_ctx])) &&
+      (csr_tkt_record[95:80] == 16'd0 ||
+       (VARIANT != 0 && !own_end[csr_tkt_ctx] && !merge[csr_tkt_ctx])) &&
       csr_tkt_out_addr == desc[csr_tkt_ctx][431:384])
   else $error("aw_csr: ticket fields of context %0d differ from its job", csr_tkt_ctx);
 

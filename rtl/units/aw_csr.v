@@ -47,6 +47,7 @@ module aw_csr #(
     csr_start_valid,
     csr_start_ctx,
     csr_start_urgent,
+    csr_start_merge,
     csr_start_desc,
     csr_urgent_accept,
     sched_end_valid,
@@ -116,6 +117,7 @@ module aw_csr #(
   output wire csr_start_valid;
   output wire [AW_CTX_W-1:0] csr_start_ctx;
   output wire csr_start_urgent;
+  output wire csr_start_merge;
   output wire [AW_DATA_W-1:0] csr_start_desc;
   output wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire sched_end_valid;
@@ -161,6 +163,7 @@ module aw_csr #(
   wire [AW_CTX_W-1:0] ring_end_ctx;
   wire [AW_STATUS_W-1:0] ring_end_status;
   wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
+  wire [AW_CTX_NUM-1:0] ring_ctx_merge;
   wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
   wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_age;
   wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
@@ -261,6 +264,7 @@ module aw_csr #(
       .csr_start_valid(csr_start_valid),
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
+      .csr_start_merge(csr_start_merge),
       .csr_start_desc(csr_start_desc),
       .csr_urgent_accept(csr_urgent_accept),
       .cring_free(cring_free),
@@ -275,6 +279,7 @@ module aw_csr #(
       .ring_end_ctx(ring_end_ctx),
       .ring_end_status(ring_end_status),
       .ring_ctx_tag(ring_ctx_tag),
+      .ring_ctx_merge(ring_ctx_merge),
       .ring_ctx_index(ring_ctx_index),
       .ring_ctx_age(ring_ctx_age),
       .ring_ctx_out_addr(ring_ctx_out_addr)
@@ -294,6 +299,7 @@ module aw_csr #(
       .ring_end_status(ring_end_status),
       .ring_ctx_tag(ring_ctx_tag),
       .ring_ctx_urgent(ring_urgent),
+      .ring_ctx_merge(ring_ctx_merge),
       .ring_ctx_index(ring_ctx_index),
       .ring_ctx_age(ring_ctx_age),
       .ring_ctx_out_addr(ring_ctx_out_addr),

@@ -15,6 +15,7 @@ module aw_csr_cring #(
     ring_end_status,
     ring_ctx_tag,
     ring_ctx_urgent,
+    ring_ctx_merge,
     ring_ctx_index,
     ring_ctx_age,
     ring_ctx_out_addr,
@@ -63,6 +64,7 @@ module aw_csr_cring #(
   input wire [AW_STATUS_W-1:0] ring_end_status;
   input wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
   input wire [AW_CTX_NUM-1:0] ring_ctx_urgent;
+  input wire [AW_CTX_NUM-1:0] ring_ctx_merge;
   input wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
   input wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_age;
   input wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
@@ -223,7 +225,10 @@ module aw_csr_cring #(
 
   // ---- Ticket ----
   wire [AW_SAT_W-1:0] head_sat_count = append_sat_count[head_ctx*AW_SAT_W+:AW_SAT_W];
-  wire [AW_REC_SAT_W-1:0] head_sat = ((VARIANT == AW_VARIANT_B16) || end_own_q[head_ctx]) ?
+  // aw_append never starts a merge job, so its count for the context is
+  // that of an earlier job and is not used.
+  wire [AW_REC_SAT_W-1:0] head_sat = ((VARIANT == AW_VARIANT_B16) || end_own_q[head_ctx] ||
+      ring_ctx_merge[head_ctx]) ?
       {AW_REC_SAT_W{1'b0}} : {{(AW_REC_SAT_W - AW_SAT_W) {1'b0}}, head_sat_count};
   wire [AW_CYCLES_W-1:0] head_cycles = ring_ctx_age[head_ctx*AW_CYCLES_W+:AW_CYCLES_W];
 

@@ -29,6 +29,7 @@ module aw_csr_ring #(
     csr_start_valid,
     csr_start_ctx,
     csr_start_urgent,
+    csr_start_merge,
     csr_start_desc,
     csr_urgent_accept,
     cring_free,
@@ -43,6 +44,7 @@ module aw_csr_ring #(
     ring_end_ctx,
     ring_end_status,
     ring_ctx_tag,
+    ring_ctx_merge,
     ring_ctx_index,
     ring_ctx_age,
     ring_ctx_out_addr
@@ -78,6 +80,7 @@ module aw_csr_ring #(
   output wire csr_start_valid;
   output wire [AW_CTX_W-1:0] csr_start_ctx;
   output wire csr_start_urgent;
+  output wire csr_start_merge;
   output wire [AW_DATA_W-1:0] csr_start_desc;
   output wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire cring_free;
@@ -92,6 +95,7 @@ module aw_csr_ring #(
   output wire [AW_CTX_W-1:0] ring_end_ctx;
   output wire [AW_STATUS_W-1:0] ring_end_status;
   output wire [AW_CTX_NUM*AW_TAG_W-1:0] ring_ctx_tag;
+  output wire [AW_CTX_NUM-1:0] ring_ctx_merge;
   output wire [AW_CTX_NUM*AW_RING_IDX_W-1:0] ring_ctx_index;
   output wire [AW_CTX_NUM*AW_CYCLES_W-1:0] ring_ctx_age;
   output wire [AW_CTX_NUM*AW_ADDR_W-1:0] ring_ctx_out_addr;
@@ -116,6 +120,7 @@ module aw_csr_ring #(
   localparam [ALIGN_W-1:0] MASK_ALIGN = 7;
   localparam [AW_BEATS_W-1:0] ONE_BEAT = 1;
   localparam [AW_CTX_LEN_W-1:0] LEN_ZERO = {AW_CTX_LEN_W{1'b0}};
+  localparam [AW_CTX_LEN_W-1:0] K_MAX = AW_MERGE_K_MAX;
 
   // ---- Ring slot offset ----
   function [DESC_OFFSET_W-1:0] desc_offset;
@@ -259,12 +264,16 @@ module aw_csr_ring #(
   wire [AW_DATA_W-1:0] chk_desc = desc_q[chk_ctx_q];
   wire [AW_CTX_LEN_W-1:0] chk_len = chk_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W];
   wire chk_append = chk_desc[AW_DESC_APPEND_BIT];
+  wire chk_merge = chk_desc[AW_DESC_KIND_BIT];
+  wire chk_tree = chk_desc[AW_DESC_TREE_BIT];
   wire [AW_HEAD_W-1:0] chk_head = chk_desc[AW_DESC_HEAD_LSB+:AW_HEAD_W];
   wire [AW_FP32_EXP_W-1:0] chk_scale_exp = chk_desc[AW_DESC_SCALE_LSB+AW_FP32_FRAC_W+:AW_FP32_EXP_W];
 
   wire bad_len = chk_len[AW_CTX_LEN_W-1] & (|chk_len[AW_CTX_LEN_W-2:0]);
   wire bad_empty_append = (chk_len == LEN_ZERO) & chk_append;
   wire bad_reserved = |chk_desc[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W];
+  wire bad_count = (chk_len == LEN_ZERO) | (chk_len > K_MAX);
+  wire bad_merge_flags = chk_append | chk_tree;
   wire bad_head = ({1'b0, chk_head} >= regs_kv_heads);
   wire bad_scale = &chk_scale_exp;
   wire bad_qaddr = addr_bad(
@@ -295,8 +304,12 @@ module aw_csr_ring #(
       chk_desc[AW_DESC_APADDR_LSB+:LOW_W],
       LINE_ALIGN
   );
-  wire chk_bad = bad_len | bad_empty_append | bad_reserved | bad_head | bad_scale | bad_qaddr |
-      bad_btaddr | bad_maskaddr | bad_outaddr | bad_scaddr | bad_apaddr;
+  // A merge job uses LEN as K and QADDR as its list address, and leaves
+  // SCALE, BTADDR, SCADDR, MASKADDR and APADDR unchecked.
+  wire attention_bad = bad_len | bad_empty_append | bad_reserved | bad_head | bad_scale |
+      bad_qaddr | bad_btaddr | bad_maskaddr | bad_outaddr | bad_scaddr | bad_apaddr;
+  wire merge_bad = bad_count | bad_merge_flags | bad_head | bad_qaddr | bad_outaddr;
+  wire chk_bad = chk_merge ? merge_bad : attention_bad;
 
   reg end_valid_q;
   reg [AW_CTX_W-1:0] end_ctx_q;
@@ -405,7 +418,8 @@ module aw_csr_ring #(
   // ---- Urgent acceptance ----
   // Held from an urgent descriptor read until the start pulse or an end
   // without start. A parked job is masked out, because the job that it
-  // waits for may need the bulk KV bursts that aw_sched would pause.
+  // waits for may need the bulk KV bursts that aw_sched would pause. A
+  // merge job drops it at its check, because it has no KV burst to wait for.
   reg [AW_CTX_NUM-1:0] urgent_accept_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -416,7 +430,8 @@ module aw_csr_ring #(
         if (rd_fire && req_urgent_q && (req_ctx_q == c[AW_CTX_W-1:0])) begin
           urgent_accept_q[c] <= 1'b1;
         end else if ((start_valid_q && (start_ctx_q == c[AW_CTX_W-1:0])) ||
-                     (chk_valid_q && (chk_ctx_q == c[AW_CTX_W-1:0]) && (chk_err_q | chk_bad))) begin
+                     (chk_valid_q && (chk_ctx_q == c[AW_CTX_W-1:0]) &&
+                      (chk_err_q | chk_bad | chk_merge))) begin
           urgent_accept_q[c] <= 1'b0;
         end
       end
@@ -491,6 +506,7 @@ module aw_csr_ring #(
   assign csr_start_valid = start_valid_q;
   assign csr_start_ctx = start_ctx_q;
   assign csr_start_urgent = urgent_q[start_ctx_q];
+  assign csr_start_merge = desc_q[start_ctx_q][AW_DESC_KIND_BIT];
   assign csr_start_desc = desc_q[start_ctx_q];
   assign csr_urgent_accept = urgent_accept_q & ~parked;
 
@@ -508,6 +524,7 @@ module aw_csr_ring #(
     for (g = 0; g < AW_CTX_NUM; g = g + 1) begin : g_ctx_out
       assign ring_ctx_tag[g*AW_TAG_W+:AW_TAG_W] =
           desc_ok_q[g] ? desc_q[g][AW_DESC_TAG_LSB+:AW_TAG_W] : {AW_TAG_W{1'b0}};
+      assign ring_ctx_merge[g] = desc_ok_q[g] & desc_q[g][AW_DESC_KIND_BIT];
       assign ring_ctx_index[g*AW_RING_IDX_W+:AW_RING_IDX_W] = index_q[g];
       assign ring_ctx_age[g*AW_CYCLES_W+:AW_CYCLES_W] = age_q[g];
       assign ring_ctx_out_addr[g*AW_ADDR_W+:AW_ADDR_W] = desc_q[g][AW_DESC_OUTADDR_LSB+:AW_ADDR_W];

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_aw_csr_ring.sv : Ring indices of aw_csr through their 16-bit wrap
+// tb_aw_csr_ring.sv : Ring wraps and descriptor checks of aw_csr
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -51,9 +51,10 @@ module tb_aw_csr_ring;
   localparam bit [1:0] ST_FAULT = 2'd1;
   localparam bit [1:0] ST_BUSERR = 2'd2;
   localparam bit [1:0] ST_BADDESC = 2'd3;
-  localparam bit [1:0] MODE_NONE = 2'd0;
-  localparam bit [1:0] MODE_ZERO = 2'd1;
-  localparam bit [1:0] MODE_PV = 2'd2;
+  localparam bit [2:0] MODE_NONE = 3'd0;
+  localparam bit [2:0] MODE_ZERO = 3'd1;
+  localparam bit [2:0] MODE_PV = 3'd2;
+  localparam bit [2:0] MODE_MERGE = 3'd4;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -107,17 +108,18 @@ module tb_aw_csr_ring;
   logic           csr_start_valid;
   logic   [  1:0] csr_start_ctx;
   logic           csr_start_urgent;
+  logic           csr_start_merge;
   logic   [511:0] csr_start_desc;
   logic           sched_end_valid = 1'b0;
   logic           csr_end_ready;
   logic   [  1:0] sched_end_ctx = '0;
   logic   [  1:0] sched_end_status = '0;
   logic   [ 14:0] sched_end_pages = '0;
-  logic   [  1:0] sched_end_mode = '0;
+  logic   [  2:0] sched_end_mode = '0;
   logic           csr_tkt_valid;
   logic           out_tkt_ready = 1'b0;
   logic   [  1:0] csr_tkt_ctx;
-  logic   [  1:0] csr_tkt_mode;
+  logic   [  2:0] csr_tkt_mode;
   logic   [ 47:0] csr_tkt_out_addr;
   logic   [ 47:0] csr_tkt_rec_addr;
   logic   [127:0] csr_tkt_record;
@@ -170,6 +172,7 @@ module tb_aw_csr_ring;
       .csr_start_valid       (csr_start_valid),
       .csr_start_ctx         (csr_start_ctx),
       .csr_start_urgent      (csr_start_urgent),
+      .csr_start_merge       (csr_start_merge),
       .csr_start_desc        (csr_start_desc),
       .sched_end_valid       (sched_end_valid),
       .csr_end_ready         (csr_end_ready),
@@ -199,7 +202,7 @@ module tb_aw_csr_ring;
     bit         read_error;
     bit [1:0]   status;
     bit [14:0]  pages;
-    bit [1:0]   mode;
+    bit [2:0]   mode;
     longint     read_cycle;
   } job_t;
 
@@ -241,22 +244,76 @@ module tb_aw_csr_ring;
     return d;
   endfunction
 
+  // ---- Merge descriptors ----
+  // One job in five is a merge. Its SCALE, BTADDR, SCADDR, MASKADDR and
+  // APADDR hold values that would fail an attention job, because a merge
+  // job leaves them unchecked. One merge in eleven fails one of checks 9 to
+  // 13, taken in turn, and one attention job in 97 sets TREE.
+  localparam int MERGE_BAD_KINDS = 8;
+
+  function automatic bit is_merge(bit [31:0] tag);
+    return tag % 5 == 2;
+  endfunction
+
+  function automatic int merge_bad_kind(bit [31:0] tag);
+    return (tag % 11 == 7) ? int'((tag / 11) % MERGE_BAD_KINDS) : -1;
+  endfunction
+
+  function automatic bit [6:0] merge_count(bit [31:0] tag);
+    return 7'(1 + tag % 64);
+  endfunction
+
+  function automatic bit [511:0] make_merge_desc(bit [31:0] tag);
+    bit [511:0] d = '0;
+    d[31:0]    = tag;
+    d[63:32]   = 32'h6000_0000 + tag;
+    d[84:64]   = 21'(merge_count(tag));
+    d[85]      = 1'b1;
+    d[127:96]  = 32'h7FC0_0000;
+    d[191:128] = 64'h0000_0500_0000_0000 + 64'(tag) * 512;
+    d[255:192] = 64'hFFFF_0000_0000_0013;
+    d[319:256] = 64'h8000_0000_0000_0021;
+    d[383:320] = 64'h0000_0600_0000_0040;
+    d[447:384] = 64'h0000_0700_0000_0000 + 64'(tag) * 8192;
+    d[511:448] = 64'h0001_0000_0000_0007;
+    case (merge_bad_kind(tag))
+      0: d[84:64] = 21'd0;
+      1: d[84:64] = 21'd65;
+      2: d[84:64] = 21'd1048576;
+      3: d[87] = 1'b1;
+      4: d[86] = 1'b1;
+      5: d[95:88] = 8'd1;
+      6: d[191:128] = d[191:128] | 64'h0001_0000_0000_0020;
+      7: d[447:384] = d[447:384] | 64'h0000_0000_0000_0010;
+      default: ;
+    endcase
+    return d;
+  endfunction
+
   // Ends from the rest of the block: most jobs ok, some with a page fault
   function automatic job_t make_job(int ring, int unsigned count);
     job_t j;
     bit [31:0] tag = next_tag++;
+    bit merge = is_merge(tag) && count != bad_desc_at[ring];
+    bit tree = !merge && tag % 97 == 0;
     j.read_error = count == read_error_at[ring];
-    j.desc = make_desc(tag, count == bad_desc_at[ring]);
+    j.desc = merge ? make_merge_desc(tag) : make_desc(tag, count == bad_desc_at[ring]);
+    if (tree) j.desc[86] = 1'b1;
     j.read_cycle = -1;
     j.pages = 15'(tag % 5);
     if (j.read_error) begin
       j.status = ST_BUSERR;
       j.pages  = '0;
       j.mode   = MODE_NONE;
-    end else if (count == bad_desc_at[ring]) begin
+    end else if (count == bad_desc_at[ring] || tree || (merge && merge_bad_kind(tag) >= 0)) begin
       j.status = ST_BADDESC;
       j.pages  = '0;
       j.mode   = MODE_NONE;
+    end else if (merge) begin
+      // A failed merge counts the partials before the failing one
+      j.status = (tag % 13 == 0) ? ST_BUSERR : ST_OK;
+      j.pages  = (tag % 13 == 0) ? 15'(tag % merge_count(tag)) : 15'(merge_count(tag));
+      j.mode   = (tag % 13 == 0) ? MODE_NONE : MODE_MERGE;
     end else if (tag % 13 == 0) begin
       j.status = ST_FAULT;
       j.mode   = MODE_NONE;
@@ -339,11 +396,13 @@ module tb_aw_csr_ring;
     bit [1:0]  ctx;
     bit [1:0]  status;
     bit [14:0] pages;
-    bit [1:0]  mode;
+    bit [2:0]  mode;
     longint    due;
   } end_t;
 
   end_t ends[$];
+  int unsigned merge_starts = 0;
+  int unsigned merge_refused = 0;
 
   function automatic void take_start();
     bit   found;
@@ -354,7 +413,12 @@ module tb_aw_csr_ring;
                      csr_start_desc[31:0]));
     else if (csr_start_desc != j.desc || csr_start_urgent != urgent)
       fail($sformatf("start of tag %h with another descriptor or ring", csr_start_desc[31:0]));
-    else ends.push_back('{csr_start_ctx, j.status, j.pages, j.mode, cycle + $urandom_range(1, 4)});
+    else if (csr_start_merge != j.desc[85])
+      fail($sformatf("start of tag %h with merge flag %b", csr_start_desc[31:0], csr_start_merge));
+    else begin
+      merge_starts += int'(csr_start_merge);
+      ends.push_back('{csr_start_ctx, j.status, j.pages, j.mode, cycle + $urandom_range(1, 4)});
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -572,6 +636,7 @@ module tb_aw_csr_ring;
               "completion index %h: record %h, expected tag %h status %0d ring %0d index %h pages %0d",
               cring_cons, r, tag, j.status, ring, index, j.pages));
         pages_sum += j.pages;
+        merge_refused += int'(j.desc[85] && !j.read_error && j.status == ST_BADDESC);
         if (j.status != ST_OK) failed_sum++;
         tag_ring.delete(j.desc[31:0]);
         tag_index.delete(j.desc[31:0]);
@@ -766,6 +831,9 @@ module tb_aw_csr_ring;
 
     $display("RING_WRAP %0d urgent and %0d bulk jobs, %0d records, %0d failed, %0d cycles",
              retired[URGENT], retired[BULK], records, failed_sum, cycle - start);
+    $display("MERGE_CHECKS %0d merge jobs started, %0d refused as bad descriptors", merge_starts,
+             merge_refused);
+    if (merge_starts == 0 || merge_refused == 0) fail("no merge job started or refused");
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
