@@ -42,6 +42,7 @@ rtl/units/aw_qk_tree.v
 rtl/units/aw_sched.v
 rtl/units/aw_sched_alloc.v
 rtl/units/aw_sched_ctx.v
+rtl/units/aw_sched_merge.v
 rtl/units/aw_sched_q.v
 rtl/units/aw_smax.v
 rtl/units/aw_smax_lane.v

@@ -19,7 +19,8 @@ module aw_sched_sva #(
     parameter int FAULT_W    = 2,
     parameter int STATUS_W   = 2,
     parameter int RANK_W     = 20,
-    parameter int MODE_W     = 2,
+    parameter int MODE_W     = 3,
+    parameter int K_W        = 7,
     parameter int QADDR_W    = 8,
     parameter int ACC_W      = 1024,
     parameter int ACC_ADDR_W = 8,
@@ -31,6 +32,7 @@ module aw_sched_sva #(
     input logic                  csr_start_valid,
     input logic [     CTX_W-1:0] csr_start_ctx,
     input logic                  csr_start_urgent,
+    input logic                  csr_start_merge,
     input logic [    DATA_W-1:0] csr_start_desc,
     input logic [      CTXS-1:0] csr_urgent_accept,
     input logic                  sched_end_valid,
@@ -77,6 +79,18 @@ module aw_sched_sva #(
     input logic [     CTX_W-1:0] append_err_ctx,
     input logic [  STATUS_W-1:0] append_err_code,
     input logic [    RANK_W-1:0] append_err_rank,
+    input logic                  sched_merge_valid,
+    input logic [     CTX_W-1:0] sched_merge_ctx,
+    input logic                  sched_merge_urgent,
+    input logic [       K_W-1:0] sched_merge_count,
+    input logic [    ADDR_W-1:0] sched_merge_list,
+    input logic                  merge_err_valid,
+    input logic [     CTX_W-1:0] merge_err_ctx,
+    input logic [  STATUS_W-1:0] merge_err_code,
+    input logic [    RANK_W-1:0] merge_err_rank,
+    input logic                  merge_done,
+    input logic [     CTX_W-1:0] merge_done_ctx,
+    input logic                  merge_done_ok,
     input logic [      CTXS-1:0] ctx_err_valid,
     input logic [CTXS*RANK_W-1:0] ctx_err_rank,
     input logic                  q_err_valid,
@@ -130,11 +144,15 @@ module aw_sched_sva #(
 
   localparam int Q_BEATS = 64;
   localparam int BURST_MAX = 16;
-  localparam logic [1:0] MODE_NONE = 2'd0;
-  localparam logic [1:0] MODE_ZERO = 2'd1;
-  localparam logic [1:0] MODE_PV = 2'd2;
-  localparam logic [1:0] MODE_DROP = 2'd3;
+  localparam logic [2:0] MODE_NONE = 3'd0;
+  localparam logic [2:0] MODE_ZERO = 3'd1;
+  localparam logic [2:0] MODE_PV = 3'd2;
+  localparam logic [2:0] MODE_DROP = 3'd3;
+  localparam logic [2:0] MODE_MERGE = 3'd4;
   localparam logic [1:0] ST_OK = 2'd0;
+  localparam int KIND_BIT = 85;
+  localparam int K_LSB = 64;
+  localparam int LIST_LSB = 128;
 
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -161,6 +179,13 @@ module aw_sched_sva #(
   logic [CTX_W-1:0] order[CTXS];
   int order_head;
   int order_count;
+  logic [CTXS-1:0] merge_job;
+  logic [CTXS-1:0] merge_ended;
+  logic [CTXS-1:0] merge_ok;
+  logic [K_W-1:0] merge_count[CTXS];
+  logic [CTX_W-1:0] merge_order[CTXS];
+  int merge_head;
+  int merge_pending;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +201,11 @@ module aw_sched_sva #(
       in_arrays    <= '0;
       order_head   <= 0;
       order_count  <= 0;
+      merge_job    <= '0;
+      merge_ended  <= '0;
+      merge_ok     <= '0;
+      merge_head   <= 0;
+      merge_pending <= 0;
       for (int ctx = 0; ctx < CTXS; ctx++) begin
         pgq_count[ctx] <= 0;
         q_beats[ctx]   <= 0;
@@ -201,7 +231,19 @@ module aw_sched_sva #(
         job_had_slot[csr_start_ctx] <= 1'b0;
         urgent_job[csr_start_ctx]   <= csr_start_urgent;
         kv_seen[csr_start_ctx]      <= 1'b0;
+        merge_job[csr_start_ctx]    <= csr_start_merge;
+        merge_ended[csr_start_ctx]  <= 1'b0;
+        merge_ok[csr_start_ctx]     <= 1'b0;
+        merge_count[csr_start_ctx]  <= csr_start_desc[K_LSB+:K_W];
       end
+      if (merge_done) begin
+        merge_ended[merge_done_ctx] <= 1'b1;
+        merge_ok[merge_done_ctx] <= merge_done_ok;
+        merge_order[(merge_head+merge_pending)%CTXS] <= merge_done_ctx;
+      end
+      merge_head <= (merge_head + int'(end_fire && merge_job[sched_end_ctx])) % CTXS;
+      merge_pending <= merge_pending + int'(merge_done) -
+          int'(end_fire && merge_job[sched_end_ctx]);
       if (end_fire) begin
         active[sched_end_ctx] <= 1'b0;
       end
@@ -309,15 +351,63 @@ module aw_sched_sva #(
 
   a_end_q_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_end_valid && sched_end_status == ST_OK |->
+      sched_end_valid && sched_end_status == ST_OK && !merge_job[sched_end_ctx] |->
       q_beats[sched_end_ctx] == Q_BEATS && !q_err[sched_end_ctx])
   else $error("aw_sched: ok end of context %0d without its whole Q array", sched_end_ctx);
 
   a_end_status_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_end_valid |-> ((sched_end_status == ST_OK) ==
-                           (sched_end_mode == MODE_PV || sched_end_mode == MODE_ZERO)))
+                           (sched_end_mode == MODE_PV || sched_end_mode == MODE_ZERO ||
+                            sched_end_mode == MODE_MERGE)))
   else $error("aw_sched: end mode %0d with status %0d", sched_end_mode, sched_end_status);
+
+  // ---- Merge jobs ----
+  // A merge job is handed to aw_merge in the cycle after its start, ends
+  // only after aw_merge has ended it and in the order of those ends, with
+  // MERGE exactly when aw_merge reported it ok, and then with K pages.
+  a_merge_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && $past(rst_n) |-> sched_merge_valid == $past(csr_start_valid && csr_start_merge))
+  else $error("aw_sched: merge hand-off without a merge start, or missing");
+
+  a_merge_handoff_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_merge_valid |->
+      sched_merge_ctx == $past(csr_start_ctx) && sched_merge_urgent == $past(csr_start_urgent) &&
+      sched_merge_count == $past(csr_start_desc[K_LSB+:K_W]) &&
+      sched_merge_list == $past(csr_start_desc[LIST_LSB+:ADDR_W]))
+  else $error("aw_sched: merge hand-off of context %0d differs from its start", sched_merge_ctx);
+
+  a_merge_done_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_done |-> active[merge_done_ctx] && merge_job[merge_done_ctx] &&
+      !merge_ended[merge_done_ctx])
+  else $error("aw_sched: merge done for context %0d, which runs no merge job", merge_done_ctx);
+
+  a_end_merge_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && merge_job[sched_end_ctx] |->
+      merge_pending > 0 && merge_order[merge_head] == sched_end_ctx)
+  else $error("aw_sched: merge end of context %0d before its turn in aw_merge", sched_end_ctx);
+
+  a_end_merge_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid |-> (sched_end_mode == MODE_MERGE) ==
+      (merge_job[sched_end_ctx] && merge_ok[sched_end_ctx]) &&
+      (!merge_job[sched_end_ctx] || sched_end_mode == MODE_MERGE || sched_end_mode == MODE_NONE))
+  else $error("aw_sched: end mode %0d for context %0d against its aw_merge outcome",
+              sched_end_mode, sched_end_ctx);
+
+  a_end_merge_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_end_valid && sched_end_mode == MODE_MERGE |->
+      sched_end_pages == IDX_W'(merge_count[sched_end_ctx]))
+  else $error("aw_sched: merge end with %0d pages, not K", sched_end_pages);
+
+  a_merge_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !merge_job[ptw_pg_ctx])
+  else $error("aw_sched: page token for merge context %0d", ptw_pg_ctx);
 
   a_end_zero_pages :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -372,13 +462,15 @@ module aw_sched_sva #(
   else $error("aw_sched: Q burst of %0d beats at %h is misshaped", sched_rd_beats, sched_rd_addr);
 
   a_rd_active :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_rd_valid |-> active[sched_rd_ctx])
-  else $error("aw_sched: Q request for idle context %0d", sched_rd_ctx);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_rd_valid |-> active[sched_rd_ctx] && !merge_job[sched_rd_ctx])
+  else $error("aw_sched: Q request for idle or merge context %0d", sched_rd_ctx);
 
   a_beat_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_rd_valid |-> active[fetch_rd_ctx] && q_beats[fetch_rd_ctx] < Q_BEATS)
-  else $error("aw_sched: Q beat for context %0d past the array", fetch_rd_ctx);
+      fetch_rd_valid |-> active[fetch_rd_ctx] && !merge_job[fetch_rd_ctx] &&
+      q_beats[fetch_rd_ctx] < Q_BEATS)
+  else $error("aw_sched: Q beat for context %0d past the array or of a merge job", fetch_rd_ctx);
 
   for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_q
     a_q_done :
@@ -488,8 +580,9 @@ module aw_sched_sva #(
 
   // An urgent job may hold the pause from its acceptance to its start, and
   // after the start only until its first KV burst and while no error is
-  // recorded for it.
-  wire [CTXS-1:0] pause_cause = csr_urgent_accept | (active & urgent_job & ~kv_seen & ~sched_abort);
+  // recorded for it. A started merge job never holds it.
+  wire [CTXS-1:0] pause_cause = csr_urgent_accept |
+      (active & urgent_job & ~merge_job & ~kv_seen & ~sched_abort);
 
   a_pause_error_free :
   assert property (@(posedge clk) disable iff (!rst_n) sched_bulk_pause |-> pause_cause != '0)
@@ -519,7 +612,8 @@ module aw_sched_sva #(
   wire unused = ^{csr_start_desc, fetch_rd_data, fetch_rd_last, fetch_rd_user,
                   fetch_rd_beat, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last,
                   ptw_pg_tail, ptw_pg_end, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale, ptw_pg_fault,
-                  mask_err_valid, mask_err_ctx, mask_err_code, mask_err_rank, append_err_valid,
+                  mask_err_valid, mask_err_ctx, mask_err_code, mask_err_rank, merge_err_code,
+                  append_err_valid,
                   append_err_ctx, append_err_code, append_err_rank, sched_kv_addr, sched_kv_hold,
                   fetch_qtr_done, fetch_qtr_slot,
                   fetch_qtr_sel, fetch_qtr_err, qk_q_rd_addr, sched_q_rd_data, pv_acc_en,
@@ -562,7 +656,7 @@ module aw_sched_sva #(
   // ---- Errors reported this cycle, lowest rank per context ----
   // KV read errors are left out, because their rank comes from the slot
   // table rather than from a port.
-  localparam int SOURCES = 4;
+  localparam int SOURCES = 5;
 
   logic [ SOURCES-1:0] source_valid;
   logic [   CTX_W-1:0] source_ctx      [SOURCES];
@@ -574,7 +668,8 @@ module aw_sched_sva #(
   logic [    CTXS-1:0] reported_s2;
   logic [  RANK_W-1:0] reported_rank_s2[CTXS];
 
-  assign source_valid   = {q_err_valid, push && ptw_pg_fault != FAULT_NONE, append_err_valid, mask_err_valid};
+  assign source_valid   = {merge_err_valid, q_err_valid, push && ptw_pg_fault != FAULT_NONE,
+                           append_err_valid, mask_err_valid};
   assign source_ctx[0]  = mask_err_ctx;
   assign source_rank[0] = mask_err_rank;
   assign source_ctx[1]  = append_err_ctx;
@@ -583,6 +678,8 @@ module aw_sched_sva #(
   assign source_rank[2] = {PH_PAGE, ptw_pg_idx, STEP_XLATE};
   assign source_ctx[3]  = q_err_ctx;
   assign source_rank[3] = {PH_Q, {IDX_W{1'b0}}, STEP_XLATE};
+  assign source_ctx[4]  = merge_err_ctx;
+  assign source_rank[4] = merge_err_rank;
 
   always_comb begin
     for (int ctx = 0; ctx < CTXS; ctx++) begin

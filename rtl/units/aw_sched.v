@@ -10,6 +10,7 @@ module aw_sched #(
     csr_start_valid,
     csr_start_ctx,
     csr_start_urgent,
+    csr_start_merge,
     csr_start_desc,
     csr_urgent_accept,
     sched_end_valid,
@@ -56,6 +57,18 @@ module aw_sched #(
     append_err_ctx,
     append_err_code,
     append_err_rank,
+    sched_merge_valid,
+    sched_merge_ctx,
+    sched_merge_urgent,
+    sched_merge_count,
+    sched_merge_list,
+    merge_err_valid,
+    merge_err_ctx,
+    merge_err_code,
+    merge_err_rank,
+    merge_done,
+    merge_done_ctx,
+    merge_done_ok,
     mask_setup_done,
     append_src_done,
     mask_ctx_busy,
@@ -114,6 +127,7 @@ module aw_sched #(
   input wire csr_start_valid;
   input wire [AW_CTX_W-1:0] csr_start_ctx;
   input wire csr_start_urgent;
+  input wire csr_start_merge;
   input wire [AW_DATA_W-1:0] csr_start_desc;
   input wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   output wire sched_end_valid;
@@ -160,6 +174,18 @@ module aw_sched #(
   input wire [AW_CTX_W-1:0] append_err_ctx;
   input wire [AW_STATUS_W-1:0] append_err_code;
   input wire [AW_RANK_W-1:0] append_err_rank;
+  output wire sched_merge_valid;
+  output wire [AW_CTX_W-1:0] sched_merge_ctx;
+  output wire sched_merge_urgent;
+  output wire [AW_MERGE_K_W-1:0] sched_merge_count;
+  output wire [AW_ADDR_W-1:0] sched_merge_list;
+  input wire merge_err_valid;
+  input wire [AW_CTX_W-1:0] merge_err_ctx;
+  input wire [AW_STATUS_W-1:0] merge_err_code;
+  input wire [AW_RANK_W-1:0] merge_err_rank;
+  input wire merge_done;
+  input wire [AW_CTX_W-1:0] merge_done_ctx;
+  input wire merge_done_ok;
   input wire [AW_CTX_NUM-1:0] mask_setup_done;
   input wire [AW_CTX_NUM-1:0] append_src_done;
   input wire [AW_CTX_NUM-1:0] mask_ctx_busy;
@@ -212,6 +238,8 @@ module aw_sched #(
   // ---- Descriptor fields ----
   wire [AW_ADDR_W-1:0] start_qaddr = csr_start_desc[AW_DESC_QADDR_LSB+:AW_ADDR_W];
   wire [AW_FP_W-1:0] start_scale = csr_start_desc[AW_DESC_SCALE_LSB+:AW_FP_W];
+  wire [AW_MERGE_K_W-1:0] start_count = csr_start_desc[AW_DESC_K_LSB+:AW_DESC_K_W];
+  wire [AW_ADDR_W-1:0] start_list = csr_start_desc[AW_DESC_LIST_LSB+:AW_ADDR_W];
 
   // ---- Internal connections ----
   wire [AW_CTX_NUM-1:0] ctx_active;
@@ -232,6 +260,10 @@ module aw_sched #(
   wire [AW_SLOTS*AW_CTX_W-1:0] slot_ctx;
   wire [AW_SLOTS*AW_IDX_W-1:0] slot_idx;
   wire slot_avail_any;
+  wire [AW_CTX_NUM-1:0] ctx_merge;
+  wire [AW_CTX_NUM-1:0] merge_end_ok;
+  wire [AW_CTX_NUM-1:0] merge_ok;
+  wire merge_end_pop;
 
   assign ctx_setup_ok  = sched_q_done & mask_setup_done & append_src_done;
 
@@ -346,8 +378,10 @@ module aw_sched #(
       .csr_start_valid   (csr_start_valid),
       .csr_start_ctx     (csr_start_ctx),
       .csr_start_urgent  (csr_start_urgent),
+      .csr_start_merge   (csr_start_merge),
       .csr_urgent_accept (csr_urgent_accept),
       .start_scale       (start_scale),
+      .start_count       (start_count),
       .ctx_active        (ctx_active),
       .ctx_urgent        (ctx_urgent),
       .ctx_older         (ctx_older),
@@ -383,6 +417,14 @@ module aw_sched #(
       .append_err_rank   (append_err_rank),
       .q_err_valid       (q_err_valid),
       .q_err_ctx         (q_err_ctx),
+      .merge_err_valid   (merge_err_valid),
+      .merge_err_ctx     (merge_err_ctx),
+      .merge_err_code    (merge_err_code),
+      .merge_err_rank    (merge_err_rank),
+      .ctx_merge         (ctx_merge),
+      .merge_end_ok      (merge_end_ok),
+      .merge_ok          (merge_ok),
+      .merge_end_pop     (merge_end_pop),
       .fetch_qtr_done    (fetch_qtr_done),
       .fetch_qtr_slot    (fetch_qtr_slot),
       .fetch_qtr_err     (fetch_qtr_err),
@@ -400,6 +442,30 @@ module aw_sched #(
       .sched_end_status  (sched_end_status),
       .sched_end_pages   (sched_end_pages),
       .sched_end_mode    (sched_end_mode)
+  );
+
+  // ---- Merge hand-off and end order ----
+  aw_sched_merge u_merge (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_start_valid   (csr_start_valid),
+      .csr_start_ctx     (csr_start_ctx),
+      .csr_start_urgent  (csr_start_urgent),
+      .csr_start_merge   (csr_start_merge),
+      .start_count       (start_count),
+      .start_list        (start_list),
+      .sched_merge_valid (sched_merge_valid),
+      .sched_merge_ctx   (sched_merge_ctx),
+      .sched_merge_urgent(sched_merge_urgent),
+      .sched_merge_count (sched_merge_count),
+      .sched_merge_list  (sched_merge_list),
+      .merge_done        (merge_done),
+      .merge_done_ctx    (merge_done_ctx),
+      .merge_done_ok     (merge_done_ok),
+      .merge_end_pop     (merge_end_pop),
+      .ctx_merge         (ctx_merge),
+      .merge_end_ok      (merge_end_ok),
+      .merge_ok          (merge_ok)
   );
 
   // ---- Accumulator store ----

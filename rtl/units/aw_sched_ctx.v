@@ -8,8 +8,10 @@ module aw_sched_ctx (
     csr_start_valid,
     csr_start_ctx,
     csr_start_urgent,
+    csr_start_merge,
     csr_urgent_accept,
     start_scale,
+    start_count,
     ctx_active,
     ctx_urgent,
     ctx_older,
@@ -45,6 +47,14 @@ module aw_sched_ctx (
     append_err_rank,
     q_err_valid,
     q_err_ctx,
+    merge_err_valid,
+    merge_err_ctx,
+    merge_err_code,
+    merge_err_rank,
+    ctx_merge,
+    merge_end_ok,
+    merge_ok,
+    merge_end_pop,
     fetch_qtr_done,
     fetch_qtr_slot,
     fetch_qtr_err,
@@ -73,7 +83,8 @@ module aw_sched_ctx (
   localparam SRC_FAULT = 2;
   localparam SRC_Q = 3;
   localparam SRC_KV = 4;
-  localparam SRCS = 5;
+  localparam SRC_MERGE = 5;
+  localparam SRCS = 6;
 
   localparam RANK_PHASE_LSB = AW_RANK_W - AW_PHASE_W;
   localparam RANK_IDX_LSB = AW_STEP_W;
@@ -85,8 +96,10 @@ module aw_sched_ctx (
   input wire csr_start_valid;
   input wire [AW_CTX_W-1:0] csr_start_ctx;
   input wire csr_start_urgent;
+  input wire csr_start_merge;
   input wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire [AW_FP_W-1:0] start_scale;
+  input wire [AW_MERGE_K_W-1:0] start_count;
   output wire [AW_CTX_NUM-1:0] ctx_active;
   output wire [AW_CTX_NUM-1:0] ctx_urgent;
   output wire [AW_CTX_NUM*AW_CTX_NUM-1:0] ctx_older;
@@ -122,6 +135,14 @@ module aw_sched_ctx (
   input wire [AW_RANK_W-1:0] append_err_rank;
   input wire q_err_valid;
   input wire [AW_CTX_W-1:0] q_err_ctx;
+  input wire merge_err_valid;
+  input wire [AW_CTX_W-1:0] merge_err_ctx;
+  input wire [AW_STATUS_W-1:0] merge_err_code;
+  input wire [AW_RANK_W-1:0] merge_err_rank;
+  input wire [AW_CTX_NUM-1:0] ctx_merge;
+  input wire [AW_CTX_NUM-1:0] merge_end_ok;
+  input wire [AW_CTX_NUM-1:0] merge_ok;
+  output wire merge_end_pop;
   input wire fetch_qtr_done;
   input wire [AW_SLOT_W-1:0] fetch_qtr_slot;
   input wire fetch_qtr_err;
@@ -159,6 +180,7 @@ module aw_sched_ctx (
   reg [AW_STATUS_W-1:0] end_status_q;
   reg [AW_IDX_W-1:0] end_pages_q;
   reg [AW_MODE_W-1:0] end_mode_q;
+  reg end_merge_q;
 
   wire push = ptw_pg_valid && sched_pg_ready;
   wire end_fire = end_valid_q && csr_end_ready;
@@ -205,6 +227,11 @@ module aw_sched_ctx (
   assign src_ctx[SRC_KV*AW_CTX_W+:AW_CTX_W]            = kv_ctx;
   assign src_code[SRC_KV*AW_STATUS_W+:AW_STATUS_W]     = AW_ST_BUSERR;
   assign src_rank[SRC_KV*AW_RANK_W+:AW_RANK_W]         = {AW_PH_PAGE, kv_idx, AW_STEP_KV};
+
+  assign src_valid[SRC_MERGE]                          = merge_err_valid;
+  assign src_ctx[SRC_MERGE*AW_CTX_W+:AW_CTX_W]         = merge_err_ctx;
+  assign src_code[SRC_MERGE*AW_STATUS_W+:AW_STATUS_W]  = merge_err_code;
+  assign src_rank[SRC_MERGE*AW_RANK_W+:AW_RANK_W]      = merge_err_rank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,6 +299,11 @@ module aw_sched_ctx (
         end
       end
 
+      // A merge job takes no token, so its visit count starts at K, the
+      // page count of its record.
+      wire [AW_IDX_W-1:0] start_visits = csr_start_merge ?
+          {{(AW_IDX_W - AW_MERGE_K_W) {1'b0}}, start_count} : {AW_IDX_W{1'b0}};
+
       // Job order: a starting context becomes younger than every other.
       integer peer;
       always @(posedge clk or negedge rst_n) begin
@@ -307,10 +339,10 @@ module aw_sched_ctx (
           err_valid_q[ctx]                         <= 1'b0;
           err_rank_q[ctx*AW_RANK_W+:AW_RANK_W]     <= {AW_RANK_W{1'b0}};
           err_code_q[ctx*AW_STATUS_W+:AW_STATUS_W] <= AW_ST_OK;
-          visits_q[ctx*AW_IDX_W+:AW_IDX_W]         <= {AW_IDX_W{1'b0}};
+          visits_q[ctx*AW_IDX_W+:AW_IDX_W]         <= start_visits;
           end_seen_q[ctx]                          <= 1'b0;
           last_alloc_q[ctx]                        <= 1'b0;
-          urgent_wait_q[ctx]                       <= csr_start_urgent;
+          urgent_wait_q[ctx]                       <= csr_start_urgent && !csr_start_merge;
         end else begin
           if (end_hit) begin
             active_q[ctx] <= 1'b0;
@@ -348,9 +380,11 @@ module aw_sched_ctx (
       end
 
       // Q reads stop only for an error that ranks at or before Q, because
-      // pages below a later error still need the Q array.
+      // pages below a later error still need the Q array. A merge job reads
+      // no Q array, and its kind flag is set from the cycle after the start,
+      // the first in which aw_sched_q could request.
       wire [AW_PHASE_W-1:0] err_phase = err_rank_q[ctx*AW_RANK_W+RANK_PHASE_LSB+:AW_PHASE_W];
-      assign q_stop[ctx] = err_valid_q[ctx] && (err_phase <= AW_PH_Q);
+      assign q_stop[ctx] = (err_valid_q[ctx] && (err_phase <= AW_PH_Q)) || ctx_merge[ctx];
     end
   endgenerate
 
@@ -421,18 +455,27 @@ module aw_sched_ctx (
         end
       end
 
-      wire quiet = active_q[ctx] && (end_seen_q[ctx] || err_valid_q[ctx]) && pgq_empty[ctx] &&
+      wire page_quiet = (end_seen_q[ctx] || err_valid_q[ctx]) && pgq_empty[ctx] &&
           !ctx_slot_held[ctx] && !q_busy[ctx] && !mask_ctx_busy[ctx] && !ptw_ctx_busy[ctx] &&
-          !fetch_ctx_busy[ctx] && !append_ctx_busy[ctx] && !err_pending &&
-          !(ptw_pg_valid && (ptw_pg_ctx == ctx));
+          !fetch_ctx_busy[ctx] && !append_ctx_busy[ctx] && !(ptw_pg_valid && (ptw_pg_ctx == ctx));
+
+      // A merge job is quiet once aw_merge has ended it, it is the oldest
+      // merge end still waiting, and its last reads have left aw_fetch.
+      wire merge_quiet = merge_end_ok[ctx] && !fetch_ctx_busy[ctx];
+
+      wire quiet = active_q[ctx] && !err_pending && (ctx_merge[ctx] ? merge_quiet : page_quiet);
 
       wire [AW_PHASE_W-1:0] phase = err_rank_q[ctx*AW_RANK_W+RANK_PHASE_LSB+:AW_PHASE_W];
       wire [AW_IDX_W-1:0] err_idx = err_rank_q[ctx*AW_RANK_W+RANK_IDX_LSB+:AW_IDX_W];
       wire page_phase = (phase == AW_PH_PAGE);
       wire [AW_IDX_W-1:0] visits = visits_q[ctx*AW_IDX_W+:AW_IDX_W];
-      wire [AW_MODE_W-1:0] mode = err_valid_q[ctx] ? (last_alloc_q[ctx] ? AW_MODE_DROP : AW_MODE_NONE) :
+      wire [AW_MODE_W-1:0] page_mode = err_valid_q[ctx] ?
+          (last_alloc_q[ctx] ? AW_MODE_DROP : AW_MODE_NONE) :
           ((visits == {AW_IDX_W{1'b0}}) ? AW_MODE_ZERO : AW_MODE_PV);
-      wire ordered = err_valid_q[ctx] ? last_alloc_q[ctx] : (visits != {AW_IDX_W{1'b0}});
+      wire [AW_MODE_W-1:0] merge_mode = merge_ok[ctx] ? AW_MODE_MERGE : AW_MODE_NONE;
+      wire [AW_MODE_W-1:0] mode = ctx_merge[ctx] ? merge_mode : page_mode;
+      wire ordered = !ctx_merge[ctx] &&
+          (err_valid_q[ctx] ? last_alloc_q[ctx] : (visits != {AW_IDX_W{1'b0}}));
 
       assign ctx_mode[ctx*AW_MODE_W+:AW_MODE_W] = mode;
       assign ctx_status[ctx*AW_STATUS_W+:AW_STATUS_W] = err_valid_q[ctx] ?
@@ -472,8 +515,11 @@ module aw_sched_ctx (
       end_status_q <= ctx_status[end_pick_ctx*AW_STATUS_W+:AW_STATUS_W];
       end_pages_q  <= ctx_pages[end_pick_ctx*AW_IDX_W+:AW_IDX_W];
       end_mode_q   <= ctx_mode[end_pick_ctx*AW_MODE_W+:AW_MODE_W];
+      end_merge_q  <= ctx_merge[end_pick_ctx];
     end
   end
+
+  assign merge_end_pop    = end_fire && end_merge_q;
 
   assign sched_end_valid  = end_valid_q;
   assign sched_end_ctx    = end_ctx_q;
