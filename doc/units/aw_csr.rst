@@ -75,8 +75,10 @@ Descriptor check and start
 
 The returned beat is stored in the context's 512-bit descriptor register,
 and the checks of the interface specification run on the stored copy in the
-next cycle. A read error or a failed check ends the job at once with mode
-NONE, page count 0 and status BUSERR (TAG 0) or BADDESC.
+next cycle. The KIND bit selects the attention checks (1 to 8) or the merge
+checks (9 to 13), and both sets are formed in parallel. A read error or a
+failed check ends the job at once with mode NONE, page count 0 and status
+BUSERR (TAG 0) or BADDESC.
 
 A waiting job starts when no older context still in flight is either unread
 (FETCH or CHECK) or a dependent job (same SEQ and HEAD, append flag on
@@ -86,15 +88,19 @@ descriptor returns. A job ended for a bad descriptor counts as in flight
 until its record posts, and a job whose descriptor read failed never makes
 another job dependent. When several jobs can start, an urgent one goes
 first, then the oldest. ``csr_start_*`` is driven from registers, with the
-descriptor taken from the context's register.
+descriptor taken from the context's register and ``csr_start_merge`` from
+its KIND bit. Merge jobs take part in the dependence rule like any other job.
+Their APPEND is 0, so a merge job and another job of its pair are ordered
+only when the other job appends.
 
-``csr_urgent_accept`` tells aw_sched which contexts hold an urgent job that
-is accepted and not yet started, so that bulk KV bursts pause from the
-acceptance on. Each context has a flag that is set by the acceptance of an
-urgent descriptor read and cleared after the start pulse or by a read error
-or failed check. The output is this flag with the parked jobs masked out, so
-a parked job never holds back the bulk bursts that the job it waits for may
-need. Its timing is given in Awasa-ATTN Microarchitecture, section 3.1.
+``csr_urgent_accept`` tells aw_sched which contexts hold an urgent job that is
+accepted and not yet started, so that bulk KV bursts pause from the acceptance
+on. Each context has a flag that is set by the acceptance of an urgent
+descriptor read and cleared after the start pulse, by a read error or failed
+check, or at the check of a merge job, which has no KV burst. The output is
+this flag with the parked jobs masked out, so a parked job never holds back
+the bulk bursts that the job it waits for may need. Its timing is given in
+Awasa-ATTN Microarchitecture, section 3.1.
 
 Job end and tickets
 -------------------
@@ -110,7 +116,8 @@ and the record. CYCLES is the context's cycle count, which is loaded with 1
 in the cycle after the descriptor read is accepted and incremented in every
 cycle after it, so it counts from the accepted read to the cycle the ticket
 is built. SATURATIONS takes ``append_sat_count`` of the context, and is 0 in
--B16 and for the unit's own ends.
+-B16, for the unit's own ends and for merge jobs. aw_append never starts a
+merge job, so its count for the context belongs to an earlier job.
 
 The full flag (``reserved - CRING_CONS`` at or above 2^CRING_SIZE) and the
 record address are registered, so both trail the reserved index and the
@@ -144,7 +151,7 @@ The unit holds no RAM. The storage is listed below.
    * - Slot and record addresses
      - 3 x 48 bits
    * - Ticket register
-     - 228 bits
+     - 229 bits
    * - Register file and counters
      - about 400 bits
 
@@ -175,17 +182,18 @@ asserts the properties listed below.
    * - Start
      - Only for a job whose good descriptor has returned and that has not
        started, never before an older dependent or unread job, payload
-       equal to the descriptor read
+       equal to the descriptor read, merge flag equal to its KIND bit
    * - Urgent acceptance
      - Raised in the cycle after every urgent descriptor read, rising only
        then or when a parked job is released, and high only for an urgent
-       job in flight that has not started, has not been ended by the unit
-       and is not parked (each with one cycle of allowance)
+       job in flight that has not started, has not been ended by the unit,
+       is not a merge job whose descriptor has returned and is not parked
+       (each with one cycle of allowance)
    * - Ends and tickets
      - Ends only for started jobs, ticket held stable, one ticket per
        accepted job, scheduler ends ticketed in their order, record fields
-       (CYCLES counted from the accepted read to the reservation) and
-       record address
+       (CYCLES counted from the accepted read to the reservation,
+       SATURATIONS 0 for merge jobs) and record address
    * - Rings
      - Consumer indices move by one and only with a read of work,
        CRING_PROD moves by one and never passes the reserved index, an

@@ -4,11 +4,12 @@ aw_sched
 aw_sched holds the four job contexts from ``csr_start_valid`` to the end
 handshake. It reads each job's Q array into the Q store, queues the
 translated pages of every context, gives free page slots to them, ranks the
-errors of each job and offers the job end to aw_csr. It is built from three
-blocks: aw_sched_q (Q reads and Q store), aw_sched_alloc (page queues, slot
-table, allocation and slot queue) and aw_sched_ctx (context state, error
-ranking, bulk pause and job end). The accumulator store sits in the top
-module.
+errors of each job and offers the job end to aw_csr. A merge job takes none
+of the Q and page paths and is handed to aw_merge instead. The unit is built
+from four blocks: aw_sched_q (Q reads and Q store), aw_sched_alloc (page
+queues, slot table, allocation and slot queue), aw_sched_ctx (context state,
+error ranking, bulk pause and job end) and aw_sched_merge (merge hand-off and
+merge end order). The accumulator store sits in the top module.
 
 Contexts
 --------
@@ -23,6 +24,8 @@ A start loads the context state listed below and clears the rest.
      - Contents
    * - Active, urgent
      - Set at the start, active cleared at the end handshake
+   * - Merge
+     - The job is a merge job (``csr_start_merge``), with aw_merge's outcome
    * - Age
      - A 4 x 4 older-than matrix. A starting context becomes younger than
        every other
@@ -31,7 +34,8 @@ A start loads the context state listed below and clears the rest.
    * - Error
      - Valid flag, lowest rank and its status code
    * - Visited pages
-     - Count of tokens with ``visit`` taken from aw_ptw
+     - Count of tokens with ``visit`` taken from aw_ptw. A merge job starts
+       it at K, the page count of its record.
    * - Stream ended
      - The token with ``end`` has left the page queue
    * - Last page allocated
@@ -39,7 +43,8 @@ A start loads the context state listed below and clears the rest.
    * - First page pending
      - No page of the job has received a slot yet
    * - Urgent wait
-     - Started urgent job without a KV burst so far (section Bulk pause)
+     - Started urgent attention job without a KV burst so far (section Bulk
+       pause)
 
 Q reads and Q store
 -------------------
@@ -151,6 +156,9 @@ high until the next start. The sources are listed below.
    * - ``fetch_qtr_err``
      - ``{PAGE, slot's idx, KV}``
      - Bus error
+   * - ``merge_err_*``
+     - As reported
+     - As reported
 
 Ties between sources go to the order of the table. All four quarters of a
 page share one rank.
@@ -158,16 +166,17 @@ page share one rank.
 Bulk pause
 ----------
 
-An urgent job waits from its acceptance, the descriptor read, until its
-first KV burst. Before the start the wait is the context's bit of aw_csr's
-``csr_urgent_accept``, which is low for a parked job and for a job that ends
-without a start (read error or bad descriptor). At the start of an urgent job
-the context's own wait flag is set. It is cleared at the job's first
-``fetch_kv_issue``, at its end, when an error is recorded for it, or once its
-stream has ended with its queue empty and no slot held. The recorded error
-clears the wait even while the job holds a slot, because that slot may be
-released only behind bulk pages whose bursts the pause holds. Both sources
-are cleared by reset.
+An urgent job waits from its acceptance, the descriptor read, until its first
+KV burst. Before the start the wait is the context's bit of aw_csr's
+``csr_urgent_accept``, which is low for a parked job, for a job that ends
+without a start (read error or bad descriptor) and for a merge job once its
+descriptor is checked. At the start of an urgent attention job the context's
+own wait flag is set. It is cleared at the job's first ``fetch_kv_issue``, at
+its end, when an error is recorded for it, or once its stream has ended with
+its queue empty and no slot held. The recorded error clears the wait even
+while the job holds a slot, because that slot may be released only behind bulk
+pages whose bursts the pause holds. A merge job sets no wait flag, because it
+has no KV burst. Both sources are cleared by reset.
 
 ``sched_bulk_pause`` is high while any context waits and a slot is free. The
 second condition keeps partly read bulk pages moving when every slot is
@@ -211,10 +220,40 @@ registered into ``sched_end_*`` (lowest context first) and held until
      - Code of the lowest rank
      - NONE
      - idx of a PAGE rank, else 0
+   * - Merge, ok
+     - Ok
+     - MERGE
+     - K
+   * - Merge, failed
+     - Code of the lowest rank
+     - NONE
+     - idx of a PARTIAL rank, else 0
+
+A merge context is quiet when aw_merge has pulsed its ``merge_done``, no
+merge context with an earlier ``merge_done`` still waits to end,
+``fetch_ctx_busy`` is low and no error of the context is on its way to the
+ranking. Its mode follows ``merge_done_ok``.
 
 Contexts whose last page was allocated are pushed in allocation order into a
 4-entry order queue. A PV or DROP end is offered only for the context at its
-head, and its handshake pops it. NONE and ZERO ends may pass.
+head, and its handshake pops it. Merge contexts are pushed into a second
+4-entry queue at ``merge_done``, and a merge end (MERGE or NONE) is offered
+only for the context at its head. NONE and ZERO ends of attention jobs may
+pass both queues, and PV, DROP and merge ends interleave freely. This cannot
+hold up aw_out, because aw_pv and aw_merge each stream in the order of their
+own queue, and a merge is ended only after aw_merge has accumulated it, so
+its stream waits for nothing but aw_out.
+
+Merge jobs
+----------
+
+A merge job loads its context at the start like any job, but its kind flag
+stops its Q reads (the flag is set from the cycle after the start, the first
+in which a Q request could be loaded), no token arrives for it and it never
+holds a slot. One cycle after the start, ``sched_merge_valid`` pulses with
+the context, the urgent flag, K (LEN [6:0]) and the list address (QADDR
+[47:0]) from a register, and aw_merge queues the job. ``sched_abort`` and
+``sched_ctx_err`` of a merge context reach no unit that holds it.
 
 Pipeline
 --------
@@ -243,6 +282,10 @@ The latencies seen at the ports are listed below.
      - 1
    * - ``csr_urgent_accept`` to ``sched_bulk_pause``
      - 0
+   * - ``csr_start_valid`` of a merge job to ``sched_merge_valid``
+     - 1
+   * - ``merge_done`` to ``sched_end_valid``, at the earliest
+     - 2
 
 Storage
 -------
@@ -269,27 +312,34 @@ The unit holds two RAMs and flops, listed below.
    * - Context state (4 contexts)
      - The context table above, Q request pointer and address, beats
        received
+   * - Merge hand-off register
+     - Context, urgent flag, K and list address (58 bits)
+   * - Merge order queue (4 entries)
+     - Context of each merge job ended by aw_merge
 
 Checker
 -------
 
-aw_sched_sva keeps its own copy of the page queue occupancy, held slots,
-bulk slots, slot queue and order of last-page entries, and asserts the
-following: known control outputs and every port closed in reset, starts only
-of idle contexts, end offers held until ready and only for active and quiet
-contexts, ok ends only with all 64 Q beats back, status consistent with the
-mode, ZERO with 0 pages, PV and DROP ends in last-page order and NONE and
-ZERO ends only without a last page, abort held until the next start and
-cleared by it, Q requests held until ready, 1 to 16 beats, 64-byte aligned,
-within 4 KiB and only for active contexts, Q beats only up to 64 per job,
-``sched_q_done`` exactly when all beats are back without error, the Q store
-grant and its 2-cycle data, no page queue overflow or empty pop, the KV
-command only with its allocation and with ``fetch_kv_ready``, allocation only
-after setup, at most three bulk slots, slot queue entries held until taken
-and their ``first`` flags, bulk pause only while a slot is free and only
-for an urgent job that is accepted and not started, or started with no KV
-burst and no recorded error, no urgent acceptance for a context that holds a
-started job, one owner
-per buffer half (a slot is allocated only when free and not held) and no
-refill while an array reads (a slot taken by aw_qk is not allocated again
-before kvbuf shows it free).
+aw_sched_sva keeps its own copy of the page queue occupancy, held slots, bulk
+slots, slot queue and order of last-page entries, and asserts the following:
+known control outputs and every port closed in reset, starts only of idle
+contexts, end offers held until ready and only for active and quiet contexts,
+ok attention ends only with all 64 Q beats back, status consistent with the
+mode, ZERO with 0 pages, PV and DROP ends in last-page order and NONE and ZERO
+ends only without a last page, abort held until the next start and cleared by
+it, Q requests held until ready, 1 to 16 beats, 64-byte aligned, within 4 KiB
+and only for active contexts, Q beats only up to 64 per job, ``sched_q_done``
+exactly when all beats are back without error, the Q store grant and its
+2-cycle data, no page queue overflow or empty pop, the KV command only with
+its allocation and with ``fetch_kv_ready``, allocation only after setup, at
+most three bulk slots, slot queue entries held until taken and their ``first``
+flags, bulk pause only while a slot is free and only for an urgent job that is
+accepted and not started, or started as an attention job with no KV burst and
+no recorded error, no urgent acceptance for a context that holds a started
+job, a merge hand-off exactly one cycle after each merge start with its
+fields, no Q request, Q beat or page token for a merge context, ``merge_done``
+only for a running merge job, merge ends only after their ``merge_done`` and
+in its order, MERGE exactly for a merge that aw_merge reported ok and then
+with K pages, one owner per buffer half (a slot is allocated only when free
+and not held) and no refill while an array reads (a slot taken by aw_qk is not
+allocated again before kvbuf shows it free).
