@@ -21,11 +21,12 @@ module aw_fetch_sva #(
     input logic        m_axi_rvalid,
     input logic        m_axi_rready,
     input logic [ 5:0] m_axi_rid,
+    input logic [ 1:0] m_axi_rresp,
     input logic        m_axi_rlast,
     input logic [ 5:0] csr_kv_inflight,
-    input logic [ 4:0] client_valid,
-    input logic [ 4:0] fetch_rd_ready,
-    input logic [ 4:0] fetch_rd_valid,
+    input logic [ 5:0] client_valid,
+    input logic [ 5:0] fetch_rd_ready,
+    input logic [ 5:0] fetch_rd_valid,
     input logic        sched_kv_valid,
     input logic        fetch_kv_ready,
     input logic [ 1:0] sched_kv_slot,
@@ -36,6 +37,14 @@ module aw_fetch_sva #(
     input logic        sched_bulk_pause,
     input logic [ 3:0] append_ok,
     input logic        fetch_kv_issue,
+    input logic        merge_dr_valid,
+    input logic        fetch_dr_ready,
+    input logic [47:0] merge_dr_addr,
+    input logic [ 4:0] merge_dr_beats,
+    input logic [ 1:0] merge_dr_ctx,
+    input logic        merge_dr_urgent,
+    input logic [ 1:0] merge_dr_buf,
+    input logic [ 5:0] merge_dr_offset,
     input logic        fetch_buf_wr_en,
     input logic [ 1:0] fetch_buf_wr_slot,
     input logic        fetch_buf_wr_half,
@@ -44,12 +53,19 @@ module aw_fetch_sva #(
     input logic [ 1:0] fetch_qtr_slot,
     input logic [ 1:0] fetch_qtr_sel,
     input logic        fetch_qtr_err,
+    input logic        fetch_mbuf_wr_en,
+    input logic [ 1:0] fetch_mbuf_wr_buf,
+    input logic [ 5:0] fetch_mbuf_wr_addr,
+    input logic        fetch_mbuf_wr_err,
     input logic [ 3:0] fetch_ctx_busy,
     input logic        kv_valid_s1,
     input logic        err_s1,
     input logic        kv_issue,
+    input logic        merge_issue,
     input logic [ 1:0] pick_slot,
-    input logic [ 5:0] kv_count_q
+    input logic [ 3:0] slot_pick,
+    input logic [ 3:0] slot_urgent_q,
+    input logic [ 5:0] data_count_q
 );
 
   // ---- Reset ----
@@ -62,7 +78,8 @@ module aw_fetch_sva #(
   a_reset_quiet :
   assert property (@(posedge clk) started && !rst_n |->
       !m_axi_arvalid && !m_axi_rready && fetch_rd_ready == '0 && !fetch_kv_ready &&
-      fetch_rd_valid == '0 && !fetch_buf_wr_en && !fetch_qtr_done)
+      fetch_rd_valid == '0 && !fetch_buf_wr_en && !fetch_qtr_done && !fetch_dr_ready &&
+      !fetch_mbuf_wr_en)
   else $error("aw_fetch: port active in reset");
 
   a_rready_high :
@@ -81,7 +98,9 @@ module aw_fetch_sva #(
         fetch_kv_ready,
         fetch_buf_wr_en,
         fetch_qtr_done,
-        fetch_kv_issue
+        fetch_kv_issue,
+        fetch_dr_ready,
+        fetch_mbuf_wr_en
       }
   ))
   else $error("aw_fetch: unknown control");
@@ -134,14 +153,16 @@ module aw_fetch_sva #(
       m_axi_rvalid |-> !m_axi_rid[5] && id_out_q[m_axi_rid[4:0]])
   else $error("aw_fetch: read data for ID %0d with no burst outstanding", m_axi_rid);
 
-  // ---- KV limit ----
+  // ---- Data burst limit ----
+  // KV bursts and merge result bursts share the limit
   a_kv_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) kv_issue |-> kv_count_q < csr_kv_inflight)
-  else $error("aw_fetch: KV burst issued at the limit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kv_issue || merge_issue |-> data_count_q < csr_kv_inflight)
+  else $error("aw_fetch: data burst issued at the limit");
 
   a_kv_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) kv_count_q <= 6'd32)
-  else $error("aw_fetch: KV count out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) data_count_q <= 6'd32)
+  else $error("aw_fetch: data burst count out of range");
 
   // ---- Control grants ----
   a_grant_onehot :
@@ -153,12 +174,14 @@ module aw_fetch_sva #(
   else $error("aw_fetch: grant to a client without a request");
 
   a_control_first :
-  assert property (@(posedge clk) disable iff (!rst_n) kv_issue |-> client_valid == '0)
-  else $error("aw_fetch: KV burst chosen while a control read waits");
+  assert property (@(posedge clk) disable iff (!rst_n) kv_issue || merge_issue |-> client_valid == '0)
+  else $error("aw_fetch: data burst chosen while a control read waits");
 
   // ---- Return bus ----
   a_return_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fetch_rd_valid, fetch_buf_wr_en}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fetch_rd_valid, fetch_buf_wr_en, fetch_mbuf_wr_en}
+  ))
   else $error("aw_fetch: return bus valid not one-hot");
 
   // ---- Slot shadow ----
@@ -299,7 +322,171 @@ module aw_fetch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       kv_issue && pause_bulk_slot_q[pick_slot] |-> !(sched_bulk_pause && fetch_kv_ready))
   else
-    $error("aw_fetch: bulk KV burst of slot %0d chosen in the bulk pause with a slot free",
-           $sampled(pick_slot));
+    $error(
+        "aw_fetch: bulk KV burst of slot %0d chosen in the bulk pause with a slot free",
+        $sampled(
+            pick_slot
+        )
+    );
+
+  // ==========================================================================
+  // ---- Merge result bursts ----
+  // ==========================================================================
+  wire dr_fire = merge_dr_valid && fetch_dr_ready;
+
+  a_dr_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_dr_ready |-> merge_dr_valid && merge_issue && !kv_issue)
+  else $error("aw_fetch: result burst grant without a request");
+
+  a_dr_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_dr_valid |-> merge_dr_beats != 5'd0 && merge_dr_beats <= 5'd16 &&
+      merge_dr_addr[5:0] == 6'd0 && {1'b0, merge_dr_offset} + {2'b0, merge_dr_beats} <= 7'd64)
+  else
+    $error(
+        "aw_fetch: result burst request of %0d beats at word %0d", merge_dr_beats, merge_dr_offset
+    );
+
+  a_dr_bulk_pause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_issue |-> merge_dr_urgent || !sched_bulk_pause)
+  else $error("aw_fetch: bulk result burst granted in the bulk pause");
+
+  // Urgent data bursts go ahead of bulk ones, whichever port holds them
+  a_kv_behind_urgent_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kv_issue && !slot_urgent_q[pick_slot] |-> !(merge_dr_valid && merge_dr_urgent))
+  else $error("aw_fetch: bulk KV burst granted ahead of an urgent result burst");
+
+  a_merge_behind_urgent_kv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_issue && !merge_dr_urgent |-> (slot_pick & slot_urgent_q) == '0)
+  else $error("aw_fetch: bulk result burst granted ahead of an urgent KV burst");
+
+  // A slot and aw_merge with bursts of one urgency take turns, a slot first
+  // after reset
+  logic last_data_merge_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_data_merge_q <= 1'b1;
+    else if (kv_issue || merge_issue) last_data_merge_q <= merge_issue;
+  end
+
+  wire dr_eligible = merge_dr_valid && (merge_dr_urgent || !sched_bulk_pause);
+  wire both_same = dr_eligible && slot_pick != '0 &&
+      (merge_dr_urgent == ((slot_pick & slot_urgent_q) != '0));
+
+  a_data_turns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (kv_issue || merge_issue) && both_same |-> merge_issue != last_data_merge_q)
+  else $error("aw_fetch: data port granted twice in a row while the other waited");
+
+  // A granted result burst is the next on AR, without fetch_kv_issue
+  logic        dr_pending_q;
+  logic [ 1:0] dr_pending_buf_q;
+  logic [ 5:0] dr_pending_offset_q;
+  logic [ 1:0] dr_pending_ctx_q;
+  logic [47:0] dr_pending_addr_q;
+  logic [ 4:0] dr_pending_beats_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dr_pending_q <= 1'b0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) dr_pending_q <= 1'b0;
+      if (dr_fire) begin
+        dr_pending_q        <= 1'b1;
+        dr_pending_buf_q    <= merge_dr_buf;
+        dr_pending_offset_q <= merge_dr_offset;
+        dr_pending_ctx_q    <= merge_dr_ctx;
+        dr_pending_addr_q   <= merge_dr_addr;
+        dr_pending_beats_q  <= merge_dr_beats;
+      end
+    end
+  end
+
+  a_dr_on_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dr_pending_q && m_axi_arvalid |-> !fetch_kv_issue && m_axi_araddr == dr_pending_addr_q &&
+      m_axi_arlen == 8'(dr_pending_beats_q - 5'd1))
+  else $error("aw_fetch: result burst presented with a wrong address or length");
+
+  // ---- Result beats into the partial buffers ----
+  // Each ID of a result burst keeps its buffer, first word and beat count
+  logic [31:0] mid_out_q;
+  logic [ 1:0] mid_buf_q          [32];
+  logic [ 5:0] mid_word_q         [32];
+  logic [ 1:0] mid_ctx_q          [32];
+  logic        mbuf_expect_q;
+  logic [ 1:0] mbuf_expect_buf_q;
+  logic [ 5:0] mbuf_expect_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_out_q     <= '0;
+      mbuf_expect_q <= 1'b0;
+    end else begin
+      mbuf_expect_q <= m_axi_rvalid && mid_out_q[m_axi_rid[4:0]];
+      if (m_axi_rvalid) begin
+        mbuf_expect_buf_q  <= mid_buf_q[m_axi_rid[4:0]];
+        mbuf_expect_word_q <= mid_word_q[m_axi_rid[4:0]];
+        if (mid_out_q[m_axi_rid[4:0]]) begin
+          mid_word_q[m_axi_rid[4:0]] <= mid_word_q[m_axi_rid[4:0]] + 6'd1;
+          if (m_axi_rlast) mid_out_q[m_axi_rid[4:0]] <= 1'b0;
+        end
+      end
+      if (dr_pending_q && m_axi_arvalid && m_axi_arready) begin
+        mid_out_q[m_axi_arid[4:0]]  <= 1'b1;
+        mid_buf_q[m_axi_arid[4:0]]  <= dr_pending_buf_q;
+        mid_word_q[m_axi_arid[4:0]] <= dr_pending_offset_q;
+        mid_ctx_q[m_axi_arid[4:0]]  <= dr_pending_ctx_q;
+      end
+    end
+  end
+
+  a_mbuf_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_mbuf_wr_en == mbuf_expect_q &&
+      (!fetch_mbuf_wr_en || (fetch_mbuf_wr_buf == mbuf_expect_buf_q &&
+                             fetch_mbuf_wr_addr == mbuf_expect_word_q)))
+  else
+    $error(
+        "aw_fetch: result beat at buffer %0d word %0d, expected %0d %0d (valid %0d)",
+        fetch_mbuf_wr_buf,
+        fetch_mbuf_wr_addr,
+        mbuf_expect_buf_q,
+        mbuf_expect_word_q,
+        mbuf_expect_q
+    );
+
+  a_mbuf_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_mbuf_wr_en |-> fetch_mbuf_wr_err == $past(
+      m_axi_rresp[1]
+  ))
+  else $error("aw_fetch: result beat error flag differs from its RRESP");
+
+  logic [3:0] merge_busy_ctx;
+
+  always_comb begin
+    merge_busy_ctx = '0;
+    for (int id = 0; id < 32; id++) begin
+      if (mid_out_q[id]) merge_busy_ctx[mid_ctx_q[id]] = 1'b1;
+    end
+  end
+
+  a_ctx_busy_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) (merge_busy_ctx & ~fetch_ctx_busy) == '0)
+  else $error("aw_fetch: context not busy while a result burst of it is outstanding");
+
+  // ---- Coverage ----
+  c_merge_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_issue);
+  c_merge_urgent_over_bulk_kv :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      merge_issue && merge_dr_urgent && slot_pick != '0 && (slot_pick & slot_urgent_q) == '0);
+  c_merge_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_issue && both_same);
 
 endmodule

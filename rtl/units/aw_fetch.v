@@ -55,6 +55,12 @@ module aw_fetch #(
     sched_rd_ctx,
     sched_rd_urgent,
     sched_rd_user,
+    merge_rd_valid,
+    merge_rd_addr,
+    merge_rd_beats,
+    merge_rd_ctx,
+    merge_rd_urgent,
+    merge_rd_user,
     fetch_rd_ready,
     fetch_rd_valid,
     fetch_rd_data,
@@ -75,6 +81,14 @@ module aw_fetch #(
     append_fail,
     fetch_kv_issue,
     fetch_kv_issue_ctx,
+    merge_dr_valid,
+    fetch_dr_ready,
+    merge_dr_addr,
+    merge_dr_beats,
+    merge_dr_ctx,
+    merge_dr_urgent,
+    merge_dr_buf,
+    merge_dr_offset,
     fetch_buf_wr_en,
     fetch_buf_wr_slot,
     fetch_buf_wr_half,
@@ -84,6 +98,11 @@ module aw_fetch #(
     fetch_qtr_slot,
     fetch_qtr_sel,
     fetch_qtr_err,
+    fetch_mbuf_wr_en,
+    fetch_mbuf_wr_buf,
+    fetch_mbuf_wr_addr,
+    fetch_mbuf_wr_data,
+    fetch_mbuf_wr_err,
     fetch_ctx_busy
 );
 
@@ -142,6 +161,12 @@ module aw_fetch #(
   input wire [AW_CTX_W-1:0] sched_rd_ctx;
   input wire sched_rd_urgent;
   input wire [AW_USER_W-1:0] sched_rd_user;
+  input wire merge_rd_valid;
+  input wire [AW_ADDR_W-1:0] merge_rd_addr;
+  input wire [AW_BEATS_W-1:0] merge_rd_beats;
+  input wire [AW_CTX_W-1:0] merge_rd_ctx;
+  input wire merge_rd_urgent;
+  input wire [AW_USER_W-1:0] merge_rd_user;
   output wire [AW_CLIENTS-1:0] fetch_rd_ready;
   output wire [AW_CLIENTS-1:0] fetch_rd_valid;
   output wire [AW_DATA_W-1:0] fetch_rd_data;
@@ -162,6 +187,14 @@ module aw_fetch #(
   input wire [AW_CTX_NUM-1:0] append_fail;
   output wire fetch_kv_issue;
   output wire [AW_CTX_W-1:0] fetch_kv_issue_ctx;
+  input wire merge_dr_valid;
+  output wire fetch_dr_ready;
+  input wire [AW_ADDR_W-1:0] merge_dr_addr;
+  input wire [AW_BEATS_W-1:0] merge_dr_beats;
+  input wire [AW_CTX_W-1:0] merge_dr_ctx;
+  input wire merge_dr_urgent;
+  input wire [AW_MERGE_BUF_W-1:0] merge_dr_buf;
+  input wire [AW_MERGE_BUF_ADDR_W-1:0] merge_dr_offset;
   output wire fetch_buf_wr_en;
   output wire [AW_SLOT_W-1:0] fetch_buf_wr_slot;
   output wire fetch_buf_wr_half;
@@ -171,6 +204,11 @@ module aw_fetch #(
   output wire [AW_SLOT_W-1:0] fetch_qtr_slot;
   output wire [AW_QTR_W-1:0] fetch_qtr_sel;
   output wire fetch_qtr_err;
+  output wire fetch_mbuf_wr_en;
+  output wire [AW_MERGE_BUF_W-1:0] fetch_mbuf_wr_buf;
+  output wire [AW_MERGE_BUF_ADDR_W-1:0] fetch_mbuf_wr_addr;
+  output wire [AW_DATA_W-1:0] fetch_mbuf_wr_data;
+  output wire fetch_mbuf_wr_err;
   output wire [AW_CTX_NUM-1:0] fetch_ctx_busy;
 
   // ---- Variant shape ----
@@ -198,6 +236,10 @@ module aw_fetch #(
   localparam KV_SLOT_LSB = AW_BEAT_IDX_W + 1;
   localparam BURST_BYTES_SHIFT = AW_BEAT_SHIFT + AW_BEAT_IDX_W;
 
+  // ---- Result burst user field: buffer, first word ----
+  localparam MBUF_BUF_LSB = AW_MERGE_BUF_ADDR_W;
+  localparam [AW_MERGE_BUF_ADDR_W-AW_BEAT_IDX_W-1:0] MBUF_BEAT_PAD = 0;
+
   integer i;
   integer j;
 
@@ -217,9 +259,11 @@ module aw_fetch #(
   // ==========================================================================
   // ---- Tag table ----
   // ==========================================================================
-  // A KV tag keeps {slot, half, burst} in its user field.
+  // A KV tag keeps {slot, half, burst} in its user field, and a merge
+  // result tag {buffer, first word}.
   reg  [   AW_RD_TAGS-1:0] tag_busy_q;
   reg  [   AW_RD_TAGS-1:0] tag_kv_q;
+  reg  [   AW_RD_TAGS-1:0] tag_merge_q;
   reg  [  AW_CLIENT_W-1:0] tag_client_q             [0:AW_RD_TAGS-1];
   reg  [     AW_CTX_W-1:0] tag_ctx_q                [0:AW_RD_TAGS-1];
   reg  [    AW_USER_W-1:0] tag_user_q               [0:AW_RD_TAGS-1];
@@ -315,18 +359,20 @@ module aw_fetch #(
   reg ar_kv_q;
   reg [AW_CTX_W-1:0] ar_ctx_q;
 
-  reg [AW_KV_INFLIGHT_W-1:0] kv_count_q;
+  reg [AW_KV_INFLIGHT_W-1:0] data_count_q;
 
   wire issue_ok = run_q && !ar_valid_q && tag_avail;
-  wire kv_room = kv_count_q < csr_kv_inflight;
+  wire data_room = data_count_q < csr_kv_inflight;
 
   // ---- Control clients ----
-  wire [AW_CLIENTS-1:0] client_valid = {
+  wire [AW_CL_MERGE-1:0] attn_client_valid = {
     sched_rd_valid, append_rd_valid, ptw_rd_valid, mask_rd_valid, csr_rd_valid
   };
-  wire [AW_CLIENTS-1:0] client_urgent = {
+  wire [AW_CL_MERGE-1:0] attn_client_urgent = {
     sched_rd_urgent, append_rd_urgent, ptw_rd_urgent, mask_rd_urgent, csr_rd_urgent
   };
+  wire [AW_CLIENTS-1:0] client_valid = {merge_rd_valid, attn_client_valid};
+  wire [AW_CLIENTS-1:0] client_urgent = {merge_rd_urgent, attn_client_urgent};
   wire [AW_CLIENTS-1:0] client_want = (|(client_valid & client_urgent)) ?
       (client_valid & client_urgent) : client_valid;
 
@@ -355,10 +401,34 @@ module aw_fetch #(
     end
   end
 
+  // ---- Data bursts: KV and merge results ----
+  // Urgent bursts go first. Within one urgency a slot and aw_merge take
+  // turns, so that neither a streaming page nor a merge holds the other off.
+  reg merge_turn_q;
+
+  wire slot_any = |slot_pick;
+  wire slot_any_urgent = |(slot_pick & slot_urgent_q);
+  wire merge_elig = merge_dr_valid && (merge_dr_urgent || !sched_bulk_pause);
+  wire merge_first = merge_elig && (!slot_any || (merge_dr_urgent && !slot_any_urgent) ||
+      ((merge_dr_urgent == slot_any_urgent) && merge_turn_q));
+
   wire ctrl_issue = issue_ok && (|client_valid);
-  wire kv_issue = issue_ok && !(|client_valid) && kv_room && (|slot_pick);
+  wire data_issue_ok = issue_ok && !(|client_valid) && data_room;
+  wire kv_issue = data_issue_ok && slot_any && !merge_first;
+  wire merge_issue = data_issue_ok && merge_first;
 
   assign fetch_rd_ready = ctrl_issue ? client_grant : {AW_CLIENTS{1'b0}};
+  assign fetch_dr_ready = merge_issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_turn_q <= 1'b0;
+    end else if (kv_issue) begin
+      merge_turn_q <= 1'b1;
+    end else if (merge_issue) begin
+      merge_turn_q <= 1'b0;
+    end
+  end
 
   // ---- Granted request ----
   reg [ AW_ADDR_W-1:0] grant_addr;
@@ -392,6 +462,12 @@ module aw_fetch #(
         grant_ctx   = sched_rd_ctx;
         grant_user  = sched_rd_user;
       end
+      AW_CL_MERGE: begin
+        grant_addr  = merge_rd_addr;
+        grant_beats = merge_rd_beats;
+        grant_ctx   = merge_rd_ctx;
+        grant_user  = merge_rd_user;
+      end
       default: begin
         grant_addr  = csr_rd_addr;
         grant_beats = csr_rd_beats;
@@ -414,7 +490,7 @@ module aw_fetch #(
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
       ar_kv_q    <= 1'b0;
-    end else if (ctrl_issue || kv_issue) begin
+    end else if (ctrl_issue || kv_issue || merge_issue) begin
       ar_valid_q <= 1'b1;
       ar_kv_q    <= kv_issue;
     end else if (m_axi_arready) begin
@@ -434,6 +510,9 @@ module aw_fetch #(
     end else if (kv_issue) begin
       ar_tag_q <= free_tag;
       ar_len_q <= AR_LEN_KV;
+    end else if (merge_issue) begin
+      ar_tag_q <= free_tag;
+      ar_len_q <= {{(AW_LEN_W - AW_BEATS_W) {1'b0}}, merge_dr_beats - 1'b1};
     end
   end
 
@@ -444,6 +523,9 @@ module aw_fetch #(
     end else if (kv_issue) begin
       ar_addr_q <= slot_addr_q[pick_slot];
       ar_ctx_q  <= slot_ctx_q[pick_slot];
+    end else if (merge_issue) begin
+      ar_addr_q <= merge_dr_addr;
+      ar_ctx_q  <= merge_dr_ctx;
     end
   end
 
@@ -471,8 +553,9 @@ module aw_fetch #(
   wire                   beat_fire = m_axi_rvalid && rst_n;
   wire [AW_RD_TAG_W-1:0] beat_tag = m_axi_rid[AW_RD_TAG_W-1:0];
   wire                   beat_kv = tag_kv_q[beat_tag];
+  wire                   beat_merge = tag_merge_q[beat_tag];
   wire                   beat_err = m_axi_rresp[AXI_RESP_ERR_BIT];
-  wire                   kv_done = beat_fire && m_axi_rlast && beat_kv;
+  wire                   data_done = beat_fire && m_axi_rlast && (beat_kv || beat_merge);
 
   // ID bit 5 is always 0, and SLVERR and DECERR are treated alike
   wire                   unused_resp = &{1'b0, m_axi_rid[AW_ID_W-1], m_axi_rresp[0]};
@@ -480,8 +563,9 @@ module aw_fetch #(
   // ---- Tag table update ----
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_busy_q <= {AW_RD_TAGS{1'b0}};
-      tag_kv_q   <= {AW_RD_TAGS{1'b0}};
+      tag_busy_q  <= {AW_RD_TAGS{1'b0}};
+      tag_kv_q    <= {AW_RD_TAGS{1'b0}};
+      tag_merge_q <= {AW_RD_TAGS{1'b0}};
       for (i = 0; i < AW_RD_TAGS; i = i + 1) begin
         tag_beat_q[i] <= {AW_BEAT_IDX_W{1'b0}};
       end
@@ -492,10 +576,11 @@ module aw_fetch #(
           tag_busy_q[beat_tag] <= 1'b0;
         end
       end
-      if (ctrl_issue || kv_issue) begin
-        tag_busy_q[free_tag] <= 1'b1;
-        tag_kv_q[free_tag]   <= kv_issue;
-        tag_beat_q[free_tag] <= {AW_BEAT_IDX_W{1'b0}};
+      if (ctrl_issue || kv_issue || merge_issue) begin
+        tag_busy_q[free_tag]  <= 1'b1;
+        tag_kv_q[free_tag]    <= kv_issue;
+        tag_merge_q[free_tag] <= merge_issue;
+        tag_beat_q[free_tag]  <= {AW_BEAT_IDX_W{1'b0}};
       end
     end
   end
@@ -509,23 +594,30 @@ module aw_fetch #(
       tag_client_q[free_tag] <= {AW_CLIENT_W{1'b0}};
       tag_ctx_q[free_tag]    <= slot_ctx_q[pick_slot];
       tag_user_q[free_tag]   <= pick_user;
+    end else if (merge_issue) begin
+      tag_client_q[free_tag] <= {AW_CLIENT_W{1'b0}};
+      tag_ctx_q[free_tag]    <= merge_dr_ctx;
+      tag_user_q[free_tag]   <= {merge_dr_buf, merge_dr_offset};
     end
   end
 
-  // ---- KV bursts outstanding ----
+  // ---- Data bursts outstanding ----
+  wire data_issue = kv_issue || merge_issue;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kv_count_q <= {AW_KV_INFLIGHT_W{1'b0}};
-    end else if (kv_issue && !kv_done) begin
-      kv_count_q <= kv_count_q + KV_ONE;
-    end else if (kv_done && !kv_issue) begin
-      kv_count_q <= kv_count_q - KV_ONE;
+      data_count_q <= {AW_KV_INFLIGHT_W{1'b0}};
+    end else if (data_issue && !data_done) begin
+      data_count_q <= data_count_q + KV_ONE;
+    end else if (data_done && !data_issue) begin
+      data_count_q <= data_count_q - KV_ONE;
     end
   end
 
   // ---- Return register ----
   reg [   AW_CLIENTS-1:0] rd_valid_s1;
   reg                     kv_valid_s1;
+  reg                     merge_valid_s1;
   reg [    AW_DATA_W-1:0] data_s1;
   reg                     err_s1;
   reg                     last_s1;
@@ -535,13 +627,16 @@ module aw_fetch #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_s1 <= {AW_CLIENTS{1'b0}};
-      kv_valid_s1 <= 1'b0;
+      rd_valid_s1    <= {AW_CLIENTS{1'b0}};
+      kv_valid_s1    <= 1'b0;
+      merge_valid_s1 <= 1'b0;
     end else begin
       for (i = 0; i < AW_CLIENTS; i = i + 1) begin
-        rd_valid_s1[i] <= beat_fire && !beat_kv && (tag_client_q[beat_tag] == i[AW_CLIENT_W-1:0]);
+        rd_valid_s1[i] <= beat_fire && !beat_kv && !beat_merge &&
+            (tag_client_q[beat_tag] == i[AW_CLIENT_W-1:0]);
       end
-      kv_valid_s1 <= beat_fire && beat_kv;
+      kv_valid_s1    <= beat_fire && beat_kv;
+      merge_valid_s1 <= beat_fire && beat_merge;
     end
   end
 
@@ -570,11 +665,18 @@ module aw_fetch #(
   wire                   s1_part = user_s1[HALF_SHIFT-1];
   wire [QTR_INDEX_W-1:0] s1_qtr_index = {s1_slot, s1_half, s1_part};
 
-  assign fetch_buf_wr_en   = kv_valid_s1;
-  assign fetch_buf_wr_slot = s1_slot;
-  assign fetch_buf_wr_half = s1_half;
-  assign fetch_buf_wr_addr = {user_s1[3:0], beat_s1};
-  assign fetch_buf_wr_data = data_s1;
+  assign fetch_buf_wr_en    = kv_valid_s1;
+  assign fetch_buf_wr_slot  = s1_slot;
+  assign fetch_buf_wr_half  = s1_half;
+  assign fetch_buf_wr_addr  = {user_s1[3:0], beat_s1};
+  assign fetch_buf_wr_data  = data_s1;
+
+  // ---- Merge buffer write ----
+  assign fetch_mbuf_wr_en   = merge_valid_s1;
+  assign fetch_mbuf_wr_buf  = user_s1[MBUF_BUF_LSB+:AW_MERGE_BUF_W];
+  assign fetch_mbuf_wr_addr = user_s1[AW_MERGE_BUF_ADDR_W-1:0] + {MBUF_BEAT_PAD, beat_s1};
+  assign fetch_mbuf_wr_data = data_s1;
+  assign fetch_mbuf_wr_err  = err_s1;
 
   // ==========================================================================
   // ---- Quarter close ----
@@ -734,7 +836,7 @@ module aw_fetch #(
         ctx_busy[slot_ctx_q[i]] = 1'b1;
       end
     end
-    if (|rd_valid_s1) begin
+    if ((|rd_valid_s1) || merge_valid_s1) begin
       ctx_busy[ctx_s1] = 1'b1;
     end
     if (qtr_done_q) begin

@@ -17,6 +17,7 @@ module tb_aw_fetch #(
   localparam int PAGE_BURSTS = 2 * HALF_BURSTS;
   localparam longint CTL_REGION = 64'h0000_0100_0000_0000;
   localparam longint KV_REGION = 64'h0000_0200_0000_0000;
+  localparam longint MERGE_REGION = 64'h0000_0300_0000_0000;
   localparam int BEAT_DEADLINE = 4;
   localparam int QTR_DEADLINE = 40;
   localparam int DRAIN_LIMIT = 40000;
@@ -87,6 +88,20 @@ module tb_aw_fetch #(
   logic fetch_qtr_err;
   logic [AW_CTX_NUM-1:0] fetch_ctx_busy;
 
+  logic merge_dr_valid;
+  logic fetch_dr_ready;
+  logic [AW_ADDR_W-1:0] merge_dr_addr;
+  logic [AW_BEATS_W-1:0] merge_dr_beats;
+  logic [AW_CTX_W-1:0] merge_dr_ctx;
+  logic merge_dr_urgent;
+  logic [AW_MERGE_BUF_W-1:0] merge_dr_buf;
+  logic [AW_MERGE_BUF_ADDR_W-1:0] merge_dr_offset;
+  logic fetch_mbuf_wr_en;
+  logic [AW_MERGE_BUF_W-1:0] fetch_mbuf_wr_buf;
+  logic [AW_MERGE_BUF_ADDR_W-1:0] fetch_mbuf_wr_addr;
+  logic [AW_DATA_W-1:0] fetch_mbuf_wr_data;
+  logic fetch_mbuf_wr_err;
+
   aw_fetch #(
       .VARIANT(VARIANT)
   ) u_dut (
@@ -140,6 +155,12 @@ module tb_aw_fetch #(
       .sched_rd_ctx      (cl_ctx[AW_CL_SCHED]),
       .sched_rd_urgent   (cl_urgent[AW_CL_SCHED]),
       .sched_rd_user     (cl_user[AW_CL_SCHED]),
+      .merge_rd_valid    (cl_valid[AW_CL_MERGE]),
+      .merge_rd_addr     (cl_addr[AW_CL_MERGE]),
+      .merge_rd_beats    (cl_beats[AW_CL_MERGE]),
+      .merge_rd_ctx      (cl_ctx[AW_CL_MERGE]),
+      .merge_rd_urgent   (cl_urgent[AW_CL_MERGE]),
+      .merge_rd_user     (cl_user[AW_CL_MERGE]),
       .fetch_rd_ready    (fetch_rd_ready),
       .fetch_rd_valid    (fetch_rd_valid),
       .fetch_rd_data     (fetch_rd_data),
@@ -160,6 +181,14 @@ module tb_aw_fetch #(
       .append_fail       (append_fail),
       .fetch_kv_issue    (fetch_kv_issue),
       .fetch_kv_issue_ctx(fetch_kv_issue_ctx),
+      .merge_dr_valid    (merge_dr_valid),
+      .fetch_dr_ready    (fetch_dr_ready),
+      .merge_dr_addr     (merge_dr_addr),
+      .merge_dr_beats    (merge_dr_beats),
+      .merge_dr_ctx      (merge_dr_ctx),
+      .merge_dr_urgent   (merge_dr_urgent),
+      .merge_dr_buf      (merge_dr_buf),
+      .merge_dr_offset   (merge_dr_offset),
       .fetch_buf_wr_en   (fetch_buf_wr_en),
       .fetch_buf_wr_slot (fetch_buf_wr_slot),
       .fetch_buf_wr_half (fetch_buf_wr_half),
@@ -169,6 +198,11 @@ module tb_aw_fetch #(
       .fetch_qtr_slot    (fetch_qtr_slot),
       .fetch_qtr_sel     (fetch_qtr_sel),
       .fetch_qtr_err     (fetch_qtr_err),
+      .fetch_mbuf_wr_en  (fetch_mbuf_wr_en),
+      .fetch_mbuf_wr_buf (fetch_mbuf_wr_buf),
+      .fetch_mbuf_wr_addr(fetch_mbuf_wr_addr),
+      .fetch_mbuf_wr_data(fetch_mbuf_wr_data),
+      .fetch_mbuf_wr_err (fetch_mbuf_wr_err),
       .fetch_ctx_busy    (fetch_ctx_busy)
   );
 
@@ -195,6 +229,15 @@ module tb_aw_fetch #(
     return data;
   endfunction
 
+  // ---- Address regions: control, KV, merge results ----
+  function automatic bit is_kv(longint addr);
+    return addr >= KV_REGION && addr < MERGE_REGION;
+  endfunction
+
+  function automatic bit is_result(longint addr);
+    return addr >= MERGE_REGION;
+  endfunction
+
   task automatic fail(string text);
     errors++;
     if (errors <= 20) $display("%0t ERROR: %s", $time, text);
@@ -214,7 +257,20 @@ module tb_aw_fetch #(
   } ctl_req_t;
 
   typedef struct {
+    int ctx;
+    bit urgent;
+    int buffer;
+    int offset;
+    int beats;
+    bit granted;
+    bit issued;
+  } result_req_t;
+
+  typedef struct {
     bit kv;
+    bit result;
+    int buffer;
+    int offset;
     longint addr;
     int id;
     int len;
@@ -234,6 +290,9 @@ module tb_aw_fetch #(
 
   typedef struct {
     bit kv;
+    bit result;
+    int buffer;
+    int word;
     int client;
     int ctx;
     int user;
@@ -259,6 +318,12 @@ module tb_aw_fetch #(
   int ctx_idle_edges[AW_CTX_NUM];
   int kv_out = 0;
 
+  // ---- Merge result bursts ----
+  result_req_t result_reqs[longint];
+  int result_seq = 0;
+  int ctx_result_pend[AW_CTX_NUM];
+  bit last_data_result = 1;
+
   // ---- Slots ----
   bit sl_active[AW_SLOTS];
   longint sl_base[AW_SLOTS];
@@ -283,7 +348,7 @@ module tb_aw_fetch #(
   bit elig_now[AW_SLOTS];
   int kv_out_now;
   bit r_last_sent = 0;
-  bit r_last_kv = 0;
+  bit r_last_data = 0;
   int r_last_id = 0;
 
   // ---- Previous edge samples ----
@@ -291,6 +356,8 @@ module tb_aw_fetch #(
   bit prev_ar_fire = 0;
   bit prev_pause = 0;
   logic [AW_CLIENTS-1:0] prev_cl_valid = '0;
+  bit prev_dr_valid = 0;
+  bit prev_dr_urgent = 0;
   logic [AW_CTX_NUM-1:0] prev_append_ok = '0;
   int prev_limit = 16;
   int prev_kv_out = 0;
@@ -307,6 +374,7 @@ module tb_aw_fetch #(
   int gap_pct = 10;
   int arready_pct = 80;
   int pause_pct = 0;
+  int result_pct = 20;
   bit traffic = 1;
 
   // ---- Coverage ----
@@ -327,16 +395,24 @@ module tb_aw_fetch #(
   int cov_resets = 0;
   int cov_urgent_first = 0;
   int cov_mask_later = 0;
+  int cov_results = 0;
+  int cov_result_err = 0;
+  int cov_result_turns = 0;
+  int cov_result_urgent = 0;
+  int cov_result_paused = 0;
   int last_burst_id = -1;
 
   // ---- Reset of the model ----
   task automatic model_reset();
     ctl_reqs.delete();
+    result_reqs.delete();
+    last_data_result = 1;
     bursts.delete();
     expq.delete();
     for (int i = 0; i < AW_RD_TAGS * 2; i++) id_busy[i] = 0;
     for (int c = 0; c < AW_CTX_NUM; c++) begin
       ctx_ctl_pend[c] = 0;
+      ctx_result_pend[c] = 0;
       ctx_idle_edges[c] = 0;
       ap_state[c] = 0;
     end
@@ -383,7 +459,8 @@ module tb_aw_fetch #(
       if (rst_n === 1'b0 && now > 2) begin
         if (m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0 || fetch_rd_ready !== '0 ||
             fetch_kv_ready !== 1'b0 || fetch_rd_valid !== '0 || fetch_buf_wr_en !== 1'b0 ||
-            fetch_qtr_done !== 1'b0 || fetch_kv_issue !== 1'b0)
+            fetch_qtr_done !== 1'b0 || fetch_kv_issue !== 1'b0 || fetch_dr_ready !== 1'b0 ||
+            fetch_mbuf_wr_en !== 1'b0)
           fail("port active in reset");
       end
       reset_left--;
@@ -391,6 +468,7 @@ module tb_aw_fetch #(
       model_reset();
       cl_valid <= '0;
       sched_kv_valid <= 1'b0;
+      merge_dr_valid <= 1'b0;
       append_ok <= '0;
       append_fail <= '0;
       m_axi_rvalid <= 1'b0;
@@ -409,7 +487,7 @@ module tb_aw_fetch #(
       // ---- Context busy, against the state after the last edge ----
       for (int c = 0; c < AW_CTX_NUM; c++) begin
         bit pend;
-        pend = (ctx_ctl_pend[c] > 0);
+        pend = (ctx_ctl_pend[c] > 0) || (ctx_result_pend[c] > 0);
         for (int s = 0; s < AW_SLOTS; s++) if (sl_active[s] && sl_ctx[s] == c) pend = 1;
         if (pend && !fetch_ctx_busy[c]) begin
           fail($sformatf("context %0d busy low with work pending (%0d control)", c, ctx_ctl_pend[c]
@@ -423,9 +501,10 @@ module tb_aw_fetch #(
 
       // ---- Fixed checks ----
       if (m_axi_rready !== 1'b1) fail("rready low outside reset");
-      if ($countones(fetch_rd_valid) + fetch_buf_wr_en > 1) fail("return bus not one-hot");
+      if ($countones(fetch_rd_valid) + fetch_buf_wr_en + fetch_mbuf_wr_en > 1)
+        fail("return bus not one-hot");
       if ($countones(fetch_rd_ready) > 1) fail("more than one client granted");
-      if (fetch_kv_issue && !(ar_fire && m_axi_araddr >= KV_REGION))
+      if (fetch_kv_issue && !(ar_fire && is_kv(longint'(m_axi_araddr))))
         fail("fetch_kv_issue without a KV address handshake");
 
       // ---- Client grants ----
@@ -433,7 +512,11 @@ module tb_aw_fetch #(
         if (cl_valid[c] && fetch_rd_ready[c]) begin
           for (int o = 0; o < AW_CLIENTS; o++) begin
             if (o != c && cl_valid[o] && ((cl_urgent[o] && !cl_urgent[c]) ||
-                (cl_urgent[o] == cl_urgent[c] && client_rank(o) < client_rank(c))))
+                (cl_urgent[o] == cl_urgent[c] && client_rank(
+                    o
+                ) < client_rank(
+                    c
+                ))))
               fail($sformatf("client %0d granted ahead of client %0d", c, o));
             if (o != c && cl_valid[o] && cl_urgent[c] && !cl_urgent[o]) cov_urgent_first++;
             if (o == AW_CL_MASK && cl_valid[o] && cl_urgent[o] == cl_urgent[c] && c > o)
@@ -444,12 +527,19 @@ module tb_aw_fetch #(
         end
       end
 
+      // ---- Result burst grant ----
+      if (fetch_dr_ready && !merge_dr_valid) fail("result burst granted without a request");
+      if (merge_dr_valid && fetch_dr_ready) begin
+        result_reqs[longint'(merge_dr_addr)].granted = 1;
+        ctx_result_pend[merge_dr_ctx]++;
+      end
+
       // ---- New address ----
       if (new_ar) check_ar();
       if (ar_fire) take_ar();
 
       // ---- Return bus ----
-      if (|fetch_rd_valid || fetch_buf_wr_en) check_beat();
+      if (|fetch_rd_valid || fetch_buf_wr_en || fetch_mbuf_wr_en) check_beat();
       if (expq.size() > 0 && now - expq[0].t > BEAT_DEADLINE) begin
         fail("read beat not delivered");
         void'(expq.pop_front());
@@ -466,7 +556,7 @@ module tb_aw_fetch #(
       // ---- Last beat transferred ----
       if (r_last_sent) begin
         id_busy[r_last_id] = 0;
-        if (r_last_kv) kv_out--;
+        if (r_last_data) kv_out--;
       end
 
       // ---- KV command accept ----
@@ -509,6 +599,8 @@ module tb_aw_fetch #(
       prev_ar_fire = ar_fire;
       prev_pause = sched_bulk_pause;
       prev_cl_valid = cl_valid;
+      prev_dr_valid = merge_dr_valid;
+      prev_dr_urgent = merge_dr_urgent;
       prev_append_ok = append_ok;
       prev_limit = csr_kv_inflight;
       prev_kv_out = kv_out_now;
@@ -517,8 +609,15 @@ module tb_aw_fetch #(
       // ---- Stimulus ----
       drive_clients();
       drive_cmd();
+      drive_result();
     end
   end
+
+  // ---- Slot candidates as the design saw them in the last cycle ----
+  function automatic bit prev_slot_any(bit urgent_only);
+    for (int j = 0; j < AW_SLOTS; j++) if (prev_elig[j] && (sl_urgent[j] || !urgent_only)) return 1;
+    return 0;
+  endfunction
 
 
   // ---- Address checks at presentation ----
@@ -531,7 +630,33 @@ module tb_aw_fetch #(
     if ((addr >> 12) != ((addr + (longint'(m_axi_arlen) + 1) * 64 - 1) >> 12))
       fail($sformatf("burst at %h crosses 4 KiB", addr));
     if (id_busy[m_axi_arid]) fail($sformatf("ARID %0d reused while outstanding", m_axi_arid));
-    if (addr >= KV_REGION) begin
+    if (is_result(addr)) begin
+      bit any_slot = prev_slot_any(0);
+      bit urgent_slot = prev_slot_any(1);
+      if (!result_reqs.exists(addr)) begin
+        fail($sformatf("result burst at %h was never requested", addr));
+        return;
+      end
+      if (!result_reqs[addr].granted || result_reqs[addr].issued)
+        fail($sformatf("result burst at %h issued twice or without a grant", addr));
+      if (m_axi_arlen != result_reqs[addr].beats - 1) fail("result burst length wrong");
+      if (prev_cl_valid != '0) fail("result burst issued while a control read waited");
+      if (!result_reqs[addr].urgent && prev_pause) fail("bulk result burst issued in pause");
+      if (prev_kv_out + 1 > prev_limit)
+        fail($sformatf("result burst over the limit (%0d out, limit %0d)", prev_kv_out, prev_limit
+             ));
+      if (!result_reqs[addr].urgent && urgent_slot)
+        fail("bulk result burst issued ahead of an urgent KV burst");
+      if (any_slot && urgent_slot == result_reqs[addr].urgent) begin
+        cov_result_turns++;
+        if (last_data_result) fail("result burst issued twice in a row while a slot waited");
+      end
+      if (result_reqs[addr].urgent && any_slot && !urgent_slot) cov_result_urgent++;
+      last_data_result = 1;
+      result_reqs[addr].issued = 1;
+      cov_results++;
+      kv_out++;
+    end else if (is_kv(addr)) begin
       int s = -1;
       int n;
       for (int i = 0; i < AW_SLOTS; i++)
@@ -548,6 +673,13 @@ module tb_aw_fetch #(
       if (prev_cl_valid != '0) fail("KV burst issued while a control read waited");
       if (!sl_urgent[s] && prev_pause) fail("bulk KV burst issued in pause");
       if (sl_hold[s] && !prev_append_ok[sl_ctx[s]]) fail("hold page read before append_ok");
+      if (prev_dr_valid && (prev_dr_urgent || !prev_pause)) begin
+        if (prev_dr_urgent && !sl_urgent[s])
+          fail("bulk KV burst issued ahead of an urgent result burst");
+        if (prev_dr_urgent == sl_urgent[s] && !last_data_result)
+          fail("KV burst issued twice in a row while a result burst waited");
+      end
+      last_data_result = 0;
       if (prev_kv_out + 1 > prev_limit)
         fail($sformatf("KV burst over the limit (%0d out, limit %0d)", prev_kv_out, prev_limit));
       for (int j = 0; j < AW_SLOTS; j++) begin
@@ -587,8 +719,16 @@ module tb_aw_fetch #(
         b.dec_mask[e] = chance(50);
       end
     end
-    b.kv = (addr >= KV_REGION);
-    if (b.kv) begin
+    b.kv = is_kv(addr);
+    b.result = is_result(addr);
+    if (b.result) begin
+      if (result_reqs.exists(addr)) begin
+        b.ctx    = result_reqs[addr].ctx;
+        b.buffer = result_reqs[addr].buffer;
+        b.offset = result_reqs[addr].offset;
+      end
+      if (fetch_kv_issue) fail("fetch_kv_issue at a result burst handshake");
+    end else if (b.kv) begin
       int s = -1;
       for (int i = 0; i < AW_SLOTS; i++)
       if (sl_active[i] && addr >= sl_base[i] && addr < sl_base[i] + 32768) s = i;
@@ -629,10 +769,14 @@ module tb_aw_fetch #(
     m_axi_rlast <= (b.beat == b.len);
     if (err && b.dec_mask[b.beat]) cov_dec++;
     if (err && b.kv) cov_kv_err++;
-    if (err && !b.kv) cov_ctl_err++;
+    if (err && b.result) cov_result_err++;
+    if (err && !b.kv && !b.result) cov_ctl_err++;
     if (last_burst_id != b.id && last_burst_id >= 0 && b.beat != 0) cov_interleave++;
     last_burst_id = b.id;
     x.kv = b.kv;
+    x.result = b.result;
+    x.buffer = b.buffer;
+    x.word = b.offset + b.beat;
     x.client = b.client;
     x.ctx = b.ctx;
     x.user = b.user;
@@ -649,7 +793,7 @@ module tb_aw_fetch #(
     if (x.last) begin
       for (int i = 0; i < bursts.size(); i++) if (bursts[i].order < b.order) cov_out_of_order++;
       r_last_sent = 1;
-      r_last_kv   = b.kv;
+      r_last_data = b.kv || b.result;
       r_last_id   = b.id;
       bursts.delete(k);
     end else begin
@@ -665,7 +809,22 @@ module tb_aw_fetch #(
       return;
     end
     x = expq.pop_front();
-    if (x.kv) begin
+    if (x.result) begin
+      if (!fetch_mbuf_wr_en) fail("result beat not routed to the partial buffers");
+      else begin
+        if (fetch_mbuf_wr_buf != x.buffer || fetch_mbuf_wr_addr != x.word)
+          fail($sformatf(
+               "result beat at buffer %0d word %0d, expected %0d %0d",
+               fetch_mbuf_wr_buf,
+               fetch_mbuf_wr_addr,
+               x.buffer,
+               x.word
+               ));
+        if (fetch_mbuf_wr_data !== x.data) fail("result beat data wrong");
+        if (fetch_mbuf_wr_err != x.err) fail("result beat error flag wrong");
+      end
+      if (x.last) ctx_result_pend[x.ctx]--;
+    end else if (x.kv) begin
       if (!fetch_buf_wr_en) fail("KV beat routed to a client");
       if (fetch_buf_wr_slot != x.slot || fetch_buf_wr_half != x.half || fetch_buf_wr_addr != x.buf_addr)
         fail($sformatf(
@@ -738,7 +897,8 @@ module tb_aw_fetch #(
       int tq = t % AW_QTRS;
       if (t == s * AW_QTRS + q || !sl_active[ts] || !sl_closed[ts][tq] || sl_done[ts][tq]) continue;
       if (t < s * AW_QTRS + q && now - sl_ready_t[ts][tq] >= 2)
-        fail($sformatf("slot %0d quarter %0d reported ahead of slot %0d quarter %0d", s, q, ts, tq));
+        fail($sformatf("slot %0d quarter %0d reported ahead of slot %0d quarter %0d", s, q, ts, tq
+             ));
       contended = 1;
     end
     cov_contended += contended;
@@ -831,6 +991,38 @@ module tb_aw_fetch #(
     end
   endtask
 
+  // ---- Merge result bursts ----
+  // Every request stays inside one 4 KiB line of its own, as aw_merge splits
+  // its bursts there.
+  task automatic issue_result();
+    result_req_t r;
+    longint addr;
+    int beats = rnd(1, 16);
+    int offset = rnd(0, 64 - beats);
+    addr = MERGE_REGION | (longint'(result_seq++) << 12) | (longint'(offset) << 6);
+    r.ctx = rnd(0, AW_CTX_NUM - 1);
+    r.urgent = chance(urgent_pct);
+    r.buffer = rnd(0, AW_MERGE_BUFS - 1);
+    r.offset = offset;
+    r.beats = beats;
+    r.granted = 0;
+    r.issued = 0;
+    result_reqs[addr] = r;
+    merge_dr_valid <= 1'b1;
+    merge_dr_addr <= addr[AW_ADDR_W-1:0];
+    merge_dr_beats <= AW_BEATS_W'(beats);
+    merge_dr_ctx <= AW_CTX_W'(r.ctx);
+    merge_dr_urgent <= r.urgent;
+    merge_dr_buf <= AW_MERGE_BUF_W'(r.buffer);
+    merge_dr_offset <= AW_MERGE_BUF_ADDR_W'(offset);
+  endtask
+
+  task automatic drive_result();
+    if (merge_dr_valid && fetch_dr_ready) merge_dr_valid <= 1'b0;
+    else if (merge_dr_valid) return;
+    if (traffic && chance(result_pct)) issue_result();
+  endtask
+
   task automatic drive_cmd();
     int free [$];
     int s;
@@ -859,6 +1051,8 @@ module tb_aw_fetch #(
     cl_valid = '0;
     cl_urgent = '0;
     sched_kv_valid = 1'b0;
+    merge_dr_valid = 1'b0;
+    merge_dr_urgent = 1'b0;
     sched_bulk_pause = 1'b0;
     append_ok = '0;
     append_fail = '0;
@@ -878,11 +1072,13 @@ module tb_aw_fetch #(
     run_phase("all tags busy", cycles / 4, 32, 350, 400, 8, 30, 3);
     arready_pct = 80;
 
-    // KV pages back to back, no control traffic
+    // KV pages back to back, no control or merge traffic
+    result_pct  = 0;
     run_phase("pages only", cycles / 8, 16, 20, 120, 0, 60, 2);
+    result_pct = 20;
 
     // one KV burst at a time, bulk pause toggling
-    pause_pct = 50;
+    pause_pct  = 50;
     run_phase("limit 1 with pause", cycles / 8, 1, 10, 100, 1, 40, 2);
 
     // limit changes under traffic
@@ -898,6 +1094,7 @@ module tb_aw_fetch #(
       int waited;
       waited = 0;
       while ((bursts.size() > 0 || expq.size() > 0 || cl_valid != '0 || sched_kv_valid ||
+              merge_dr_valid ||
               busy_slots() > 0) && waited < DRAIN_LIMIT) begin
         @(posedge clk);
         waited++;
@@ -907,7 +1104,7 @@ module tb_aw_fetch #(
     end
     if (fetch_ctx_busy != '0) fail("context busy after drain");
     for (int c = 0; c < AW_CTX_NUM; c++)
-    if (ctx_ctl_pend[c] != 0) fail("control reads never completed");
+    if (ctx_ctl_pend[c] != 0 || ctx_result_pend[c] != 0) fail("reads never completed");
 
     // ---- Coverage goals ----
     $display("max outstanding %0d, full for %0d cycles, out of order %0d, interleaved %0d",
@@ -919,6 +1116,8 @@ module tb_aw_fetch #(
         cov_paused_wait, cov_limit_wait, cov_quarters, cov_ctl_beats, cov_urgent_first, cov_resets);
     $display("closes with another quarter waiting to be reported %0d", cov_contended);
     $display("later mask bursts passed %0d", cov_mask_later);
+    $display("result bursts %0d, errors %0d, turns %0d, urgent over bulk KV %0d, paused %0d",
+             cov_results, cov_result_err, cov_result_turns, cov_result_urgent, cov_result_paused);
     if (max_out != AW_RD_TAGS) fail("never held all 32 tags busy");
     if (cov_ctl_err == 0 || cov_kv_err == 0 || cov_dec == 0) fail("error injection not exercised");
     if (cov_append_ok == 0 || cov_append_fail == 0) fail("append outcomes not exercised");
@@ -929,6 +1128,11 @@ module tb_aw_fetch #(
     if (cov_mask_later == 0) fail("later mask burst never waited behind another client");
     if (cov_quarters < 80) fail("too few page quarters filled");
     if (cov_contended == 0) fail("quarter closes never met");
+    if (cov_results < 100) fail("too few merge result bursts");
+    if (cov_result_err == 0) fail("no error on a result beat");
+    if (cov_result_turns == 0) fail("a slot and aw_merge never took turns");
+    if (cov_result_urgent == 0) fail("urgent result burst never passed a bulk KV burst");
+    if (cov_result_paused == 0) fail("bulk pause never held a result burst");
 
     if (errors == 0) $display("TEST PASSED");
     else begin
@@ -982,6 +1186,7 @@ module tb_aw_fetch #(
         if (sl_active[s] && sl_next[s] < PAGE_BURSTS && !sl_hold[s]) waiting_any = 1;
       end
       if (sched_bulk_pause && waiting_bulk) cov_paused_wait++;
+      if (sched_bulk_pause && merge_dr_valid && !merge_dr_urgent) cov_result_paused++;
       if (waiting_any && kv_out >= csr_kv_inflight && cl_valid == '0) cov_limit_wait++;
     end
   end
