@@ -20,6 +20,8 @@ as listed below.
    * - PV
      - Takes the 64-word stream from aw_pv, writes 64 result beats and the
        log-sum-exp beat, then the record
+   * - MERGE
+     - Takes the 64-word stream from aw_merge and handles it as PV
    * - ZERO
      - Writes 64 zero beats and a log-sum-exp beat of 0xFF800000 in every
        row, then the record
@@ -28,10 +30,15 @@ as listed below.
    * - NONE
      - Writes the record only
 
+The final stream of a MERGE ticket comes on ``merge_out_*``, and that of a PV
+or DROP ticket on ``pv_out_*``. Both have the same form, and the ticket mode
+selects the source, so ``out_merge_ready`` is high only for a MERGE ticket
+and ``out_pv_ready`` only for the others.
+
 Normalization
 -------------
 
-When the first word of a PV stream is offered, its row maxima and sums are
+When the first word of a PV or MERGE stream is offered, its row maxima and sums are
 captured and the 16 rows are fed, one per cycle, to one reciprocal and one
 log2 pipeline. A word of row r is accepted once the reciprocal of row r has
 returned, so the stream starts about 13 cycles after it is offered and then
@@ -148,7 +155,8 @@ closed in reset and BREADY is high after it, AW and W are stable until
 accepted, bursts have the fixed attributes, at most 16 beats and never cross
 4 KiB, write data never leads its address and carries WLAST exactly on beat
 AWLEN, at most 8 bursts are outstanding and at most 6 on ID 0, no response
-arrives without a burst, result bursts belong to a PV or ZERO ticket, the
-record follows the last result burst, a taken stream matches the ticket's
-context and mode, the result FIFO is never pushed full, completions come one
+arrives without a burst, result bursts belong to a PV, ZERO or MERGE ticket,
+the record follows the last result burst, a taken stream matches the
+ticket's context and mode (aw_pv for PV and DROP, aw_merge for MERGE), the
+two sources are never taken at once, the result FIFO is never pushed full, completions come one
 per ticket in ticket order, and append responses match append bursts.

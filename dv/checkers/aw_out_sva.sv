@@ -24,12 +24,15 @@ module aw_out_sva (
     input logic         csr_tkt_valid,
     input logic         out_tkt_ready,
     input logic [  1:0] csr_tkt_ctx,
-    input logic [  1:0] csr_tkt_mode,
+    input logic [  2:0] csr_tkt_mode,
     input logic         out_rec_done,
     input logic [  1:0] out_rec_done_ctx,
     input logic         pv_out_valid,
     input logic         out_pv_ready,
     input logic [  1:0] pv_out_ctx,
+    input logic         merge_out_valid,
+    input logic         out_merge_ready,
+    input logic [  1:0] merge_out_ctx,
     input logic         append_wr_valid,
     input logic         out_append_wr_ready,
     input logic [  4:0] append_wr_beats,
@@ -39,7 +42,7 @@ module aw_out_sva (
     input logic         out_append_bresp_valid,
     // Internal events
     input logic         ticket_q,
-    input logic [  1:0] ticket_mode_q,
+    input logic [  2:0] ticket_mode_q,
     input logic [  1:0] ticket_ctx_q,
     input logic         burst_fire,
     input logic         record_fire,
@@ -48,10 +51,11 @@ module aw_out_sva (
     input logic         fifo_push_ready
 );
 
-  localparam logic [1:0] MODE_NONE = 2'd0;
-  localparam logic [1:0] MODE_ZERO = 2'd1;
-  localparam logic [1:0] MODE_PV = 2'd2;
-  localparam logic [1:0] MODE_DROP = 2'd3;
+  localparam logic [2:0] MODE_NONE = 3'd0;
+  localparam logic [2:0] MODE_ZERO = 3'd1;
+  localparam logic [2:0] MODE_PV = 3'd2;
+  localparam logic [2:0] MODE_DROP = 3'd3;
+  localparam logic [2:0] MODE_MERGE = 3'd4;
   localparam logic [5:0] ID_RESULT = 6'd0;
   localparam logic [5:0] ID_APPEND = 6'd1;
   localparam int WRITES_MAX = 8;
@@ -72,6 +76,7 @@ module aw_out_sva (
         out_tkt_ready,
         out_rec_done,
         out_pv_ready,
+        out_merge_ready,
         out_append_wr_ready,
         out_append_wd_ready,
         out_append_bresp_valid
@@ -93,7 +98,7 @@ module aw_out_sva (
   a_reset_quiet :
   assert property (@(posedge clk) started && !rst_n |->
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !out_tkt_ready && !out_pv_ready &&
-      !out_append_wr_ready && !out_append_wd_ready)
+      !out_merge_ready && !out_append_wr_ready && !out_append_wd_ready)
   else $error("aw_out: channel active in reset");
 
   a_bready_high :
@@ -182,15 +187,16 @@ module aw_out_sva (
   else $error("aw_out: write response without a burst");
 
   // ---- Tickets, results and records ----
+  wire writes_results = (ticket_mode_q == MODE_PV) || (ticket_mode_q == MODE_ZERO) ||
+      (ticket_mode_q == MODE_MERGE);
+
   a_result_mode :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      burst_fire |-> ticket_q && ((ticket_mode_q == MODE_PV) || (ticket_mode_q == MODE_ZERO)))
+  assert property (@(posedge clk) disable iff (!rst_n) burst_fire |-> ticket_q && writes_results)
   else $error("aw_out: result burst for ticket mode %0d", ticket_mode_q);
 
   a_record_after_results :
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_fire && ((ticket_mode_q == MODE_PV) || (ticket_mode_q == MODE_ZERO)) |->
-      assigned_q == 7'd65)
+      record_fire && writes_results |-> assigned_q == 7'd65)
   else $error("aw_out: record issued before the last result burst");
 
   a_stream_ctx :
@@ -198,6 +204,23 @@ module aw_out_sva (
       pv_out_valid && out_pv_ready |-> ticket_q && (pv_out_ctx == ticket_ctx_q) &&
                                        ((ticket_mode_q == MODE_PV) || (ticket_mode_q == MODE_DROP)))
   else $error("aw_out: stream of context %0d taken for ticket %0d", pv_out_ctx, ticket_ctx_q);
+
+  // A MERGE ticket reads aw_merge only, and every other ticket aw_pv only
+  a_merge_stream_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_out_valid && out_merge_ready |-> ticket_q && (merge_out_ctx == ticket_ctx_q) &&
+                                             (ticket_mode_q == MODE_MERGE))
+  else
+    $error(
+        "aw_out: merge stream of context %0d taken for ticket %0d mode %0d",
+        merge_out_ctx,
+        ticket_ctx_q,
+        ticket_mode_q
+    );
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_pv_ready && out_merge_ready))
+  else $error("aw_out: both final stream sources taken at once");
 
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_push_ready)
@@ -254,6 +277,8 @@ module aw_out_sva (
   cover property (@(posedge clk) tkt_fire && csr_tkt_mode == MODE_PV);
   c_mode_drop :
   cover property (@(posedge clk) tkt_fire && csr_tkt_mode == MODE_DROP);
+  c_mode_merge :
+  cover property (@(posedge clk) tkt_fire && csr_tkt_mode == MODE_MERGE);
   c_full_window :
   cover property (@(posedge clk) disable iff (!rst_n) outstanding == WRITES_MAX);
   c_append_beside_results :

@@ -47,6 +47,15 @@ module aw_out #(
     pv_out_last,
     pv_out_m,
     pv_out_l,
+    merge_out_valid,
+    out_merge_ready,
+    merge_out_ctx,
+    merge_out_row,
+    merge_out_chunk,
+    merge_out_data,
+    merge_out_last,
+    merge_out_m,
+    merge_out_l,
     append_wr_valid,
     out_append_wr_ready,
     append_wr_ctx,
@@ -118,6 +127,22 @@ module aw_out #(
   // verilator lint_on UNUSEDSIGNAL
   input wire [AW_ROW_FP_W-1:0] pv_out_m;
   input wire [AW_ROW_FP_W-1:0] pv_out_l;
+  input wire merge_out_valid;
+  output wire out_merge_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // Stream order is checked by the bound checker only
+  input wire [AW_CTX_W-1:0] merge_out_ctx;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [AW_ROW_W-1:0] merge_out_row;
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [CHUNK_W-1:0] merge_out_chunk;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [AW_ACC_W-1:0] merge_out_data;
+  // verilator lint_off UNUSEDSIGNAL
+  input wire merge_out_last;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [AW_ROW_FP_W-1:0] merge_out_m;
+  input wire [AW_ROW_FP_W-1:0] merge_out_l;
   input wire append_wr_valid;
   output wire out_append_wr_ready;
   // verilator lint_off UNUSEDSIGNAL
@@ -178,6 +203,8 @@ module aw_out #(
   wire                 mode_pv = ticket_q && (ticket_mode_q == AW_MODE_PV);
   wire                 mode_drop = ticket_q && (ticket_mode_q == AW_MODE_DROP);
   wire                 mode_zero = ticket_q && (ticket_mode_q == AW_MODE_ZERO);
+  wire                 mode_merge = ticket_q && (ticket_mode_q == AW_MODE_MERGE);
+  wire                 mode_norm = mode_pv || mode_merge;
 
   wire                 record_fire;
 
@@ -207,6 +234,15 @@ module aw_out #(
   assign out_tkt_ready = open_q && !ticket_q;
 
   // ==========================================================================
+  // Final stream source
+  // ==========================================================================
+  wire                      src_valid = mode_merge ? merge_out_valid : pv_out_valid;
+  wire    [   AW_ROW_W-1:0] src_row = mode_merge ? merge_out_row : pv_out_row;
+  wire    [   AW_ACC_W-1:0] src_data = mode_merge ? merge_out_data : pv_out_data;
+  wire    [AW_ROW_FP_W-1:0] src_m = mode_merge ? merge_out_m : pv_out_m;
+  wire    [AW_ROW_FP_W-1:0] src_l = mode_merge ? merge_out_l : pv_out_l;
+
+  // ==========================================================================
   // Row constants: 1/l and log-sum-exp
   // ==========================================================================
   reg                       rows_started_q;
@@ -219,7 +255,7 @@ module aw_out #(
   reg     [AW_ROW_FP_W-1:0] lse_q;
   reg     [    AW_ROWS-1:0] row_zero;
 
-  wire                      rows_start = mode_pv && pv_out_valid && !rows_started_q;
+  wire                      rows_start = mode_norm && src_valid && !rows_started_q;
   wire                      row_feed = !row_feed_q[AW_ROW_W] && rows_started_q;
   wire    [   AW_ROW_W-1:0] feed_row = row_feed_q[AW_ROW_W-1:0];
   wire    [    AW_FP_W-1:0] feed_l = row_l_q[feed_row*AW_FP_W+:AW_FP_W];
@@ -234,8 +270,8 @@ module aw_out #(
 
   always @(posedge clk) begin
     if (rows_start) begin
-      row_m_q <= pv_out_m;
-      row_l_q <= pv_out_l;
+      row_m_q <= src_m;
+      row_l_q <= src_l;
     end
   end
 
@@ -363,12 +399,14 @@ module aw_out #(
   wire stream_open = (taken_q < RESULT_WORDS);
   // The row field is unreset in the merge stage, so it is compared only while
   // valid is asserted.
-  wire row_ready = pv_out_valid && ({1'b0, pv_out_row} < recip_rows_q);
-  wire norm_ready = mode_pv && stream_open && fifo_room && row_ready;
+  wire row_ready = src_valid && ({1'b0, src_row} < recip_rows_q);
+  wire norm_ready = mode_norm && stream_open && fifo_room && row_ready;
   wire drop_ready = mode_drop && stream_open;
-  wire word_take = pv_out_valid && out_pv_ready;
+  wire src_ready = norm_ready || drop_ready;
+  wire word_take = src_valid && src_ready;
 
-  assign out_pv_ready = norm_ready || drop_ready;
+  assign out_pv_ready    = src_ready && !mode_merge;
+  assign out_merge_ready = src_ready && mode_merge;
 
   // ---- Normalization ----
   reg  [ NORM_DEPTH:1] norm_valid_q;
@@ -382,14 +420,14 @@ module aw_out #(
     if (!rst_n) begin
       norm_valid_q <= {NORM_DEPTH{1'b0}};
     end else begin
-      norm_valid_q <= {norm_valid_q[NORM_DEPTH-1:1], word_take && mode_pv};
+      norm_valid_q <= {norm_valid_q[NORM_DEPTH-1:1], word_take && mode_norm};
     end
   end
 
   always @(posedge clk) begin
-    norm_word_s1  <= pv_out_data;
-    norm_scale_s1 <= recip_q[pv_out_row*AW_FP_W+:AW_FP_W];
-    norm_zero_q   <= {norm_zero_q[NORM_DEPTH-1:1], row_zero[pv_out_row]};
+    norm_word_s1  <= src_data;
+    norm_scale_s1 <= recip_q[src_row*AW_FP_W+:AW_FP_W];
+    norm_zero_q   <= {norm_zero_q[NORM_DEPTH-1:1], row_zero[src_row]};
   end
 
   genvar lane;
@@ -419,7 +457,7 @@ module aw_out #(
 
   // ---- Zero results, log-sum-exp beat ----
   wire norm_push = norm_valid_q[NORM_DEPTH];
-  wire lse_push = mode_pv && (pushed_q == RESULT_WORDS) && (inflight_q == {INFLIGHT_W{1'b0}}) && lse_done_q &&
+  wire lse_push = mode_norm && (pushed_q == RESULT_WORDS) && (inflight_q == {INFLIGHT_W{1'b0}}) && lse_done_q &&
                   fifo_room;
   wire zero_push = mode_zero && (pushed_q < RESULT_BEATS) && fifo_room;
 
@@ -454,7 +492,7 @@ module aw_out #(
           pushed_q <= pushed_q + 1'b1;
         end
       end
-      inflight_q <= inflight_q + {{(INFLIGHT_W - 1) {1'b0}}, word_take && mode_pv} -
+      inflight_q <= inflight_q + {{(INFLIGHT_W - 1) {1'b0}}, word_take && mode_norm} -
           {{(INFLIGHT_W - 1) {1'b0}}, norm_push};
     end
   end
@@ -526,7 +564,7 @@ module aw_out #(
   wire [COUNT_W-1:0] burst_cap = (beats_left < BURST_MAX) ? beats_left : BURST_MAX;
   wire [COUNT_W-1:0] burst_beats = (lines_to_boundary < burst_cap) ? lines_to_boundary : burst_cap;
   wire [COUNT_W-1:0] beats_ready = pushed_q - assigned_q + {{(COUNT_W - INFLIGHT_W) {1'b0}}, inflight_q};
-  wire writes_results = mode_pv || mode_zero;
+  wire writes_results = mode_norm || mode_zero;
   wire burst_request = writes_results && (beats_left != {COUNT_W{1'b0}}) && (beats_ready >= burst_beats);
 
   // A burst ends at the latest on a 4 KiB boundary, so only the line field
