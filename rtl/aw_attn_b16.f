@@ -28,6 +28,9 @@ rtl/units/aw_mask_gen.v
 rtl/units/aw_mask_leaf.v
 rtl/units/aw_mask_prio256.v
 rtl/units/aw_mask_setup.v
+rtl/units/aw_merge.v
+rtl/units/aw_merge_acc.v
+rtl/units/aw_merge_ctl.v
 rtl/units/aw_out.v
 rtl/units/aw_out_wr.v
 rtl/units/aw_ptw.v

@@ -13,12 +13,25 @@ module aw_attn_sva #(
     input logic [  1:0] csr_start_ctx,
     input logic         csr_start_urgent,
     input logic [511:0] csr_start_desc,
+    input logic         csr_start_merge,
+    input logic         attn_start_valid,
     input logic [  3:0] sched_abort,
+    // Merge jobs
+    input logic         sched_merge_valid,
+    input logic [  1:0] sched_merge_ctx,
+    input logic         merge_done,
+    input logic [  1:0] merge_done_ctx,
+    input logic         merge_done_ok,
+    input logic         merge_dr_valid,
+    input logic         fetch_dr_ready,
+    input logic [  1:0] merge_dr_ctx,
+    input logic         fetch_kv_issue,
+    input logic [  1:0] fetch_kv_issue_ctx,
     // Output tickets and records
     input logic         csr_tkt_valid,
     input logic         out_tkt_ready,
     input logic [  1:0] csr_tkt_ctx,
-    input logic [  1:0] csr_tkt_mode,
+    input logic [  2:0] csr_tkt_mode,
     input logic [ 47:0] csr_tkt_out_addr,
     input logic [ 47:0] csr_tkt_rec_addr,
     input logic         out_rec_done,
@@ -275,6 +288,10 @@ module aw_attn_sva #(
   logic [ 3:0] ticket_open;
   logic [ 3:0] ctx_urgent;
   logic [ 3:0] stream_ended;
+  logic [ 3:0] ctx_merge;
+  logic [ 3:0] merge_handed;
+  logic [ 3:0] merge_ended;
+  logic [ 3:0] merge_ok;
   logic [ 3:0] seen_visit;
   logic [13:0] last_page                                       [4];
   logic [14:0] visits                                          [4];
@@ -286,6 +303,10 @@ module aw_attn_sva #(
       ticket_open  <= '0;
       ctx_urgent   <= '0;
       stream_ended <= '0;
+      ctx_merge    <= '0;
+      merge_handed <= '0;
+      merge_ended  <= '0;
+      merge_ok     <= '0;
       seen_visit   <= '0;
       for (int c = 0; c < 4; c++) begin
         last_page[c]  <= '0;
@@ -302,7 +323,16 @@ module aw_attn_sva #(
         if (ptw_pg_end || ptw_pg_fault != AW_FAULT_NONE) stream_ended[ptw_pg_ctx] <= 1'b1;
       end
       if (tkt_fire) ticket_open[csr_tkt_ctx] <= 1'b0;
+      if (sched_merge_valid) merge_handed[sched_merge_ctx] <= 1'b1;
+      if (merge_done) begin
+        merge_ended[merge_done_ctx] <= 1'b1;
+        merge_ok[merge_done_ctx]    <= merge_done_ok;
+      end
       if (start) begin
+        ctx_merge[csr_start_ctx]    <= csr_start_merge;
+        merge_handed[csr_start_ctx] <= 1'b0;
+        merge_ended[csr_start_ctx]  <= 1'b0;
+        merge_ok[csr_start_ctx]     <= 1'b0;
         started[csr_start_ctx]      <= 1'b1;
         ticket_open[csr_start_ctx]  <= 1'b1;
         ctx_urgent[csr_start_ctx]   <= csr_start_urgent;
@@ -355,14 +385,89 @@ module aw_attn_sva #(
            $sampled(csr_tkt_mode), $sampled(csr_tkt_ctx));
   end
 
-  // A job in error may stop its stream without an end token
+  // A job in error may stop its stream without an end token. A merge job has
+  // no page stream, and its ticket follows its end in aw_merge.
   a_ticket_after_stream :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       tkt_fire && ticket_open[csr_tkt_ctx] |->
-      stream_ended[csr_tkt_ctx] || sched_abort[csr_tkt_ctx])
+      (ctx_merge[csr_tkt_ctx] ? merge_ended[csr_tkt_ctx] :
+                                stream_ended[csr_tkt_ctx] || sched_abort[csr_tkt_ctx]))
   else begin
     failures++;
-    $error("aw_attn: ticket for context %0d before its page stream ended", $sampled(csr_tkt_ctx));
+    $error("aw_attn: ticket for context %0d before its page stream or merge ended",
+           $sampled(csr_tkt_ctx));
+  end
+
+  // ---- Merge jobs ----
+  // A started merge takes the MERGE mode exactly when aw_merge ended it ok,
+  // and NONE otherwise. No other job takes MERGE.
+  a_merge_ticket_mode :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      tkt_fire && ticket_open[csr_tkt_ctx] |->
+      (ctx_merge[csr_tkt_ctx] ?
+       csr_tkt_mode == (merge_ok[csr_tkt_ctx] ? AW_MODE_MERGE : AW_MODE_NONE) :
+       csr_tkt_mode != AW_MODE_MERGE))
+  else begin
+    failures++;
+    $error("aw_attn: ticket mode %0d for context %0d (merge %0d, ok %0d)", $sampled(csr_tkt_mode),
+           $sampled(csr_tkt_ctx), $sampled(ctx_merge[csr_tkt_ctx]), $sampled(
+                                                                        merge_ok[csr_tkt_ctx]));
+  end
+
+  a_merge_mode_started :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      tkt_fire && csr_tkt_mode == AW_MODE_MERGE |-> ticket_open[csr_tkt_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: MERGE ticket for context %0d without a started merge", $sampled(csr_tkt_ctx));
+  end
+
+  // The page units and aw_append never start a merge context
+  a_merge_start_split :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      attn_start_valid == (start && !csr_start_merge))
+  else begin
+    failures++;
+    $error("aw_attn: attention start and merge flag disagree");
+  end
+
+  a_merge_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      sched_merge_valid |-> started[sched_merge_ctx] && ctx_merge[sched_merge_ctx] &&
+      !merge_handed[sched_merge_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: merge hand-off for context %0d without a merge start", $sampled(
+                                                                                sched_merge_ctx));
+  end
+
+  a_merge_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      merge_done |-> merge_handed[merge_done_ctx] && !merge_ended[merge_done_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: merge end for context %0d twice or before its hand-off", $sampled(
+                                                                                  merge_done_ctx));
+  end
+
+  // A merge context reads no page and no KV burst, and its result bursts
+  // stop at its end
+  a_merge_no_pages :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      (pg_fire |-> !ctx_merge[ptw_pg_ctx]) and (sched_kv_valid |-> !ctx_merge[sched_kv_ctx]) and
+      (fetch_kv_issue |-> !ctx_merge[fetch_kv_issue_ctx]))
+  else begin
+    failures++;
+    $error("aw_attn: page token, slot or KV burst for a merge context");
+  end
+
+  a_merge_reads_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      merge_dr_valid && fetch_dr_ready |-> ctx_merge[merge_dr_ctx] && merge_handed[merge_dr_ctx] &&
+      !merge_ended[merge_dr_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: result burst for context %0d outside its merge", $sampled(merge_dr_ctx));
   end
 
   final begin
@@ -662,7 +767,7 @@ module aw_attn_sva #(
   // ---- Results only after the last page ----
   logic        tkt_valid          [TICKETS];
   logic [ 1:0] tkt_ctx            [TICKETS];
-  logic [ 1:0] tkt_mode           [TICKETS];
+  logic [ 2:0] tkt_mode           [TICKETS];
   logic [47:0] tkt_out            [TICKETS];
   logic [47:0] tkt_rec            [TICKETS];
   logic        result_write_ok;
@@ -678,7 +783,7 @@ module aw_attn_sva #(
           result_write_ok = 1'b1;
         end else if (m_axi_awaddr >= tkt_out[t] && m_axi_awaddr < tkt_out[t] + 48'd4160) begin
           result_write_known = 1'b1;
-          if (tkt_mode[t] == AW_MODE_ZERO ||
+          if (tkt_mode[t] == AW_MODE_ZERO || tkt_mode[t] == AW_MODE_MERGE ||
               (tkt_mode[t] == AW_MODE_PV && !ctx_holds_slot[tkt_ctx[t]]))
             result_write_ok = 1'b1;
         end

@@ -383,6 +383,51 @@ module aw_attn #(
   wire [AW_RANK_W-1:0] append_err_rank;
   wire [AW_CTX_NUM-1:0] append_ctx_busy;
   wire [AW_CTX_NUM*AW_SAT_W-1:0] append_sat_count;
+  wire csr_start_merge;
+  wire sched_merge_valid;
+  wire [AW_CTX_W-1:0] sched_merge_ctx;
+  wire sched_merge_urgent;
+  wire [AW_MERGE_K_W-1:0] sched_merge_count;
+  wire [AW_ADDR_W-1:0] sched_merge_list;
+  wire merge_rd_valid;
+  wire [AW_ADDR_W-1:0] merge_rd_addr;
+  wire [AW_BEATS_W-1:0] merge_rd_beats;
+  wire [AW_CTX_W-1:0] merge_rd_ctx;
+  wire merge_rd_urgent;
+  wire [AW_USER_W-1:0] merge_rd_user;
+  wire merge_dr_valid;
+  wire fetch_dr_ready;
+  wire [AW_ADDR_W-1:0] merge_dr_addr;
+  wire [AW_BEATS_W-1:0] merge_dr_beats;
+  wire [AW_CTX_W-1:0] merge_dr_ctx;
+  wire merge_dr_urgent;
+  wire [AW_MERGE_BUF_W-1:0] merge_dr_buf;
+  wire [AW_MERGE_BUF_ADDR_W-1:0] merge_dr_offset;
+  wire fetch_mbuf_wr_en;
+  wire [AW_MERGE_BUF_W-1:0] fetch_mbuf_wr_buf;
+  wire [AW_MERGE_BUF_ADDR_W-1:0] fetch_mbuf_wr_addr;
+  wire [AW_DATA_W-1:0] fetch_mbuf_wr_data;
+  wire fetch_mbuf_wr_err;
+  wire merge_err_valid;
+  wire [AW_CTX_W-1:0] merge_err_ctx;
+  wire [AW_STATUS_W-1:0] merge_err_code;
+  wire [AW_RANK_W-1:0] merge_err_rank;
+  wire merge_done;
+  wire [AW_CTX_W-1:0] merge_done_ctx;
+  wire merge_done_ok;
+  wire merge_out_valid;
+  wire out_merge_ready;
+  wire [AW_CTX_W-1:0] merge_out_ctx;
+  wire [AW_ROW_W-1:0] merge_out_row;
+  wire [CHUNK_W-1:0] merge_out_chunk;
+  wire [AW_ACC_W-1:0] merge_out_data;
+  wire merge_out_last;
+  wire [AW_ROW_FP_W-1:0] merge_out_m;
+  wire [AW_ROW_FP_W-1:0] merge_out_l;
+
+  // ---- Attention job start ----
+  // Merge starts are kept from aw_mask, aw_ptw and aw_append
+  wire attn_start_valid = csr_start_valid & ~csr_start_merge;
 
   // ---- Control registers, rings and completion records ----
   aw_csr #(
@@ -431,6 +476,7 @@ module aw_attn #(
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
+      .csr_start_merge(csr_start_merge),
       .csr_urgent_accept(csr_urgent_accept),
       .sched_end_valid(sched_end_valid),
       .csr_end_ready(csr_end_ready),
@@ -462,6 +508,7 @@ module aw_attn #(
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
+      .csr_start_merge(csr_start_merge),
       .csr_urgent_accept(csr_urgent_accept),
       .sched_end_valid(sched_end_valid),
       .csr_end_ready(csr_end_ready),
@@ -469,6 +516,18 @@ module aw_attn #(
       .sched_end_status(sched_end_status),
       .sched_end_pages(sched_end_pages),
       .sched_end_mode(sched_end_mode),
+      .sched_merge_valid(sched_merge_valid),
+      .sched_merge_ctx(sched_merge_ctx),
+      .sched_merge_urgent(sched_merge_urgent),
+      .sched_merge_count(sched_merge_count),
+      .sched_merge_list(sched_merge_list),
+      .merge_err_valid(merge_err_valid),
+      .merge_err_ctx(merge_err_ctx),
+      .merge_err_code(merge_err_code),
+      .merge_err_rank(merge_err_rank),
+      .merge_done(merge_done),
+      .merge_done_ctx(merge_done_ctx),
+      .merge_done_ok(merge_done_ok),
       .sched_rd_valid(sched_rd_valid),
       .fetch_rd_ready(fetch_rd_ready[AW_CL_SCHED]),
       .sched_rd_addr(sched_rd_addr),
@@ -561,7 +620,7 @@ module aw_attn #(
   ) u_mask (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .csr_start_valid(csr_start_valid),
+      .csr_start_valid(attn_start_valid),
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
@@ -606,7 +665,7 @@ module aw_attn #(
   ) u_ptw (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .csr_start_valid(csr_start_valid),
+      .csr_start_valid(attn_start_valid),
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
@@ -714,6 +773,12 @@ module aw_attn #(
       .sched_rd_ctx(sched_rd_ctx),
       .sched_rd_urgent(sched_rd_urgent),
       .sched_rd_user(sched_rd_user),
+      .merge_rd_valid(merge_rd_valid),
+      .merge_rd_addr(merge_rd_addr),
+      .merge_rd_beats(merge_rd_beats),
+      .merge_rd_ctx(merge_rd_ctx),
+      .merge_rd_urgent(merge_rd_urgent),
+      .merge_rd_user(merge_rd_user),
       .fetch_rd_ready(fetch_rd_ready),
       .fetch_rd_valid(fetch_rd_valid),
       .fetch_rd_data(fetch_rd_data),
@@ -734,6 +799,14 @@ module aw_attn #(
       .append_fail(append_fail),
       .fetch_kv_issue(fetch_kv_issue),
       .fetch_kv_issue_ctx(fetch_kv_issue_ctx),
+      .merge_dr_valid(merge_dr_valid),
+      .fetch_dr_ready(fetch_dr_ready),
+      .merge_dr_addr(merge_dr_addr),
+      .merge_dr_beats(merge_dr_beats),
+      .merge_dr_ctx(merge_dr_ctx),
+      .merge_dr_urgent(merge_dr_urgent),
+      .merge_dr_buf(merge_dr_buf),
+      .merge_dr_offset(merge_dr_offset),
       .fetch_buf_wr_en(fetch_buf_wr_en),
       .fetch_buf_wr_slot(fetch_buf_wr_slot),
       .fetch_buf_wr_half(fetch_buf_wr_half),
@@ -743,6 +816,11 @@ module aw_attn #(
       .fetch_qtr_slot(fetch_qtr_slot),
       .fetch_qtr_sel(fetch_qtr_sel),
       .fetch_qtr_err(fetch_qtr_err),
+      .fetch_mbuf_wr_en(fetch_mbuf_wr_en),
+      .fetch_mbuf_wr_buf(fetch_mbuf_wr_buf),
+      .fetch_mbuf_wr_addr(fetch_mbuf_wr_addr),
+      .fetch_mbuf_wr_data(fetch_mbuf_wr_data),
+      .fetch_mbuf_wr_err(fetch_mbuf_wr_err),
       .fetch_ctx_busy(fetch_ctx_busy)
   );
 
@@ -972,6 +1050,15 @@ module aw_attn #(
       .pv_out_last(pv_out_last),
       .pv_out_m(pv_out_m),
       .pv_out_l(pv_out_l),
+      .merge_out_valid(merge_out_valid),
+      .out_merge_ready(out_merge_ready),
+      .merge_out_ctx(merge_out_ctx),
+      .merge_out_row(merge_out_row),
+      .merge_out_chunk(merge_out_chunk),
+      .merge_out_data(merge_out_data),
+      .merge_out_last(merge_out_last),
+      .merge_out_m(merge_out_m),
+      .merge_out_l(merge_out_l),
       .append_wr_valid(append_wr_valid),
       .out_append_wr_ready(out_append_wr_ready),
       .append_wr_ctx(append_wr_ctx),
@@ -992,7 +1079,7 @@ module aw_attn #(
   ) u_append (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .csr_start_valid(csr_start_valid),
+      .csr_start_valid(attn_start_valid),
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
@@ -1040,6 +1127,60 @@ module aw_attn #(
       .append_err_rank(append_err_rank),
       .append_ctx_busy(append_ctx_busy),
       .append_sat_count(append_sat_count)
+  );
+
+  // ---- Merge jobs ----
+  aw_merge u_merge (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .sched_merge_valid(sched_merge_valid),
+      .sched_merge_ctx(sched_merge_ctx),
+      .sched_merge_urgent(sched_merge_urgent),
+      .sched_merge_count(sched_merge_count),
+      .sched_merge_list(sched_merge_list),
+      .merge_rd_valid(merge_rd_valid),
+      .fetch_rd_ready(fetch_rd_ready[AW_CL_MERGE]),
+      .merge_rd_addr(merge_rd_addr),
+      .merge_rd_beats(merge_rd_beats),
+      .merge_rd_ctx(merge_rd_ctx),
+      .merge_rd_urgent(merge_rd_urgent),
+      .merge_rd_user(merge_rd_user),
+      .fetch_rd_valid(fetch_rd_valid[AW_CL_MERGE]),
+      .fetch_rd_data(fetch_rd_data),
+      .fetch_rd_err(fetch_rd_err),
+      .fetch_rd_last(fetch_rd_last),
+      .fetch_rd_ctx(fetch_rd_ctx),
+      .fetch_rd_user(fetch_rd_user),
+      .fetch_rd_beat(fetch_rd_beat),
+      .merge_dr_valid(merge_dr_valid),
+      .fetch_dr_ready(fetch_dr_ready),
+      .merge_dr_addr(merge_dr_addr),
+      .merge_dr_beats(merge_dr_beats),
+      .merge_dr_ctx(merge_dr_ctx),
+      .merge_dr_urgent(merge_dr_urgent),
+      .merge_dr_buf(merge_dr_buf),
+      .merge_dr_offset(merge_dr_offset),
+      .fetch_mbuf_wr_en(fetch_mbuf_wr_en),
+      .fetch_mbuf_wr_buf(fetch_mbuf_wr_buf),
+      .fetch_mbuf_wr_addr(fetch_mbuf_wr_addr),
+      .fetch_mbuf_wr_data(fetch_mbuf_wr_data),
+      .fetch_mbuf_wr_err(fetch_mbuf_wr_err),
+      .merge_err_valid(merge_err_valid),
+      .merge_err_ctx(merge_err_ctx),
+      .merge_err_code(merge_err_code),
+      .merge_err_rank(merge_err_rank),
+      .merge_done(merge_done),
+      .merge_done_ctx(merge_done_ctx),
+      .merge_done_ok(merge_done_ok),
+      .merge_out_valid(merge_out_valid),
+      .out_merge_ready(out_merge_ready),
+      .merge_out_ctx(merge_out_ctx),
+      .merge_out_row(merge_out_row),
+      .merge_out_chunk(merge_out_chunk),
+      .merge_out_data(merge_out_data),
+      .merge_out_last(merge_out_last),
+      .merge_out_m(merge_out_m),
+      .merge_out_l(merge_out_l)
   );
 
 endmodule
