@@ -453,12 +453,26 @@ module aw_attn_sva #(
   // A merge context reads no page and no KV burst, and its result bursts
   // stop at its end
   a_merge_no_pages :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      (pg_fire |-> !ctx_merge[ptw_pg_ctx]) and (sched_kv_valid |-> !ctx_merge[sched_kv_ctx]) and
-      (fetch_kv_issue |-> !ctx_merge[fetch_kv_issue_ctx]))
+  assert property (@(posedge clk) disable iff (!rst_n_sync) pg_fire |-> !ctx_merge[ptw_pg_ctx])
   else begin
     failures++;
-    $error("aw_attn: page token, slot or KV burst for a merge context");
+    $error("aw_attn: page token for merge context %0d", $sampled(ptw_pg_ctx));
+  end
+
+  a_merge_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      sched_kv_valid |-> !ctx_merge[sched_kv_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: KV command for merge context %0d", $sampled(sched_kv_ctx));
+  end
+
+  a_merge_no_kv_burst :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      fetch_kv_issue |-> !ctx_merge[fetch_kv_issue_ctx])
+  else begin
+    failures++;
+    $error("aw_attn: KV burst for merge context %0d", $sampled(fetch_kv_issue_ctx));
   end
 
   a_merge_reads_in_job :
