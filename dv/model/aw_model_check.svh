@@ -74,7 +74,8 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
   // Dimensions with a NaN V element must hold the canonical NaN, and the
   // bound applies over the others. Values are not compared when a used scale
   // lies outside the range of the bound.
-  if (e.writes_results && !e.nan_k && !e.scale_out_of_range) begin
+  if (e.writes_results && e.merge) check_merge_rows(mem, e, name, pass, msg, worst_err, notes);
+  if (e.writes_results && !e.merge && !e.nan_k && !e.scale_out_of_range) begin
     for (int r = 0; r < AW_ROWS; r++) begin
       real        diff;
       real        norm;

@@ -45,22 +45,37 @@ class aw_model;
 
   extern function aw_expect predict(aw_mem mem, aw_cfg cfg, aw_job job, bit desc_read_err,
                                     bit ring_urgent, bit [15:0] ring_index);
+  extern local function void predict_merge(aw_expect e);
+  extern local function void merge_compute(aw_expect e);
+  extern local function real partial_lse(aw_mem mem, bit [47:0] addr, int r);
+  extern local function void check_merge_rows(aw_mem mem, aw_expect e, string name,
+                                              ref bit pass, ref string msg, ref real worst_err,
+                                              ref int notes);
+  extern function void whole_context_bound(aw_mem mem, aw_expect merged, aw_expect parts[$],
+                                           aw_expect whole, output real bound[16]);
+  extern function bit check_whole_context(aw_mem mem, bit [47:0] out_addr, aw_expect whole,
+                                          real bound[16], output string msg, output real worst);
+  extern function void note_record_write(aw_mem mem, aw_expect e, bit [47:0] record_addr);
   extern function void visited_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$]);
   extern function bit check(aw_mem mem, aw_cfg cfg, aw_expect e, output string msg,
                             output real worst_err);
   extern function void dump_case(string path, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
   extern function string case_json(string name, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
+  extern local function string merge_json(aw_expect e);
+  extern local function string whole_json(aw_expect e);
 
   // ---- Descriptor check ----
   static function bit addr_bad(bit [63:0] addr, int align_bits);
     return addr[63:48] != 0 || (addr & ((64'd1 << align_bits) - 1)) != 0;
   endfunction
 
-  // First failing check, 1 to 8 as the interface numbers them, or 0
+  // First failing check as the interface numbers them (1 to 8 for an
+  // attention job, 9 to 13 for a merge job), or 0
   static function int desc_failed_check(aw_cfg cfg, aw_job job);
+    if (job.is_merge()) return merge_failed_check(cfg, job);
     if (job.len > AW_CTX_LEN_MAX) return 1;
     if (job.len == 0 && job.append) return 2;
-    if (job.rsvd != 0) return 3;
+    if (job.tree || job.rsvd[1]) return 3;
     if (32'(job.head) >= cfg.kv_heads) return 4;
     if (job.scale[30:23] == 8'hFF) return 5;
     if (addr_bad(job.qaddr, 6) || addr_bad(job.btaddr, 6)) return 6;
@@ -72,6 +87,54 @@ class aw_model;
 
   static function bit desc_bad(aw_cfg cfg, aw_job job);
     return desc_failed_check(cfg, job) != 0;
+  endfunction
+
+  static function int merge_failed_check(aw_cfg cfg, aw_job job);
+    if (job.len == 0 || job.len > AW_MERGE_K_MAX) return 9;
+    if (job.append || job.tree || job.rsvd[1]) return 10;
+    if (32'(job.head) >= cfg.kv_heads) return 11;
+    if (addr_bad(job.qaddr, 6)) return 12;
+    if (addr_bad(job.outaddr, 6)) return 13;
+    return 0;
+  endfunction
+
+  // ---- Merge read bursts ----
+  // The list is one burst of ceil(K / 8) lines, split at a 4 KiB boundary
+  static function void merge_list_bursts(aw_job job, ref aw_burst_t bursts[$]);
+    bit [47:0] addr;
+    int        lines;
+    int        first;
+    addr  = job.qaddr[47:0];
+    lines = (job.len + AW_MERGE_LINE_ENTRIES - 1) / AW_MERGE_LINE_ENTRIES;
+    first = (4096 - addr[11:0]) / AW_BEAT_BYTES;
+    if (first >= lines) begin
+      bursts.push_back(aw_burst_t'{addr, lines, AW_OP_LIST_READ, -1, 1'b1});
+    end else begin
+      bursts.push_back(aw_burst_t'{addr, first, AW_OP_LIST_READ, -1, 1'b1});
+      addr += 48'(AW_BEAT_BYTES * first);
+      bursts.push_back(aw_burst_t'{addr, lines - first, AW_OP_LIST_READ, -1, 1'b1});
+    end
+  endfunction
+
+  // The log-sum-exp line, then four 1 KiB result bursts, the one that holds
+  // a 4 KiB boundary split there
+  static function void merge_partial_bursts(bit [47:0] addr, int partial, bit need,
+                                            ref aw_burst_t bursts[$]);
+    bursts.push_back(aw_burst_t'{addr + 48'(AW_PART_LSE_OFFSET), 1, AW_OP_LSE_READ, partial, need});
+    for (int n = 0; n < 4; n++) begin
+      bit [47:0] start;
+      bit [47:0] boundary;
+      start    = addr + 48'(1024 * n);
+      boundary = {start[47:12], 12'd0} + 48'd4096;
+      if (start[11:0] != 0 && boundary - start < 48'd1024) begin
+        int beats;
+        beats = int'(boundary - start) / AW_BEAT_BYTES;
+        bursts.push_back(aw_burst_t'{start, beats, AW_OP_PARTIAL_READ, partial, need});
+        bursts.push_back(aw_burst_t'{boundary, 16 - beats, AW_OP_PARTIAL_READ, partial, need});
+      end else begin
+        bursts.push_back(aw_burst_t'{start, 16, AW_OP_PARTIAL_READ, partial, need});
+      end
+    end
   endfunction
 
   // ---- Mask lines read at job start ----

@@ -30,6 +30,9 @@ class aw_job;
   bit          [31:0] tag;
   bit          [31:0] seq;
   int unsigned        len;
+  bit                 kind;
+  bit                 tree;
+  // Bits [86:85] set directly, ORed over KIND and TREE when packed
   bit          [ 1:0] rsvd;
   bit                 append;
   bit          [ 7:0] head;
@@ -47,7 +50,8 @@ class aw_job;
     d[AW_DESC_TAG_LSB+:32]              = tag;
     d[AW_DESC_SEQ_LSB+:32]              = seq;
     d[AW_DESC_LEN_LSB+:AW_CTX_LEN_W]    = len[AW_CTX_LEN_W-1:0];
-    d[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W] = rsvd;
+    d[AW_DESC_KIND_BIT]                 = kind | rsvd[0];
+    d[AW_DESC_TREE_BIT]                 = tree | rsvd[1];
     d[AW_DESC_APPEND_BIT]               = append;
     d[AW_DESC_HEAD_LSB+:8]              = head;
     d[AW_DESC_SCALE_LSB+:32]            = scale;
@@ -64,7 +68,9 @@ class aw_job;
     tag      = d[AW_DESC_TAG_LSB+:32];
     seq      = d[AW_DESC_SEQ_LSB+:32];
     len      = 32'(d[AW_DESC_LEN_LSB+:AW_CTX_LEN_W]);
-    rsvd     = d[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W];
+    kind     = d[AW_DESC_KIND_BIT];
+    tree     = d[AW_DESC_TREE_BIT];
+    rsvd     = '0;
     append   = d[AW_DESC_APPEND_BIT];
     head     = d[AW_DESC_HEAD_LSB+:8];
     scale    = d[AW_DESC_SCALE_LSB+:32];
@@ -74,6 +80,11 @@ class aw_job;
     maskaddr = d[AW_DESC_MASKADDR_LSB+:64];
     outaddr  = d[AW_DESC_OUTADDR_LSB+:64];
     apaddr   = d[AW_DESC_APADDR_LSB+:64];
+  endfunction
+
+  // Merge jobs keep K in LEN and the partial list address in QADDR
+  function bit is_merge();
+    return kind | rsvd[0];
   endfunction
 
   function int unsigned query_page();
@@ -189,6 +200,21 @@ localparam int AW_OP_INVALID      = 10;
 localparam int AW_OP_APPEND_WRITE = 11;
 localparam int AW_OP_KV_READ      = 12;
 localparam int AW_OP_RESULT_WRITE = 13;
+localparam int AW_OP_LIST_READ    = 14;
+localparam int AW_OP_LIST_CHECK   = 15;
+localparam int AW_OP_LSE_READ     = 16;
+localparam int AW_OP_PARTIAL_READ = 17;
+
+// ---- Read burst of a merge job ----
+// need is set for a burst that the block must issue. The other bursts of
+// the list may be issued or not.
+typedef struct {
+  bit [47:0] addr;
+  int        beats;
+  int        op;
+  int        partial;
+  bit        need;
+} aw_burst_t;
 
 // ---- Prediction of one job ----
 class aw_expect;
@@ -240,4 +266,30 @@ class aw_expect;
   int                  fail_op;
   int                  desc_check;
   int                  mask_check;
+
+  // Merge job: list entries as read, the first bad entry (or -1), the
+  // failing partial (or -1) and the read bursts in program order
+  bit                  merge;
+  bit          [ 47:0] partials             [           $];
+  int                  partial_check               = -1;
+  int                  fail_partial                = -1;
+  aw_burst_t           reads                [           $];
+
+  // Merge rows marked NaN and rows without a finite log-sum-exp, results
+  // that must be 0x7FC0 (result_nan) or an infinity of the sign in
+  // result_inf (1 positive, 2 negative), and a merge outside the range of
+  // its accuracy bound
+  bit                  row_nan              [          16];
+  bit                  row_empty            [          16];
+  bit                  result_nan           [          16] [128];
+  bit          [  1:0] result_inf           [          16] [128];
+  bit                  merge_out_of_range;
+
+  // Whole-context inputs and bound, kept for dumps
+  aw_expect            whole;
+  aw_expect            parts                [           $];
+  real                 whole_bound          [          16];
+
+  // Set with the record address when the record write fails
+  bit                  record_write_err;
 endclass

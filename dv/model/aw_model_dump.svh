@@ -155,6 +155,7 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
     text  = {text, "    \"lse\": [", items, "],\n"};
     items = "";
     for (int r = 0; r < AW_ROWS && !e.nan_k && !e.scale_out_of_range; r++) begin
+      if (e.merge && e.row_nan[r]) continue;
       for (int d = 0; d < AW_HEAD_DIM; d++) begin
         if (e.result[r][d] != 0.0 || fp_is_nan(e.result[r][d])) begin
           items = {
@@ -167,7 +168,130 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
     end
     text = {text, "    \"result\": [", items, "\n    ],\n"};
   end
+  if (e.merge) text = {text, merge_json(e)};
   text = {text, $sformatf("    \"tokens\": %0d\n  }\n}\n", e.tokens)};
+  return text;
+endfunction
+
+// Whole-context inputs of a merge and its bound: the whole context's FP64
+// log-sum-exps and results, each partial job's FP64 log-sum-exps and result
+// norms per row, and the bound per row
+function string aw_model::whole_json(aw_expect e);
+  string text;
+  string items;
+  text  = "    \"whole\": {\n";
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    items = {items, r == 0 ? "" : ", ", $sformatf("\"%s\"", real_hex(e.whole.lse[r]))};
+  end
+  text  = {text, "      \"lse\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    for (int d = 0; d < AW_HEAD_DIM; d++) begin
+      if (e.whole.result[r][d] != 0.0) begin
+        items = {
+          items,
+          items == "" ? "\n        " : ",\n        ",
+          $sformatf("[%0d, %0d, \"%s\"]", r, d, real_hex(e.whole.result[r][d]))
+        };
+      end
+    end
+  end
+  text  = {text, "      \"result\": [", items, "\n      ],\n"};
+  items = "";
+  foreach (e.parts[p]) begin
+    string lse_text;
+    string norm_text;
+    lse_text  = "";
+    norm_text = "";
+    for (int r = 0; r < AW_ROWS; r++) begin
+      real norm;
+      norm = 0.0;
+      for (int d = 0; d < AW_HEAD_DIM; d++) norm += e.parts[p].result[r][d] ** 2;
+      lse_text  = {lse_text, real_hex(e.parts[p].lse[r])};
+      norm_text = {norm_text, real_hex($sqrt(norm))};
+    end
+    items = {
+      items,
+      p == 0 ? "\n        " : ",\n        ",
+      $sformatf("[\"%s\", \"%s\"]", lse_text, norm_text)
+    };
+  end
+  text  = {text, "      \"parts\": [", items, "\n      ],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    items = {items, r == 0 ? "" : ", ", $sformatf("\"%s\"", real_hex(e.whole_bound[r]))};
+  end
+  text = {text, "      \"bound\": [", items, "]\n    },\n"};
+  return text;
+endfunction
+
+// Merge items of the prediction
+function string aw_model::merge_json(aw_expect e);
+  string text;
+  string items;
+  text = $sformatf("    \"merge\": 1,\n    \"fail_op\": %0d,\n", e.fail_op);
+  text = {
+    text,
+    $sformatf(
+        "    \"partial_check\": %0d,\n    \"fail_partial\": %0d,\n", e.partial_check, e.fail_partial
+    )
+  };
+  items = "";
+  foreach (e.partials[p]) begin
+    items = {items, p == 0 ? "" : ", ", $sformatf("\"%012h\"", e.partials[p])};
+  end
+  text  = {text, "    \"partials\": [", items, "],\n"};
+  items = "";
+  foreach (e.reads[i]) begin
+    items = {
+      items,
+      i == 0 ? "\n      " : ",\n      ",
+      $sformatf(
+          "[\"%012h\", %0d, %0d, %0d, %0d]",
+          e.reads[i].addr,
+          e.reads[i].beats,
+          e.reads[i].op,
+          e.reads[i].partial,
+          e.reads[i].need
+      )
+    };
+  end
+  text = {text, "    \"reads\": [", items, "\n    ],\n"};
+  if (!e.writes_results) return text;
+
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    if (e.row_nan[r]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", r)};
+  end
+  text  = {text, "    \"row_nan\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    if (e.row_empty[r]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", r)};
+  end
+  text  = {text, "    \"row_empty\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    for (int d = 0; d < AW_HEAD_DIM; d++) begin
+      if (!e.row_nan[r] && e.result_nan[r][d]) begin
+        items = {items, items == "" ? "" : ", ", $sformatf("[%0d, %0d]", r, d)};
+      end
+    end
+  end
+  text  = {text, "    \"result_nan\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    for (int d = 0; d < AW_HEAD_DIM; d++) begin
+      if (!e.row_nan[r] && e.result_inf[r][d] != 0) begin
+        items = {
+          items, items == "" ? "" : ", ", $sformatf("[%0d, %0d, %0d]", r, d, e.result_inf[r][d])
+        };
+      end
+    end
+  end
+  text = {text, "    \"result_inf\": [", items, "],\n"};
+  text = {text, $sformatf("    \"out_of_range\": %0d,\n", e.merge_out_of_range)};
+  if (e.whole != null) text = {text, whole_json(e)};
   return text;
 endfunction
 

@@ -14,6 +14,7 @@ package aw_model_pkg;
   `include "aw_model_core.svh"
   `include "aw_model_predict.svh"
   `include "aw_model_check.svh"
+  `include "aw_model_merge.svh"
   `include "aw_model_dump.svh"
 
 endpackage

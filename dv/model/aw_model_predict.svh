@@ -59,6 +59,8 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   bit          [31:0] kscale;
   bit          [31:0] vscale;
 
+  // A copy with KIND and TREE taken from the packed bits
+  job             = job.copy();
   e               = new();
   e.job           = job.copy();
   e.desc_read_err = desc_read_err;
@@ -84,6 +86,10 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
     e.fail_op = AW_OP_DESC_READ;
     e.status = AW_ST_BUSERR;
     e.record = make_record(32'd0, AW_ST_BUSERR, ring_urgent, ring_index, 0, 0);
+    return e;
+  end
+  if (job.is_merge()) begin
+    predict_merge(e);
     return e;
   end
   if (desc_bad(cfg, job)) begin
