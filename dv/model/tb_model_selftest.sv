@@ -16,6 +16,8 @@ module tb_model_selftest;
   localparam bit [47:0] OUT_ADDR = 48'h0000_0005_0000;
   localparam bit [47:0] AP_ADDR = 48'h0000_0006_0000;
   localparam bit [47:0] REC_ADDR = 48'h0000_0007_0000;
+  localparam bit [47:0] LIST_ADDR = 48'h0000_0008_0000;
+  localparam bit [47:0] PART_ADDR = 48'h0000_0010_0000;
   localparam int HEADS = 2;
   localparam int HEAD = 1;
 
@@ -113,7 +115,21 @@ module tb_model_selftest;
   // Writes what a correct block would write for e
   function automatic void write_outcome(aw_mem mem, aw_expect e);
     bit [127:0] record;
-    if (e.writes_results) begin
+    if (e.writes_results && e.merge) begin
+      for (int r = 0; r < 16; r++) begin
+        for (int d = 0; d < 128; d++) begin
+          bit [15:0] element;
+          if (e.row_nan[r] || e.result_nan[r][d]) element = 16'h7FC0;
+          else if (e.row_empty[r]) element = 16'h0000;
+          else if (e.result_inf[r][d] != 0) element = e.result_inf[r][d] == 1 ? 16'h7F80 : 16'hFF80;
+          else element = real_to_bf16(e.result[r][d]);
+          mem.write16(OUT_ADDR + 48'(256 * r + 2 * d), element);
+        end
+        if (e.row_nan[r]) mem.write32(OUT_ADDR + 48'(4096 + 4 * r), 32'h7FC0_0000);
+        else if (e.row_empty[r]) mem.write32(OUT_ADDR + 48'(4096 + 4 * r), 32'hFF80_0000);
+        else mem.write32(OUT_ADDR + 48'(4096 + 4 * r), real_to_fp32(e.lse[r]));
+      end
+    end else if (e.writes_results) begin
       for (int r = 0; r < 16; r++) begin
         for (int d = 0; d < 128; d++) begin
           if (e.nan_k || e.nan_v[d]) mem.write16(OUT_ADDR + 48'(256 * r + 2 * d), 16'h7FC0);
@@ -1029,6 +1045,667 @@ module tb_model_selftest;
                 $sformatf("special Q: log-sum-exps %g %g %g", e.lse[0], e.lse[1], e.lse[2]));
   endtask
 
+  // ---- Merge jobs ----
+  // Partial e sits at PART_ADDR + 8 KiB x e unless a test moves it
+  function automatic aw_job make_merge(int k);
+    aw_job job;
+    job        = make_job(k, 1'b0);
+    job.tag    = 32'hAE00_0000 + k;
+    job.kind   = 1'b1;
+    job.qaddr  = 64'(LIST_ADDR);
+    job.scale  = 32'h7FC0_0000;
+    job.btaddr = 64'hFFFF_FFFF_FFFF_FFFF;
+    return job;
+  endfunction
+
+  function automatic bit [47:0] partial_addr(int e);
+    return PART_ADDR + 48'(8192 * e);
+  endfunction
+
+  function automatic void put_list(aw_mem mem, int k);
+    for (int e = 0; e < k; e++) mem.write64(LIST_ADDR + 48'(8 * e), 64'(partial_addr(e)));
+  endfunction
+
+  // Row r of the partial at addr: log-sum-exp bits and one value in every dimension
+  function automatic void put_row(aw_mem mem, bit [47:0] addr, int r, bit [31:0] lse, real value);
+    for (int d = 0; d < 128; d++) put_bf16(mem, addr + 48'(256 * r + 2 * d), value);
+    mem.write32(addr + 48'(4096 + 4 * r), lse);
+  endfunction
+
+  function automatic bit near(real got, real want, real tolerance);
+    real diff;
+    diff = got - want;
+    if (diff < 0.0) diff = -diff;
+    return diff <= tolerance * (want < 0.0 ? -want : (want > 0.0 ? want : 1.0));
+  endfunction
+
+  function automatic string reads_text(aw_expect e);
+    string text;
+    text = "";
+    foreach (e.reads[i]) begin
+      string owner;
+      owner = e.reads[i].partial < 0 ? "L" : $sformatf("p%0d", e.reads[i].partial);
+      text  = {text, $sformatf(" %0h+%0d", e.reads[i].addr, e.reads[i].beats), owner};
+      if (!e.reads[i].need) text = {text, "?"};
+    end
+    return text;
+  endfunction
+
+  // K = 1 gives the partial back, K = 2 with equal log-sum-exps the mean and
+  // ln 2, and a maximum that rises by 60 leaves the first partial a weight
+  // of e^-60.
+  task automatic test_merge_values();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_expect e;
+    real      worst;
+    bit       exact;
+    cfg = make_cfg(0);
+
+    mem = new();
+    put_list(mem, 1);
+    for (int r = 0; r < 16; r++) begin
+      for (int d = 0; d < 128; d++) begin
+        put_bf16(mem, partial_addr(0) + 48'(256 * r + 2 * d), real'(d - r) / 8.0);
+      end
+      mem.write32(partial_addr(0) + 48'(4096 + 4 * r), real_to_fp32(real'(r) - 2.5));
+    end
+    job = make_merge(1);
+    e   = model.predict(mem, cfg, job, 1'b0, 1'b1, 16'd21);
+    expect_outcome(e, AW_ST_OK, 1, "merge K = 1");
+    expect_true(e.record == {32'd0, 16'd0, 16'd1, 16'd21, 11'd0, 1'b1, 2'd0, 2'd0, job.tag},
+                $sformatf("merge K = 1: record %032h", e.record));
+    expect_true(e.merge && e.writes_results && e.partials.size() == 1 &&
+                e.partials[0] == partial_addr(0), "merge K = 1: one partial read");
+    exact = 1'b1;
+    for (int r = 0; r < 16; r++) begin
+      if (e.lse[r] != real'(r) - 2.5 || e.row_nan[r] || e.row_empty[r]) exact = 1'b0;
+      for (int d = 0; d < 128; d++) if (e.result[r][d] != real'(d - r) / 8.0) exact = 1'b0;
+    end
+    expect_true(exact, "merge K = 1: results and log-sum-exp equal the partial's");
+    expect_true(reads_text(e) == {" 80000+1L 101000+1p0 100000+16p0 100400+16p0 100800+16p0",
+                                  " 100c00+16p0"},
+                $sformatf("merge K = 1 reads:%s", reads_text(e)));
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst) && worst == 0.0,
+                "merge K = 1: check of correct memory");
+    after.write16(OUT_ADDR + 48'(256 * 2 + 2 * 40), real_to_bf16(0.0));
+    expect_true(!passes(after, cfg, e, worst) && worst > 1.0,
+                "merge K = 1: check finds a wrong result");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write32(OUT_ADDR + 48'(4096 + 4 * 9), real_to_fp32(6.5 + 0.01));
+    expect_true(!passes(after, cfg, e, worst),
+                "merge K = 1: check finds a log-sum-exp off by 0.01");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write8(REC_ADDR + 8, 8'd0);
+    expect_true(!passes(after, cfg, e, worst), "merge K = 1: check finds a page count of 0");
+
+    // K = 2, equal log-sum-exps of 0
+    mem = new();
+    put_list(mem, 2);
+    for (int r = 0; r < 16; r++) begin
+      put_row(mem, partial_addr(0), r, 32'h0000_0000, 1.0 + r);
+      put_row(mem, partial_addr(1), r, 32'h0000_0000, 3.0 - r);
+    end
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 2, "merge K = 2");
+    exact = 1'b1;
+    for (int r = 0; r < 16; r++) begin
+      if (e.lse[r] != $ln(2.0)) exact = 1'b0;
+      for (int d = 0; d < 128; d++) if (e.result[r][d] != 2.0) exact = 1'b0;
+    end
+    expect_true(exact, "merge K = 2: results 2 and log-sum-exp ln 2");
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "merge K = 2: check of correct memory");
+
+    // Maximum rises by 60 at the second partial and falls back at the third.
+    // Row r: L = 0, 60, 59 + ln(r + 1) with results 5, -2 and 7, so the
+    // result is (5 e^-60 - 2 + 7 (r + 1) / e) / (e^-60 + 1 + (r + 1) / e).
+    mem = new();
+    put_list(mem, 3);
+    for (int r = 0; r < 16; r++) begin
+      put_row(mem, partial_addr(0), r, 32'h0000_0000, 5.0);
+      put_row(mem, partial_addr(1), r, real_to_fp32(60.0), -2.0);
+      put_row(mem, partial_addr(2), r, real_to_fp32(59.0 + $ln(r + 1.0)), 7.0);
+    end
+    e = model.predict(mem, cfg, make_merge(3), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 3, "merge with a rising maximum");
+    exact = 1'b1;
+    for (int r = 0; r < 16; r++) begin
+      real lse2;
+      real share;
+      real want;
+      lse2  = fp32_to_real(real_to_fp32(59.0 + $ln(r + 1.0)));
+      share = $exp(lse2 - 60.0);
+      want  = (5.0 * $exp(-60.0) - 2.0 + 7.0 * share) / ($exp(-60.0) + 1.0 + share);
+      if (!near(e.result[r][0], want, 1.0e-12)) exact = 1'b0;
+      if (!near(e.result[r][127], want, 1.0e-12)) exact = 1'b0;
+      if (!near(e.lse[r], 60.0 + $ln($exp(-60.0) + 1.0 + share), 1.0e-14)) exact = 1'b0;
+    end
+    expect_true(exact, $sformatf("merge with a rising maximum: row 0 %g, row 15 %g", e.result[0][0],
+                                 e.result[15][0]));
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "rising maximum: check of correct memory");
+  endtask
+
+  // Special log-sum-exps and NaN and Inf elements, one row each
+  task automatic test_merge_special_rows();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_expect e;
+    real      worst;
+    bit       ok;
+    cfg = make_cfg(0);
+    mem = new();
+    put_list(mem, 2);
+    for (int r = 0; r < 16; r++) begin
+      put_row(mem, partial_addr(0), r, real_to_fp32(1.0), 2.0);
+      put_row(mem, partial_addr(1), r, real_to_fp32(1.0), 4.0);
+    end
+
+    // Row 1: partial 0 at -inf holds NaN and Inf, and adds nothing
+    put_row(mem, partial_addr(0), 1, AW_FP_NEG_INF, 0.0);
+    mem.write16(partial_addr(0) + 48'(256 + 2 * 3), 16'h7FC0);
+    mem.write16(partial_addr(0) + 48'(256 + 2 * 4), 16'hFF80);
+    // Row 2: both at -inf
+    put_row(mem, partial_addr(0), 2, AW_FP_NEG_INF, 1.0);
+    put_row(mem, partial_addr(1), 2, AW_FP_NEG_INF, 1.0);
+    // Rows 3 to 5: NaN, +inf, and a finite L whose product overflows
+    mem.write32(partial_addr(0) + 48'(4096 + 4 * 3), 32'hFFC0_0001);
+    mem.write32(partial_addr(1) + 48'(4096 + 4 * 4), 32'h7F80_0000);
+    mem.write32(partial_addr(0) + 48'(4096 + 4 * 5), 32'h7F40_0000);
+    // Row 6: a large negative L whose product overflows to -inf, with a NaN
+    // that must not count
+    mem.write32(partial_addr(1) + 48'(4096 + 4 * 6), 32'hFF40_0000);
+    mem.write16(partial_addr(1) + 48'(256 * 6 + 2 * 2), 16'h7FC0);
+    // Row 7: NaN at dimension 5 of partial 1; row 8: +Inf at 7 of partial 0;
+    // row 9: +Inf and -Inf at 8
+    mem.write16(partial_addr(1) + 48'(256 * 7 + 2 * 5), 16'hFFC3);
+    mem.write16(partial_addr(0) + 48'(256 * 8 + 2 * 7), 16'h7F80);
+    mem.write16(partial_addr(0) + 48'(256 * 9 + 2 * 8), 16'h7F80);
+    mem.write16(partial_addr(1) + 48'(256 * 9 + 2 * 8), 16'hFF80);
+    // Row 10: subnormal results read as zero, subnormal L as zero
+    put_row(mem, partial_addr(0), 10, 32'h0000_0001, 0.0);
+    for (int d = 0; d < 128; d++) mem.write16(partial_addr(0) + 48'(256 * 10 + 2 * d), 16'h0042);
+    mem.write32(partial_addr(1) + 48'(4096 + 4 * 10), 32'h0000_0000);
+
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 2, "special merge rows");
+    ok = e.result[0][0] == 3.0 && e.lse[0] == 1.0 + $ln(2.0) && !e.row_nan[0] && !e.row_empty[0];
+    expect_true(ok, $sformatf("row 0 is the mean 3, got %g", e.result[0][0]));
+    ok = !e.row_nan[1] && !e.row_empty[1] && e.result[1][3] == 4.0 && e.result[1][4] == 4.0 &&
+        e.lse[1] == 1.0 && !e.result_nan[1][3] && e.result_inf[1][4] == 0;
+    expect_true(ok, "row 1: a partial at -inf adds nothing, NaN and Inf included");
+    expect_true(e.row_empty[2] && !e.row_nan[2] && e.result[2][9] == 0.0 && fp_is_inf(e.lse[2]),
+                "row 2: every partial at -inf gives zeros and -inf");
+    expect_true(e.row_nan[3] && e.row_nan[4] && e.row_nan[5], "rows 3 to 5 are marked NaN");
+    expect_true(!e.row_nan[6] && e.result[6][0] == 2.0 && e.result[6][2] == 2.0 &&
+                !e.result_nan[6][2] && e.lse[6] == 1.0,
+                "row 6: -1.5 x 2^127 x log2(e) is -inf and adds nothing");
+    expect_true(e.result_nan[7][5] && !e.result_nan[7][4] && e.result[7][4] == 3.0,
+                "row 7: a NaN element makes its dimension NaN alone");
+    expect_true(e.result_inf[8][7] == 2'd1 && !e.result_nan[8][7] && e.result_inf[8][6] == 0,
+                "row 8: +Inf element gives +Inf");
+    expect_true(e.merge_out_of_range, "special rows lie outside the range of the bound");
+    expect_true(e.result_nan[9][8] && e.result_inf[9][8] == 0, "row 9: both infinities give NaN");
+    expect_true(e.result[10][0] == 2.0 && e.lse[10] == $ln(2.0),
+                $sformatf("row 10: subnormals read as zero, got %g", e.result[10][0]));
+
+    // Correct memory passes, each planted fault fails
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "special rows: check of correct memory");
+    after.write16(OUT_ADDR + 48'(256 * 8 + 2 * 7), 16'h7FC0);
+    expect_true(!passes(after, cfg, e, worst), "special rows: check finds NaN for an Inf element");
+    after.write16(OUT_ADDR + 48'(256 * 8 + 2 * 7), 16'hFF80);
+    expect_true(!passes(after, cfg, e, worst), "special rows: check finds -Inf for a +Inf element");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 2 + 2 * 100), 16'h8000);
+    expect_true(!passes(after, cfg, e, worst), "special rows: check finds -0 in a row at -inf");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write32(OUT_ADDR + 48'(4096 + 4 * 2), 32'h0000_0000);
+    expect_true(!passes(after, cfg, e, worst),
+                "special rows: check finds a log-sum-exp of 0 at -inf");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write32(OUT_ADDR + 48'(4096 + 4 * 4), 32'hFFC0_0000);
+    expect_true(!passes(after, cfg, e, worst),
+                "special rows: check finds a NaN that is not 7fc00000");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 5 + 2 * 1), 16'h3F80);
+    expect_true(!passes(after, cfg, e, worst), "special rows: check finds a number in a NaN row");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 7 + 2 * 5), 16'h4040);
+    expect_true(!passes(after, cfg, e, worst),
+                "special rows: check finds a number for a NaN element");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 0 + 2 * 6), real_to_bf16(3.5));
+    expect_true(passes(after, cfg, e, worst),
+                "special rows: values outside the range not compared");
+  endtask
+
+  // exp2 of an FP32 difference below -126 is +0, which turns an infinite
+  // element into NaN. Row r: partial 0 at y = 0 holds +Inf at dimension 0
+  // (rows 0 and 1) or partial 1 does (rows 2 to 5), whose y is listed.
+  task automatic test_merge_flush();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_expect e;
+    real      worst;
+    real      second_y[6] = '{125.9, 126.00005, -125.9, -126.00005, -127.0, -128.0};
+    bit       want_nan[6] = '{0, 1, 0, 1, 1, 1};
+    cfg = make_cfg(0);
+    mem = new();
+    put_list(mem, 2);
+    for (int r = 0; r < 16; r++) begin
+      put_row(mem, partial_addr(0), r, 32'h0000_0000, 1.0);
+      put_row(mem, partial_addr(1), r, 32'h0000_0000, 2.0);
+    end
+    foreach (second_y[r]) begin
+      put_row(mem, partial_addr(1), r, real_to_fp32(second_y[r] * $ln(2.0)), 2.0);
+      mem.write16(partial_addr(r < 2 ? 0 : 1) + 48'(256 * r), 16'h7F80);
+    end
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    foreach (second_y[r]) begin
+      bit [1:0] want_inf;
+      want_inf = want_nan[r] ? 2'd0 : 2'd1;
+      expect_true(e.result_nan[r][0] == want_nan[r] && e.result_inf[r][0] == want_inf &&
+                  !e.result_nan[r][1] && e.result_inf[r][1] == 0, $sformatf(
+                  "+Inf element with y = %g: NaN %0d, Inf %0d", second_y[r], e.result_nan[r][0],
+                  e.result_inf[r][0]));
+    end
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "flushed weights: check of correct memory");
+    after.write16(OUT_ADDR + 48'(256 * 3), 16'h7F80);
+    expect_true(!passes(after, cfg, e, worst), "flushed weights: check finds +Inf for NaN");
+
+    // Range of the bound: L within 87 of the row's largest, A in range
+    mem = new();
+    put_list(mem, 2);
+    for (int r = 0; r < 16; r++) begin
+      put_row(mem, partial_addr(0), r, real_to_fp32(3.0), 1.0);
+      put_row(mem, partial_addr(1), r, real_to_fp32(3.0 - 86.0), 2.0);
+    end
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    expect_true(!e.merge_out_of_range, "L 86 below the largest lies inside the range");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 3 + 2 * 6), 16'h7FC0);
+    expect_true(!passes(after, cfg, e, worst), "inside the range: check finds a NaN result");
+    put_row(mem, partial_addr(1), 9, real_to_fp32(3.0 - 87.5), 2.0);
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    expect_true(e.merge_out_of_range, "L 87.5 below the largest lies outside the range");
+    put_row(mem, partial_addr(1), 9, real_to_fp32(3.0), 16'h0000);
+    for (int d = 0; d < 128; d++) begin
+      mem.write16(partial_addr(0) + 48'(256 * 9 + 2 * d), 16'h7F7F);
+      mem.write16(partial_addr(1) + 48'(256 * 9 + 2 * d), 16'h7F7F);
+    end
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    expect_true(e.merge_out_of_range, "two results of 0x7F7F overflow A");
+  endtask
+
+  // Descriptor checks 9 to 13, and the fields a merge leaves unchecked
+  task automatic test_merge_checks();
+    aw_mem    mem;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_expect e;
+    int       want[9] = '{9, 9, 10, 10, 10, 11, 12, 12, 13};
+    cfg = make_cfg(0);
+    mem = new();
+    put_list(mem, 64);
+    for (int kind = 0; kind < 9; kind++) begin
+      job = make_merge(4);
+      case (kind)
+        0: job.len = 0;
+        1: job.len = 65;
+        2: job.append = 1'b1;
+        3: job.tree = 1'b1;
+        4: job.rsvd = 2'b10;
+        5: job.head = 8'(HEADS);
+        6: job.qaddr = 64'(LIST_ADDR) | 64'h8;
+        7: job.qaddr = 64'h0001_0000_0000_0000 | 64'(LIST_ADDR);
+        8: job.outaddr = 64'(OUT_ADDR) | 64'h20;
+      endcase
+      e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd5);
+      expect_outcome(e, AW_ST_BADDESC, 0, $sformatf("merge check %0d", want[kind]));
+      expect_true(e.desc_check == want[kind] && e.fail_op == AW_OP_DESC_CHECK &&
+                  e.reads.size() == 0 && !e.writes_results, $sformatf(
+                  "merge check %0d: reported as %0d, %0d reads", want[kind], e.desc_check,
+                  e.reads.size()));
+    end
+    expect_true(e.out_unchanged == 1'b0, "misaligned OUTADDR names no area to watch");
+
+    // K = 64 passes, and SCALE, BTADDR, SCADDR, MASKADDR and APADDR are not checked
+    job          = make_merge(64);
+    job.maskaddr = 64'hFFFF_0000_0000_0040;
+    job.scaddr   = 64'h1;
+    job.apaddr   = 64'h3;
+    e            = model.predict(mem, make_cfg(1), job, 1'b0, 1'b0, 16'd5);
+    expect_outcome(e, AW_ST_OK, 64, "merge of 64 with unused fields set");
+    expect_true(e.reads.size() == 1 + 64 * 5 && e.reads[0].beats == 8,
+                $sformatf("merge of 64 reads %0d bursts", e.reads.size()));
+
+    // TREE is check 3 of an attention job, and bit 85 alone makes a merge
+    job      = make_job(200, 1'b0);
+    job.tree = 1'b1;
+    e        = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd5);
+    expect_true(e.status == AW_ST_BADDESC && e.desc_check == 3 && !e.merge, "TREE is check 3");
+    job      = make_job(4, 1'b0);
+    job.qaddr = 64'(LIST_ADDR);
+    job.rsvd = 2'b01;
+    e        = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd5);
+    expect_true(e.merge && e.status == AW_ST_OK && e.pages == 4 && e.job.kind,
+                "bit 85 makes a merge");
+    begin
+      bit [511:0] packed_bits;
+      aw_job      back;
+      packed_bits = job.pack();
+      back        = new();
+      back.unpack(packed_bits);
+      expect_true(packed_bits[87:85] == 3'b001 && back.kind && !back.tree && back.rsvd == 0 &&
+                  back.is_merge(), "KIND packs at bit 85 and unpacks");
+    end
+    e = model.predict(mem, cfg, make_merge(4), 1'b1, 1'b1, 16'd6);
+    expect_outcome(e, AW_ST_BUSERR, 0, "merge descriptor read error");
+    expect_true(e.record[31:0] == 0 && e.reads.size() == 0, "merge descriptor read error: TAG 0");
+  endtask
+
+  // Program order of errors (K = 8), list entries and PAGES
+  task automatic test_merge_errors();
+    aw_mem    base;
+    aw_mem    mem;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_expect e;
+    cfg  = make_cfg(0);
+    base = new();
+    put_list(base, 8);
+    for (int p = 0; p < 8; p++) begin
+      for (int r = 0; r < 16; r++) begin
+        put_row(base, partial_addr(p), r, real_to_fp32(p * 0.25), p - 3.0);
+      end
+    end
+    job = make_merge(8);
+    for (int i = 0; i < AW_OUT_BEATS; i++) begin
+      base.write_line(OUT_ADDR + 48'(64 * i), {16{32'h1234_5678}}, '1);
+    end
+
+    // List read error on its one line, which also beats a bad entry
+    mem = base.clone();
+    mem.rd_err[LIST_ADDR[47:6]] = 1'b1;
+    mem.write64(LIST_ADDR + 8 * 5, 64'(partial_addr(5)) | 64'h1);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "list read error");
+    expect_true(e.fail_op == AW_OP_LIST_READ && e.partials.size() == 0 && e.partial_check < 0 &&
+                reads_text(e) == " 80000+1L" && e.out_unchanged, $sformatf(
+                "list read error: op %0d, reads%s", e.fail_op, reads_text(e)));
+
+    // Bad entries: unaligned, then bit 48
+    mem.rd_err.delete();
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BADDESC, 0, "unaligned entry 5");
+    expect_true(e.fail_op == AW_OP_LIST_CHECK && e.partial_check == 5 && e.reads.size() == 1 &&
+                e.out_unchanged, "unaligned entry 5: list check, no partial read");
+    mem = base.clone();
+    mem.write64(LIST_ADDR + 8 * 7, 64'h0001_0000_0000_0000 | 64'(partial_addr(7)));
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.partial_check == 7, "entry 7 with bit 48 set");
+
+    // Entries past K in the last line are not checked
+    mem = base.clone();
+    mem.write64(LIST_ADDR + 8 * 6, 64'hFFFF_FFFF_FFFF_FFFF);
+    mem.write64(LIST_ADDR + 8 * 7, 64'h3);
+    e = model.predict(mem, cfg, make_merge(6), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 6, "entries past K ignored");
+
+    // DR-19: SLVERR on partial 6's log-sum-exp line gives PAGES 6
+    mem = base.clone();
+    mem.rd_err[(partial_addr(6)+48'd4096)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 6, "log-sum-exp line error on partial 6");
+    expect_true(e.fail_op == AW_OP_LSE_READ && e.fail_partial == 6 && e.out_unchanged &&
+                !e.writes_results, "log-sum-exp line error: op and result area");
+    expect_true(e.reads.size() == 1 + 7 * 5 + 5 && e.reads[31].need && e.reads[31].partial == 6 &&
+                !e.reads[32].need && !e.reads[36].need && e.reads[36].partial == 7 &&
+                e.reads[30].need, $sformatf("log-sum-exp line error reads:%s", reads_text(e)));
+
+    // Result burst error on partial 2, and a later one on partial 1
+    mem = base.clone();
+    mem.rd_err[(partial_addr(2)+48'h9C0)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 2, "result burst error on partial 2");
+    expect_true(e.fail_op == AW_OP_PARTIAL_READ && e.reads.size() == 1 + 3 * 5 + 3 * 5 &&
+                e.reads[11].need && e.reads[13].need && e.reads[14].need && !e.reads[15].need &&
+                e.reads[$].partial == 5, $sformatf("result burst error reads:%s", reads_text(e)));
+    mem.rd_err[(partial_addr(1)+48'h40)>>6] = 1'b1;
+    mem.rd_err[(partial_addr(1)+48'h1000)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 1, "errors on partials 1 and 2");
+    expect_true(e.fail_op == AW_OP_LSE_READ && e.reads[6].need && !e.reads[7].need &&
+                !e.reads[11].need,
+                "two failing bursts of partial 1 need the first");
+    mem = base.clone();
+    mem.rd_err[partial_addr(0)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "result burst error on partial 0");
+
+    // Result write error keeps PAGES K, and a record write error changes nothing
+    mem = base.clone();
+    mem.wr_err[(OUT_ADDR+48'd4096)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 8, "merge result write error");
+    expect_true(e.fail_op == AW_OP_RESULT_WRITE && !e.out_unchanged && !e.writes_results,
+                "merge result write error: area not watched");
+    mem = base.clone();
+    mem.wr_err[REC_ADDR[47:6]] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    model.note_record_write(mem, e, REC_ADDR);
+    expect_outcome(e, AW_ST_OK, 8, "merge record write error");
+    expect_true(e.record_write_err && e.record_addr == REC_ADDR, "record write error noted");
+
+    // Two entries with one address are read and merged twice
+    mem = base.clone();
+    mem.write64(LIST_ADDR + 8, 64'(partial_addr(0)));
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_OK && e.result[3][3] == -3.0 && e.reads.size() == 11 &&
+                e.reads[6].addr == partial_addr(0) + 48'd4096, "a partial listed twice");
+  endtask
+
+  // Bursts across 4 KiB boundaries
+  task automatic test_merge_bursts();
+    aw_job     job;
+    aw_burst_t bursts[$];
+    string     text;
+    text = "";
+    aw_model::merge_partial_bursts(48'h12_3F40, 3, 1'b1, bursts);
+    foreach (bursts[i]) text = {text, $sformatf(" %0h+%0d", bursts[i].addr, bursts[i].beats)};
+    expect_true(text == " 124f40+1 123f40+3 124000+13 124340+16 124740+16 124b40+16",
+                $sformatf("partial across a boundary:%s", text));
+    bursts.delete();
+    text = "";
+    aw_model::merge_partial_bursts(48'h12_3C00, 0, 1'b1, bursts);
+    foreach (bursts[i]) text = {text, $sformatf(" %0h+%0d", bursts[i].addr, bursts[i].beats)};
+    expect_true(text == " 124c00+1 123c00+16 124000+16 124400+16 124800+16",
+                $sformatf("partial at 1 KiB below a boundary:%s", text));
+    bursts.delete();
+    text = "";
+    aw_model::merge_partial_bursts(48'hFFFF_FFFF_EFC0, 0, 1'b1, bursts);
+    foreach (bursts[i]) text = {text, $sformatf(" %0h+%0d", bursts[i].addr, bursts[i].beats)};
+    expect_true(text == {" ffffffffffc0+1 ffffffffefc0+1 fffffffff000+15 fffffffff3c0+16",
+                         " fffffffff7c0+16 fffffffffbc0+16"},
+                $sformatf("partial at the top:%s", text));
+    bursts.delete();
+    text = "";
+    job       = make_merge(40);
+    job.qaddr = 64'(LIST_ADDR + 4096 - 128);
+    aw_model::merge_list_bursts(job, bursts);
+    foreach (bursts[i]) text = {text, $sformatf(" %0h+%0d", bursts[i].addr, bursts[i].beats)};
+    expect_true(text == " 80f80+2 81000+3", $sformatf("list across a boundary:%s", text));
+    bursts.delete();
+    text = "";
+    job.len = 16;
+    aw_model::merge_list_bursts(job, bursts);
+    foreach (bursts[i]) text = {text, $sformatf(" %0h+%0d", bursts[i].addr, bursts[i].beats)};
+    expect_true(text == " 80f80+2", $sformatf("list up to a boundary:%s", text));
+  endtask
+
+  // ---- Whole-context bound ----
+  // Two one-page attention jobs over pages 0 and 1 are merged and compared
+  // with the two-page job.
+  task automatic test_whole_context();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    part_job;
+    aw_maskd  mask;
+    aw_expect whole;
+    aw_expect parts[$];
+    aw_expect e;
+    real      bound[16];
+    real      worst;
+    string    msg;
+    bit       ok;
+    cfg = make_cfg(0);
+    mem = new();
+    map_pages(mem, 2);
+    for (int r = 0; r < 16; r++) begin
+      for (int d = 0; d < 128; d++) begin
+        put_bf16(mem, Q_ADDR + 48'(256 * r + 2 * d), real'((r * 7 + d) % 5 - 2) / 4.0);
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int t = 0; t < 64; t++) begin
+        for (int d = 0; d < 128; d++) begin
+          put_bf16(mem, page_base(cfg, 100 + p) + 48'(256 * t + 2 * d),
+                   real'((t * 3 + d * 5 + p) % 9 - 4) / 8.0);
+          put_bf16(mem, page_base(cfg, 100 + p) + 48'(16384 + 256 * t + 2 * d),
+                   real'((t * 11 + d * 7 + 3 * p) % 13 - 6) / 3.0);
+        end
+      end
+    end
+    window_mask(1).store(mem, MASK_ADDR);
+    whole = model.predict(mem, cfg, make_job(128, 1'b0), 1'b0, 1'b0, 16'd0);
+
+    // Each partial as a correct block writes it
+    for (int p = 0; p < 2; p++) begin
+      aw_mem scratch;
+      scratch         = mem.clone();
+      mask            = new();
+      mask.g          = 4'd1;
+      mask.globals[0] = 16'(p);
+      mask.store(scratch, MASK_ADDR);
+      part_job = make_job(128, 1'b0);
+      parts.push_back(model.predict(scratch, cfg, part_job, 1'b0, 1'b0, 16'd0));
+      for (int r = 0; r < 16; r++) begin
+        for (int d = 0; d < 128; d++) begin
+          put_bf16(mem, partial_addr(p) + 48'(256 * r + 2 * d), parts[p].result[r][d]);
+        end
+        mem.write32(partial_addr(p) + 48'(4096 + 4 * r), real_to_fp32(parts[p].lse[r]));
+      end
+    end
+    put_list(mem, 2);
+    e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
+    after = mem.clone();
+    write_outcome(after, e);
+    model.whole_context_bound(mem, e, parts, whole, bound);
+    ok = model.check_whole_context(after, OUT_ADDR, whole, bound, msg, worst);
+    expect_true(ok && worst > 0.0 && worst < 1.0, $sformatf(
+                "two-page merge within the whole-context bound (%.3f of it) %s", worst, msg));
+    after.write16(OUT_ADDR + 48'(256 * 4 + 2 * 9), real_to_bf16(e.result[4][9] + 2.0 * bound[4]));
+    expect_true(!model.check_whole_context(after, OUT_ADDR, whole, bound, msg, worst),
+                "whole-context check finds a result off by twice the bound");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 6 + 2 * 100), 16'h7F80);
+    expect_true(!model.check_whole_context(after, OUT_ADDR, whole, bound, msg, worst),
+                "whole-context check finds an infinity");
+  endtask
+
+  // 64 partials with L = 0 and exact results 3 H(e, (d + r) mod 64) + t,
+  // t = 0.49 x 2^-6, which BF16 rounds to 3 H. The merge cancels to 3 in
+  // the two dimensions of column 0 and to 0 elsewhere, while the whole
+  // context is t above that in every dimension.
+  task automatic test_whole_context_dr18();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_expect whole;
+    aw_expect parts[$];
+    aw_expect e;
+    real      bound[16];
+    real      worst;
+    real      offset;
+    real      want;
+    string    msg;
+    bit       ok;
+    cfg    = make_cfg(0);
+    offset = 0.49 / 64.0;
+    mem    = new();
+    whole  = new();
+    put_list(mem, 64);
+    for (int p = 0; p < 64; p++) begin
+      aw_expect part;
+      part = new();
+      parts.push_back(part);
+    end
+    for (int r = 0; r < 16; r++) begin
+      whole.lse[r] = $ln(64.0);
+      for (int d = 0; d < 128; d++) whole.result[r][d] = ((d + r) % 64 == 0 ? 3.0 : 0.0) + offset;
+      for (int p = 0; p < 64; p++) begin
+        mem.write32(partial_addr(p) + 48'(4096 + 4 * r), 32'h0);
+        parts[p].lse[r] = 0.0;
+        for (int d = 0; d < 128; d++) begin
+          real sign;
+          sign = $countones(p & ((d + r) % 64)) % 2 ? -1.0 : 1.0;
+          parts[p].result[r][d] = 3.0 * sign + offset;
+          put_bf16(mem, partial_addr(p) + 48'(256 * r + 2 * d), parts[p].result[r][d]);
+        end
+      end
+    end
+    e  = model.predict(mem, cfg, make_merge(64), 1'b0, 1'b0, 16'd0);
+    ok = e.status == AW_ST_OK && e.result[0][0] == 3.0 && e.result[0][64] == 3.0 &&
+        e.result[0][1] == 0.0 && e.result[5][59] == 3.0 && e.result[5][60] == 0.0;
+    expect_true(ok, $sformatf("orthogonal partials cancel: %g %g", e.result[0][0], e.result[0][1]));
+
+    // Bound by hand: ||m|| = 3 sqrt(2), q = 1/64, eps = 2^-8, ||O_e|| = 3 sqrt(128)
+    want = 3.0 * $sqrt(2.0) / 256.0;
+    for (int p = 0; p < 64; p++) begin
+      int plus;
+      plus = 0;
+      for (int d = 0; d < 128; d++) plus += $countones(p & ((d + 7) % 64)) % 2 ? 0 : 1;
+      want += ($sqrt(plus * (3.0 + offset) ** 2 + (128 - plus) * (3.0 - offset) ** 2) / 256.0 +
+               ($exp(2.0 / 256.0) - 1.0) * 3.0 * $sqrt(128.0)) / 64.0;
+    end
+    model.whole_context_bound(mem, e, parts, whole, bound);
+    expect_true(near(bound[7], want, 1.0e-12), $sformatf(
+                "bound of orthogonal partials %g, expected %g", bound[7], want));
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "orthogonal partials: check against the FP64 merge");
+    ok = model.check_whole_context(after, OUT_ADDR, whole, bound, msg, worst);
+    expect_true(ok && near(worst, offset * $sqrt(128.0) / bound[0], 1.0e-9), $sformatf(
+                "orthogonal partials within the whole-context bound (%.4f of it)", worst));
+    for (int r = 0; r < 16; r++) for (int d = 0; d < 128; d++) whole.result[r][d] += 0.05;
+    expect_true(!model.check_whole_context(after, OUT_ADDR, whole, bound, msg, worst),
+                "a whole context 0.05 further in every dimension exceeds the bound");
+  endtask
+
   // ---- Descriptor packing ----
   task automatic test_packing();
     aw_job         job;
@@ -1066,6 +1743,14 @@ module tb_model_selftest;
     test_e4m3();
     test_nan_elements();
     test_packing();
+    test_merge_values();
+    test_merge_special_rows();
+    test_merge_flush();
+    test_merge_checks();
+    test_merge_errors();
+    test_merge_bursts();
+    test_whole_context();
+    test_whole_context_dr18();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
