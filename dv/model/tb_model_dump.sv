@@ -44,7 +44,9 @@ module tb_model_dump;
   localparam bit [47:0] MASK_ADDR = 48'h0000_0006_0080;
   localparam bit [47:0] OUT_ADDR = 48'h0000_0007_0000;
   localparam bit [47:0] AP_ADDR = 48'h0000_0008_0040;
-  localparam int CASES = 40;
+  localparam bit [47:0] LIST_ADDR = 48'h0000_0009_0000;
+  localparam bit [47:0] PART_ADDR = 48'h0000_0010_0000;
+  localparam int CASES = 52;
 
   // ---- Case kinds ----
   typedef enum int {
@@ -87,7 +89,19 @@ module tb_model_dump;
     F8_NAN_K,
     F8_ZERO_SCALES,
     F8_SCALE_RANGE,
-    F8_BAD_SCADDR
+    F8_BAD_SCADDR,
+    MERGE_ONE,
+    MERGE_RANDOM_SMALL,
+    MERGE_RANDOM_MID,
+    MERGE_RANDOM_FULL,
+    MERGE_SPECIAL,
+    MERGE_DR18,
+    MERGE_LIST_ERR,
+    MERGE_BAD_ENTRY,
+    MERGE_LSE_ERR,
+    MERGE_PART_ERR,
+    MERGE_BAD_DESC,
+    MERGE_RESULT_ERR
   } kind_e;
 
   aw_model model;
@@ -106,6 +120,10 @@ module tb_model_dump;
   int      ppn_pool [$];
   int      tail_ppn;
   real     key_gain;
+
+  // Whole context of the DR-18 case and the FP64 predictions of its partials
+  aw_expect whole;
+  aw_expect parts    [$];
 
   // ---- Values ----
   function automatic bit [15:0] random_bf16(real gain);
@@ -228,6 +246,171 @@ module tb_model_dump;
     end
   endfunction
 
+  // ---- Merge cases ----
+  // Partial e sits in its own 8 KiB at a random 64-byte offset, so some
+  // cross a 4 KiB boundary
+  function automatic bit [47:0] place_partial(int e);
+    return PART_ADDR + 48'(8192 * e + 64 * rng.range(0, 63));
+  endfunction
+
+  // Log-sum-exps of every row, and results in the V dimensions of every
+  // row, or of rows 0, 5, 10 and 15 alone to keep a large case small
+  function automatic void fill_partial(bit [47:0] addr, bit every_row);
+    for (int r = 0; r < 16; r++) begin
+      mem.write32(addr + 48'(4096 + 4 * r), real_to_fp32(rng.normal() * 4.0));
+      if (!every_row && r % 5 != 0) continue;
+      for (int d = v_first; d < v_first + v_width; d++) begin
+        mem.write16(addr + 48'(256 * r + 2 * d), random_bf16(1.0));
+      end
+    end
+  endfunction
+
+  function automatic void set_lse(bit [47:0] addr, int r, bit [31:0] bits);
+    mem.write32(addr + 48'(4096 + 4 * r), bits);
+  endfunction
+
+  function automatic void set_result(bit [47:0] addr, int r, int d, bit [15:0] bits);
+    mem.write16(addr + 48'(256 * r + 2 * d), bits);
+  endfunction
+
+  function automatic void build_merge(kind_e kind);
+    int        variants [3] = '{AW_VARIANT_B16, AW_VARIANT_I8, AW_VARIANT_F8};
+    int        k;
+    bit [47:0] partials [$];
+    cfg.variant = variants[rng.range(0, 2)];
+    job.kind    = 1'b1;
+    job.qaddr   = 64'(LIST_ADDR);
+    case (kind)
+      MERGE_ONE:                     k = 1;
+      MERGE_RANDOM_SMALL:            k = rng.range(2, 8);
+      MERGE_RANDOM_MID:              k = rng.range(9, 40);
+      MERGE_RANDOM_FULL, MERGE_DR18: k = 64;
+      MERGE_SPECIAL:                 k = 5;
+      MERGE_LIST_ERR:                k = rng.range(20, 64);
+      MERGE_BAD_ENTRY:               k = 12;
+      MERGE_LSE_ERR:                 k = 8;
+      MERGE_PART_ERR:                k = 10;
+      default:                       k = rng.range(2, 6);
+    endcase
+    job.len = k;
+
+    // A list across a 4 KiB boundary
+    if (kind == MERGE_LIST_ERR) job.qaddr = 64'(LIST_ADDR) + 64'(4096 - 64 * rng.range(1, 2));
+    for (int e = 0; e < k; e++) begin
+      partials.push_back(place_partial(e));
+      if (kind == MERGE_PART_ERR && e == 3) partials[e] = PART_ADDR + 48'(8192 * e + 'hF40);
+      mem.write64(job.qaddr[47:0] + 48'(8 * e), 64'(partials[e]));
+      fill_partial(partials[e], k <= 8);
+    end
+
+    case (kind)
+      // A maximum that rises at every partial in row 0
+      MERGE_RANDOM_MID: for (int e = 0; e < k; e++) set_lse(partials[e], 0, real_to_fp32(1.5 * e));
+
+      // One special row each: NaN and Inf behind -inf (1), all -inf (2),
+      // NaN, +inf and an overflowing product (3 to 5), a product that
+      // overflows to -inf over a NaN (6), NaN and Inf elements (7 to 10),
+      // subnormal inputs (11), a rise by 60 on the last partial (12),
+      // weights from e^-200 to 1 (13), and infinities that an alpha (14) or
+      // a weight (15) of +0 turns into NaN
+      MERGE_SPECIAL: begin
+        set_lse(partials[2], 1, AW_FP_NEG_INF);
+        set_result(partials[2], 1, v_first, 16'h7FC0);
+        set_result(partials[2], 1, v_first + 1, 16'hFF80);
+        for (int e = 0; e < k; e++) set_lse(partials[e], 2, AW_FP_NEG_INF);
+        set_lse(partials[1], 3, 32'h7FC0_0000);
+        set_lse(partials[4], 4, 32'h7F80_0000);
+        set_lse(partials[0], 5, 32'h7F40_0000);
+        set_lse(partials[3], 6, 32'hFF40_0000);
+        set_result(partials[3], 6, v_first, 16'hFFC1);
+        set_result(partials[3], 7, v_first + 1, 16'h7FC0);
+        set_result(partials[0], 8, v_first, 16'h7F80);
+        set_result(partials[1], 9, v_first + 2, 16'h7F80);
+        set_result(partials[2], 9, v_first + 2, 16'hFF80);
+        set_result(partials[4], 10, v_first, 16'hFF80);
+        set_lse(partials[2], 11, 32'h0000_0003);
+        for (int d = v_first; d < v_first + v_width; d++) set_result(partials[2], 11, d, 16'h8005);
+        for (int e = 0; e < k - 1; e++) set_lse(partials[e], 12, real_to_fp32(real'(e) - 2.0));
+        set_lse(partials[k-1], 12, real_to_fp32(62.0));
+        for (int e = 0; e < k; e++) set_lse(partials[e], 13, real_to_fp32(-200.0 + 50.0 * e));
+        for (int e = 0; e < k; e++) set_lse(partials[e], 14, real_to_fp32(e == 1 ? 90.0 : 0.0));
+        set_result(partials[0], 14, v_first, 16'h7F80);
+        set_result(partials[2], 14, v_first + 1, 16'h7F80);
+        for (int e = 0; e < k; e++) set_lse(partials[e], 15, real_to_fp32(e == 3 ? -100.0 : 0.0));
+        set_result(partials[3], 15, v_first, 16'hFF80);
+      end
+
+      // Partial e's exact result in rows 0, 5, 10 and 15 is s x a + t, with
+      // a equal log-sum-exp per row, the sign s of parity(e & c) for a column
+      // c that is nonzero in every dimension but the first, and t = 0.49 of
+      // a's BF16 unit. The BF16 roundings cancel in the merge while their
+      // errors add, and the whole context is the mean of the exact results.
+      MERGE_DR18: begin
+        whole = new();
+        parts.delete();
+        for (int e = 0; e < k; e++) begin
+          aw_expect part;
+          part = new();
+          parts.push_back(part);
+        end
+        for (int r = 0; r < 16; r++) begin
+          bit [31:0] lse;
+          real       magnitude;
+          real       offset;
+          lse          = real_to_fp32(rng.normal() * 4.0);
+          magnitude    = 1.5 + 0.25 * r;
+          offset       = 0.49 * bf16_unit(magnitude);
+          whole.lse[r] = fp32_to_real(lse) + $ln(real'(k));
+          for (int d = 0; d < 128; d++) whole.result[r][d] = 0.0;
+          for (int e = 0; e < k; e++) begin
+            set_lse(partials[e], r, lse);
+            parts[e].lse[r] = fp32_to_real(lse);
+            for (int d = 0; d < 128; d++) parts[e].result[r][d] = 0.0;
+            for (int j = 0; j < v_width && r % 5 == 0; j++) begin
+              int  column;
+              real exact;
+              column = j == 0 ? 0 : 1 + (23 * j + 7 * r) % 63;
+              exact  = ($countones(e & column) % 2 ? -magnitude : magnitude) + offset;
+              put_value(partials[e], r, v_first + j, exact);
+              parts[e].result[r][v_first+j] = exact;
+              whole.result[r][v_first+j] += exact / real'(k);
+            end
+          end
+        end
+      end
+      MERGE_LIST_ERR: begin
+        int lines;
+        lines = (k + 7) / 8;
+        mem.rd_err[(job.qaddr[47:0]+48'(64*rng.range(1, lines-1)))>>6] = 1'b1;
+      end
+      MERGE_BAD_ENTRY: mem.write64(job.qaddr[47:0] + 48'(8 * 9), 64'(partials[9]) | 64'h4 << 48);
+
+      // DR-19: SLVERR on partial 6's log-sum-exp line
+      MERGE_LSE_ERR: mem.rd_err[(partials[6]+48'd4096)>>6] = 1'b1;
+
+      // A failing line in the second piece of partial 3's split burst, and
+      // a later error that must not count
+      MERGE_PART_ERR: begin
+        mem.rd_err[(partials[3]+48'h100)>>6] = 1'b1;
+        mem.rd_err[(partials[7]+48'd4096)>>6] = 1'b1;
+      end
+      MERGE_BAD_DESC: job.head = 8'(cfg.kv_heads);
+      MERGE_RESULT_ERR: mem.wr_err[(OUT_ADDR+48'h1000)>>6] = 1'b1;
+      default: ;
+    endcase
+  endfunction
+
+  // BF16 unit in the last place of x, for x of 1 or more
+  function automatic real bf16_unit(real x);
+    bit [63:0] bits;
+    bits = $realtobits(x);
+    return fp_pow2(int'(bits[62:52]) - 1023 - 7);
+  endfunction
+
+  function automatic void put_value(bit [47:0] addr, int r, int d, real value);
+    mem.write16(addr + 48'(256 * r + 2 * d), real_to_bf16(value));
+  endfunction
+
   // ---- One case ----
   function automatic string build(int index, output bit desc_err, output bit urgent,
                                   output bit [15:0] ring_index);
@@ -267,6 +450,10 @@ module tb_model_dump;
     ppn_pool.delete();
     repeat (3) ppn_pool.push_back(rng.range(0, 100000));
     tail_ppn = 100001 + rng.range(0, 1000);
+    if (kind >= MERGE_ONE) begin
+      build_merge(kind);
+      return $sformatf("%02d_%s", index, name.tolower());
+    end
 
     // Length and mask
     case (kind)
@@ -587,10 +774,12 @@ module tb_model_dump;
     int    statuses   [4];
     int    appends;
     int    results;
+    int    merges;
     errors     = 0;
     statuses   = '{0, 0, 0, 0};
     appends    = 0;
     results    = 0;
+    merges     = 0;
     write_mode = $test$plusargs("write");
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
     model = new();
@@ -604,13 +793,20 @@ module tb_model_dump;
       bit              desc_err;
       bit              urgent;
       bit       [15:0] ring_index;
-      name = build(index, desc_err, urgent, ring_index);
-      e    = model.predict(mem, cfg, job, desc_err, urgent, ring_index);
+      whole = null;
+      name  = build(index, desc_err, urgent, ring_index);
+      e     = model.predict(mem, cfg, job, desc_err, urgent, ring_index);
+      if (whole != null) begin
+        e.whole = whole;
+        e.parts = parts;
+        model.whole_context_bound(mem, e, parts, whole, e.whole_bound);
+      end
       path = {dir, "/", name, ".json"};
       text = model.case_json(name, mem, cfg, job, e);
       statuses[e.status]++;
       appends += e.append_written;
       results += e.writes_results;
+      merges += e.merge && e.writes_results;
       if (write_mode) begin
         model.dump_case(path, mem, cfg, job, e);
         $display("wrote %s: status %0d, pages %0d, %0d tokens, %0d bytes", path, e.status, e.pages,
@@ -639,9 +835,10 @@ module tb_model_dump;
         $display("MISMATCH no case ends with status %0d", s);
       end
     end
-    if (appends < 4 || results < 12) begin
+    if (appends < 4 || results < 12 || merges < 6) begin
       errors++;
-      $display("MISMATCH only %0d appends and %0d result sets", appends, results);
+      $display("MISMATCH only %0d appends, %0d result sets and %0d merged result sets", appends,
+               results, merges);
     end
     $display("%0d cases, %0d mismatches", CASES, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -8,7 +8,9 @@ Each case holds a job, the memory lines the job reads, the lines that fail,
 and the model's prediction. The visited pages, status, page count, record,
 append bytes, NaN elements and scale range must match exactly, the results
 and log-sum-exp within 1e-9 relative of the model's FP64 values, with NaN
-in the same places.
+in the same places. A merge job's partial list, read bursts, failing
+operation and special rows and elements must match exactly, its results,
+log-sum-exps and whole-context bounds within 1e-9.
 """
 
 import argparse
@@ -25,6 +27,11 @@ LEN_MAX = 1048576
 PAGE_TOKENS = 64
 PAGE_MAX = 16383
 OUT_BEATS = 65
+MERGE_K_MAX = 64
+MERGE_BUFFERS = 4
+LOG2E_FP32 = 0x3FB8AA3B
+OP_NONE, OP_DESC_CHECK, OP_RESULT_WRITE = 0, 2, 13
+OP_LIST_READ, OP_LIST_CHECK, OP_LSE_READ, OP_PARTIAL_READ = 14, 15, 16, 17
 ST_OK, ST_FAULT, ST_BUSERR, ST_BADDESC = 0, 1, 2, 3
 B16, I8, F8 = 0, 1, 3
 RESULT_TOLERANCE = 1e-9
@@ -171,7 +178,8 @@ class Job:
         d = int(case["descriptor"], 16)
         self.tag = bits(d, 0, 32)
         self.len = bits(d, 64, 21)
-        self.rsvd = bits(d, 85, 2)
+        self.kind = bits(d, 85, 1)
+        self.tree = bits(d, 86, 1)
         self.append = bits(d, 87, 1)
         self.head = bits(d, 88, 8)
         self.scale = bits(d, 96, 32)
@@ -185,7 +193,7 @@ def address_bad(addr, align):
 
 
 def descriptor_bad(job, variant, heads):
-    return (job.len > LEN_MAX or (job.len == 0 and job.append) or job.rsvd != 0
+    return (job.len > LEN_MAX or (job.len == 0 and job.append) or job.tree
             or job.head >= heads or bits(job.scale, 23, 8) == 0xFF
             or address_bad(job.qaddr, 64) or address_bad(job.btaddr, 64)
             or address_bad(job.maskaddr, 128) or address_bad(job.outaddr, 64)
@@ -403,6 +411,276 @@ def recompute(case):
     return out
 
 
+# ---- Merge jobs ----
+class MergePrediction:
+    def __init__(self):
+        self.status, self.pages, self.fail_op, self.saturations = ST_OK, 0, OP_NONE, 0
+        self.partial_check = self.fail_partial = -1
+        self.partials, self.reads = [], []
+        self.result = self.lse = None
+
+
+def merge_descriptor_bad(job, heads):
+    return (not 1 <= job.len <= MERGE_K_MAX or job.append or job.tree or job.head >= heads
+            or address_bad(job.qaddr, 64) or address_bad(job.outaddr, 64))
+
+
+def split_at_4k(addr, beats):
+    """One burst, or two where it would cross a 4 KiB boundary."""
+    room = (4096 - addr % 4096) // 64
+    if beats <= room:
+        return [(addr, beats)]
+    return [(addr, room), (addr + 64 * room, beats - room)]
+
+
+def partial_bursts(addr, index):
+    bursts = [((addr + 4096) % (1 << 48), 1, OP_LSE_READ)]
+    for n in range(4):
+        for start, beats in split_at_4k((addr + 1024 * n) % (1 << 48), 16):
+            bursts.append((start, beats, OP_PARTIAL_READ))
+    return [[start, beats, op, index, 1] for start, beats, op in bursts]
+
+
+def recompute_merge(case):
+    memory, job, heads = Memory(case), Job(case), case["kv_heads"]
+    out = MergePrediction()
+
+    def fail(status, pages, op):
+        out.status, out.pages, out.fail_op = status, pages, op
+        return out
+
+    if case["desc_read_err"]:
+        out.status = ST_BUSERR
+        return out
+    if merge_descriptor_bad(job, heads):
+        return fail(ST_BADDESC, 0, OP_DESC_CHECK)
+
+    # List, read whole, then its K entries checked
+    lines = -(-job.len // 8)
+    out.reads = [[start, beats, OP_LIST_READ, -1, 1]
+                 for start, beats in split_at_4k(job.qaddr, lines)]
+    if memory.read_fails(job.qaddr, lines):
+        return fail(ST_BUSERR, 0, OP_LIST_READ)
+    entries = [memory.word(job.qaddr + 8 * e, 8) for e in range(job.len)]
+    out.partials = [entry & ((1 << 48) - 1) for entry in entries]
+    bad = [e for e, entry in enumerate(entries) if address_bad(entry, 64)]
+    if bad:
+        out.partial_check = bad[0]
+        return fail(ST_BADDESC, 0, OP_LIST_CHECK)
+
+    # Partials in list order. A failing partial needs its bursts up to the
+    # first one that fails, and up to three later partials may hold the
+    # other buffers.
+    for index, addr in enumerate(out.partials):
+        bursts = partial_bursts(addr, index)
+        lse_fails = memory.read_fails(addr + 4096, 1)
+        if not lse_fails and not memory.read_fails(addr, 64):
+            out.reads += bursts
+            continue
+        first = next(i for i, burst in enumerate(bursts) if memory.read_fails(burst[0], burst[1]))
+        for i, burst in enumerate(bursts):
+            burst[4] = int(i <= first)
+        out.reads += bursts
+        for later in range(index + 1, min(index + MERGE_BUFFERS, job.len)):
+            out.reads += [burst[:4] + [0] for burst in partial_bursts(out.partials[later], later)]
+        out.fail_partial = index
+        return fail(ST_BUSERR, index, OP_LSE_READ if lse_fails else OP_PARTIAL_READ)
+    if memory.write_fails(job.outaddr, OUT_BEATS * 64):
+        return fail(ST_BUSERR, job.len, OP_RESULT_WRITE)
+    out.pages = job.len
+
+    raw = [memory.read(addr, 4160) for addr in out.partials]
+    results = np.stack([bf16_values(part[:4096]).reshape(16, 128) for part in raw])
+    lse_words = np.stack([np.frombuffer(part[4096:], dtype="<u4") for part in raw])
+    lse = lse_words.view(np.float32).astype(np.float64)
+    lse[(lse_words & 0x7F800000) == 0] = 0.0
+    merge_rows(out, lse, results)
+    return out
+
+
+def merge_rows(out, lse, results):
+    """FP64 merge in natural-log units, each partial classified by the float32
+    product y of its log-sum-exp and log2(e). NaN and infinite elements follow
+    float32 exp2 arguments, where one below -126 gives a weight or alpha of +0.
+    """
+    smallest, largest_fp32 = 2.0 ** -126, float(np.finfo(np.float32).max)
+
+    def tiny(values):
+        return (values != 0.0) & (np.abs(values) < smallest)
+
+    with np.errstate(over="ignore", invalid="ignore", divide="ignore", under="ignore"):
+        y = lse.astype(np.float32) * np.array([LOG2E_FP32], dtype=np.uint32).view(np.float32)[0]
+        y = np.where(np.abs(y) < np.float32(smallest), np.float32(0.0), y)
+        finite_lse = np.isfinite(lse)
+        largest = np.where(finite_lse, lse, -np.inf).max(axis=0)
+        out_of_range = bool(np.any(np.isnan(lse) | (lse == np.inf))
+                            or np.any(finite_lse & (largest - lse > 87.0))
+                            or np.any(finite_lse & ~np.isfinite(y)))
+        out.row_nan = np.any(np.isnan(y) | (y == np.inf), axis=0)
+        active = np.isfinite(y)
+        top = np.full(16, -np.inf, dtype=np.float32)
+        nan_state = np.zeros((16, 128), dtype=bool)
+        inf_state = np.zeros((16, 128), dtype=int)
+        peak, total, acc = np.full(16, -np.inf), np.zeros(16), np.zeros((16, 128))
+        for e in range(len(lse)):
+            live = active[e]
+            new_top = np.where(live, np.maximum(top, y[e]), top)
+            alpha_zero = live & (new_top != top) & ((top - new_top) < -126.0)
+            weight_zero = live & ((y[e] - new_top) < -126.0)
+            top = new_top
+            killed = alpha_zero[:, None] & (inf_state != 0)
+            nan_state |= killed
+            inf_state[killed] = 0
+
+            values = results[e]
+            special = live[:, None] & ~np.isfinite(values)
+            out_of_range |= bool(special.any())
+            sign = np.where(values < 0, 2, 1)
+            to_nan = special & (np.isnan(values) | weight_zero[:, None] | (inf_state == 3 - sign))
+            nan_state |= to_nan
+            inf_state[to_nan] = 0
+            to_inf = special & ~to_nan & ~nan_state
+            inf_state[to_inf] = sign[to_inf]
+
+            rise = live & (lse[e] > peak)
+            alpha = np.where(rise, np.where(total == 0.0, 0.0, np.exp(peak - lse[e])), 1.0)
+            total, acc = total * alpha, acc * alpha[:, None]
+            peak = np.where(rise, lse[e], peak)
+            weight = np.where(live, np.exp(lse[e] - peak), 0.0)
+            total = total + weight
+            product = np.where(live[:, None] & np.isfinite(values), weight[:, None] * values, 0.0)
+            acc = acc + product
+            out_of_range |= bool(np.any(live & (weight < smallest)) or np.any(total > largest_fp32)
+                                 or np.any(tiny(product)) or np.any(tiny(acc))
+                                 or np.any(np.abs(acc) > largest_fp32))
+        out.row_empty = ~out.row_nan & (peak == -np.inf)
+        out.result = np.where(nan_state, np.nan, np.where(
+            inf_state == 1, np.inf, np.where(inf_state == 2, -np.inf, acc / total[:, None])))
+        out.result[out.row_empty] = 0.0
+        out.result[out.row_nan] = np.nan
+        out.lse = np.where(out.row_nan, np.nan,
+                           np.where(out.row_empty, -np.inf, peak + np.log(total)))
+    out.result_nan = nan_state & ~out.row_nan[:, None]
+    out.result_inf = np.where(out.row_nan[:, None], 0, inf_state)
+    out.out_of_range = out_of_range
+    out.results = results
+
+
+def whole_bound(out, whole):
+    """Bound of each row against FP64 attention over the whole context."""
+    whole_lse = np.array([hex_double(value) for value in whole["lse"]])
+    part_lse = np.array([[hex_double(text[16 * r:16 * r + 16]) for r in range(16)]
+                         for text, _ in whole["parts"]])
+    part_norm = np.array([[hex_double(text[16 * r:16 * r + 16]) for r in range(16)]
+                          for _, text in whole["parts"]])
+    finite = np.isfinite(part_lse)
+    epsilon = np.maximum(2.0 ** -8, np.where(finite, np.abs(part_lse), 0.0).max(axis=0) / 4096.0)
+    written = np.sqrt((out.results ** 2).sum(axis=2))
+    with np.errstate(invalid="ignore"):
+        terms = np.exp(part_lse - whole_lse) * (np.where(part_norm == 0.0, 1.0, part_norm) / 256.0
+                                                + np.expm1(2.0 * epsilon) * written)
+    merged = np.sqrt((out.result ** 2).sum(axis=1))
+    return merged / 256.0 + np.where(finite, terms, 0.0).sum(axis=0)
+
+
+def compare_merge(case):
+    notes = []
+    expect, job = case["expect"], Job(case)
+    out = recompute_merge(case)
+    if (out.status, out.pages) != (expect["status"], expect["pages"]):
+        notes.append(f"status {out.status} pages {out.pages} against "
+                     f"{expect['status']} {expect['pages']}")
+    record = record_of(case, job, out)
+    if record != int(expect["record"], 16):
+        notes.append(f"record {record:032x} against {expect['record']}")
+    if case["desc_read_err"]:
+        return notes
+    if not expect.get("merge"):
+        return notes + ["model does not predict a merge"]
+    for name in ("fail_op", "partial_check", "fail_partial"):
+        if getattr(out, name) != expect[name]:
+            notes.append(f"{name} {getattr(out, name)} against {expect[name]}")
+    if out.partials != [int(addr, 16) for addr in expect["partials"]]:
+        notes.append("partial list differs")
+    model_reads = [[int(burst[0], 16)] + burst[1:] for burst in expect["reads"]]
+    if out.reads != model_reads:
+        index = next((i for i, (a, b) in enumerate(zip(out.reads, model_reads)) if a != b),
+                     min(len(out.reads), len(model_reads)))
+        notes.append(f"{len(out.reads)} read bursts against {len(model_reads)}, "
+                     f"first difference at burst {index}")
+    writes = out.result is not None
+    if writes != bool(expect["writes_results"]):
+        notes.append(f"results written {writes} against {bool(expect['writes_results'])}")
+    if writes and expect["writes_results"]:
+        notes += compare_merge_results(out, expect)
+        if out.out_of_range != bool(expect["out_of_range"]):
+            notes.append(f"out of range {out.out_of_range} against {bool(expect['out_of_range'])}")
+        if "whole" in expect:
+            notes += compare_whole(out, expect["whole"])
+    return notes
+
+
+def compare_whole(out, whole):
+    """The model's bound, and the FP64 merge within it of the whole context."""
+    notes = []
+    bound = whole_bound(out, whole)
+    model_bound = np.array([hex_double(value) for value in whole["bound"]])
+    if not np.all(np.abs(bound - model_bound) <= RESULT_TOLERANCE * model_bound):
+        row = int(np.argmax(np.abs(bound - model_bound) / model_bound))
+        notes.append(f"whole-context bound of row {row} {bound[row]!r} "
+                     f"against {model_bound[row]!r}")
+    context = np.zeros((16, 128))
+    for row, dim, value in whole["result"]:
+        context[row, dim] = hex_double(value)
+    error = np.sqrt(((out.result - context) ** 2).sum(axis=1))
+    if not np.all(error <= bound):
+        row = int(np.argmax(error / bound))
+        notes.append(f"FP64 merge row {row} is {error[row] / bound[row]:.3f} bounds "
+                     "from the whole context")
+    return notes
+
+
+def compare_merge_results(out, expect):
+    notes = []
+    rows = np.arange(16)
+    nan_rows, empty_rows = list(rows[out.row_nan]), list(rows[out.row_empty])
+    if nan_rows != expect["row_nan"] or empty_rows != expect["row_empty"]:
+        notes.append(f"NaN rows {nan_rows} and rows at -inf {empty_rows} "
+                     f"against {expect['row_nan']} and {expect['row_empty']}")
+    live = ~out.row_nan
+    nan_cells = [[int(r), int(d)] for r, d in np.argwhere(out.result_nan & live[:, None])]
+    inf_cells = [[int(r), int(d), int(out.result_inf[r, d])]
+                 for r, d in np.argwhere((out.result_inf != 0) & live[:, None])]
+    if nan_cells != expect["result_nan"] or inf_cells != expect["result_inf"]:
+        notes.append(f"NaN results {nan_cells} and Inf results {inf_cells} against "
+                     f"{expect['result_nan']} and {expect['result_inf']}")
+
+    # Values of the rows and dimensions that hold numbers
+    model = np.zeros((16, 128))
+    for row, dim, value in expect["result"]:
+        model[row, dim] = hex_double(value)
+    model_lse = np.array([hex_double(value) for value in expect["lse"]])
+    numbers = (live & ~out.row_empty)[:, None] & ~out.result_nan & (out.result_inf == 0)
+    result = np.where(numbers, out.result, 0.0)
+    model = np.where(numbers, model, 0.0)
+    if not np.all(np.isfinite(result)):
+        notes.append("a recomputed result that should be a number is not")
+    row_scale = np.maximum(np.abs(model).max(axis=1, keepdims=True), np.finfo(float).tiny)
+    error = np.abs(result - model) / np.maximum(np.abs(model), row_scale)
+    if not np.all(error <= RESULT_TOLERANCE):
+        row, dim = np.unravel_index(np.nanargmax(error), error.shape)
+        notes.append(f"merge result [{row}][{dim}] {result[row, dim]!r} "
+                     f"against {model[row, dim]!r}")
+    same_special = np.all(np.isnan(model_lse[out.row_nan])) and np.all(
+        model_lse[out.row_empty] == -np.inf) and np.all(out.lse[out.row_empty] == -np.inf)
+    normal = live & ~out.row_empty
+    lse_error = (np.abs(out.lse[normal] - model_lse[normal])
+                 / np.maximum(np.abs(model_lse[normal]), 1.0))
+    if not same_special or not np.all(lse_error <= RESULT_TOLERANCE):
+        notes.append(f"merge log-sum-exps {out.lse!r} against {model_lse!r}")
+    return notes
+
+
 # ---- Comparison ----
 def record_of(case, job, out):
     tag = 0 if case["desc_read_err"] else job.tag
@@ -414,6 +692,8 @@ def compare(case):
     notes = []
     expect = case["expect"]
     job = Job(case)
+    if job.kind:
+        return compare_merge(case)
     out = recompute(case)
 
     if out.visited != expect["visited"]:
