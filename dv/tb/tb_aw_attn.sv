@@ -29,9 +29,9 @@ module tb_aw_attn;
 `endif
   localparam int KV_HEADS = 2;
 
-  // VERSION of each variant, version 1.2
-  localparam bit [31:0] VERSION_VALUE = VARIANT == 3 ? 32'h0003_0102 :
-      VARIANT == 1 ? 32'h0001_0102 : 32'h0000_0102;
+  // VERSION of each variant
+  localparam bit [31:0] VERSION_VALUE = VARIANT == 3 ? AW_VERSION_F8_RST :
+      VARIANT == 1 ? AW_VERSION_I8_RST : AW_VERSION_B16_RST;
   localparam string VARIANT_NAME = VARIANT == 3 ? "-F8" : VARIANT == 1 ? "-I8" : "-B16";
 
   // ---------------------------------------------------------------------------
@@ -1169,7 +1169,7 @@ module tb_aw_attn;
             kv_error(j, j.visited[$urandom_range(0, j.visited.size()-1)], 64 * $urandom_range(
                      0, env.page_bytes() / 64 - 1));
           2: begin
-            j.job.rsvd   = 2'b01;
+            j.job.rsvd   = 2'b10;
             j.bad_fields = 1'b1;
           end
           3: j.desc_err = 1'b1;

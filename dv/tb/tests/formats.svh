@@ -378,7 +378,7 @@
     jobs.push_back(j);
     check.push_back(2);
     j = window_job(64, 0, 1'b0, "check_3_reserved");
-    j.job.rsvd = 2'b11;
+    j.job.tree = 1'b1;
     jobs.push_back(j);
     check.push_back(3);
     j = window_job(64, 0, 1'b0, "check_4_head");

@@ -70,7 +70,7 @@
         j.job.len    = 0;
         j.job.append = 1'b1;
       end
-      2: j.job.rsvd = 2'($urandom_range(1, 3));
+      2: j.job.tree = 1'b1;
       3: j.job.head = 8'($urandom_range(KV_HEADS, 255));
       4: j.job.scale = $urandom_range(0, 1) ? 32'h7F80_0000 : 32'hFFC0_0001;
       5:
