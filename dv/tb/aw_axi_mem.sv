@@ -143,7 +143,7 @@ module aw_axi_mem (
     b.beats = arlen + 1;
     b.sent = 0;
     // The beat is driven one edge before the master samples it
-    b.kv = b.addr >= tb_kv_base &&
+    b.kv = tb_data_line.exists(b.addr >> 6) || b.addr >= tb_kv_base &&
         !(tb_control_line.exists(b.addr >> 6) && !(b.beats == 16 && b.addr[9:0] == 0));
     delay = tb_mem_cfg.measure ? 200 : $urandom_range(tb_mem_cfg.lat_min, tb_mem_cfg.lat_max);
     for (int k = 0; k <= arlen; k++) begin
@@ -163,8 +163,8 @@ module aw_axi_mem (
     reads.push_back(b);
     // A burst whose last beat moves at this edge no longer counts
     if (b.kv && kv_open() - (rvalid && rready && rlast && reads[current].kv) > tb_kv_limit)
-      protocol_error($sformatf("%0d KV reads outstanding above KV_INFLIGHT %0d", kv_open(),
-                               tb_kv_limit));
+      protocol_error($sformatf("%0d data bursts (KV and result) outstanding above KV_INFLIGHT %0d",
+                               kv_open(), tb_kv_limit));
     if (tb_cov != null) begin
       bit [1:0] worst = 2'b00;
       for (int k = 0; k < b.beats; k++) if (b.resp[k] != 2'b00) worst = b.resp[k];
@@ -323,6 +323,8 @@ module aw_axi_mem (
       if (rvalid && rready) begin
         reads[current].sent++;
         if (reads[current].sent == reads[current].beats) begin
+          tb_log.read_ends.push_back('{reads[current].addr, reads[current].beats, reads[current].id,
+                                      tb_cycle});
           reads.delete(current);
           current = -1;
         end

@@ -30,6 +30,7 @@ package aw_tb_pkg;
 
   class aw_bus_log;
     aw_rd_entry_t reads            [$];
+    aw_rd_entry_t read_ends        [$];
     aw_wr_entry_t writes           [$];
     int           protocol_errors;
     longint       last_read_cycle;
@@ -97,6 +98,10 @@ package aw_tb_pkg;
 
   // Extra read latency of a burst that holds one of these lines
   int tb_line_delay[aw_line_t];
+
+  // Result lines of merge partials. A burst that starts on one is a data
+  // burst and counts against KV_INFLIGHT like a KV burst.
+  bit tb_data_line[aw_line_t];
 
   // ---------------------------------------------------------------------------
   // Number helpers
@@ -266,6 +271,17 @@ package aw_tb_pkg;
     bit                  results_undefined;
     bit                  result_line    [int];
     longint              last_result_cycle   = -1;
+
+    // Merge job: list entries as built, its list and partial reads in
+    // issue order with the cycle of each one's last beat, and the cycle in
+    // which the last list beat returned
+    bit                  merge;
+    bit          [ 47:0] entries        [$];
+    aw_rd_entry_t        merge_bursts   [$];
+    longint              merge_ends     [$];
+    longint              list_end_cycle      = -1;
+    longint              end_cycle           = -1;
+    bit          [  6:0] row_kinds      [16];
 
     // Lines 0 to 1 + qp / 512 of the start read, none for LEN 0
     function int unsigned mask_bytes();
@@ -551,8 +567,60 @@ package aw_tb_pkg;
       }
     endgroup
 
+    // ---- Merge jobs ----
+    // Row kinds of a merge, one bit each in aw_tb_job.row_kinds. Hidden
+    // stands for NaN or infinite results in a partial whose y is negative
+    // infinity, which the row must ignore.
+    localparam int MERGE_RECORD = 0;
+    localparam int MERGE_ROW = 1;
+    localparam int MERGE_WAIT = 2;
+    localparam int MERGE_WINDOW = 3;
+    localparam int ROW_SKIPPED = 0;
+    localparam int ROW_EMPTY = 1;
+    localparam int ROW_NAN_LSE = 2;
+    localparam int ROW_INF_LSE = 3;
+    localparam int ROW_NAN_ELEMENT = 4;
+    localparam int ROW_INF_ELEMENT = 5;
+    localparam int ROW_HIDDEN = 6;
+    localparam int ROW_KINDS = 7;
+    int                merge_event;
+    int unsigned       merge_k;
+    int                merge_op;
+    bit                merge_ok;
+    bit                merge_straddle;
+    int                row_kind;
+
+    covergroup cg_merge;
+      cp_k: coverpoint merge_k iff (merge_event == MERGE_RECORD) {
+        bins one = {1}; bins some = {[2 : 63]}; bins top = {64};
+      }
+      cp_error: coverpoint merge_op iff (merge_event == MERGE_RECORD) {
+        bins desc_check = {AW_OP_DESC_CHECK};
+        bins list_read = {AW_OP_LIST_READ};
+        bins list_check = {AW_OP_LIST_CHECK};
+        bins lse_read = {AW_OP_LSE_READ};
+        bins result_read = {AW_OP_PARTIAL_READ};
+        bins result_write = {AW_OP_RESULT_WRITE};
+      }
+      cp_straddle: coverpoint merge_straddle iff (merge_event == MERGE_RECORD && merge_ok) {
+        bins straddling = {1};
+      }
+      cp_row: coverpoint row_kind iff (merge_event == MERGE_ROW) {
+        bins skipped = {ROW_SKIPPED};
+        bins empty = {ROW_EMPTY};
+        bins nan_lse = {ROW_NAN_LSE};
+        bins inf_lse = {ROW_INF_LSE};
+        bins nan_element = {ROW_NAN_ELEMENT};
+        bins inf_element = {ROW_INF_ELEMENT};
+        bins hidden = {ROW_HIDDEN};
+      }
+      cp_urgent_wait: coverpoint merge_event {bins waited = {MERGE_WAIT};}
+      cp_end_window: coverpoint merge_event {bins met = {MERGE_WINDOW};}
+    endgroup
+
     function new(int variant_code);
       variant = variant_code;
+      cg_merge = new();
       cg_mask = new();
       cg_status = new();
       cg_append = new();
@@ -579,6 +647,7 @@ package aw_tb_pkg;
 
     // At the doorbell
     function void sample_job(aw_tb_job j);
+      if (j.merge) return;
       win_en = j.mask.win_en;
       dilated = j.mask.n != 0;
       global_on = j.mask.g != 0;
@@ -597,6 +666,10 @@ package aw_tb_pkg;
 
     // At the record, with the model's prediction
     function void sample_record(aw_tb_job j, bit [127:0] record);
+      if (j.merge) begin
+        sample_merge(j, record);
+        return;
+      end
       status = record[33:32];
       urgent = j.urgent;
       fail_op = j.exp.fail_op;
@@ -620,6 +693,31 @@ package aw_tb_pkg;
       cg_append.sample();
       cg_tail.sample();
       if (variant == AW_VARIANT_F8) sample_f8(j);
+    endfunction
+
+    // A partial that is not 4 KiB aligned has its results across a boundary
+    function void sample_merge(aw_tb_job j, bit [127:0] record);
+      merge_event = MERGE_RECORD;
+      merge_k = j.job.len;
+      merge_op = j.exp.fail_op;
+      merge_ok = record[33:32] == 0;
+      merge_straddle = 1'b0;
+      foreach (j.entries[e]) if (j.entries[e][11:0] != 0) merge_straddle = 1'b1;
+      cg_merge.sample();
+      if (!merge_ok) return;
+      merge_event = MERGE_ROW;
+      for (int r = 0; r < 16; r++)
+        for (int kind = 0; kind < ROW_KINDS; kind++)
+          if (j.row_kinds[r][kind]) begin
+            row_kind = kind;
+            cg_merge.sample();
+          end
+    endfunction
+
+    // MERGE_WAIT or MERGE_WINDOW
+    function void sample_merge_event(int kind);
+      merge_event = kind;
+      cg_merge.sample();
     endfunction
 
     function void sample_f8(aw_tb_job j);
@@ -740,6 +838,7 @@ package aw_tb_pkg;
           cg_mask.get_coverage(), cg_status.get_coverage(), cg_append.get_coverage(),
           cg_tail.get_coverage(), cg_occupancy.get_coverage(), cg_memory.get_coverage(),
           cg_csr.get_coverage());
+      $display("COVERAGE merge=%0.1f", cg_merge.get_coverage());
       if (variant == AW_VARIANT_F8) $display("COVERAGE f8=%0.1f", cg_f8.get_coverage());
     endfunction
   endclass
@@ -812,7 +911,9 @@ package aw_tb_pkg;
       bring_prod = 0;
       cring_cons = 0;
       tb_log.reads.delete();
+      tb_log.read_ends.delete();
       tb_log.writes.delete();
+      recent.delete();
     endfunction
 
     // ---- Layout ----
@@ -982,6 +1083,238 @@ package aw_tb_pkg;
       return window_mask(0);
     endfunction
 
+    // ---- Merge jobs ----
+    // A partial holds results drawn from [-range, range) and log-sum-exps
+    // from [lse_low, lse_high], offset bytes past a 4 KiB boundary
+    function bit [47:0] make_partial(real range = 2.0, real lse_low = -4.0, real lse_high = 8.0,
+                                     int offset = 0);
+      bit [ 47:0] addr = alloc(offset + 4160) + 48'(offset);
+      bit [511:0] line;
+      for (int b = 0; b < 64; b++) begin
+        for (int e = 0; e < 32; e++) line[16*e+:16] = to_bf16(rand_real(range));
+        tb_mem.write_line(addr + 64 * b, line, '1);
+      end
+      line = '0;
+      for (int r = 0; r < 16; r++)
+        line[32*r+:32] = real_to_fp32(lse_low + (lse_high - lse_low) *
+                                      real'($urandom_range(0, 1 << 20)) / real'(1 << 20));
+      tb_mem.write_line(addr + 4096, line, '1);
+      return addr;
+    endfunction
+
+    function void set_partial_lse(bit [47:0] partial, int row, bit [31:0] value);
+      tb_mem.write32(partial + 4096 + 4 * row, value);
+    endfunction
+
+    function void set_partial_row(bit [47:0] partial, int row, bit [15:0] value);
+      bit [511:0] line;
+      for (int e = 0; e < 32; e++) line[16*e+:16] = value;
+      for (int l = 0; l < 4; l++) tb_mem.write_line(partial + 256 * row + 64 * l, line, '1);
+    endfunction
+
+    // A pair of its own for a merge that no other job depends on
+    function aw_tb_seq merge_seq();
+      aw_tb_seq s = new();
+      s.seq  = next_seq++;
+      s.head = 8'($urandom_range(0, cfg.kv_heads - 1));
+      return s;
+    endfunction
+
+    // The list sits list_offset bytes past a 4 KiB boundary. The fields that
+    // a merge does not use are left 0, and the entries past K in the last
+    // line too unless junk_tail asks for addresses that would fail the check.
+    function aw_tb_job make_merge(bit [47:0] partials[$], string name = "merge",
+                                  aw_tb_seq s = null, int list_offset = 0, bit junk_tail = 1'b0);
+      aw_tb_job j = new();
+      aw_job    d = new();
+      j.name    = name;
+      j.merge   = 1'b1;
+      j.mask    = new();
+      j.qp      = -1;
+      j.seq     = s == null ? merge_seq() : s;
+      j.entries = partials;
+      d.tag     = next_tag++;
+      d.seq     = j.seq.seq;
+      d.head    = j.seq.head;
+      d.kind    = 1'b1;
+      d.len     = partials.size();
+      d.qaddr   = alloc(list_offset + 512) + 48'(list_offset);
+      d.outaddr = alloc(4160);
+      j.job     = d;
+      write_list(j, junk_tail);
+      return j;
+    endfunction
+
+    function void write_list(aw_tb_job j, bit junk_tail = 1'b0);
+      int lines = (j.entries.size() + 7) / 8;
+      for (int e = 0; e < 8 * lines; e++) begin
+        bit [63:0] entry = e < j.entries.size() ? 64'(j.entries[e]) :
+            junk_tail ? {16'hDEAD, 32'($urandom), 10'($urandom), 6'h24} : 64'h0;
+        tb_mem.write64(j.job.qaddr[47:0] + 8 * e, entry);
+      end
+      foreach (j.entries[e])
+        for (int b = 0; b < 64; b++) tb_data_line[(j.entries[e] >> 6) + b] = 1'b1;
+    endfunction
+
+    function int unsigned list_bytes(aw_tb_job j);
+      int unsigned count = j.job.len > 64 || j.job.len == 0 ? 0 : j.job.len;
+      return 64 * ((count + 7) / 8);
+    endfunction
+
+    // The list, or all 4,160 bytes of a partial at an entry as built
+    function bit is_merge_read(aw_tb_job j, bit [47:0] addr, int unsigned bytes);
+      if (inside_range(addr, bytes, j.job.qaddr[47:0], list_bytes(j))) return 1;
+      foreach (j.entries[e]) if (inside_range(addr, bytes, j.entries[e], 4160)) return 1;
+      return 0;
+    endfunction
+
+    // y of a log-sum-exp, the FP32 product with log2(e)
+    static function bit [31:0] merge_y(bit [31:0] lse);
+      return real_to_fp32(fp32_to_real(lse) * fp32_to_real(32'h3FB8_AA3B));
+    endfunction
+
+    // Row kinds that the partials give, at the doorbell
+    function void describe_merge(aw_tb_job j);
+      bit [511:0] lse_lines[$];
+      foreach (j.entries[e]) lse_lines.push_back(tb_mem.read_line(j.entries[e] + 4096));
+      for (int r = 0; r < 16; r++) begin
+        bit [6:0] kinds = '0;
+        int       finite = 0;
+        int       skipped = 0;
+        foreach (j.entries[e]) begin
+          bit [31:0] y = merge_y(lse_lines[e][32*r+:32]);
+          bit        special = 1'b0;
+          bit        nan = 1'b0;
+          if (y[30:23] == 8'hFF && y[22:0] != 0) kinds[aw_tb_cov::ROW_NAN_LSE] = 1'b1;
+          else if (y == 32'h7F80_0000) kinds[aw_tb_cov::ROW_INF_LSE] = 1'b1;
+          else if (y == 32'hFF80_0000) skipped++;
+          else finite++;
+          for (int l = 0; l < 4; l++) begin
+            bit [511:0] line = tb_mem.read_line(j.entries[e] + 256 * r + 64 * l);
+            for (int k = 0; k < 32; k++)
+              if (line[16*k+7+:8] == 8'hFF) begin
+                special = 1'b1;
+                if (line[16*k+:7] != 0) nan = 1'b1;
+                else kinds[aw_tb_cov::ROW_INF_ELEMENT] |= y[30:23] != 8'hFF;
+              end
+          end
+          if (nan && y[30:23] != 8'hFF) kinds[aw_tb_cov::ROW_NAN_ELEMENT] = 1'b1;
+          if (special && y == 32'hFF80_0000) kinds[aw_tb_cov::ROW_HIDDEN] = 1'b1;
+        end
+        if (skipped != 0 && finite != 0) kinds[aw_tb_cov::ROW_SKIPPED] = 1'b1;
+        if (skipped == j.entries.size()) kinds[aw_tb_cov::ROW_EMPTY] = 1'b1;
+        j.row_kinds[r] = kinds;
+      end
+    endfunction
+
+    // Reads of a finished merge against the bursts that the model lists.
+    // Each read must be one of them, each partial's reads a leading part of
+    // its bursts in their order, and partial e read before partial e + 1,
+    // only after the whole list has returned. A burst the model needs must
+    // be there. In an ok job no more than four partials may have reads out
+    // at one time, because a buffer is freed only once all its reads are back.
+    function void check_merge_reads(aw_tb_job j);
+      aw_burst_t want[$] = j.exp.reads;
+      int        used[$];
+      int        last_partial = -1;
+      longint    first_partial_read = -1;
+      longint    opened[int];
+      longint    closed[int];
+      foreach (want[k]) used.push_back(-1);
+      foreach (j.merge_bursts[i]) begin
+        aw_rd_entry_t r = j.merge_bursts[i];
+        int           hit = -1;
+        int           p;
+        foreach (want[k])
+          if (hit < 0 && used[k] < 0 && want[k].addr == r.addr && want[k].beats == r.beats) hit = k;
+        if (hit < 0) begin
+          error($sformatf("%s: read of %0d beats at %h (cycle %0d) is none that the merge may issue",
+                          j.name, r.beats, r.addr, r.cycle));
+          continue;
+        end
+        used[hit] = i;
+        p = want[hit].partial;
+        if (p < 0) continue;
+        if (first_partial_read < 0) first_partial_read = r.cycle;
+        if (p < last_partial)
+          error($sformatf("%s: read at %h of partial %0d issued after a read of partial %0d",
+                          j.name, r.addr, p, last_partial));
+        if (p > last_partial) last_partial = p;
+        if (hit > 0 && want[hit-1].partial == p && used[hit-1] < 0)
+          error($sformatf("%s: read at %h of partial %0d issued ahead of its read at %h",
+                          j.name, r.addr, p, want[hit-1].addr));
+        if (!opened.exists(p)) opened[p] = r.cycle;
+        if (!closed.exists(p) || j.merge_ends[i] > closed[p] || j.merge_ends[i] < 0)
+          closed[p] = j.merge_ends[i] < 0 ? 64'h7FFF_FFFF_FFFF_FFFF : j.merge_ends[i];
+      end
+      foreach (want[k])
+        if (want[k].need && used[k] < 0)
+          error($sformatf("%s: no read of %0d beats at %h (partial %0d)", j.name, want[k].beats,
+                          want[k].addr, want[k].partial));
+      if (first_partial_read >= 0 && first_partial_read <= j.list_end_cycle)
+        error($sformatf("%s: first partial read at cycle %0d, the list returned at %0d", j.name,
+                        first_partial_read, j.list_end_cycle));
+      if (j.exp.status != 0) return;
+      foreach (opened[p]) begin
+        int open = 0;
+        foreach (opened[q]) if (q != p && opened[q] < opened[p] && closed[q] >= opened[p]) open++;
+        if (open >= 4)
+          error($sformatf("%s: partial %0d read from cycle %0d while %0d other partials had reads out",
+                          j.name, p, opened[p], open));
+      end
+    endfunction
+
+    // Burst ends, matched to the oldest open merge read of that address and ID
+    function void note_read_ends();
+      while (tb_log.read_ends.size() != 0) begin
+        aw_rd_entry_t r = tb_log.read_ends.pop_front();
+        foreach (pending[i]) begin
+          aw_tb_job j = pending[i];
+          if (!j.merge) continue;
+          foreach (j.merge_bursts[k])
+            if (j.merge_ends[k] < 0 && j.merge_bursts[k].addr == r.addr &&
+                j.merge_bursts[k].id == r.id) begin
+              j.merge_ends[k] = r.cycle;
+              if (inside_range(r.addr, 64 * r.beats, j.job.qaddr[47:0], list_bytes(j)) &&
+                  r.cycle > j.list_end_cycle)
+                j.list_end_cycle = r.cycle;
+              break;
+            end
+        end
+      end
+    endfunction
+
+    // Jobs ending close together, and an urgent merge that read nothing
+    // until the bulk merge ahead of it had issued its last read
+    localparam int MERGE_END_WINDOW = 128;
+    aw_tb_job recent[$];
+
+    function longint last_merge_read(aw_tb_job j);
+      longint last = -1;
+      foreach (j.merge_bursts[i]) if (j.merge_bursts[i].cycle > last) last = j.merge_bursts[i].cycle;
+      return last;
+    endfunction
+
+    function void note_end(aw_tb_job j, bit [127:0] rec);
+      if (j.accept_cycle >= 0) j.end_cycle = j.accept_cycle + longint'(rec[127:96]);
+      foreach (recent[i]) begin
+        aw_tb_job other = recent[i];
+        longint   gap = other.end_cycle - j.end_cycle;
+        if (other.merge != j.merge && other.end_cycle >= 0 && j.end_cycle >= 0 &&
+            gap <= MERGE_END_WINDOW && -gap <= MERGE_END_WINDOW) begin
+          cov.sample_merge_event(aw_tb_cov::MERGE_WINDOW);
+          if (verbose)
+            $display("[%0d] %s and %s end %0d cycles apart", tb_cycle, j.name, other.name, gap);
+        end
+        if (j.merge && j.urgent && other.merge && !other.urgent && j.merge_bursts.size() != 0 &&
+            other.accept_cycle < j.accept_cycle && j.accept_cycle < last_merge_read(other) &&
+            j.merge_bursts[0].cycle > last_merge_read(other))
+          cov.sample_merge_event(aw_tb_cov::MERGE_WAIT);
+      end
+      recent.push_back(j);
+      if (recent.size() > 8) void'(recent.pop_front());
+    endfunction
+
     // ---- Regions ----
     function bit inside_range(bit [47:0] addr, int unsigned bytes, bit [47:0] base,
                               longint unsigned size);
@@ -1001,6 +1334,10 @@ package aw_tb_pkg;
 
     // Coverage facts of a job at its doorbell
     function void describe(aw_tb_job j);
+      if (j.merge) begin
+        describe_merge(j);
+        return;
+      end
       j.poisoned = poison_tail;
       if (j.job.append)
         for (int d = 0; d < 256; d++) begin
@@ -1068,7 +1405,7 @@ package aw_tb_pkg;
     function bit check_mask_read(aw_tb_job j, aw_rd_entry_t r);
       int unsigned allowed = j.mask_bytes() / AW_BEAT_BYTES;
       bit          hit = 0;
-      if (j.desc_err) return 0;
+      if (j.desc_err || j.merge) return 0;
       for (int k = 0; k < r.beats; k++) begin
         bit [47:0] line = r.addr + 48'(AW_BEAT_BYTES * k);
         int        index;
@@ -1124,7 +1461,17 @@ package aw_tb_pkg;
         foreach (pending[i]) if (check_mask_read(pending[i], r)) known = 1;
         foreach (pending[i]) begin
           aw_tb_job j = pending[i];
-          if (is_kv_read(j, r.addr, bytes)) begin
+          if (j.merge) begin
+            if (inside_range(r.addr, bytes, j.desc_addr, 64)) begin
+              known = 1;
+              if (j.accept_cycle < 0) j.accept_cycle = r.cycle;
+            end else if (is_merge_read(j, r.addr, bytes)) begin
+              known = 1;
+              j.control_reads++;
+              j.merge_bursts.push_back(r);
+              j.merge_ends.push_back(-1);
+            end
+          end else if (is_kv_read(j, r.addr, bytes)) begin
             known = 1;
             j.kv_reads++;
             if (j.first_kv_cycle < 0) j.first_kv_cycle = r.cycle;
@@ -1144,6 +1491,7 @@ package aw_tb_pkg;
                 r.cycle
                 ));
       end
+      note_read_ends();
       while (tb_log.writes.size() != 0) begin
         aw_wr_entry_t w = tb_log.writes.pop_front();
         int unsigned  bytes = 64 * w.beats;
@@ -1314,6 +1662,8 @@ package aw_tb_pkg;
         error($sformatf("%s tag %h: %s", j.name, j.job.tag, msg));
       if (err > worst_err) worst_err = err;
       check_side_effects(j);
+      if (j.merge) check_merge_reads(j);
+      note_end(j, rec);
       records++;
       if (rec[33:32] != 0) failed_records++;
       page_sum += rec[79:64];
@@ -1325,11 +1675,15 @@ package aw_tb_pkg;
         pending.delete(i);
         break;
       end
-      $display(
-          "[%0d] record %s tag %h status %0d pages %0d cycles %0d (len %0d, %0d visited, mask %0d/%0d/%0d/%0d/%0d, %0d leaves)",
-          tb_cycle, j.name, rec[31:0], rec[33:32], rec[79:64], rec[127:96], j.job.len,
-          j.visited.size(), j.mask.win_en, j.mask.w, j.mask.n, j.mask.d, j.mask.g,
-          j.mask.leaves.size());
+      if (j.merge)
+        $display("[%0d] record %s tag %h status %0d pages %0d cycles %0d (merge of %0d partials)",
+                 tb_cycle, j.name, rec[31:0], rec[33:32], rec[79:64], rec[127:96], j.job.len);
+      else
+        $display(
+            "[%0d] record %s tag %h status %0d pages %0d cycles %0d (len %0d, %0d visited, mask %0d/%0d/%0d/%0d/%0d, %0d leaves)",
+            tb_cycle, j.name, rec[31:0], rec[33:32], rec[79:64], rec[127:96], j.job.len,
+            j.visited.size(), j.mask.win_en, j.mask.w, j.mask.n, j.mask.d, j.mask.g,
+            j.mask.leaves.size());
       predict_ready();
     endfunction
 
