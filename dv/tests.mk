@@ -196,6 +196,18 @@ $(call test, error_rank_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,
 # ---- Q arrays across a 4 KiB boundary ----
 $(call test, q_unaligned,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 140,  both,      +TEST=q_unaligned)
 $(call test, q_unaligned_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 141,  both,      +TEST=q_unaligned)
+# ---- Merge jobs ----
+# A merge does not depend on the variant, so the full set runs in -B16. The
+# 8-bit variants run the tests that mix merges with attention jobs of their
+# own format, the two figures and one error mix.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, merge_basic,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 150,  both,      +TEST=merge_basic)
+$(call test, merge_latency,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 151,  both,      +TEST=merge_latency)
+$(call test, merge_basic_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 170,  both,      +TEST=merge_basic)
+$(call test, merge_latency_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 171,  both,      +TEST=merge_latency)
+$(call test, merge_basic_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 176,  both,      +TEST=merge_basic)
+$(call test, merge_latency_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 177,  both,      +TEST=merge_latency)
+
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.

@@ -3396,6 +3396,7 @@ module tb_aw_attn;
   `include "tests/q_unaligned.svh"
   `include "tests/soak.svh"
   `include "tests/formats.svh"
+  `include "tests/merge.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3418,6 +3419,8 @@ module tb_aw_attn;
           "urgent_same_pair_readonly", "reset_mid_traffic", "back_to_back", "registers",
           "record_write_error", "single_bit_full", "cring_full", "kv_error_pages_behind",
           "urgent_slot_sweep_append":
+      max_cycles = 150000;
+      "merge_basic":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3533,6 +3536,8 @@ module tb_aw_attn;
       "append_small_products":     test_append_small_products();
       "append_large_scales":       test_append_large_scales();
       "bad_descriptor":            test_bad_descriptor();
+      "merge_basic":               test_merge_basic();
+      "merge_latency":             test_merge_latency();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

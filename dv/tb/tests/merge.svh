@@ -1,0 +1,243 @@
+// ============================================================================
+// merge.svh : Merge jobs at the top level
+// ============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  localparam bit [31:0] FP32_NEG_INF = 32'hFF80_0000;
+  localparam bit [15:0] BF16_ONE = 16'h3F80;
+
+  // K partials drawn alike, each offset bytes past a 4 KiB boundary
+  function automatic aw_tb_job merge_of(int k, string name, int offset = 0, real range = 2.0,
+                                        real lse_low = -4.0, real lse_high = 8.0,
+                                        aw_tb_seq s = null);
+    bit [47:0] parts[$];
+    for (int e = 0; e < k; e++) parts.push_back(env.make_partial(range, lse_low, lse_high, offset));
+    return env.make_merge(parts, name, s);
+  endfunction
+
+  // Offset of partial e in the straddling layouts: 64 to 4,032 bytes past a
+  // boundary, so the split burst holds 1 to 63 beats
+  function automatic int straddle_offset(int e);
+    return 64 * (1 + (7 * e + 3) % 63);
+  endfunction
+
+  // Results of random sign and mantissa with exponents from low to high
+  function automatic void partial_results(bit [47:0] partial, int low, int high);
+    for (int b = 0; b < 64; b++) begin
+      bit [511:0] line;
+      for (int k = 0; k < 32; k++)
+        line[16*k+:16] = {1'($urandom), 8'(127 + low + int'($urandom_range(0, high - low))),
+                          7'($urandom)};
+      tb_mem.write_line(partial + 64 * b, line, '1);
+    end
+  endfunction
+
+  function automatic bit [47:0] partial_line(bit [47:0] partial, int line);
+    return partial + 48'(64 * line);
+  endfunction
+
+  function automatic void read_error(bit [47:0] addr);
+    tb_mem.rd_err[addr>>6] = 1'b1;
+  endfunction
+
+  // The smallest positive FP32 log-sum-exp whose y is at or above target
+  function automatic bit [31:0] lse_for_y(real target);
+    bit [31:0] lse = real_to_fp32(target / fp32_to_real(32'h3FB8_AA3B));
+    while (fp32_to_real(aw_tb_env::merge_y(lse)) < target) lse++;
+    while (fp32_to_real(aw_tb_env::merge_y(lse - 1)) >= target) lse--;
+    return lse;
+  endfunction
+
+  // Cycle of a merge's first read of a partial, -1 before it
+  function automatic longint first_partial_read(aw_tb_job j);
+    foreach (j.merge_bursts[i])
+      if (!env.inside_range(j.merge_bursts[i].addr, 64 * j.merge_bursts[i].beats,
+                            j.job.qaddr[47:0], env.list_bytes(j)))
+        return j.merge_bursts[i].cycle;
+    return -1;
+  endfunction
+
+  function automatic int partial_reads_returned(aw_tb_job j);
+    int count = 0;
+    foreach (j.merge_bursts[i])
+      if (j.merge_ends[i] >= 0 &&
+          !env.inside_range(j.merge_bursts[i].addr, 64 * j.merge_bursts[i].beats,
+                            j.job.qaddr[47:0], env.list_bytes(j)))
+        count++;
+    return count;
+  endfunction
+
+  // Reads of partials after the failing one, which the block may make
+  function automatic int reads_after(aw_tb_job j, int failing);
+    int count = 0;
+    foreach (j.merge_bursts[i])
+      for (int e = failing + 1; e < j.entries.size(); e++)
+        if (env.inside_range(j.merge_bursts[i].addr, 64 * j.merge_bursts[i].beats, j.entries[e],
+                             4160)) begin
+          count++;
+          break;
+        end
+    return count;
+  endfunction
+
+  // The model must mark the merge out of the range of the accuracy bound, or not
+  function automatic void expect_range(aw_tb_job j, bit outside);
+    if (!j.predicted) env.error($sformatf("%s was never predicted", j.name));
+    else if (j.exp.merge_out_of_range != outside)
+      env.error($sformatf("%s: predicted %s the range of the merge bound, built %s it", j.name,
+                          j.exp.merge_out_of_range ? "outside" : "inside",
+                          outside ? "outside" : "inside"));
+  endfunction
+
+  // Result bursts of one merge at the write address channel
+  bit [47:0] merge_watch_out = '1;
+  int        merge_watch_bursts;
+
+  always @(posedge clk)
+    if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= merge_watch_out &&
+        m_axi_awaddr < merge_watch_out + 4160)
+      merge_watch_bursts <= merge_watch_bursts + 1;
+
+  // ---------------------------------------------------------------------------
+  // merge_basic
+  // ---------------------------------------------------------------------------
+
+  // A merge and a one-page attention job are rung at offsets around the one
+  // that makes them end together
+  localparam int MERGE_WINDOW_STEPS = 7;
+  localparam int MERGE_WINDOW_STEP = 24;
+
+  task automatic merge_end_sweep();
+    aw_tb_job a;
+    aw_tb_job m;
+    longint   attention_end;
+    longint   merge_end;
+    longint   aim;
+    int       met = 0;
+    string    gaps = "";
+    tb_mem_cfg.set_measure();
+
+    a = window_job(64, 0, 1'b0, "window_attention_alone");
+    submit_one(a);
+    wait_idle();
+    m = merge_of(2, "window_merge_alone");
+    submit_one(m);
+    wait_idle();
+    attention_end = a.end_cycle - a.doorbell_cycle;
+    merge_end = m.end_cycle - m.doorbell_cycle;
+    aim = attention_end - merge_end;
+
+    for (int step = 0; step < MERGE_WINDOW_STEPS; step++) begin
+      longint offset = aim + MERGE_WINDOW_STEP * (step - MERGE_WINDOW_STEPS / 2);
+      longint gap;
+      a = window_job(64, 0, 1'b0, $sformatf("window_attention_%0d", step));
+      m = merge_of(2, $sformatf("window_merge_%0d", step));
+      if (offset >= 0) begin
+        submit_one(a);
+        repeat (offset) @(posedge clk);
+        submit_one(m);
+      end else begin
+        submit_one(m);
+        repeat (-offset) @(posedge clk);
+        submit_one(a);
+      end
+      wait_idle();
+      gap = m.end_cycle - a.end_cycle;
+      gaps = {gaps, $sformatf(" %0d", gap)};
+      if (gap <= env.MERGE_END_WINDOW && -gap <= env.MERGE_END_WINDOW) met++;
+    end
+    $display("MERGE_END_WINDOW alone: attention %0d merge %0d cycles, end gaps%s, %0d within %0d",
+             attention_end, merge_end, gaps, met, env.MERGE_END_WINDOW);
+    if (met == 0)
+      env.error($sformatf("no merge ended within %0d cycles of an attention job",
+                          env.MERGE_END_WINDOW));
+  endtask
+
+  task automatic test_merge_basic();
+    int        ks[3] = '{1, 2, 16};
+    aw_tb_job  j;
+    aw_tb_job  batch[$];
+    bit [47:0] parts[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    foreach (ks[i]) begin
+      j = merge_of(ks[i], $sformatf("merge_k%0d", ks[i]));
+      submit_one(j);
+      wait_idle();
+      expect_outcome(j, AW_ST_OK, ks[i]);
+    end
+
+    // Fields a merge does not use hold values that fail an attention job's
+    // checks, the entries past K would fail the list check, and one partial
+    // is listed twice
+    for (int e = 0; e < 3; e++) parts.push_back(env.make_partial());
+    parts.push_back(parts[1]);
+    j = env.make_merge(parts, "merge_unused_fields", null, 0, 1'b1);
+    j.job.scale = 32'h7FC0_0001;
+    j.job.btaddr = 64'hFFFF_0000_0000_0004;
+    j.job.scaddr = 64'h8000_0000_0000_0009;
+    j.job.maskaddr = 64'h0001_0000_0000_0040;
+    j.job.apaddr = 64'hFFFF_FFFF_FFFF_FFFF;
+    submit_one(j, 1'b1);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 4);
+
+    // Results written over the merge's own first partial, then over its list
+    parts.delete();
+    for (int e = 0; e < 3; e++) parts.push_back(env.make_partial());
+    j = env.make_merge(parts, "merge_over_partial");
+    j.job.outaddr = 64'(parts[0]);
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 3);
+    parts.delete();
+    for (int e = 0; e < 9; e++) parts.push_back(env.make_partial());
+    j = env.make_merge(parts, "merge_over_list");
+    j.job.outaddr = j.job.qaddr;
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 9);
+
+    // Merges of both rings queued together, beside attention jobs
+    batch.delete();
+    for (int i = 0; i < 3; i++) batch.push_back(merge_of($urandom_range(1, 8), $sformatf("queued_%0d", i)));
+    submit(batch, 1'b0);
+    submit_one(merge_of(3, "queued_urgent"), 1'b1);
+    batch.delete();
+    for (int i = 0; i < 2; i++) batch.push_back(window_job(2 * 64, 1, 1'b0, $sformatf("beside_%0d", i)));
+    submit(batch, 1'b0);
+    wait_idle();
+
+    merge_end_sweep();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_latency
+  // ---------------------------------------------------------------------------
+
+  task automatic test_merge_latency();
+    int ks[4] = '{1, 2, 16, 64};
+    tb_mem_cfg.set_measure();
+    foreach (ks[i])
+      for (int layout = 0; layout < 2; layout++) begin
+        bit     [47:0] parts[$];
+        aw_tb_job      j;
+        longint        cycles;
+        longint        budget = 80 * ks[i] + 1500;
+        for (int e = 0; e < ks[i]; e++)
+          parts.push_back(env.make_partial(2.0, -4.0, 8.0, layout ? straddle_offset(e) : 0));
+        j = env.make_merge(parts, $sformatf("latency_k%0d_%s", ks[i], layout ? "straddling" : "aligned"));
+        submit_one(j);
+        wait_idle();
+        expect_outcome(j, AW_ST_OK, ks[i]);
+        cycles = j.record_cycle - j.doorbell_cycle;
+        $display("MERGE_LATENCY K=%0d layout=%s cycles=%0d budget=%0d", ks[i],
+                 layout ? "straddling" : "aligned", cycles, budget);
+        if (cycles > budget)
+          env.error($sformatf("merge of %0d partials took %0d cycles, above the budget of %0d",
+                              ks[i], cycles, budget));
+      end
+  endtask
