@@ -3538,6 +3538,8 @@ module tb_aw_attn;
       "bad_descriptor":            test_bad_descriptor();
       "merge_basic":               test_merge_basic();
       "merge_latency":             test_merge_latency();
+      "merge_special_values":      test_merge_special_values();
+      "merge_range_edges":         test_merge_range_edges();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -241,3 +241,165 @@
                               ks[i], cycles, budget));
       end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_special_values
+  // ---------------------------------------------------------------------------
+
+  // Rows of the first merge, K = 4:
+  //   0  partial 1 negative infinity, its results NaN and infinities
+  //   1  every partial negative infinity
+  //   2  a NaN L, 14 a negative NaN with a payload
+  //   3  an infinite L, 4 a finite L whose y overflows
+  //   5  a finite L whose y overflows to negative infinity
+  //   6  NaN results in partials with finite y
+  //   7  infinite results of either sign, alone and meeting
+  //   8 to 11  an infinite result of partial 0, then partial 1 with y of
+  //      125.9, 126.00005, 127 and 128, so alpha is 2^-125.9 or +0
+  //   12, 13  partial 0 at 126.00005 and 125.9, then the infinite result
+  //      in partial 1, so w is +0 or 2^-125.9
+  //   15  ordinary
+  localparam real DR30_Y[4] = '{125.9, 126.00005, 127.0, 128.0};
+
+  task automatic test_merge_special_values();
+    bit [47:0] parts[$];
+    aw_tb_job  j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    for (int e = 0; e < 4; e++) parts.push_back(env.make_partial(2.0, -2.0, 2.0));
+
+    env.set_partial_lse(parts[1], 0, FP32_NEG_INF);
+    tb_mem.write16(parts[1] + 2 * 3, BF16_NAN);
+    tb_mem.write16(parts[1] + 2 * 4, BF16_POS_INF);
+    tb_mem.write16(parts[1] + 2 * 5, BF16_NEG_INF);
+    foreach (parts[e]) begin
+      env.set_partial_lse(parts[e], 1, FP32_NEG_INF);
+      tb_mem.write16(parts[e] + 256 + 2 * e, BF16_NAN);
+    end
+    env.set_partial_lse(parts[2], 2, 32'h7FC0_0000);
+    env.set_partial_lse(parts[3], 14, 32'hFFC1_2345);
+    env.set_partial_lse(parts[0], 3, FP32_POS_INF);
+    env.set_partial_lse(parts[3], 4, 32'h7F7F_0000);
+    env.set_partial_lse(parts[1], 5, 32'hFF7F_0000);
+    tb_mem.write16(parts[0] + 256 * 6 + 2 * 5, BF16_NAN);
+    tb_mem.write16(parts[3] + 256 * 6 + 2 * 70, 16'hFFC3);
+    tb_mem.write16(parts[1] + 256 * 7 + 2 * 9, BF16_POS_INF);
+    tb_mem.write16(parts[2] + 256 * 7 + 2 * 10, BF16_NEG_INF);
+    tb_mem.write16(parts[0] + 256 * 7 + 2 * 11, BF16_POS_INF);
+    tb_mem.write16(parts[2] + 256 * 7 + 2 * 11, BF16_POS_INF);
+    tb_mem.write16(parts[0] + 256 * 7 + 2 * 12, BF16_POS_INF);
+    tb_mem.write16(parts[1] + 256 * 7 + 2 * 12, BF16_NEG_INF);
+    for (int c = 0; c < 6; c++) begin
+      int        row = 8 + c;
+      bit        late = c < 4;
+      bit [31:0] high = lse_for_y(DR30_Y[c < 4 ? c : 5 - c]);
+      env.set_partial_lse(parts[0], row, late ? 32'h0 : high);
+      env.set_partial_lse(parts[1], row, late ? high : 32'h0);
+      env.set_partial_lse(parts[2], row, FP32_NEG_INF);
+      env.set_partial_lse(parts[3], row, FP32_NEG_INF);
+      tb_mem.write16(parts[late ? 0 : 1] + 256 * row, BF16_POS_INF);
+      tb_mem.write16(parts[late ? 0 : 1] + 256 * row + 2, BF16_NEG_INF);
+    end
+    j = env.make_merge(parts, "special_rows");
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 4);
+    if (j.predicted) begin
+      bit want_nan[6] = '{0, 1, 1, 1, 1, 0};
+      for (int c = 0; c < 6; c++)
+        if (j.exp.result_nan[8+c][0] != want_nan[c] || (!want_nan[c] && j.exp.result_inf[8+c][0] != 1))
+          env.error($sformatf("special_rows row %0d: the model gives NaN %0d Inf %0d, built for %s",
+                              8 + c, j.exp.result_nan[8+c][0], j.exp.result_inf[8+c][0],
+                              want_nan[c] ? "0x7FC0" : "0x7F80"));
+    end
+
+    // Every partial negative infinity in every row, after a merge that left
+    // large accumulators, then a first partial of negative infinity
+    parts.delete();
+    for (int e = 0; e < 3; e++) begin
+      parts.push_back(env.make_partial(2.0, 0.0, 0.0));
+      for (int r = 0; r < 16; r++) env.set_partial_lse(parts[e], r, FP32_NEG_INF);
+    end
+    j = env.make_merge(parts, "all_negative_infinity");
+    submit_one(j);
+    wait_idle();
+    parts.delete();
+    parts.push_back(env.make_partial(100.0, 20.0, 40.0));
+    parts.push_back(env.make_partial(100.0, 20.0, 40.0));
+    submit_one(env.make_merge(parts, "large_rows"));
+    wait_idle();
+    parts.delete();
+    parts.push_back(env.make_partial(2.0, 0.0, 0.0));
+    for (int r = 0; r < 16; r++) env.set_partial_lse(parts[0], r, FP32_NEG_INF);
+    parts.push_back(env.make_partial(2.0, -2.0, 2.0));
+    submit_one(env.make_merge(parts, "first_partial_skipped"));
+    wait_idle();
+
+    // K = 1 with NaN and infinite log-sum-exps in alternate rows
+    parts.delete();
+    parts.push_back(env.make_partial());
+    for (int r = 0; r < 16; r += 2) env.set_partial_lse(parts[0], r, r % 4 ? FP32_POS_INF : 32'hFFFF_FFFF);
+    submit_one(env.make_merge(parts, "single_special"), 1'b1);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_range_edges
+  // ---------------------------------------------------------------------------
+
+  // Outside the range: an overflowing sum of two 0x7F7F results, and weights
+  // 90 apart so the smaller flushes to zero. Inside: log-sum-exps 87 apart
+  // with results of at least 1 in the lowest partial, results of 2^-100 in
+  // row 2, and at K = 64 results of 2^121, the largest the condition allows.
+  task automatic test_merge_range_edges();
+    bit [47:0] parts[$];
+    aw_tb_job  overflow;
+    aw_tb_job  underflow;
+    aw_tb_job  spread;
+    aw_tb_job  largest;
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    for (int e = 0; e < 2; e++) begin
+      parts.push_back(env.make_partial(2.0, 0.0, 0.0));
+      tb_mem.write16(parts[e], 16'h7F7F);
+    end
+    overflow = env.make_merge(parts, "range_overflow");
+    submit_one(overflow);
+    wait_idle();
+    expect_range(overflow, 1'b1);
+
+    parts.delete();
+    parts.push_back(env.make_partial(2.0, 0.0, 0.0));
+    parts.push_back(env.make_partial(2.0, -90.0, -90.0));
+    env.set_partial_row(parts[0], 1, 16'h0000);
+    env.set_partial_row(parts[1], 1, 16'h4480);
+    underflow = env.make_merge(parts, "range_underflow");
+    submit_one(underflow);
+    wait_idle();
+    expect_range(underflow, 1'b1);
+
+    parts.delete();
+    parts.push_back(env.make_partial(2.0, 0.0, 0.0));
+    parts.push_back(env.make_partial(2.0, -87.0, -87.0));
+    parts.push_back(env.make_partial(2.0, -43.0, -1.0));
+    partial_results(parts[1], 0, 3);
+    env.set_partial_row(parts[0], 2, 16'h0D80);
+    env.set_partial_row(parts[2], 2, 16'h0D80);
+    env.set_partial_lse(parts[2], 2, 32'h0);
+    spread = env.make_merge(parts, "range_spread_87");
+    submit_one(spread);
+    wait_idle();
+    expect_range(spread, 1'b0);
+
+    parts.delete();
+    for (int e = 0; e < 64; e++) begin
+      bit [511:0] line;
+      parts.push_back(env.make_partial(2.0, 1.0, 1.0));
+      for (int k = 0; k < 32; k++) line[16*k+:16] = (k + e) % 3 == 0 ? 16'hFC00 : 16'h7C00;
+      for (int r = 0; r < 16; r += 3)
+        for (int l = 0; l < 4; l++) tb_mem.write_line(parts[e] + 256 * r + 64 * l, line, '1);
+    end
+    largest = env.make_merge(parts, "range_largest_results");
+    submit_one(largest);
+    wait_idle();
+    expect_range(largest, 1'b0);
+  endtask
