@@ -205,6 +205,8 @@ $(call test, merge_basic,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 150,
 $(call test, merge_latency,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 151,  both,      +TEST=merge_latency)
 $(call test, merge_special_values,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 152,  both,      +TEST=merge_special_values)
 $(call test, merge_range_edges,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 153,  both,      +TEST=merge_range_edges)
+$(call test, merge_straddle,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 154,  both,      +TEST=merge_straddle)
+$(call test, merge_bad_desc,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 155,  both,      +TEST=merge_bad_desc)
 $(call test, merge_basic_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 170,  both,      +TEST=merge_basic)
 $(call test, merge_latency_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 171,  both,      +TEST=merge_latency)
 $(call test, merge_basic_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 176,  both,      +TEST=merge_basic)

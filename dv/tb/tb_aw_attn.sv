@@ -3540,6 +3540,8 @@ module tb_aw_attn;
       "merge_latency":             test_merge_latency();
       "merge_special_values":      test_merge_special_values();
       "merge_range_edges":         test_merge_range_edges();
+      "merge_straddle":            test_merge_straddle();
+      "merge_bad_desc":            test_merge_bad_desc();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

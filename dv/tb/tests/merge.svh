@@ -403,3 +403,158 @@
     wait_idle();
     expect_range(largest, 1'b0);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_straddle
+  // ---------------------------------------------------------------------------
+
+  // Partials at every class of split, n mod 16 = 0 included, and lists of
+  // one, two and eight lines that cross a 4 KiB boundary
+  localparam int STRADDLE_LINES[16] = '{1, 15, 16, 17, 31, 32, 33, 47, 48, 49, 63, 0, 2, 62, 40, 8};
+
+  task automatic test_merge_straddle();
+    bit [47:0] parts[$];
+    aw_tb_job  j;
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    foreach (STRADDLE_LINES[e]) parts.push_back(env.make_partial(2.0, -4.0, 8.0, 64 * STRADDLE_LINES[e]));
+    j = env.make_merge(parts, "straddle_k16", null, 4096 - 64);
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 16);
+
+    parts.delete();
+    for (int e = 0; e < 64; e++)
+      parts.push_back(env.make_partial(2.0, -4.0, 8.0, 64 * $urandom_range(0, 63)));
+    j = env.make_merge(parts, "straddle_k64", null, 4096 - 3 * 64);
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 64);
+
+    parts.delete();
+    for (int e = 0; e < 9; e++) parts.push_back(env.make_partial(2.0, -4.0, 8.0, straddle_offset(e)));
+    j = env.make_merge(parts, "straddle_k9", null, 4096 - 64);
+    submit_one(j, 1'b1);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 9);
+
+    parts.delete();
+    parts.push_back(env.make_partial(2.0, -4.0, 8.0, 4096 - 64));
+    j = env.make_merge(parts, "straddle_k1", null, 4096 - 64);
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_bad_desc
+  // ---------------------------------------------------------------------------
+
+  function automatic aw_tb_job bad_merge(int check, string name);
+    aw_tb_job j = merge_of(check == 9 ? 0 : 3, name);
+    j.bad_fields = 1'b1;
+    return j;
+  endfunction
+
+  function automatic void expect_check(aw_tb_job j, int check);
+    expect_outcome(j, AW_ST_BADDESC, 0);
+    if (j.predicted && j.exp.desc_check != check)
+      env.error($sformatf("%s fails descriptor check %0d, built for %0d", j.name,
+                          j.exp.desc_check, check));
+  endfunction
+
+  task automatic test_merge_bad_desc();
+    aw_tb_job  bad[$];
+    aw_tb_job  j;
+    int        checks[$];
+    bit [47:0] parts[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // Checks 9 to 13 on both rings
+    bad.push_back(bad_merge(9, "k_zero"));
+    checks.push_back(9);
+    j = merge_of(1, "k_65");
+    j.job.len = 65;
+    j.bad_fields = 1'b1;
+    bad.push_back(j);
+    checks.push_back(9);
+    j = merge_of(1, "k_1000");
+    j.job.len = 1000;
+    j.bad_fields = 1'b1;
+    bad.push_back(j);
+    checks.push_back(9);
+    j = bad_merge(10, "append_set");
+    j.job.append = 1'b1;
+    bad.push_back(j);
+    checks.push_back(10);
+    j = bad_merge(10, "tree_set");
+    j.job.tree = 1'b1;
+    bad.push_back(j);
+    checks.push_back(10);
+    j = bad_merge(11, "head_beyond");
+    j.job.head = 8'(KV_HEADS);
+    bad.push_back(j);
+    checks.push_back(11);
+    j = bad_merge(11, "head_255");
+    j.job.head = 8'd255;
+    bad.push_back(j);
+    checks.push_back(11);
+    j = bad_merge(12, "list_high_bit");
+    j.job.qaddr[50] = 1'b1;
+    bad.push_back(j);
+    checks.push_back(12);
+    j = bad_merge(12, "list_unaligned");
+    j.job.qaddr += 64'd8;
+    bad.push_back(j);
+    checks.push_back(12);
+    j = bad_merge(13, "out_high_bit");
+    j.job.outaddr[63] = 1'b1;
+    bad.push_back(j);
+    checks.push_back(13);
+    j = bad_merge(13, "out_unaligned");
+    j.job.outaddr += 64'd32;
+    bad.push_back(j);
+    checks.push_back(13);
+    foreach (bad[i]) begin
+      submit_one(bad[i], i % 2);
+      repeat ($urandom_range(0, 200)) @(posedge clk);
+    end
+    wait_idle();
+    foreach (bad[i]) expect_check(bad[i], checks[i]);
+
+    // Bad entries in the last list line, in lists that cross 4 KiB, in the
+    // first line, and a bad entry beside a list read error
+    bad.delete();
+    j = merge_of(9, "entry_8_unaligned");
+    j.entries[8] += 48'd8;
+    env.write_list(j);
+    bad.push_back(j);
+    for (int e = 0; e < 9; e++) parts.push_back(env.make_partial());
+    parts[8] += 48'd16;
+    bad.push_back(env.make_merge(parts, "entry_8_crossing", null, 4096 - 64));
+    parts.delete();
+    for (int e = 0; e < 64; e++) parts.push_back(env.make_partial());
+    bad.push_back(env.make_merge(parts, "entry_63_crossing", null, 4096 - 128));
+    tb_mem.write64(bad[2].job.qaddr[47:0] + 8 * 63, {16'h0001, parts[63]});
+    j = merge_of(5, "entry_0_high_bits");
+    tb_mem.write64(j.job.qaddr[47:0], {16'h8000, j.entries[0]});
+    bad.push_back(j);
+    j = merge_of(16, "list_error_beside_entry");
+    tb_mem.write64(j.job.qaddr[47:0] + 8 * 2, {16'h0000, j.entries[2] + 48'd4});
+    read_error(j.job.qaddr[47:0] + 64);
+    bad.push_back(j);
+    foreach (bad[i]) submit_one(bad[i], i == 3);
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      expect_outcome(bad[i], AW_ST_BADDESC, 0);
+      expect_fail_op(bad[i], AW_OP_LIST_CHECK);
+    end
+    expect_outcome(bad[4], AW_ST_BUSERR, 0);
+    expect_fail_op(bad[4], AW_OP_LIST_READ);
+
+    // An ok merge after them all
+    j = merge_of(4, "after_bad");
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 4);
+  endtask
