@@ -207,10 +207,19 @@ $(call test, merge_special_values,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 152,
 $(call test, merge_range_edges,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 153,  both,      +TEST=merge_range_edges)
 $(call test, merge_straddle,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 154,  both,      +TEST=merge_straddle)
 $(call test, merge_bad_desc,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 155,  both,      +TEST=merge_bad_desc)
+$(call test, merge_errors,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 156,  both,      +TEST=merge_errors)
+$(call test, merge_errors_seed2,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 157,  both,      +TEST=merge_errors)
+$(call test, merge_errors_seed3,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 158,  both,      +TEST=merge_errors)
+$(call test, merge_error_reads,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 159,  both,      +TEST=merge_error_reads)
+$(call test, merge_error_order,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 160,  both,      +TEST=merge_error_order)
+$(call test, merge_error_order_seed2,   dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 161,  both,      +TEST=merge_error_order)
+$(call test, merge_fail_then_merge,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 162,  both,      +TEST=merge_fail_then_merge)
 $(call test, merge_basic_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 170,  both,      +TEST=merge_basic)
 $(call test, merge_latency_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 171,  both,      +TEST=merge_latency)
+$(call test, merge_errors_i8,           dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 172,  both,      +TEST=merge_errors)
 $(call test, merge_basic_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 176,  both,      +TEST=merge_basic)
 $(call test, merge_latency_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 177,  both,      +TEST=merge_latency)
+$(call test, merge_errors_f8,           dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 178,  both,      +TEST=merge_errors)
 
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the

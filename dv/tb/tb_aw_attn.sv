@@ -3420,7 +3420,8 @@ module tb_aw_attn;
           "record_write_error", "single_bit_full", "cring_full", "kv_error_pages_behind",
           "urgent_slot_sweep_append":
       max_cycles = 150000;
-      "merge_basic":
+      "merge_basic", "merge_errors", "merge_error_reads", "merge_error_order",
+          "merge_fail_then_merge":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3542,6 +3543,10 @@ module tb_aw_attn;
       "merge_range_edges":         test_merge_range_edges();
       "merge_straddle":            test_merge_straddle();
       "merge_bad_desc":            test_merge_bad_desc();
+      "merge_errors":              test_merge_errors();
+      "merge_error_reads":         test_merge_error_reads();
+      "merge_error_order":         test_merge_error_order();
+      "merge_fail_then_merge":     test_merge_fail_then_merge();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -558,3 +558,227 @@
     wait_idle();
     expect_outcome(j, AW_ST_OK, 4);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_errors
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    MERGE_NONE,
+    MERGE_LIST_READ,
+    MERGE_LIST_CHECK,
+    MERGE_LSE_READ,
+    MERGE_RESULT_READ,
+    MERGE_RESULT_WRITE,
+    MERGE_DESC_CHECK
+  } merge_fault_e;
+
+  // Builds the fault into a merge and returns the partial it hits, or -1
+  function automatic int merge_inject(aw_tb_job j, merge_fault_e fault);
+    int k = j.entries.size();
+    int e = $urandom_range(0, k - 1);
+    case (fault)
+      MERGE_LIST_READ: read_error(j.job.qaddr[47:0] + 64 * $urandom_range(0, (k - 1) / 8));
+      MERGE_LIST_CHECK: begin
+        tb_mem.write64(j.job.qaddr[47:0] + 8 * e,
+                       $urandom_range(0, 1) ? {16'h0100, j.entries[e]} : 64'(j.entries[e] + 8));
+        return -1;
+      end
+      MERGE_LSE_READ: read_error(j.entries[e] + 4096);
+      MERGE_RESULT_READ: read_error(partial_line(j.entries[e], $urandom_range(0, 63)));
+      MERGE_RESULT_WRITE: tb_mem.wr_err[(j.job.outaddr[47:0]>>6)+$urandom_range(0, 64)] = 1'b1;
+      MERGE_DESC_CHECK: begin
+        case ($urandom_range(0, 4))
+          0: j.job.len = $urandom_range(0, 1) ? 0 : $urandom_range(65, 127);
+          1: j.job.tree = 1'b1;
+          2: j.job.head = 8'($urandom_range(KV_HEADS, 255));
+          3: j.job.qaddr += 64'(8 * $urandom_range(1, 7));
+          default: j.job.outaddr[48+$urandom_range(0, 15)] = 1'b1;
+        endcase
+        j.bad_fields = 1'b1;
+      end
+      default: ;
+    endcase
+    return fault inside {MERGE_LSE_READ, MERGE_RESULT_READ} ? e : -1;
+  endfunction
+
+  function automatic int merge_op(merge_fault_e fault);
+    case (fault)
+      MERGE_LIST_READ: return AW_OP_LIST_READ;
+      MERGE_LIST_CHECK: return AW_OP_LIST_CHECK;
+      MERGE_LSE_READ: return AW_OP_LSE_READ;
+      MERGE_RESULT_READ: return AW_OP_PARTIAL_READ;
+      MERGE_RESULT_WRITE: return AW_OP_RESULT_WRITE;
+      MERGE_DESC_CHECK: return AW_OP_DESC_CHECK;
+      default: return AW_OP_NONE;
+    endcase
+  endfunction
+
+  // Each class on each latency range, a second read error now and then
+  // before or after the first, and an ok merge in every batch
+  task automatic test_merge_errors();
+    int       ranges[3][3] = '{'{100, 100, 0}, '{100, 400, 20}, '{300, 400, 40}};
+    int       seen[merge_fault_e];
+    aw_tb_job all[$];
+    merge_fault_e faults[$];
+    for (int phase = 0; phase < 3; phase++) begin
+      aw_tb_job batch[$];
+      tb_mem_cfg.set_random(ranges[phase][0], ranges[phase][1], ranges[phase][2]);
+      for (int f = MERGE_NONE; f <= MERGE_RESULT_WRITE; f++) begin
+        merge_fault_e fault = merge_fault_e'(f);
+        aw_tb_job     j = merge_of($urandom_range(0, 3) == 0 ? $urandom_range(17, 40) : $urandom_range(1, 16),
+                                   $sformatf("errors_%0d_%s", phase, fault.name()));
+        void'(merge_inject(j, fault));
+        if (fault != MERGE_NONE && $urandom_range(0, 2) == 0)
+          void'(merge_inject(j, $urandom_range(0, 1) ? MERGE_LSE_READ : MERGE_RESULT_READ));
+        batch.push_back(j);
+        all.push_back(j);
+        faults.push_back(fault);
+      end
+      batch.shuffle();
+      submit(batch[0:2], 1'b0);
+      submit(batch[3:3], 1'b1);
+      submit(batch[4:5], 1'b0);
+      wait_idle();
+    end
+    foreach (all[i])
+      if (all[i].predicted && all[i].exp.fail_op != merge_op(faults[i]) &&
+          !(faults[i] != MERGE_NONE && all[i].exp.fail_op inside {AW_OP_LSE_READ, AW_OP_PARTIAL_READ}))
+        env.error($sformatf("%s fails at operation %0d, built for %0d", all[i].name,
+                            all[i].exp.fail_op, merge_op(faults[i])));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_error_reads
+  // ---------------------------------------------------------------------------
+
+  // Partial 0's log-sum-exp line fails after 400 cycles while every other
+  // read takes 100, so the block issues reads of later partials before it
+  // knows of the error. Then a slow failing list line, a failing result
+  // line, and failures at random partials on a 100 to 400-cycle memory.
+  task automatic test_merge_error_reads();
+    aw_tb_job  j;
+    aw_tb_job  batch[$];
+    int        failing[$];
+    bit [47:0] line;
+
+    tb_mem_cfg.set_random(100, 100, 0);
+    j = merge_of(8, "lse_0_slow_error");
+    line = j.entries[0] + 4096;
+    read_error(line);
+    tb_line_delay[line>>6] = 300;
+    submit_one(j);
+    wait_idle();
+    tb_line_delay.delete(line >> 6);
+    expect_outcome(j, AW_ST_BUSERR, 0);
+    $display("MERGE_ERROR_READS %s: %0d reads of later partials", j.name, reads_after(j, 0));
+
+    j = merge_of(24, "list_line_slow_error");
+    line = j.job.qaddr[47:0] + 64;
+    read_error(line);
+    tb_line_delay[line>>6] = 300;
+    submit_one(j);
+    wait_idle();
+    tb_line_delay.delete(line >> 6);
+    expect_outcome(j, AW_ST_BUSERR, 0);
+    expect_fail_op(j, AW_OP_LIST_READ);
+
+    tb_mem_cfg.set_random(100, 400, 20);
+    j = merge_of(8, "result_2_error");
+    read_error(partial_line(j.entries[2], 40));
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_BUSERR, 2);
+    expect_fail_op(j, AW_OP_PARTIAL_READ);
+    $display("MERGE_ERROR_READS %s: %0d reads of later partials", j.name, reads_after(j, 2));
+
+    for (int i = 0; i < 6; i++) begin
+      j = merge_of(16, $sformatf("random_error_%0d", i));
+      failing.push_back(merge_inject(j, i % 2 ? MERGE_LSE_READ : MERGE_RESULT_READ));
+      batch.push_back(j);
+    end
+    submit(batch, 1'b0);
+    wait_idle();
+    foreach (batch[i]) begin
+      expect_outcome(batch[i], AW_ST_BUSERR, failing[i]);
+      $display("MERGE_ERROR_READS %s: partial %0d fails, %0d reads of later partials",
+               batch[i].name, failing[i], reads_after(batch[i], failing[i]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_error_order
+  // ---------------------------------------------------------------------------
+
+  // Partial 3's log-sum-exp line fails at 100 cycles and the last result
+  // line of partial 1 at 400, so the later-found error ranks first and
+  // PAGES is 1. Then the same on two more latency ranges, and random pairs
+  // of failing partials whose lower one fails last.
+  task automatic test_merge_error_order();
+    int       ranges[3][3] = '{'{100, 100, 0}, '{100, 400, 20}, '{300, 400, 40}};
+    for (int phase = 0; phase < 3; phase++) begin
+      aw_tb_job  j;
+      aw_tb_job  batch[$];
+      int        lower[$];
+      bit [47:0] late;
+      tb_mem_cfg.set_random(ranges[phase][0], ranges[phase][1], ranges[phase][2]);
+      j = merge_of(4, $sformatf("order_%0d", phase));
+      read_error(j.entries[3] + 4096);
+      late = partial_line(j.entries[1], 63);
+      read_error(late);
+      tb_line_delay[late>>6] = 400 - ranges[phase][0];
+      submit_one(j);
+      wait_idle();
+      tb_line_delay.delete(late >> 6);
+      expect_outcome(j, AW_ST_BUSERR, 1);
+
+      for (int i = 0; i < 3; i++) begin
+        int k = $urandom_range(4, 12);
+        int a = $urandom_range(0, k - 2);
+        int b = $urandom_range(a + 1, a + 3 < k - 1 ? a + 3 : k - 1);
+        j = merge_of(k, $sformatf("order_%0d_pair_%0d", phase, i));
+        read_error($urandom_range(0, 1) ? j.entries[b] + 4096 : partial_line(j.entries[b], 0));
+        late = partial_line(j.entries[a], $urandom_range(48, 63));
+        read_error(late);
+        tb_line_delay[late>>6] = 500;
+        batch.push_back(j);
+        lower.push_back(a);
+      end
+      submit(batch, 1'b0);
+      wait_idle();
+      tb_line_delay.delete();
+      foreach (batch[i]) expect_outcome(batch[i], AW_ST_BUSERR, lower[i]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_fail_then_merge
+  // ---------------------------------------------------------------------------
+
+  // A merge whose rows sit near 4.3 (L of 3) fails on partial 2's
+  // log-sum-exp line, found at a swept delay while partial 1's rows run.
+  // An ok merge of one partial with L of 0 is queued right behind it and
+  // must not see the failed merge's row state.
+  localparam int FAIL_DELAYS[9] = '{0, 8, 16, 24, 32, 48, 64, 96, 160};
+
+  task automatic test_merge_fail_then_merge();
+    for (int round = 0; round < 13; round++) begin
+      aw_tb_job  failed;
+      aw_tb_job  next;
+      aw_tb_job  batch[$];
+      bit [47:0] line;
+      if (round < 9) tb_mem_cfg.set_random(100, 100, 0);
+      else tb_mem_cfg.set_random(100, 400, 20);
+      failed = merge_of(4, $sformatf("failing_%0d", round), 0, 4.0, 3.0, 3.0);
+      line = failed.entries[2] + 4096;
+      read_error(line);
+      tb_line_delay[line>>6] = round < 9 ? FAIL_DELAYS[round] : $urandom_range(0, 200);
+      next = merge_of(1, $sformatf("behind_failed_%0d", round), 0, 2.0, 0.0, 0.0);
+      batch = '{failed, next};
+      submit(batch, 1'b0);
+      wait_idle();
+      tb_line_delay.delete(line >> 6);
+      expect_outcome(failed, AW_ST_BUSERR, 2);
+      expect_outcome(next, AW_ST_OK, 1);
+    end
+  endtask
