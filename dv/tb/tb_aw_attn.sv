@@ -3421,7 +3421,7 @@ module tb_aw_attn;
           "urgent_slot_sweep_append":
       max_cycles = 150000;
       "merge_basic", "merge_errors", "merge_error_reads", "merge_error_order",
-          "merge_fail_then_merge":
+          "merge_fail_then_merge", "merge_urgent_wait", "merge_urgent_start", "reset_mid_merge":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3547,6 +3547,10 @@ module tb_aw_attn;
       "merge_error_reads":         test_merge_error_reads();
       "merge_error_order":         test_merge_error_order();
       "merge_fail_then_merge":     test_merge_fail_then_merge();
+      "merge_parked":              test_merge_parked();
+      "merge_urgent_wait":         test_merge_urgent_wait();
+      "merge_urgent_start":        test_merge_urgent_start();
+      "reset_mid_merge":           test_reset_mid_merge();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

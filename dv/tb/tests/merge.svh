@@ -782,3 +782,337 @@
       expect_outcome(next, AW_ST_OK, 1);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_parked
+  // ---------------------------------------------------------------------------
+
+  // An append job held in flight, a reader and a merge of the same pair
+  // parked behind it, and an urgent append job of the pair parked behind all
+  // three, in the fourth context. The merge reads nothing until the append
+  // job's record is posted, and the urgent job nothing until the merge's.
+  task automatic test_merge_parked();
+    int unsigned len = 3 * 64 - 10;
+    aw_tb_job    head = window_job(len, 2, 1'b1, "parked_head_append");
+    aw_tb_job    reader = env.make_job(head.seq, len, 1'b0, env.window_mask(1), 1'b0,
+                                       "parked_reader");
+    aw_tb_job    merge = merge_of(6, "parked_merge", 0, 2.0, -4.0, 8.0, head.seq);
+    aw_tb_job    next = env.make_job(head.seq, len + 1, 1'b1, env.window_mask(2), 1'b0,
+                                     "parked_append_after_merge");
+    aw_tb_job    batch[$] = '{reader, merge};
+    aw_line_t    held = env.page_addr(head.seq, 0) >> 6;
+    bit   [31:0] status;
+    int          parked = 0;
+    tb_mem_cfg.set_random(100, 400, 20);
+    tb_line_delay[held] = 3000;
+
+    submit_one(head);
+    while (head.first_kv_cycle < 0 && !head.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit(batch, 1'b0);
+    while ((reader.accept_cycle < 0 || merge.accept_cycle < 0) && !head.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit_one(next, 1'b1);
+    while (parked < 3 && !head.done) begin
+      u_axil.read32(AW_REG_STATUS, status);
+      env.cov.sample_occupancy(status);
+      parked = $countones(status[11:8]);
+      if (parked < 3) repeat (50) @(posedge clk);
+    end
+    env.drain_log();
+    $display("merge_parked: STATUS %h at cycle %0d, %0d parked, head job %0s", status, tb_cycle,
+             parked, head.done ? "finished" : "in flight");
+    if (parked < 3 || head.done)
+      env.error($sformatf("%0d contexts parked while the head job was in flight, expected 3",
+                          parked));
+    if (merge.merge_bursts.size() != 0) env.error("the parked merge read its list");
+    tb_line_delay.delete(held);
+
+    wait_idle();
+    expect_outcome(head, AW_ST_OK, 3);
+    expect_outcome(merge, AW_ST_OK, 6);
+    if (!merge.was_parked || !next.was_parked)
+      env.error("a job rung behind the head job was predicted as not parked");
+    if (merge.merge_bursts.size() == 0 || merge.merge_bursts[0].cycle <= head.record_cycle)
+      env.error($sformatf("parked merge read at cycle %0d, the head record was posted at %0d",
+                          merge.merge_bursts.size() ? merge.merge_bursts[0].cycle : -1,
+                          head.record_cycle));
+    if (next.mask_bursts.size() == 0 || next.mask_bursts[0].cycle <= merge.record_cycle)
+      env.error($sformatf("append job behind the merge read its mask at cycle %0d, the merge record was posted at %0d",
+                          next.mask_bursts.size() ? next.mask_bursts[0].cycle : -1,
+                          merge.record_cycle));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_urgent_wait
+  // ---------------------------------------------------------------------------
+
+  // An urgent merge rung while a bulk merge of 64 partials reads, first
+  // beside two bulk attention jobs, then alone with it, when the wait and
+  // the completion have bounds. Last, an urgent and a bulk merge queued
+  // behind a running one: the urgent merge goes first.
+  task automatic urgent_behind_bulk(string phase, bit attention, int k, int bulk_k);
+    aw_tb_job bulk = merge_of(bulk_k, $sformatf("wait_bulk_%s", phase));
+    aw_tb_job urgent = merge_of(k, $sformatf("wait_urgent_%s", phase));
+    aw_tb_job beside[$];
+    longint   wait_cycles;
+    longint   total;
+    longint   wait_bound = 80 * bulk_k + 1500;
+    longint   total_bound = 80 * (k + bulk_k) + 3000;
+    if (attention) begin
+      for (int i = 0; i < 2; i++) beside.push_back(window_job(8 * 64, 7, 1'b0, $sformatf("wait_beside_%0d", i)));
+      submit(beside, 1'b0);
+    end
+    submit_one(bulk);
+    while (first_partial_read(bulk) < 0 && !bulk.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    repeat (200) @(posedge clk);
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    if (urgent.merge_bursts.size() == 0 || bulk.merge_bursts.size() == 0) begin
+      env.error($sformatf("%s: merge reads not seen", phase));
+      return;
+    end
+    wait_cycles = urgent.merge_bursts[0].cycle - urgent.doorbell_cycle;
+    total = urgent.record_cycle - urgent.doorbell_cycle;
+    $display("MERGE_URGENT_WAIT %s K=%0d K_b=%0d wait=%0d bound=%0d total=%0d bound=%0d", phase,
+             k, bulk_k, wait_cycles, wait_bound, total, total_bound);
+    if (urgent.merge_bursts[0].cycle <= env.last_merge_read(bulk))
+      env.error($sformatf("%s: urgent merge read its list at %0d, before the bulk merge's last read at %0d",
+                          phase, urgent.merge_bursts[0].cycle, env.last_merge_read(bulk)));
+    if (!attention && wait_cycles > wait_bound)
+      env.error($sformatf("%s: urgent merge waited %0d cycles, above %0d", phase, wait_cycles,
+                          wait_bound));
+    if (!attention && total > total_bound)
+      env.error($sformatf("%s: urgent merge took %0d cycles, above %0d", phase, total,
+                          total_bound));
+  endtask
+
+  task automatic test_merge_urgent_wait();
+    aw_tb_job running;
+    aw_tb_job bulk;
+    aw_tb_job urgent;
+    tb_mem_cfg.set_measure();
+    urgent_behind_bulk("beside_attention", 1'b1, 16, 64);
+    urgent_behind_bulk("alone", 1'b0, 16, 64);
+
+    running = merge_of(16, "order_running");
+    bulk = merge_of(2, "order_bulk");
+    urgent = merge_of(2, "order_urgent");
+    submit_one(running);
+    while (first_partial_read(running) < 0 && !running.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit_one(bulk);
+    repeat (50) @(posedge clk);
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    if (urgent.merge_bursts.size() == 0 || bulk.merge_bursts.size() == 0 ||
+        urgent.merge_bursts[0].cycle >= bulk.merge_bursts[0].cycle)
+      env.error("the queued bulk merge read its list ahead of the urgent merge rung after it");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_urgent_start
+  // ---------------------------------------------------------------------------
+
+  // An urgent attention job rung while a bulk merge of 64 partials and two
+  // bulk attention jobs stream must issue its first KV read within 1,000
+  // cycles, and no bulk data burst may be chosen with a slot free in the
+  // pause. Then the stated exception: an urgent merge waiting behind the
+  // bulk merge holds the fourth context, and an urgent attention job rung
+  // meanwhile waits for a context up to 80 K + 8,120 cycles.
+  task automatic test_merge_urgent_start();
+    aw_tb_job bulk[$];
+    aw_tb_job merge;
+    aw_tb_job urgent;
+    longint   start = -1;
+    int       held = 0;
+    int       merge_bursts = 0;
+    tb_mem_cfg.set_measure();
+
+`ifndef AW_TB_GLS
+    pause_watch = 1'b1;
+`endif
+    merge = merge_of(64, "start_bulk_merge");
+    submit_one(merge);
+    for (int i = 0; i < 2; i++) bulk.push_back(window_job(6 * 64, 5, 1'b0, $sformatf("start_bulk_%0d", i)));
+    submit(bulk, 1'b0);
+    foreach (bulk[i])
+      while (bulk[i].first_kv_cycle < 0 && !bulk[i].done) begin
+        repeat (20) @(posedge clk);
+        env.drain_log();
+      end
+    while (first_partial_read(merge) < 0 && !merge.done) begin
+      repeat (20) @(posedge clk);
+      env.drain_log();
+    end
+    repeat (600) @(posedge clk);
+    if (merge.done) env.error("the bulk merge ended before the urgent doorbell");
+    urgent = env.make_job(env.new_seq(4), 4 * 64, 1'b0, env.window_mask(3), 1'b1,
+                          "urgent_beside_merge");
+    submit_one(urgent, 1'b1);
+    while (urgent.first_kv_cycle < 0 && !urgent.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    if (urgent.first_kv_cycle < 0) env.error("urgent job finished without a KV read");
+    else begin
+      $display("URGENT_START beside_merge cycles=%0d budget=1000",
+               urgent.first_kv_cycle - urgent.doorbell_cycle);
+      if (urgent.first_kv_cycle - urgent.doorbell_cycle > 1000)
+        env.error("urgent start beside a streaming bulk merge above 1000 cycles");
+    end
+    wait_idle();
+`ifndef AW_TB_GLS
+    pause_watch = 1'b0;
+    foreach (pause_ars[i]) begin
+      pause_ar_t ar = pause_ars[i];
+      bit        data = tb_data_line.exists(ar.addr >> 6);
+      if (start < 0 && urgent.accept_cycle >= 0 && ar.cycle > urgent.accept_cycle &&
+          env.is_control_read(urgent, ar.addr, 64 * ar.beats))
+        start = ar.cycle;
+      if (start >= 0 && ar.cycle < urgent.first_kv_cycle && ar.slot_free &&
+          (data || bulk_kv_read(bulk, ar))) begin
+        held++;
+        if (data) merge_bursts++;
+      end
+    end
+    $display("URGENT_PAUSE beside_merge start=%0d first_kv=%0d bulk data bursts with a slot free %0d (%0d of the merge)",
+             start, urgent.first_kv_cycle, held, merge_bursts);
+    if (start < 0) env.error("urgent job's reads after its descriptor not seen");
+    if (held != 0)
+      env.error($sformatf("%0d bulk data bursts issued with a slot free in the urgent pause", held));
+    pause_ars.delete();
+`endif
+
+    urgent_behind_urgent_merge("streaming", 1'b0);
+    urgent_behind_urgent_merge("parked", 1'b1);
+  endtask
+
+  // The three bulk contexts are held by a bulk merge of 64 partials and two
+  // attention jobs, streaming or parked behind the merge on its pair. An
+  // urgent merge rung then waits behind the bulk merge in the fourth
+  // context, and an urgent attention job rung 100 cycles later waits for a
+  // context. With the attention jobs parked only the two merges run, and the
+  // wait for a context has the bound of the interface.
+  task automatic urgent_behind_urgent_merge(string phase, bit parked);
+    aw_tb_seq s = env.new_seq(4);
+    aw_tb_job merge = merge_of(64, $sformatf("%s_bulk_merge", phase), 0, 2.0, -4.0, 8.0, s);
+    aw_tb_job beside[$];
+    aw_tb_job waiting;
+    aw_tb_job urgent;
+    longint   accept;
+    longint   bound = 80 * 16 + 8120;
+    submit_one(merge);
+    for (int i = 0; i < 2; i++)
+      beside.push_back(parked ? env.make_job(s, 10 + i, 1'b1, env.window_mask(0), 1'b0,
+                                             $sformatf("%s_append_%0d", phase, i)) :
+                                window_job(8 * 64, 7, 1'b0, $sformatf("%s_bulk_%0d", phase, i)));
+    submit(beside, 1'b0);
+    while (first_partial_read(merge) < 0 && !merge.done) begin
+      repeat (20) @(posedge clk);
+      env.drain_log();
+    end
+    waiting = merge_of(16, $sformatf("%s_urgent_merge", phase));
+    submit_one(waiting, 1'b1);
+    repeat (100) @(posedge clk);
+    urgent = env.make_job(env.new_seq(4), 2 * 64, 1'b0, env.window_mask(1), 1'b1,
+                          $sformatf("%s_urgent_attention", phase));
+    submit_one(urgent, 1'b1);
+    wait_idle();
+    accept = urgent.accept_cycle - urgent.doorbell_cycle;
+    $display("URGENT_START exception %s: urgent merge in flight, descriptor read after %0d cycles, first KV after %0d, context bound %0d",
+             phase, accept, urgent.first_kv_cycle - urgent.doorbell_cycle, bound);
+    if (!parked) return;
+    if (accept > bound)
+      env.error($sformatf("urgent job waited %0d cycles for a context behind an urgent merge, above %0d",
+                          accept, bound));
+    foreach (beside[i])
+      if (beside[i].mask_bursts.size() == 0 || beside[i].mask_bursts[0].cycle <= merge.record_cycle)
+        env.error($sformatf("%s read its mask before the record of the merge on its pair",
+                            beside[i].name));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // reset_mid_merge
+  // ---------------------------------------------------------------------------
+
+  // Reset while a merge reads its partials, while it accumulates partial 30
+  // of 64, and while its results are written. Its rows sit near 7 (L of 5).
+  // Each reset is followed by an access in the first cycle after it and a
+  // merge of one partial with L of 0, then an attention job.
+  task automatic reset_after(string phase);
+    bit [31:0] id_value;
+    aw_tb_job  j;
+    pull_reset();
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    u_axil.abort = 1'b0;
+    u_axil.delay_max = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      u_axil.read32(AW_REG_ID, id_value);
+      u_axil.write32(AW_REG_INT_ENABLE, 32'h5);
+    join
+    u_axil.delay_max = 3;
+    env.cov.sample_special(2);
+    if (id_value !== AW_ID_RST)
+      env.error($sformatf("ID reads %h in the first access after reset", id_value));
+    expect_reg(AW_REG_INT_ENABLE, 32'h5, "INT_ENABLE written in the first cycle after reset");
+    expect_reg(AW_REG_STATUS, 32'h0, "STATUS after reset");
+    expect_reg(AW_REG_CRING_PROD, 32'h0, "CRING_PROD after reset");
+    tb_line_delay.delete();
+    init_block();
+    service_on = 1'b1;
+    j = merge_of(1, $sformatf("after_reset_%s", phase), 0, 2.0, 0.0, 0.0);
+    submit_one(j);
+    wait_idle();
+    expect_outcome(j, AW_ST_OK, 1);
+    j = window_job(2 * 64, 1, 1'b0, $sformatf("attention_after_reset_%s", phase));
+    submit_one(j);
+    wait_idle();
+  endtask
+
+  task automatic test_reset_mid_merge();
+    aw_tb_job j;
+    longint   deadline;
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    j = merge_of(16, "abandoned_reading", 0, 4.0, 5.0, 5.0);
+    submit_one(j);
+    deadline = tb_cycle + 20000;
+    while (j.merge_bursts.size() < 1 + 6 * 2 && tb_cycle < deadline) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    if (j.merge_bursts.size() < 1 + 6 * 2) env.error("reads of two partials not seen");
+    reset_after("reads");
+
+    j = merge_of(64, "abandoned_accumulating", 0, 4.0, 5.0, 5.0);
+    submit_one(j);
+    deadline = tb_cycle + 40000;
+    while (partial_reads_returned(j) < 30 * 5 && tb_cycle < deadline) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    if (partial_reads_returned(j) < 30 * 5) env.error("returned reads of 30 partials not seen");
+    reset_after("accumulation");
+
+    j = merge_of(4, "abandoned_writing", 0, 4.0, 5.0, 5.0);
+    merge_watch_out = j.job.outaddr[47:0];
+    merge_watch_bursts = 0;
+    submit_one(j);
+    deadline = tb_cycle + 20000;
+    while (merge_watch_bursts == 0 && tb_cycle < deadline) @(posedge clk);
+    if (merge_watch_bursts == 0) env.error("no result burst of the merge seen");
+    merge_watch_out = '1;
+    reset_after("stream");
+  endtask
