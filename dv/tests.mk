@@ -218,14 +218,20 @@ $(call test, merge_parked,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 163,
 $(call test, merge_urgent_wait,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 164,  both,      +TEST=merge_urgent_wait)
 $(call test, merge_urgent_start,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 165,  both,      +TEST=merge_urgent_start)
 $(call test, reset_mid_merge,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 166,  both,      +TEST=reset_mid_merge)
+$(call test, merge_accuracy,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 167,  both,      +TEST=merge_accuracy)
+$(call test, merge_end_to_end,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 168,  both,      +TEST=merge_end_to_end)
 $(call test, merge_basic_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 170,  both,      +TEST=merge_basic)
 $(call test, merge_latency_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 171,  both,      +TEST=merge_latency)
 $(call test, merge_errors_i8,           dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 172,  both,      +TEST=merge_errors)
 $(call test, merge_urgent_start_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 173,  both,      +TEST=merge_urgent_start)
+$(call test, merge_accuracy_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 174,  both,      +TEST=merge_accuracy)
+$(call test, merge_end_to_end_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 175,  both,      +TEST=merge_end_to_end)
 $(call test, merge_basic_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 176,  both,      +TEST=merge_basic)
 $(call test, merge_latency_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 177,  both,      +TEST=merge_latency)
 $(call test, merge_errors_f8,           dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 178,  both,      +TEST=merge_errors)
 $(call test, merge_urgent_start_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 179,  both,      +TEST=merge_urgent_start)
+$(call test, merge_accuracy_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 180,  both,      +TEST=merge_accuracy)
+$(call test, merge_end_to_end_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 181,  both,      +TEST=merge_end_to_end)
 
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the

@@ -3421,8 +3421,10 @@ module tb_aw_attn;
           "urgent_slot_sweep_append":
       max_cycles = 150000;
       "merge_basic", "merge_errors", "merge_error_reads", "merge_error_order",
-          "merge_fail_then_merge", "merge_urgent_wait", "merge_urgent_start", "reset_mid_merge":
+          "merge_fail_then_merge", "merge_urgent_wait", "merge_urgent_start", "reset_mid_merge",
+          "merge_accuracy":
       max_cycles = 150000;
+      "merge_end_to_end": max_cycles = 400000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
       default: ;
@@ -3551,6 +3553,8 @@ module tb_aw_attn;
       "merge_urgent_wait":         test_merge_urgent_wait();
       "merge_urgent_start":        test_merge_urgent_start();
       "reset_mid_merge":           test_reset_mid_merge();
+      "merge_accuracy":            test_merge_accuracy();
+      "merge_end_to_end":          test_merge_end_to_end();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -1116,3 +1116,167 @@
     merge_watch_out = '1;
     reset_after("stream");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_accuracy
+  // ---------------------------------------------------------------------------
+
+  // Random merges whose rows spread their log-sum-exps over up to 80 and
+  // their results over many binades. The smallest result exponent keeps
+  // every weighted product above the FP32 normal range, so each merge meets
+  // the condition of the bound.
+  task automatic test_merge_accuracy();
+    aw_tb_job all[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+    for (int round = 0; round < 8; round++) begin
+      bit [47:0] parts[$];
+      int        k = round == 7 ? 32 : $urandom_range(1, 16);
+      aw_tb_job  j;
+      real       spread = real'($urandom_range(0, 80));
+      real       base = rand_real(20.0);
+      int        low = $rtoi(spread * 1.4427) - 100 + $urandom_range(0, 20);
+      int        high = low + $urandom_range(0, 30);
+      for (int e = 0; e < k; e++) begin
+        parts.push_back(env.make_partial(1.0, base - spread, base, 64 * $urandom_range(0, 63)));
+        partial_results(parts[e], low, high);
+        for (int r = 0; r < 16; r++)
+          if ($urandom_range(0, 3) == 0)
+            env.set_partial_lse(parts[e], r, real_to_fp32(base - spread * real'(r) / 16.0));
+      end
+      j = env.make_merge(parts, $sformatf("accuracy_%0d_k%0d", round, k));
+      submit_one(j, round % 3 == 2);
+      all.push_back(j);
+      if (round % 2) wait_idle();
+    end
+    wait_idle();
+    foreach (all[i]) expect_range(all[i], 1'b0);
+    $display("MERGE_ACCURACY worst row error %0.3f x 2^-8 over %0d merges", env.worst_err,
+             all.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // merge_end_to_end
+  // ---------------------------------------------------------------------------
+
+  // Runs one attention job per page set of a shared context and Q, merges
+  // their results, and checks the merged rows against the model's FP64
+  // attention over the whole context within the bound of the interface.
+  task automatic end_to_end(string name, aw_tb_seq s, int unsigned len,
+                            int unsigned sets[$][$], aw_job shape);
+    aw_tb_job  jobs[$];
+    aw_tb_job  merge;
+    aw_expect  parts[$];
+    aw_expect  whole;
+    aw_job     whole_job;
+    aw_maskd   window = env.window_mask((len - 1) / 64);
+    bit [47:0] outs[$];
+    real       bound[16];
+    real       worst;
+    string     msg;
+
+    foreach (sets[i]) begin
+      aw_tb_job j = env.make_job(s, len, 1'b0, env.global_mask(sets[i]), 1'b0,
+                                 $sformatf("%s_part_%0d", name, i));
+      jobs.push_back(j);
+    end
+    foreach (jobs[i]) begin
+      jobs[i].job.qaddr = shape.qaddr;
+      jobs[i].job.scale = shape.scale;
+    end
+    whole_job = jobs[0].job.copy();
+    whole_job.maskaddr = env.alloc(128 + 64 * 32, 128);
+    window.store(tb_mem, whole_job.maskaddr[47:0]);
+    whole = env.model.predict(tb_mem.clone(), env.cfg, whole_job, 1'b0, 1'b0, 16'd0);
+
+    // One job in four on the urgent ring, so that all four contexts work
+    foreach (jobs[i]) submit_one(jobs[i], i % 4 == 3);
+    wait_idle();
+    foreach (jobs[i]) begin
+      parts.push_back(jobs[i].exp);
+      outs.push_back(jobs[i].job.outaddr[47:0]);
+    end
+    merge = env.make_merge(outs, $sformatf("%s_merge", name), s);
+    submit_one(merge);
+    wait_idle();
+    expect_outcome(merge, AW_ST_OK, jobs.size());
+    if (!merge.predicted) return;
+    env.model.whole_context_bound(tb_mem, merge.exp, parts, whole, bound);
+    if (!env.model.check_whole_context(tb_mem, merge.job.outaddr[47:0], whole, bound, msg, worst))
+      env.error($sformatf("%s against the whole context:\n%s", name, msg));
+    $display("MERGE_END_TO_END %s K=%0d worst=%0.3f of the bound", name, jobs.size(), worst);
+  endtask
+
+  // 64 one-page partials of equal log-sum-exp. Rows 0 to 7 see the scores
+  // of the failing case of the old whole-context bound: 32 tokens at 0 and
+  // 32 at log2(1 - 0.51 x 2^-8), with V of +1 and -1 at dimension 0 and 1
+  // at dimension e + 1. Rows 8 to 15 see equal scores, and dimensions 65 to
+  // 127 hold sign patterns whose results cancel across the partials while
+  // each partial's result, 2^-9 off the sign, rounds the same way.
+  function automatic void cancel_pages(aw_tb_seq s, bit [47:0] qaddr);
+    bit [15:0] low = real_to_bf16($ln(1.0 - 0.51 / 256.0) / $ln(2.0));
+    for (int r = 0; r < 16; r++) begin
+      bit [511:0] line = '0;
+      line[16*(r < 8 ? 0 : 1)+:16] = BF16_ONE;
+      tb_mem.write_line(qaddr + 256 * r, line, '1);
+      for (int offset = 64; offset < 256; offset += 64) tb_mem.write_line(qaddr + 256 * r + offset, '0, '1);
+    end
+    for (int e = 0; e < 64; e++) begin
+      bit [47:0] page = env.page_addr(s, e);
+      for (int t = 0; t < 64; t++) begin
+        bit [15:0] k_row[128];
+        bit [15:0] v_row[128];
+        foreach (k_row[d]) k_row[d] = 16'h0000;
+        k_row[0] = t < 32 ? 16'h0000 : low;
+        foreach (v_row[d]) v_row[d] = 16'h0000;
+        v_row[0] = t < 32 ? BF16_ONE : 16'hBF80;
+        v_row[e+1] = BF16_ONE;
+        for (int d = 65; d < 128; d++) begin
+          bit negative = $countones(e & (d - 65)) % 2;
+          v_row[d] = t == 0 ? (negative ? 16'hBF60 : 16'h3F90) : (negative ? 16'hBF80 : BF16_ONE);
+        end
+        for (int l = 0; l < 4; l++) begin
+          bit [511:0] k_line;
+          bit [511:0] v_line;
+          for (int k = 0; k < 32; k++) begin
+            k_line[16*k+:16] = k_row[32*l+k];
+            v_line[16*k+:16] = v_row[32*l+k];
+          end
+          tb_mem.write_line(page + 256 * t + 64 * l, k_line, '1);
+          tb_mem.write_line(page + 16384 + 256 * t + 64 * l, v_line, '1);
+        end
+      end
+    end
+  endfunction
+
+  task automatic test_merge_end_to_end();
+    aw_tb_seq    s;
+    aw_tb_job    probe;
+    int unsigned sets[$][$];
+    int unsigned pages[$];
+    int unsigned none[$];
+    tb_mem_cfg.set_random(100, 400, 10);
+
+    // Random split of 24 pages into sets of up to 8, and one empty set
+    s = env.new_seq(26);
+    probe = env.make_job(s, 23 * 64 + 40, 1'b0, env.window_mask(23), 1'b0, "e2e_probe");
+    for (int p = 0; p < 24; p++) pages.push_back(p);
+    pages.shuffle();
+    while (pages.size() != 0) begin
+      int unsigned set[$];
+      int          size = $urandom_range(1, 8);
+      for (int i = 0; i < size && pages.size() != 0; i++) set.push_back(pages.pop_front());
+      sets.push_back(set);
+    end
+    sets.insert($urandom_range(0, sets.size()), none);
+    end_to_end("e2e_random", s, 23 * 64 + 40, sets, probe.job);
+
+    if (VARIANT == AW_VARIANT_B16) begin
+      s = env.new_seq(66);
+      probe = env.make_job(s, 64 * 64, 1'b0, env.window_mask(63), 1'b0, "e2e_cancel_probe");
+      probe.job.scale = to_fp32($ln(2.0));
+      cancel_pages(s, probe.job.qaddr[47:0]);
+      sets.delete();
+      for (int e = 0; e < 64; e++) sets.push_back('{e});
+      end_to_end("e2e_cancel", s, 64 * 64, sets, probe.job);
+    end
+  endtask
