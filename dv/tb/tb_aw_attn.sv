@@ -3480,7 +3480,7 @@ module tb_aw_attn;
       "urgent_same_pair_readonly": test_urgent_same_pair_readonly();
       "q_error_append":            test_q_error_append();
       "reset_mid_traffic":         test_reset_mid_traffic();
-      "random":                    test_random();
+      "random":                    test_random_with_merges();
       "bitmap_last_page":          test_bitmap_last_page();
       "i8_zero_vscale":            test_i8_zero_vscale();
       "mask_field_maxima":         test_mask_field_maxima();

@@ -1280,3 +1280,61 @@
       end_to_end("e2e_cancel", s, 64 * 64, sets, probe.job);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Merge jobs in the random test and the soak
+  // ---------------------------------------------------------------------------
+
+  int merge_mix_faults[merge_fault_e];
+
+  // A random merge with one of the merge faults or none, on the pair s when
+  // given, where an append job in flight parks it
+  function automatic aw_tb_job random_merge_job(string name, aw_tb_seq s = null);
+    merge_fault_e fault = MERGE_NONE;
+    int           k = $urandom_range(0, 7) == 0 ? $urandom_range(17, 64) : $urandom_range(1, 16);
+    int           offset = $urandom_range(0, 1) ? 64 * $urandom_range(0, 63) : 0;
+    aw_tb_job     j;
+    if ($urandom_range(0, 9) >= 4) fault = merge_fault_e'($urandom_range(1, 6));
+    if (s != null && fault == MERGE_DESC_CHECK) fault = MERGE_NONE;
+    j = merge_of(k, $sformatf("%s_%s", name, fault.name()), offset, 2.0, -6.0, 10.0, s);
+    void'(merge_inject(j, fault));
+    if (merge_mix_faults.exists(fault)) merge_mix_faults[fault]++;
+    else merge_mix_faults[fault] = 1;
+    return j;
+  endfunction
+
+  function automatic string merge_mix_report();
+    string line = "";
+    foreach (merge_mix_faults[fault]) line = {line, $sformatf(" %s=%0d", fault.name(), merge_mix_faults[fault])};
+    return line;
+  endfunction
+
+  // Merges rung beside the random attention jobs, now and then on the pair
+  // of a job in flight
+  task automatic test_random_with_merges();
+    bit running = 1'b1;
+    int rung = 0;
+    fork
+      begin
+        test_random();
+        running = 1'b0;
+      end
+      for (int n = 0; n < 6 && running; n++) begin
+        aw_tb_seq s = null;
+        repeat ($urandom_range(1000, 5000)) @(posedge clk);
+        if (!running) break;
+        if (env.pending.size() != 0 && $urandom_range(0, 3) == 0)
+          s = env.pending[$urandom_range(0, env.pending.size() - 1)].seq;
+        submit_one(random_merge_job($sformatf("random_merge_%0d", n), s), $urandom_range(0, 3) == 0);
+        rung++;
+      end
+    join
+    wait_idle();
+    $display("RANDOM_MERGES %0d rung, faults:%s", rung, merge_mix_report());
+  endtask
+
+  // One soak job in eight is a merge, one merge in four on the pair of a chain
+  function automatic aw_tb_job soak_merge_job(int n, bit urgent);
+    aw_tb_job parent = $urandom_range(0, 3) == 0 ? soak_parent() : null;
+    return random_merge_job($sformatf("soak_%0d_merge", n), parent == null ? null : parent.seq);
+  endfunction

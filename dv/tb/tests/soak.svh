@@ -219,6 +219,7 @@
     int unsigned qp;
     bit          append = $urandom_range(0, 2) == 0;
 
+    if ($urandom_range(0, 7) == 0) return soak_merge_job(n, urgent);
     if (draw <= SOAK_APPEND_WRITE - 1) fault = soak_fault_e'(draw + 1);
     if (fault inside {SOAK_APPEND_SOURCE, SOAK_APPEND_WRITE}) append = 1'b1;
     parent = $urandom_range(0, 2) == 0 ? soak_parent() : null;
@@ -390,6 +391,7 @@
       line = {line, $sformatf(" %s=%0d", fault.name(), soak_injected[k])};
     end
     $display("SOAK faults built:%s", line);
+    $display("SOAK merge faults built:%s", merge_mix_report());
     line = "";
     foreach (ops[op]) line = {line, $sformatf(" %0d=%0d", op, ops[op])};
     $display("SOAK failing operations:%s", line);
