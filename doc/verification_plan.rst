@@ -47,9 +47,10 @@ The memory model has the properties listed below.
        of a line that the test marks for DECERR
    * - Protocol checks
      - Burst type, size, length, 4 KiB crossing, ID use and outstanding
-       limits of section 11, checked on every request, and KV bursts
+       limits of section 11, checked on every request, and data bursts
        outstanding against the KV_INFLIGHT value the test last wrote (a KV
-       burst is one at or above KV_BASE)
+       burst is one at or above KV_BASE, a merge result burst one that
+       starts on a result line of a partial)
    * - Write log
      - Address, ID, response, cycle and first beat of every write burst, so
        that a record whose write failed can still be compared with the model
@@ -1229,7 +1230,7 @@ the VERSION value: the E4M3 converters, the -F8 append, the 8-bit layout
 checks or the register map. The other lines repeat paths that -F8 shares
 with -I8 and run in the simulator only, or with make long, so that the one
 -F8 Verilator build serves only the runs that need it. Every -F8 run also
-checks VERSION 0x00030102 at start-up (FR-01, FR-02).
+checks the -F8 VERSION value at start-up (FR-01, FR-02).
 
 .. list-table::
    :header-rows: 1
@@ -1269,6 +1270,179 @@ checks VERSION 0x00030102 at start-up (FR-01, FR-02).
    * - multi_page_f8, random_seed2_f8
      - Simulator, make long
      - Visited order over eight pages, and the random mix on a second seed
+
+4.4 Merge jobs
+--------------
+
+The testbench builds merge jobs from partials that it writes itself, or
+from the result areas of attention jobs that it has run. A merge is
+predicted from the memory at its doorbell, or after the record of an
+earlier dependent job, like any other job. When its record is posted, the
+record, the results and the reads of the merge are checked. Every read must
+be a burst that the model lists for the merge (Awasa-ATTN Interface
+Specification, sections 10.2 and 11.1). The reads of each partial must be a
+leading part of its bursts in their order, partial e must be read before
+partial e + 1, and no partial may be read before the last list beat has
+returned. Every burst that the model marks as needed must be seen. In a
+merge that ends ok, no more than four partials may have reads outstanding
+at one time, because a partial buffer is freed only after all of its reads
+have returned.
+
+A merge does not depend on the variant, so the full set runs in -B16. The
+-I8 and -F8 lines (suffixes _i8 and _f8) run merge_basic, merge_latency,
+merge_errors, merge_urgent_start, merge_accuracy and merge_end_to_end,
+which measure the figures or mix merges with attention jobs of the
+variant's own format. Every merge line runs in both simulators. The random
+test also rings up to six merges beside its attention jobs, each with one
+of the merge faults or none and one in four on the pair of a job in
+flight, and one soak job in eight is such a merge. The merge tests are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 10 14
+
+   * - Test
+     - Intent
+     - Variant
+     - Covers
+   * - merge_basic
+     - Merges of 1, 2 and 16 partials. A merge whose unused descriptor
+       fields would fail an attention job's checks, whose list holds one
+       partial twice and whose last list line holds entries past K that
+       would fail the check. Results written over the merge's own first
+       partial and over its list. Merges of both rings queued together
+       beside attention jobs. Then a merge of two partials and a one-page
+       attention job rung at seven offsets around the one that makes them
+       end together, at least one pair ending within 128 cycles.
+     - All
+     - Sections 5.4, 6.8
+   * - merge_latency
+     - Measurement mode, one merge at a time, K = 1, 2, 16 and 64, with
+       partials 4 KiB aligned and straddling. Each within ``80 K + 1,500``
+       cycles from the doorbell to the record's write response. The log
+       gives the figures on its MERGE_LATENCY lines.
+     - All
+     - DR-17, DR-26
+   * - merge_special_values
+     - Rows with a partial of negative infinity whose results hold NaN and
+       infinities, rows in which every partial is negative infinity, a NaN
+       L of either sign, an infinite L, finite L whose y overflows to
+       either infinity, NaN and infinite results of either sign in
+       partials with finite y, and an infinite result met by an alpha or a
+       w from ``y - M'`` of -125.9, -126.00005, -127 and -128. Then a merge
+       in which every row is negative infinity, a merge of large rows, one
+       whose first partial is negative infinity, and one partial with NaN
+       and infinite L. The model must give 0x7FC0 for the cases below -126
+       and 0x7F80 for -125.9.
+     - -B16
+     - Section 8.6, DR-30
+   * - merge_range_edges
+     - Outside the range of section 8.7, two results of 0x7F7F whose sum
+       overflows and weights 90 apart. Inside, L 87 apart with results of
+       at least 1 in the lowest partial, results of 2^-100, and 64 partials
+       with results of 2^121 of both signs. The model must mark each merge
+       inside or outside the range as it was built.
+     - -B16
+     - DR-28
+   * - merge_straddle
+     - Partials at 16 offsets that give every split of section 11.1,
+       ``n mod 16 = 0`` included, with a list of two lines across a 4 KiB
+       boundary. 64 partials at random offsets with a list of eight lines
+       split 3 and 5, nine partials, and one partial whose first burst is
+       one beat.
+     - -B16
+     - Section 11.1
+   * - merge_bad_desc
+     - Checks 9 to 13 on both rings: K of 0, 65 and 1,000, APPEND, TREE,
+       HEAD of KV_HEADS and 255, and list and result addresses with a high
+       bit set or unaligned, with no read after the descriptor. Bad entries
+       in the last line of lists of 9 and 64 entries that cross 4 KiB and in
+       the first line, and a bad entry beside a list read error, which
+       must give bus error. No partial is read after a failed list.
+     - -B16
+     - Sections 6.2, 6.8, 10.2
+   * - merge_errors
+     - On three latency ranges, a list read, list check, log-sum-exp read,
+       result read and result write error and an ok merge, K from 1 to 40,
+       now and then with a second read error before or after the first, on
+       both rings. Three seeds in -B16.
+     - All
+     - DR-19
+   * - merge_error_reads
+     - Partial 0's log-sum-exp line failing after 400 cycles while every
+       other read takes 100, a list line failing after 400 cycles, a
+       failing result line of partial 2, and six merges of 16 partials
+       failing at random partials on the 100 to 400-cycle memory. The log
+       gives the reads of later partials on its MERGE_ERROR_READS lines.
+     - -B16
+     - DR-29
+   * - merge_error_order
+     - Partial 3's log-sum-exp line fails at 100 cycles and the last result
+       line of partial 1 at 400, so PAGES is 1. Then the same on two more
+       latency ranges, and pairs of failing partials at most three apart
+       whose lower one fails 500 cycles late. Two seeds.
+     - -B16
+     - DR-25
+   * - merge_fail_then_merge
+     - A merge of four partials at L = 3 failing on partial 2's
+       log-sum-exp line, found at nine delays from 0 to 160 cycles while
+       partial 1's rows run and then on the 100 to 400-cycle memory, each
+       with an ok merge of one partial at L = 0 queued right behind it.
+     - -B16
+     - DR-24
+   * - merge_parked
+     - An append job held in flight, a reader and a merge of its pair
+       parked behind it, and an urgent append job of the pair parked behind
+       all three. STATUS must show three parked contexts, the merge may read
+       only after the append job's record is posted, and the urgent job
+       only after the merge's.
+     - -B16
+     - Section 5.3
+   * - merge_urgent_wait
+     - Measurement mode. An urgent merge of 16 partials rung while a bulk
+       merge of 64 reads, beside two bulk attention jobs and then alone.
+       Its list read must follow the bulk merge's last read, and alone its
+       wait must be within ``80 K_b + 1,500`` cycles and its latency within
+       ``80 (K + K_b) + 3,000``. Then an urgent merge rung after a bulk
+       merge, both behind a running one, must read its list first. The log
+       gives the figures on its MERGE_URGENT_WAIT lines.
+     - -B16
+     - DR-16
+   * - merge_urgent_start
+     - Measurement mode. An urgent attention job rung while a bulk merge of
+       64 partials and two bulk attention jobs stream must issue its first
+       KV read within 1,000 cycles, and no bulk data burst may be chosen
+       with a slot free in the urgent pause. Then the exception of section
+       12: an urgent merge waits behind the bulk merge while the two
+       attention jobs stream, which is logged, or are parked behind the
+       bulk merge on its pair, and an urgent attention job rung 100 cycles
+       later must then read its descriptor within ``80 K + 8,120`` cycles.
+     - All
+     - DR-16, DR-32
+   * - reset_mid_merge
+     - Reset while a merge reads its partials, while it accumulates
+       partial 30 of 64, and while its results are written, with its rows
+       near 7. Each reset is followed by a register access in the first
+       cycle after it, a merge of one partial at L = 0 and an attention job.
+     - -B16
+     - Section 3, DR-31
+   * - merge_accuracy
+     - Eight random merges of up to 32 partials, with L spread over up to
+       80 and results over up to 31 binades, all inside the range of
+       section 8.7. The log gives the worst row error on its MERGE_ACCURACY
+       line.
+     - All
+     - DR-18
+   * - merge_end_to_end
+     - A 24-page context split at random into page sets of up to eight
+       pages and one empty set, run as attention jobs and merged, and in
+       -B16 a 64-page context run as 64 one-page jobs whose partials give
+       the cases of DR-18 and DR-27. Every merged row against the model's
+       FP64 attention over the whole context within the bound of section
+       8.7. The log gives the worst row on its MERGE_END_TO_END lines.
+     - All
+     - DR-18, DR-27
 
 5. Coverage
 ===========
@@ -1341,6 +1515,18 @@ the end of every run. The covergroups are listed below.
        multiple of the ring size; W1C meeting a set of INT_STATUS.DONE; read
        and write of one register in one cycle; access in the first cycle
        after a reset
+   * - cg_merge
+     - Merge record, job end, urgent merge
+     - K (1, 2 to 63, 64); failing operation of a merge (descriptor check,
+       list read, list check, log-sum-exp read, result read, result
+       write); a partial straddling 4 KiB in an ok merge; row kinds of an
+       ok merge (a partial of negative infinity beside finite ones, every
+       partial negative infinity, a NaN L, a y of positive infinity, a NaN
+       or an infinite result in a partial with finite y, NaN or infinite
+       results in a partial of negative infinity); an urgent merge that
+       read nothing until the bulk merge running at its acceptance had
+       issued its last read; a merge and an attention job ending within
+       128 cycles of each other
 
 A ring index that wraps at 2^16 is no cover point of the top-level runs,
 which would need 65,536 jobs on one ring. The unit test csr_ring_wrap takes
@@ -1352,6 +1538,14 @@ built (Awasa-ATTN Known Issues, section 1). The bin of
 cp_new_page_visited for slot 63 with the query page not visited is filled by
 append_last_slot_unvisited, and the bin of two or more parked contexts of
 cg_occupancy.cp_parked by two_parked.
+
+A job's end is taken as its acceptance plus the CYCLES field of its record,
+the reservation of its completion entry. The points of cg_merge are filled
+by the merge tests of section 4.4: K = 1 by merge_basic, K = 64 by
+merge_latency, the failing operations by merge_errors and merge_bad_desc,
+the straddling partial by merge_straddle, the row kinds by
+merge_special_values, the urgent wait by merge_urgent_wait and the two ends
+by merge_basic.
 
 5.1 Coverage target
 -------------------
