@@ -196,6 +196,43 @@ $(call test, error_rank_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 102,
 # ---- Q arrays across a 4 KiB boundary ----
 $(call test, q_unaligned,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 140,  both,      +TEST=q_unaligned)
 $(call test, q_unaligned_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 141,  both,      +TEST=q_unaligned)
+# ---- Merge jobs ----
+# A merge does not depend on the variant, so the full set runs in -B16. The
+# 8-bit variants run the tests that mix merges with attention jobs of their
+# own format, the two figures and one error mix.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, merge_basic,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 150,  both,      +TEST=merge_basic)
+$(call test, merge_latency,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 151,  both,      +TEST=merge_latency)
+$(call test, merge_special_values,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 152,  both,      +TEST=merge_special_values)
+$(call test, merge_range_edges,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 153,  both,      +TEST=merge_range_edges)
+$(call test, merge_straddle,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 154,  both,      +TEST=merge_straddle)
+$(call test, merge_bad_desc,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 155,  both,      +TEST=merge_bad_desc)
+$(call test, merge_errors,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 156,  both,      +TEST=merge_errors)
+$(call test, merge_errors_seed2,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 157,  both,      +TEST=merge_errors)
+$(call test, merge_errors_seed3,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 158,  both,      +TEST=merge_errors)
+$(call test, merge_error_reads,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 159,  both,      +TEST=merge_error_reads)
+$(call test, merge_error_order,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 160,  both,      +TEST=merge_error_order)
+$(call test, merge_error_order_seed2,   dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 161,  both,      +TEST=merge_error_order)
+$(call test, merge_fail_then_merge,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 162,  both,      +TEST=merge_fail_then_merge)
+$(call test, merge_parked,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 163,  both,      +TEST=merge_parked)
+$(call test, merge_urgent_wait,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 164,  both,      +TEST=merge_urgent_wait)
+$(call test, merge_urgent_start,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 165,  both,      +TEST=merge_urgent_start)
+$(call test, reset_mid_merge,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 166,  both,      +TEST=reset_mid_merge)
+$(call test, merge_accuracy,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 167,  both,      +TEST=merge_accuracy)
+$(call test, merge_end_to_end,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 168,  both,      +TEST=merge_end_to_end)
+$(call test, merge_basic_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 170,  both,      +TEST=merge_basic)
+$(call test, merge_latency_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 171,  both,      +TEST=merge_latency)
+$(call test, merge_errors_i8,           dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 172,  both,      +TEST=merge_errors)
+$(call test, merge_urgent_start_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 173,  both,      +TEST=merge_urgent_start)
+$(call test, merge_accuracy_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 174,  both,      +TEST=merge_accuracy)
+$(call test, merge_end_to_end_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 175,  both,      +TEST=merge_end_to_end)
+$(call test, merge_basic_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 176,  both,      +TEST=merge_basic)
+$(call test, merge_latency_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 177,  both,      +TEST=merge_latency)
+$(call test, merge_errors_f8,           dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 178,  both,      +TEST=merge_errors)
+$(call test, merge_urgent_start_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 179,  both,      +TEST=merge_urgent_start)
+$(call test, merge_accuracy_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 180,  both,      +TEST=merge_accuracy)
+$(call test, merge_end_to_end_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 181,  both,      +TEST=merge_end_to_end)
+
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.

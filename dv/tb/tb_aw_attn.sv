@@ -29,9 +29,9 @@ module tb_aw_attn;
 `endif
   localparam int KV_HEADS = 2;
 
-  // VERSION of each variant, version 1.2
-  localparam bit [31:0] VERSION_VALUE = VARIANT == 3 ? 32'h0003_0102 :
-      VARIANT == 1 ? 32'h0001_0102 : 32'h0000_0102;
+  // VERSION of each variant
+  localparam bit [31:0] VERSION_VALUE = VARIANT == 3 ? AW_VERSION_F8_RST :
+      VARIANT == 1 ? AW_VERSION_I8_RST : AW_VERSION_B16_RST;
   localparam string VARIANT_NAME = VARIANT == 3 ? "-F8" : VARIANT == 1 ? "-I8" : "-B16";
 
   // ---------------------------------------------------------------------------
@@ -1169,7 +1169,7 @@ module tb_aw_attn;
             kv_error(j, j.visited[$urandom_range(0, j.visited.size()-1)], 64 * $urandom_range(
                      0, env.page_bytes() / 64 - 1));
           2: begin
-            j.job.rsvd   = 2'b01;
+            j.job.rsvd   = 2'b10;
             j.bad_fields = 1'b1;
           end
           3: j.desc_err = 1'b1;
@@ -3396,6 +3396,7 @@ module tb_aw_attn;
   `include "tests/q_unaligned.svh"
   `include "tests/soak.svh"
   `include "tests/formats.svh"
+  `include "tests/merge.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3419,6 +3420,11 @@ module tb_aw_attn;
           "record_write_error", "single_bit_full", "cring_full", "kv_error_pages_behind",
           "urgent_slot_sweep_append":
       max_cycles = 150000;
+      "merge_basic", "merge_errors", "merge_error_reads", "merge_error_order",
+          "merge_fail_then_merge", "merge_urgent_wait", "merge_urgent_start", "reset_mid_merge",
+          "merge_accuracy":
+      max_cycles = 150000;
+      "merge_end_to_end": max_cycles = 400000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
       default: ;
@@ -3474,7 +3480,7 @@ module tb_aw_attn;
       "urgent_same_pair_readonly": test_urgent_same_pair_readonly();
       "q_error_append":            test_q_error_append();
       "reset_mid_traffic":         test_reset_mid_traffic();
-      "random":                    test_random();
+      "random":                    test_random_with_merges();
       "bitmap_last_page":          test_bitmap_last_page();
       "i8_zero_vscale":            test_i8_zero_vscale();
       "mask_field_maxima":         test_mask_field_maxima();
@@ -3533,6 +3539,22 @@ module tb_aw_attn;
       "append_small_products":     test_append_small_products();
       "append_large_scales":       test_append_large_scales();
       "bad_descriptor":            test_bad_descriptor();
+      "merge_basic":               test_merge_basic();
+      "merge_latency":             test_merge_latency();
+      "merge_special_values":      test_merge_special_values();
+      "merge_range_edges":         test_merge_range_edges();
+      "merge_straddle":            test_merge_straddle();
+      "merge_bad_desc":            test_merge_bad_desc();
+      "merge_errors":              test_merge_errors();
+      "merge_error_reads":         test_merge_error_reads();
+      "merge_error_order":         test_merge_error_order();
+      "merge_fail_then_merge":     test_merge_fail_then_merge();
+      "merge_parked":              test_merge_parked();
+      "merge_urgent_wait":         test_merge_urgent_wait();
+      "merge_urgent_start":        test_merge_urgent_start();
+      "reset_mid_merge":           test_reset_mid_merge();
+      "merge_accuracy":            test_merge_accuracy();
+      "merge_end_to_end":          test_merge_end_to_end();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
