@@ -2,7 +2,8 @@
 // aw_merge_bind.sv : Checker bind for aw_merge
 // ============================================================================
 
-// The owner states are read from the control part by hierarchical name.
+// The buffer owner states, the row state and the accumulator write are read
+// from the two parts by hierarchical name.
 bind aw_merge aw_merge_sva u_aw_merge_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -65,5 +66,9 @@ bind aw_merge aw_merge_sva u_aw_merge_sva (
     .acc_buf_release_buf(acc_buf_release_buf),
     .acc_done(acc_done),
     .acc_done_ctx(acc_done_ctx),
-    .buf_state_q(u_ctl.buf_state_q)
+    .buf_state_q(u_ctl.buf_state_q),
+    .acc_m_q(u_acc.m_q),
+    .acc_l_q(u_acc.l_q),
+    .acc_nan_q(u_acc.nan_q),
+    .acc_write_now(u_acc.write_now)
 );

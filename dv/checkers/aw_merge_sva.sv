@@ -65,8 +65,13 @@ module aw_merge_sva (
     input logic          acc_done,
     input logic [   1:0] acc_done_ctx,
 
-    // Owner states of aw_merge_ctl, bound by hierarchical name
-    input logic [7:0] buf_state_q
+    // Owner states of aw_merge_ctl and the row state and accumulator write
+    // of aw_merge_acc, bound by hierarchical name
+    input logic [  7:0] buf_state_q,
+    input logic [511:0] acc_m_q,
+    input logic [511:0] acc_l_q,
+    input logic [ 15:0] acc_nan_q,
+    input logic         acc_write_now
 );
 
   localparam int CTX = 4;
@@ -701,16 +706,49 @@ module aw_merge_sva (
   // ---- Errors and job end ----
   // ==========================================================================
   logic ended;
+  logic ended_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ended <= 1'b0;
+      ended    <= 1'b0;
+      ended_ok <= 1'b0;
     end else if (job_start) begin
       ended <= 1'b0;
     end else if (end_fire) begin
-      ended <= 1'b1;
+      ended    <= 1'b1;
+      ended_ok <= ctl_cmd_ok;
     end
   end
+
+  // ---- Row state reset ----
+  // The rows are reset in the cycle of a failed job's acc_done and in the
+  // cycle in which aw_out takes the last word of a stream. From the next
+  // cycle until the next partial command no row changes and no accumulator
+  // word is written, so nothing of a job survives into the next.
+  logic rows_reset;
+  wire  stream_last = merge_out_valid && out_merge_ready && merge_out_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_reset <= 1'b0;
+    end else if (hand_fire) begin
+      rows_reset <= 1'b0;
+    end else if ((acc_done && !ended_ok) || stream_last) begin
+      rows_reset <= 1'b1;
+    end
+  end
+
+  a_no_acc_write_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_reset |-> !acc_write_now)
+  else $error("aw_merge: accumulator write after the row state was reset");
+
+  a_no_row_write_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_reset && $past(
+      rows_reset
+  ) |-> $stable(
+      {acc_m_q, acc_l_q, acc_nan_q}
+  ))
+  else $error("aw_merge: row state written after it was reset");
 
   a_err_running :
   assert property (@(posedge clk) disable iff (!rst_n)
