@@ -142,7 +142,7 @@ module aw_merge_acc_sva (
   logic [1:0] order_head;
   logic       order_empty;
 
-  always @(*) begin
+  always_comb begin
     order_empty = (order.size() == 0);
     order_head  = order_empty ? 2'd0 : order[0];
   end
@@ -254,7 +254,7 @@ module aw_merge_acc_sva (
     for (int stage = 2; stage <= WRITE_DELAY; stage++) issue_word[stage] <= issue_word[stage-1];
   end
 
-  always @(*) begin
+  always_comb begin
     write_pending = 1'b0;
     for (int stage = 1; stage <= WRITE_DELAY; stage++) begin
       if (issue_valid[stage] && issue_word[stage] == acc_buf_rd_addr) write_pending = 1'b1;
