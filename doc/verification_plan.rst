@@ -1312,9 +1312,10 @@ listed below.
        partial twice and whose last list line holds entries past K that
        would fail the check. Results written over the merge's own first
        partial and over its list. Merges of both rings queued together
-       beside attention jobs. Then a merge of two partials and a one-page
-       attention job rung at seven offsets around the one that makes them
-       end together, at least one pair ending within 128 cycles.
+       beside attention jobs. Then, in the measurement mode, a merge of two
+       partials and a one-page attention job rung at doorbell offsets that
+       a search narrows to the cycle at which the order of their records
+       flips, which must be found within two cycles.
      - All
      - Sections 5.4, 6.8
    * - merge_latency
@@ -1525,8 +1526,8 @@ the end of every run. The covergroups are listed below.
        or an infinite result in a partial with finite y, NaN or infinite
        results in a partial of negative infinity); an urgent merge that
        read nothing until the bulk merge running at its acceptance had
-       issued its last read; a merge and an attention job ending within
-       128 cycles of each other
+       issued its last read; a merge and an attention job ending within a
+       cycle or two of each other
 
 A ring index that wraps at 2^16 is no cover point of the top-level runs,
 which would need 65,536 jobs on one ring. The unit test csr_ring_wrap takes
@@ -1539,8 +1540,10 @@ cp_new_page_visited for slot 63 with the query page not visited is filled by
 append_last_slot_unvisited, and the bin of two or more parked contexts of
 cg_occupancy.cp_parked by two_parked.
 
-A job's end is taken as its acceptance plus the CYCLES field of its record,
-the reservation of its completion entry. The points of cg_merge are filled
+Completion entries are reserved in the order in which jobs end, so two jobs
+whose record order flips between doorbell offsets one or two cycles apart
+end within a cycle or two of each other at one of those offsets. The
+points of cg_merge are filled
 by the merge tests of section 4.4: K = 1 by merge_basic, K = 64 by
 merge_latency, the failing operations by merge_errors and merge_bad_desc,
 the straddling partial by merge_straddle, the row kinds by

@@ -1284,9 +1284,8 @@ package aw_tb_pkg;
       end
     endfunction
 
-    // Jobs ending close together, and an urgent merge that read nothing
-    // until the bulk merge ahead of it had issued its last read
-    localparam int MERGE_END_WINDOW = 128;
+    // An urgent merge that read nothing until the bulk merge ahead of it had
+    // issued its last read
     aw_tb_job recent[$];
 
     function longint last_merge_read(aw_tb_job j);
@@ -1299,13 +1298,6 @@ package aw_tb_pkg;
       if (j.accept_cycle >= 0) j.end_cycle = j.accept_cycle + longint'(rec[127:96]);
       foreach (recent[i]) begin
         aw_tb_job other = recent[i];
-        longint   gap = other.end_cycle - j.end_cycle;
-        if (other.merge != j.merge && other.end_cycle >= 0 && j.end_cycle >= 0 &&
-            gap <= MERGE_END_WINDOW && -gap <= MERGE_END_WINDOW) begin
-          cov.sample_merge_event(aw_tb_cov::MERGE_WINDOW);
-          if (verbose)
-            $display("[%0d] %s and %s end %0d cycles apart", tb_cycle, j.name, other.name, gap);
-        end
         if (j.merge && j.urgent && other.merge && !other.urgent && j.merge_bursts.size() != 0 &&
             other.accept_cycle < j.accept_cycle && j.accept_cycle < last_merge_read(other) &&
             j.merge_bursts[0].cycle > last_merge_read(other))

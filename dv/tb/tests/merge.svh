@@ -105,55 +105,84 @@
   // merge_basic
   // ---------------------------------------------------------------------------
 
-  // A merge and a one-page attention job are rung at offsets around the one
-  // that makes them end together
-  localparam int MERGE_WINDOW_STEPS = 7;
-  localparam int MERGE_WINDOW_STEP = 24;
+  // A merge of two partials and a one-page attention job are rung at
+  // offsets that a search narrows to the one cycle at which the order of
+  // their records flips. Completion entries are reserved in the order in
+  // which the jobs end, so at the flip the two end within a cycle or two.
+  typedef struct {
+    longint offset;
+    bit     merge_first;
+  } end_pair_t;
 
-  task automatic merge_end_sweep();
-    aw_tb_job a;
-    aw_tb_job m;
-    longint   attention_end;
-    longint   merge_end;
-    longint   aim;
-    int       met = 0;
-    string    gaps = "";
+  task automatic end_pair(int offset, string name, output end_pair_t result);
+    aw_tb_job a = window_job(64, 0, 1'b0, $sformatf("%s_attention", name));
+    aw_tb_job m = merge_of(2, $sformatf("%s_merge", name));
+    if (offset >= 0) begin
+      submit_one(a);
+      repeat (offset) @(posedge clk);
+      submit_one(m);
+    end else begin
+      submit_one(m);
+      repeat (-offset) @(posedge clk);
+      submit_one(a);
+    end
+    wait_idle();
+    result.offset = m.doorbell_cycle - a.doorbell_cycle;
+    result.merge_first = m.record_cycle < a.record_cycle;
+  endtask
+
+  localparam int END_SEARCH_SPAN = 256;
+
+  task automatic merge_end_search();
+    aw_tb_job  a;
+    aw_tb_job  m;
+    end_pair_t low;
+    end_pair_t high;
+    end_pair_t probe;
+    int        low_offset;
+    int        high_offset;
+    int        aim;
+    int        steps = 0;
     tb_mem_cfg.set_measure();
+    u_axil.delay_max = 0;
 
-    a = window_job(64, 0, 1'b0, "window_attention_alone");
+    a = window_job(64, 0, 1'b0, "end_attention_alone");
     submit_one(a);
     wait_idle();
-    m = merge_of(2, "window_merge_alone");
+    m = merge_of(2, "end_merge_alone");
     submit_one(m);
     wait_idle();
-    attention_end = a.end_cycle - a.doorbell_cycle;
-    merge_end = m.end_cycle - m.doorbell_cycle;
-    aim = attention_end - merge_end;
-
-    for (int step = 0; step < MERGE_WINDOW_STEPS; step++) begin
-      longint offset = aim + MERGE_WINDOW_STEP * (step - MERGE_WINDOW_STEPS / 2);
-      longint gap;
-      a = window_job(64, 0, 1'b0, $sformatf("window_attention_%0d", step));
-      m = merge_of(2, $sformatf("window_merge_%0d", step));
-      if (offset >= 0) begin
-        submit_one(a);
-        repeat (offset) @(posedge clk);
-        submit_one(m);
-      end else begin
-        submit_one(m);
-        repeat (-offset) @(posedge clk);
-        submit_one(a);
-      end
-      wait_idle();
-      gap = m.end_cycle - a.end_cycle;
-      gaps = {gaps, $sformatf(" %0d", gap)};
-      if (gap <= env.MERGE_END_WINDOW && -gap <= env.MERGE_END_WINDOW) met++;
+    aim = int'((a.end_cycle - a.doorbell_cycle) - (m.end_cycle - m.doorbell_cycle));
+    low_offset = aim - END_SEARCH_SPAN;
+    high_offset = aim + END_SEARCH_SPAN;
+    end_pair(low_offset, "end_low", low);
+    end_pair(high_offset, "end_high", high);
+    if (low.merge_first == high.merge_first) begin
+      env.error($sformatf("record order of merge and attention job the same at offsets %0d and %0d",
+                          low.offset, high.offset));
+      u_axil.delay_max = 3;
+      return;
     end
-    $display("MERGE_END_WINDOW alone: attention %0d merge %0d cycles, end gaps%s, %0d within %0d",
-             attention_end, merge_end, gaps, met, env.MERGE_END_WINDOW);
-    if (met == 0)
-      env.error($sformatf("no merge ended within %0d cycles of an attention job",
-                          env.MERGE_END_WINDOW));
+    while (high_offset - low_offset > 1) begin
+      int mid = (low_offset + high_offset) / 2;
+      end_pair(mid, $sformatf("end_step_%0d", steps++), probe);
+      if (probe.merge_first == low.merge_first) begin
+        low = probe;
+        low_offset = mid;
+      end else begin
+        high = probe;
+        high_offset = mid;
+      end
+    end
+    u_axil.delay_max = 3;
+    $display("MERGE_END_ORDER alone %0d and %0d cycles, records flip between doorbell offsets %0d (%s first) and %0d (%s first)",
+             a.end_cycle - a.doorbell_cycle, m.end_cycle - m.doorbell_cycle, low.offset,
+             low.merge_first ? "merge" : "attention", high.offset,
+             high.merge_first ? "merge" : "attention");
+    if (high.offset - low.offset > 2 || high.offset < low.offset)
+      env.error($sformatf("record order flip not found within two cycles (offsets %0d and %0d)",
+                          low.offset, high.offset));
+    else env.cov.sample_merge_event(aw_tb_cov::MERGE_WINDOW);
   endtask
 
   task automatic test_merge_basic();
@@ -211,7 +240,7 @@
     submit(batch, 1'b0);
     wait_idle();
 
-    merge_end_sweep();
+    merge_end_search();
   endtask
 
   // ---------------------------------------------------------------------------
