@@ -1231,8 +1231,10 @@ value 0x7FC00000, ``m`` 0x7FC00000 and ``l`` 1.0, so aw_out gives 0x7FC0
 results and a 0x7FC00000 log-sum-exp. A row whose M is still negative
 infinity is sent with +0 values, ``m`` negative infinity and ``l`` +0, which
 aw_out turns into +0 results and negative infinity. The accumulator takes the
-next job's first partial only after the last word has been read, and resets
-M, l and the row flags of all rows then. For a failed job it resets them at
+next job's first partial only after aw_out has taken the last word, and
+resets M, l and the row flags of all rows then, because ``merge_out_m`` and
+``merge_out_l`` are driven from the row registers while words still wait in
+the output FIFO. For a failed job it resets them at
 ``acc_done``, after the last row and accumulator write of the job. Reset sets
 the same start values, empties the job queue, sets every buffer FREE and
 restarts the rotation at buffer 0.

@@ -392,16 +392,15 @@ partial: it releases the buffer without a read if its bit is high, and
 otherwise leaves the buffer to aw_merge_ctl. It pulses ``acc_done`` as the
 table states, in the cycle after the handshake for a job without a partial.
 For an ok job the final stream starts after ``acc_done``, and
-``acc_cmd_ready`` stays low until its last word has been read from the
-accumulators.
+``acc_cmd_ready`` stays low until aw_out has taken its last word.
 
 Accumulator part
 ----------------
 
 aw_merge_acc runs the row pipeline and the beat pipeline of section 12.5 and
 streams the results as section 12.6 states. Its per-row state is listed
-below. Every entry is set to its reset value when the last word of a job's
-stream has been read, for a failed job in the cycle of its ``acc_done``, and
+below. Every entry is set to its reset value when aw_out has taken the last
+word of a job's stream, for a failed job in the cycle of its ``acc_done``, and
 by reset. No row or accumulator write of a job follows that cycle.
 
 .. list-table::
@@ -422,7 +421,7 @@ by reset. No row or accumulator write of a job follows that cycle.
      - Two aw_lib_ram_sp of 64 words of 1,024 bits, even and odd words,
        address ``b / 2``
    * - Output FIFO
-     - Four words of 1,024 bits with row and chunk
+     - Four words of 1,024 bits (row and chunk from the word count)
 
 The beat pipeline issues a beat in a cycle when the partial's row has its
 parameters, the buffer's ``ctl_buf_computing`` bit is high, and no
@@ -476,3 +475,13 @@ error, no error report after ``merge_done`` of its job, every error report
 at least one cycle before ``merge_done``, no row or accumulator write of a
 job after its row state was reset, a stream only after ``merge_done_ok``,
 and exactly 64 stream words per ok job with row and chunk in order.
+
+aw_merge_acc_sva asserts the accumulator part's own rules: no command taken
+between an end command and the end of its job or stream, ``acc_done`` only
+after an end command with no partial held, no drop release owed and no beat
+or row in flight, no beat read, accumulator write or row state change during
+a stream, the row state at its reset values after a failed job's
+``acc_done`` and after the last word is taken, beats read in hand-off order
+from a COMPUTING buffer, each buffer released once, one access per
+accumulator bank a cycle, and each accumulator write exactly 11 cycles after
+its beat's read, with no read of a word whose write is still in flight.

@@ -17,7 +17,6 @@ dv/checkers/aw_lib_ram_sp_sva.sv
 dv/checkers/aw_mask_sva.sv
 dv/checkers/aw_merge_acc_sva.sv
 dv/checkers/aw_merge_sva.sv
-dv/checkers/aw_merge_acc_sva.sv
 dv/checkers/aw_out_sva.sv
 dv/checkers/aw_ptw_sva.sv
 dv/checkers/aw_pv_sva.sv
@@ -33,7 +32,6 @@ dv/checkers/aw_kvbuf_bind.sv
 dv/checkers/aw_mask_bind.sv
 dv/checkers/aw_merge_acc_bind.sv
 dv/checkers/aw_merge_bind.sv
-dv/checkers/aw_merge_acc_bind.sv
 dv/checkers/aw_out_bind.sv
 dv/checkers/aw_pv_bind.sv
 dv/checkers/aw_qk_bind.sv
