@@ -277,12 +277,13 @@ class aw_expect;
 
   // Merge rows marked NaN and rows without a finite log-sum-exp, results
   // that must be 0x7FC0 (result_nan) or an infinity of the sign in
-  // result_inf (1 positive, 2 negative), and a merge outside the range of
-  // its accuracy bound
+  // result_inf (1 positive, 2 negative), and rows outside the range of the
+  // accuracy bound, with merge_out_of_range set when any row is
   bit                  row_nan              [          16];
   bit                  row_empty            [          16];
   bit                  result_nan           [          16] [128];
   bit          [  1:0] result_inf           [          16] [128];
+  bit                  row_out_of_range     [          16];
   bit                  merge_out_of_range;
 
   // Whole-context inputs and bound, kept for dumps

@@ -290,7 +290,11 @@ function string aw_model::merge_json(aw_expect e);
     end
   end
   text = {text, "    \"result_inf\": [", items, "],\n"};
-  text = {text, $sformatf("    \"out_of_range\": %0d,\n", e.merge_out_of_range)};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    if (e.row_out_of_range[r]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", r)};
+  end
+  text = {text, "    \"out_of_range\": [", items, "],\n"};
   if (e.whole != null) text = {text, whole_json(e)};
   return text;
 endfunction

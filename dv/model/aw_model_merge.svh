@@ -141,7 +141,8 @@ function void aw_model::merge_compute(aw_expect e);
       nan_state[d] = 1'b0;
       inf_state[d] = 2'd0;
     end
-    e.row_nan[r] = 1'b0;
+    e.row_nan[r]          = 1'b0;
+    e.row_out_of_range[r] = 1'b0;
     foreach (e.partials[p]) begin
       real lse;
       lse = partial_lse(walk_mem, e.partials[p], r);
@@ -164,9 +165,9 @@ function void aw_model::merge_compute(aw_expect e);
       // Classification of y. Every L but a finite one within 87 of the row's
       // largest, or negative infinity, leaves the range of the bound.
       if (!finite && !(fp_is_inf(lse) && lse < 0.0) || finite && largest - lse > 87.0) begin
-        e.merge_out_of_range = 1'b1;
+        e.row_out_of_range[r] = 1'b1;
       end
-      if (finite && y[30:23] == 8'hFF) e.merge_out_of_range = 1'b1;
+      if (finite && y[30:23] == 8'hFF) e.row_out_of_range[r] = 1'b1;
       if (y[30:23] == 8'hFF && (y[22:0] != 0 || !y[31])) begin
         e.row_nan[r] = 1'b1;
         continue;
@@ -194,14 +195,14 @@ function void aw_model::merge_compute(aw_expect e);
         for (int d = 0; d < 128; d++) begin
           acc[d] *= alpha;
           if (acc[d] != 0.0 && acc[d] < fp32_min && acc[d] > -fp32_min) begin
-            e.merge_out_of_range = 1'b1;
+            e.row_out_of_range[r] = 1'b1;
           end
         end
         peak = lse;
       end
       weight = $exp(lse - peak);
       total += weight;
-      if (weight < fp32_min || total > fp32_max) e.merge_out_of_range = 1'b1;
+      if (weight < fp32_min || total > fp32_max) e.row_out_of_range[r] = 1'b1;
       for (int l = 0; l < 4; l++) begin
         bit [511:0] line;
         line = walk_mem.read_line(e.partials[p] + 48'(AW_OUT_ROW_BYTES * r + 64 * l));
@@ -214,7 +215,7 @@ function void aw_model::merge_compute(aw_expect e);
           if (element[14:7] == 8'hFF) begin
             bit [1:0] other_sign;
             other_sign           = element[15] ? 2'd1 : 2'd2;
-            e.merge_out_of_range = 1'b1;
+            e.row_out_of_range[r] = 1'b1;
             if (bf16_is_nan(element) || weight_zero || inf_state[d] == other_sign) begin
               nan_state[d] = 1'b1;
               inf_state[d] = 2'd0;
@@ -228,7 +229,7 @@ function void aw_model::merge_compute(aw_expect e);
           if (product != 0.0 && (product < 0.0 ? -product : product) < fp32_min ||
               (acc[d] < 0.0 ? -acc[d] : acc[d]) > fp32_max ||
               acc[d] != 0.0 && (acc[d] < 0.0 ? -acc[d] : acc[d]) < fp32_min) begin
-            e.merge_out_of_range = 1'b1;
+            e.row_out_of_range[r] = 1'b1;
           end
         end
       end
@@ -244,6 +245,7 @@ function void aw_model::merge_compute(aw_expect e);
       else if (inf_state[d] != 0) e.result[r][d] = fp_inf(inf_state[d] == 2'd2);
       else e.result[r][d] = acc[d] / total;
     end
+    e.merge_out_of_range |= e.row_out_of_range[r];
     if (e.row_nan[r]) e.lse[r] = $bitstoreal(64'h7FF8_0000_0000_0000);
     else if (e.row_empty[r]) e.lse[r] = fp_inf(1'b1);
     else e.lse[r] = peak + $ln(total);
@@ -329,7 +331,7 @@ function void aw_model::check_merge_rows(aw_mem mem, aw_expect e, string name, r
     // Outside the range of the bound only the exact outcomes are compared
     err = norm == 0.0 ? $sqrt(diff) : $sqrt(diff / norm);
     if (bad_value) err = 1.0e30;
-    if (e.merge_out_of_range) err = 0.0;
+    if (e.row_out_of_range[r]) err = 0.0;
     if (err / ROW_LIMIT > worst_err) worst_err = err / ROW_LIMIT;
     if (err > ROW_LIMIT || wrong != 0) begin
       pass = 1'b0;
@@ -356,8 +358,8 @@ function void aw_model::check_merge_rows(aw_mem mem, aw_expect e, string name, r
     lse       = fp32_to_real(lse_bits);
     tolerance = e.lse[r] < 0.0 ? -e.lse[r] * LSE_REL_LIMIT : e.lse[r] * LSE_REL_LIMIT;
     if (tolerance < LSE_ABS_LIMIT) tolerance = LSE_ABS_LIMIT;
-    if (!e.merge_out_of_range && (fp_is_nan(lse) || fp_is_inf(lse) || lse - e.lse[r] > tolerance ||
-        e.lse[r] - lse > tolerance)) begin
+    if (!e.row_out_of_range[r] && (fp_is_nan(lse) || fp_is_inf(lse) ||
+        lse - e.lse[r] > tolerance || e.lse[r] - lse > tolerance)) begin
       pass = 1'b0;
       if (notes++ < 8) begin
         msg = {

@@ -1254,7 +1254,10 @@ module tb_model_selftest;
                 "row 7: a NaN element makes its dimension NaN alone");
     expect_true(e.result_inf[8][7] == 2'd1 && !e.result_nan[8][7] && e.result_inf[8][6] == 0,
                 "row 8: +Inf element gives +Inf");
-    expect_true(e.merge_out_of_range, "special rows lie outside the range of the bound");
+    ok = e.merge_out_of_range && !e.row_out_of_range[0] && !e.row_out_of_range[1] &&
+        !e.row_out_of_range[2] && !e.row_out_of_range[10];
+    for (int r = 3; r < 10; r++) ok &= e.row_out_of_range[r];
+    expect_true(ok, "rows 3 to 9 lie outside the range of the bound, rows 0 to 2 and 10 inside");
     expect_true(e.result_nan[9][8] && e.result_inf[9][8] == 0, "row 9: both infinities give NaN");
     expect_true(e.result[10][0] == 2.0 && e.lse[10] == $ln(2.0),
                 $sformatf("row 10: subnormals read as zero, got %g", e.result[10][0]));
@@ -1292,9 +1295,17 @@ module tb_model_selftest;
                 "special rows: check finds a number for a NaN element");
     after = mem.clone();
     write_outcome(after, e);
-    after.write16(OUT_ADDR + 48'(256 * 0 + 2 * 6), real_to_bf16(3.5));
+    after.write16(OUT_ADDR + 48'(256 * 7 + 2 * 6), real_to_bf16(3.5));
     expect_true(passes(after, cfg, e, worst),
-                "special rows: values outside the range not compared");
+                "special rows: values of a row outside the range not compared");
+    after.write16(OUT_ADDR + 48'(256 * 0 + 2 * 6), real_to_bf16(3.5));
+    expect_true(!passes(after, cfg, e, worst),
+                "special rows: check finds a wrong value in a row inside the range");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 1 + 2 * 3), 16'h7FC0);
+    expect_true(!passes(after, cfg, e, worst),
+                "special rows: check finds a NaN where a partial at -inf held one");
   endtask
 
   // exp2 of an FP32 difference below -126 is +0, which turns an infinite
@@ -1349,14 +1360,16 @@ module tb_model_selftest;
     expect_true(!passes(after, cfg, e, worst), "inside the range: check finds a NaN result");
     put_row(mem, partial_addr(1), 9, real_to_fp32(3.0 - 87.5), 2.0);
     e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
-    expect_true(e.merge_out_of_range, "L 87.5 below the largest lies outside the range");
+    expect_true(e.row_out_of_range[9] && !e.row_out_of_range[8],
+                "L 87.5 below the largest puts its row outside the range");
     put_row(mem, partial_addr(1), 9, real_to_fp32(3.0), 16'h0000);
     for (int d = 0; d < 128; d++) begin
       mem.write16(partial_addr(0) + 48'(256 * 9 + 2 * d), 16'h7F7F);
       mem.write16(partial_addr(1) + 48'(256 * 9 + 2 * d), 16'h7F7F);
     end
     e = model.predict(mem, cfg, make_merge(2), 1'b0, 1'b0, 16'd0);
-    expect_true(e.merge_out_of_range, "two results of 0x7F7F overflow A");
+    expect_true(e.row_out_of_range[9] && !e.row_out_of_range[10],
+                "two results of 0x7F7F overflow A of their row");
   endtask
 
   // Descriptor checks 9 to 13, and the fields a merge leaves unchecked

@@ -513,9 +513,9 @@ def merge_rows(out, lse, results):
         y = np.where(np.abs(y) < np.float32(smallest), np.float32(0.0), y)
         finite_lse = np.isfinite(lse)
         largest = np.where(finite_lse, lse, -np.inf).max(axis=0)
-        out_of_range = bool(np.any(np.isnan(lse) | (lse == np.inf))
-                            or np.any(finite_lse & (largest - lse > 87.0))
-                            or np.any(finite_lse & ~np.isfinite(y)))
+        out_of_range = np.any(np.isnan(lse) | (lse == np.inf)
+                              | (finite_lse & (largest - lse > 87.0))
+                              | (finite_lse & ~np.isfinite(y)), axis=0)
         out.row_nan = np.any(np.isnan(y) | (y == np.inf), axis=0)
         active = np.isfinite(y)
         top = np.full(16, -np.inf, dtype=np.float32)
@@ -534,7 +534,7 @@ def merge_rows(out, lse, results):
 
             values = results[e]
             special = live[:, None] & ~np.isfinite(values)
-            out_of_range |= bool(special.any())
+            out_of_range |= special.any(axis=1)
             sign = np.where(values < 0, 2, 1)
             to_nan = special & (np.isnan(values) | weight_zero[:, None] | (inf_state == 3 - sign))
             nan_state |= to_nan
@@ -550,9 +550,9 @@ def merge_rows(out, lse, results):
             total = total + weight
             product = np.where(live[:, None] & np.isfinite(values), weight[:, None] * values, 0.0)
             acc = acc + product
-            out_of_range |= bool(np.any(live & (weight < smallest)) or np.any(total > largest_fp32)
-                                 or np.any(tiny(product)) or np.any(tiny(acc))
-                                 or np.any(np.abs(acc) > largest_fp32))
+            out_of_range |= (live & (weight < smallest)) | (total > largest_fp32)
+            out_of_range |= np.any(tiny(product) | tiny(acc) | (np.abs(acc) > largest_fp32),
+                                   axis=1)
         out.row_empty = ~out.row_nan & (peak == -np.inf)
         out.result = np.where(nan_state, np.nan, np.where(
             inf_state == 1, np.inf, np.where(inf_state == 2, -np.inf, acc / total[:, None])))
@@ -613,8 +613,9 @@ def compare_merge(case):
         notes.append(f"results written {writes} against {bool(expect['writes_results'])}")
     if writes and expect["writes_results"]:
         notes += compare_merge_results(out, expect)
-        if out.out_of_range != bool(expect["out_of_range"]):
-            notes.append(f"out of range {out.out_of_range} against {bool(expect['out_of_range'])}")
+        outside = [int(r) for r in np.flatnonzero(out.out_of_range)]
+        if outside != expect["out_of_range"]:
+            notes.append(f"rows out of range {outside} against {expect['out_of_range']}")
         if "whole" in expect:
             notes += compare_whole(out, expect["whole"])
     return notes
