@@ -13,20 +13,40 @@ sim_run = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
 
 # ---- Verilator simulation ----
 # Every Verilator run starts from random register and memory values, drawn
-# from the test's seed. The C++ is compiled at -O0: a top-level build then
-# takes about 3 minutes instead of 15 to 25, and the runs, about three
-# times slower, take a few minutes in all.
+# from the test's seed. --autoflush writes out every $display at once, so a
+# run stopped by TEST_TIMEOUT keeps its log.
+#
+# The model is verilated and then compiled by Verilator's own make, which
+# takes the optimization level of each file from VL_MAKE_VARS: -O1 for the
+# model, -O2 for Verilator's library and -O0 for the constructors and
+# coverage set-up (OPT_SLOW). Any file over VL_HUGE_MB also stays at -O0.
+# That file holds the testbench's main initial block, which Verilator keeps
+# whole as one coroutine of about 240,000 lines, and gcc had not finished it
+# after 36 minutes at -O1. It takes almost no run time. It is compiled
+# without the precompiled header, because gcc refuses a header built at
+# another level. Output files of 5,000 statements compile in a sixth less
+# CPU time than files of the default size.
+#
+# A top-level build with coverage takes about 11 minutes of CPU time, and 5
+# to 9 minutes on 8 jobs of a loaded host. Its runs are 4 to 6 times faster
+# than at -O0 (mask_field_maxima in 128 s of CPU time instead of 809 s).
 VERILATOR      ?= verilator
-VL_BUILD_JOBS  ?= 4
+VL_BUILD_JOBS  ?= 8
 VL_COVERAGE    ?= 0
-VL_BUILD_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps \
+VL_HUGE_MB     ?= 8
+VL_BUILD_FLAGS ?= --cc --exe --main --timing --autoflush --assert --timescale 1ns/1ps \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    -CFLAGS -O0
+    --output-split 5000 --output-split-cfuncs 5000
 VL_COVER_FLAGS := --coverage-line --coverage-user
+VL_MAKE_VARS    = OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+    'VL_HUGE=$$(shell find $$< -size +$(VL_HUGE_MB)M)' \
+    'OPT_FAST=$$(if $$(VL_HUGE),-O0,-O1)' \
+    'VK_PCH_I_FAST=$$(if $$(VL_HUGE),,-include $$(VM_PREFIX)__pch.h.fast)'
 
 # list, top, build folder
-vl_build = $(VERILATOR) $(VL_BUILD_FLAGS) $(if $(filter 1,$(VL_COVERAGE)),$(VL_COVER_FLAGS)) \
-    -f $(1) --top-module $(2) --Mdir $(3) -o sim -j $(VL_BUILD_JOBS)
+vl_build = { $(VERILATOR) $(VL_BUILD_FLAGS) $(if $(filter 1,$(VL_COVERAGE)),$(VL_COVER_FLAGS)) \
+    -f $(1) --top-module $(2) --Mdir $(3) -o sim -j $(VL_BUILD_JOBS) && \
+    MAKEFLAGS= make -C $(3) -f V$(2).mk -j $(VL_BUILD_JOBS) $(VL_MAKE_VARS); }
 
 # build folder, seed, plusargs, run folder
 vl_run = $(1)/sim +verilator+seed+$(2) +verilator+rand+reset+2 \
