@@ -140,9 +140,10 @@ endif
 
 # ---- Tests ----
 # Every run writes PASS or FAIL into its result file and its wall time in
-# seconds beside it. A run that cannot build or start leaves no result, and
-# counts as failed. The top-level Verilator builds take longest, so they
-# start first.
+# seconds beside it, and every Verilator build writes its wall time into its
+# own folder. A run that cannot build or start leaves no result, and counts
+# as failed. The top-level Verilator builds take longest, so they start
+# first.
 TOP_BENCH    := tb_aw_attn
 TOP_VL_KEYS   = $(sort $(foreach run,$(filter %.vl,$(TEST_RUNS)),$(if $(filter $(TOP_BENCH),$($(run:%.vl=%).top)),$($(run:%.vl=%).vl_key))))
 VL_FIRST     ?= $(TOP_VL_KEYS)
@@ -206,8 +207,10 @@ $(BUILD)/test/%.vl/result: $(BUILD)/vl/$$($$*.vl_key)/sim FORCE
 $(BUILD)/vl/%/sim: FORCE
 	@mkdir -p $(@D)
 	@echo "build  $(vl.$*.list) $(vl.$*.top)"
-	@$(call vl_build,$(vl.$*.list),$(vl.$*.top),$(@D)) > $(@D)/build.log 2>&1 || \
-	    { tail -n 30 $(@D)/build.log; rm -f $@; exit 1; }
+	@start=$$(date +%s); \
+	$(call vl_build,$(vl.$*.list),$(vl.$*.top),$(@D)) > $(@D)/build.log 2>&1 || \
+	    { tail -n 30 $(@D)/build.log; rm -f $@; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds
 
 # folder, exit code
 judge = if [ "$(2)" = 0 ] && grep -q 'TEST PASSED' $(1)/log && \
