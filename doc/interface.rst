@@ -1157,15 +1157,17 @@ after BF16 rounding, and rows whose FP64 result is all zero are compared by
 absolute error. The log-sum-exp is within 2^-8 absolute or 2^-12 relative
 (whichever is larger) of the FP64 value.
 
-These bounds hold for a merge in which, in every row, every L is finite or
-negative infinity and every finite L lies within 87 of the row's largest,
+These bounds hold for each row in which every L is finite or negative
+infinity and every finite L lies within 87 of the row's largest,
 every result element of a partial with a finite L is finite, and every
 nonzero product, A and l stays within the FP32 normal range. The bound of 87
 keeps ``y - M'`` at or above -126, so no weight is flushed, and nonzero
 result elements of at most 2^121 in magnitude keep every product and sum
-below the top of the range for any K. For any other merge the results and
-log-sum-exps are undefined, apart from the special rows of section 8.6, which
-are exact. Its status and record, and every other job, are not affected.
+below the top of the range for any K. The results and log-sum-exp of any
+other row are undefined, apart from the special rows and the NaN and
+infinite elements of section 8.6, which are exact, and the other rows of the
+same merge keep their bounds. The status and record, and every other job,
+are not affected.
 
 When the partials are results of this block over disjoint page sets of one
 context, the merged row can also be compared with FP64 attention over the
