@@ -270,10 +270,18 @@ module aw_merge_acc (
       .product(y_r5)
   );
 
+  // ---- R4: M of the row ----
+  // M is selected a cycle ahead, because the row select and the maximum do
+  // not fit one cycle. Only this row's own R6 writes it after R0.
+  wire [AW_ROW_W-1:0] select_row = row_tag_q[RS_CLASS-1][RT_ROW+:AW_ROW_W];
+  reg  [ AW_FP_W-1:0] m_r5;
+
+  always @(posedge clk) begin
+    m_r5 <= m_q[select_row*AW_FP_W+:AW_FP_W];
+  end
+
   // ---- R5: classify, new maximum ----
   wire [RT_FINITE-1:0] class_tag = row_tag_q[RS_CLASS][RT_FINITE-1:0];
-  wire [ AW_ROW_W-1:0] class_row = class_tag[RT_ROW+:AW_ROW_W];
-  wire [  AW_FP_W-1:0] m_r5 = m_q[class_row*AW_FP_W+:AW_FP_W];
   wire [  AW_FP_W-1:0] m_new_r5;
 
   aw_fp_max u_max (
