@@ -1375,7 +1375,7 @@ listed below.
        other read takes 100, a list line failing after 400 cycles, a
        failing result line of partial 2, and six merges of 16 partials
        failing at random partials on the 100 to 400-cycle memory. The log
-       gives the reads of later partials on its MERGE_ERROR_READS lines.
+       gives the reads of later partials on its MERGE_LATER_READS lines.
      - -B16
      - DR-29
    * - merge_error_order

@@ -700,7 +700,7 @@
     wait_idle();
     tb_line_delay.delete(line >> 6);
     expect_outcome(j, AW_ST_BUSERR, 0);
-    $display("MERGE_ERROR_READS %s: %0d reads of later partials", j.name, reads_after(j, 0));
+    $display("MERGE_LATER_READS %s failing=0 later_reads=%0d", j.name, reads_after(j, 0));
 
     j = merge_of(24, "list_line_slow_error");
     line = j.job.qaddr[47:0] + 64;
@@ -719,7 +719,7 @@
     wait_idle();
     expect_outcome(j, AW_ST_BUSERR, 2);
     expect_fail_op(j, AW_OP_PARTIAL_READ);
-    $display("MERGE_ERROR_READS %s: %0d reads of later partials", j.name, reads_after(j, 2));
+    $display("MERGE_LATER_READS %s failing=2 later_reads=%0d", j.name, reads_after(j, 2));
 
     for (int i = 0; i < 6; i++) begin
       j = merge_of(16, $sformatf("random_error_%0d", i));
@@ -730,8 +730,8 @@
     wait_idle();
     foreach (batch[i]) begin
       expect_outcome(batch[i], AW_ST_BUSERR, failing[i]);
-      $display("MERGE_ERROR_READS %s: partial %0d fails, %0d reads of later partials",
-               batch[i].name, failing[i], reads_after(batch[i], failing[i]));
+      $display("MERGE_LATER_READS %s failing=%0d later_reads=%0d", batch[i].name, failing[i],
+               reads_after(batch[i], failing[i]));
     end
   endtask
 
