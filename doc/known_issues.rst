@@ -73,6 +73,22 @@ The points below are known weaknesses that no failing test shows.
        aw_csr's record address by a carry, and formed the three differences
        of the append divider side by side. Every module laid out by make
        pnr meets 2.5 ns at both corners after place and route.
+   * - Urgent merge beside attention jobs
+     - An urgent merge waits for at most the one bulk merge that runs when
+       it arrives. The bound on that wait in the Awasa-ATTN Interface
+       Specification, section 12, holds with no other job running. Beside
+       two streaming bulk attention jobs, whose KV bursts share the data
+       read limit with the merge's result bursts, merge_urgent_wait
+       measured a wait of 8,704 cycles behind a bulk merge of 64 partials
+       (6,620 without other jobs), and the urgent merge of 16 partials
+       completed in 11,006 cycles.
+   * - Urgent start while an urgent merge waits
+     - An urgent merge that waits in aw_merge holds its context, so an
+       urgent attention job rung behind it waits for a context as it would
+       behind any urgent job in flight. merge_urgent_start logs this case
+       (first KV read 6,621 and 9,414 cycles after the doorbell, within the
+       context bound of 9,400 for the descriptor read), and the urgent-start
+       target is stated for no other urgent job in flight.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
