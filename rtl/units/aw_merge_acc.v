@@ -413,12 +413,21 @@ module aw_merge_acc (
     end
   end
 
+  // l of the row is selected a cycle ahead for the same reason as M. The
+  // previous partial wrote it at its R27, at least ten cycles before.
+  wire [AW_ROW_W-1:0] scale_row = row_tag_q[RS_PARAM-1][RT_ROW+:AW_ROW_W];
+  reg  [ AW_FP_W-1:0] l_r18;
+
+  always @(posedge clk) begin
+    l_r18 <= l_q[scale_row*AW_FP_W+:AW_FP_W];
+  end
+
   aw_fp_mul #(
       .SPLIT(1)
   ) u_l_scale (
       .clk    (clk),
       .a      (alpha_r18),
-      .b      (l_q[param_row*AW_FP_W+:AW_FP_W]),
+      .b      (l_r18),
       .product(l_scaled_r23)
   );
 
