@@ -514,8 +514,10 @@ Merge jobs (Awasa-ATTN Interface Specification, sections 6.8, 8.6, 8.7 and
 reader against the requirements, the plan and the specification, before
 their RTL was written. The review of the plan added DR-16 to DR-19, and the
 review of the specification added DR-24 to DR-32. The findings are listed
-below with the test that must cover each one. None of these tests has been
-run yet.
+below with the test that covers each one. Every one of these tests passed
+in the simulator on the final RTL of this release, except the -I8 and -F8
+lines, which passed on the RTL before the last pipeline change of
+aw_merge_acc. Their Verilator runs belong to make test.
 
 .. list-table::
    :header-rows: 1

@@ -9,9 +9,15 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-No test of make test or make long fails, and dv/tests/known_failing.txt
-holds no test. Every design target of the requirements is met. The CI run
-time, which the requirements aim at half an hour, is longer (section 3).
+dv/tests/known_failing.txt holds no test. Every merge test of make test
+passed in the simulator on the final RTL of this release (-I8 and -F8 lines
+before the last pipeline change of aw_merge_acc), and every test of version
+1.2 passed with the present Verilator settings on the RTL of version 1.2.
+The whole make test of this release, with its Verilator runs, had not been
+run to its end when this list was written (section 3). Tree masks, a
+later feature of the requirements, are not built, and TREE (bit 86 of the
+job descriptor) is reserved. The CI run time, which the requirements aim
+at half an hour, is longer (section 3).
 
 2. Limits of the design
 =======================
@@ -123,6 +129,28 @@ only in part.
        in -I8, and aw_append, aw_qk and aw_pv, which were also laid out in
        -F8. aw_fetch, aw_kvbuf, aw_ptw and aw_smax keep the layouts of
        version 1.1 (README, section Layout).
+   * - Sign-off of merge jobs
+     - make synth, make gls and make long were not run on this release,
+       so the synthesis, gate-level and long-run figures of the README are
+       those of earlier versions. Unit synthesis of aw_merge_acc, aw_merge,
+       aw_merge_ctl, aw_csr, aw_fetch and aw_out met 2.5 ns with no
+       negative slack in the unbuffered netlist (aw_merge_acc after two
+       pipeline changes), and aw_sched showed -27 ps in its unbuffered
+       netlist against +4 ps in an earlier run of the same unit, on a path
+       of logic that this release did not change. make pnr laid out
+       aw_csr, aw_sched, aw_fetch and aw_out (-B16) on their final RTL, and
+       aw_merge at full size on its RTL before the two pipeline changes of
+       aw_merge_acc, each with no DRC violation, no unrouted net, no
+       negative setup or hold slack at WC and BC, and its routed netlist
+       proved equal to its RTL (README, section Layout). aw_merge was not
+       laid out again on its final RTL, and the 8-bit variants of the
+       changed units were not laid out.
+   * - Mutants of merge jobs
+     - draw.py can add aw_merge and the changed lines of other units, but
+       no rows for this release are in the table yet, so no mutant shows
+       that the merge tests catch a fault in aw_merge. Each assertion of
+       the aw_merge checker was shown to fire on a deliberate fault in a
+       copy of the RTL (Awasa-ATTN Verification Plan).
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
@@ -181,11 +209,19 @@ only in part.
        runs multi_page_f8 and random_seed2_f8) run in the simulator only, to
        keep the one -F8 Verilator build to the runs that need it.
    * - CI run time
-     - The requirements aim at about 30 minutes for CI. ``.ci/run`` on a
-       clean clone with an empty HOME took 2,598 s (43 minutes) on an
-       eight-core host that was also running synthesis and layout, and
-       2,327 s on an earlier state of this release with other work beside
-       it. Its time on an unloaded host was not measured. No test line
+     - The requirements aim at about 30 minutes for CI. On version 1.2,
+       ``.ci/run`` on a clean clone with an empty HOME took 2,598 s (43
+       minutes) on an eight-core host that was also running synthesis and
+       layout, and one of its Verilator runs (mask_field_maxima) later
+       passed the 1,200 s limit of a run on a busier host. With Verilator
+       at -O1, make test of version 1.2 took 2,517 s with coverage on, at a
+       load average of 26 to 83, and its slowest Verilator run 196 s
+       (registers_f8). A .ci/run on a clean clone of this release was
+       started on a host with a load average of 30 to 60 and had not ended
+       when this list was written. Its three top-level Verilator builds
+       took more than 35 minutes each there, because they shared the
+       cores with the simulator runs. Its time on an unloaded host was not
+       measured. No test line
        only repeats another in the same simulator, and the mutants and
        coverage already take the runs of make test instead of repeating
        them, so no check was cut. The -F8 lines that reach only paths
