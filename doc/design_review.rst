@@ -515,9 +515,10 @@ reader against the requirements, the plan and the specification, before
 their RTL was written. The review of the plan added DR-16 to DR-19, and the
 review of the specification added DR-24 to DR-32. The findings are listed
 below with the test that covers each one. Every one of these tests passed
-in the simulator on the final RTL of this release, except the -I8 and -F8
-lines, which passed on the RTL before the last pipeline change of
-aw_merge_acc. Their Verilator runs belong to make test.
+in the simulator on the RTL of this release before the last pipeline
+change of aw_merge_acc, and merge_latency, merge_accuracy,
+merge_urgent_start and merge_end_to_end passed again on the final RTL.
+Their Verilator runs belong to make test.
 
 .. list-table::
    :header-rows: 1

@@ -10,8 +10,9 @@ Awasa-ATTN Known Issues
 ===================================
 
 dv/tests/known_failing.txt holds no test. Every merge test of make test
-passed in the simulator on the final RTL of this release (-I8 and -F8 lines
-before the last pipeline change of aw_merge_acc), and every test of version
+passed in the simulator on the RTL of this release before the last
+pipeline change of aw_merge_acc, four of them again on the final RTL, and
+every test of version
 1.2 passed with the present Verilator settings on the RTL of version 1.2.
 The whole make test of this release, with its Verilator runs, had not been
 run to its end when this list was written (section 3). Tree masks, a
@@ -146,9 +147,9 @@ only in part.
        laid out again on its final RTL, and the 8-bit variants of the
        changed units were not laid out.
    * - Mutants of merge jobs
-     - draw.py can add aw_merge and the changed lines of other units, but
-       no rows for this release are in the table yet, so no mutant shows
-       that the merge tests catch a fault in aw_merge. Each assertion of
+     - No mutant rows were drawn on aw_merge or on the lines that this
+       release changed in other units, so no mutant shows that the merge
+       tests catch a fault there. Each assertion of
        the aw_merge checker was shown to fire on a deliberate fault in a
        copy of the RTL (Awasa-ATTN Verification Plan).
    * - Gate-level runs
