@@ -274,11 +274,13 @@ a NaN element, E4M3 decoding, the -F8 append on every row of its table
 the scale range and the descriptor layout. It also plants faults in correct memory and
 expects the check to find each one.
 
-model_cases builds 40 cases from a fixed seed with the model alone and
-compares them with the committed files in dv/tests/cases. A case holds the
-job, the lines the job reads (zero bytes trimmed), the failing lines and the
-prediction. The generator fills only a few tokens and dimensions per page,
-so a case stays under 10 KB. Run the program with ``+write`` to rewrite the
+model_cases builds 52 cases (40 attention and 12 merge cases) from a fixed
+seed with the model alone and compares them with the committed files in
+dv/tests/cases. A case holds the job, the lines the job reads (zero bytes
+trimmed), the failing lines and the prediction. The generator fills only a
+few tokens and dimensions per page, so an attention case stays under 10 KB.
+A merge case holds every partial it reads, and the largest (K = 64, and the
+whole-context case with its attention inputs) take 40 to 75 KB. Run the program with ``+write`` to rewrite the
 files after a model change.
 
 dv/scripts/crosscheck.py recomputes each case with NumPy and ml_dtypes. It
