@@ -17,8 +17,9 @@ every test of version
 The whole make test of this release, with its Verilator runs, had not been
 run to its end when this list was written (section 3). Tree masks, a
 later feature of the requirements, are not built, and TREE (bit 86 of the
-job descriptor) is reserved. The CI run time, which the requirements aim
-at half an hour, is longer (section 3).
+job descriptor) is reserved. make synth misses 2.5 ns in the unbuffered
+netlist of -F8 by 31.1 ps (section 3). The CI run time, which the
+requirements aim at half an hour, is longer (section 3).
 
 2. Limits of the design
 =======================
@@ -131,21 +132,29 @@ only in part.
        -F8. aw_fetch, aw_kvbuf, aw_ptw and aw_smax keep the layouts of
        version 1.1 (README, section Layout).
    * - Sign-off of merge jobs
-     - make synth, make gls and make long were not run on this release,
-       so the synthesis, gate-level and long-run figures of the README are
-       those of earlier versions. Unit synthesis of aw_merge_acc, aw_merge,
+     - make synth on this release meets 2.5 ns in the unbuffered netlist
+       of -B16 (+21.6 ps) and -I8 (+34.4 ps) but misses it in -F8 by
+       31.1 ps at two endpoints, on the 48-bit ring address add of
+       aw_csr_ring (uring_size_q to uring_addr_q[47]), logic that this
+       release did not change. The path moved there from other unchanged
+       units between runs (section 2, Timing margin), and no fix was made.
+       The layout estimates are +4, +10 and +8 ps. make gls passed in all
+       three variants, with every control output known after reset.
+       make long was not run on this release, so its figures in the README
+       are those of earlier versions. Unit synthesis of aw_merge_acc, aw_merge,
        aw_merge_ctl, aw_csr, aw_fetch and aw_out met 2.5 ns with no
        negative slack in the unbuffered netlist (aw_merge_acc after two
        pipeline changes), and aw_sched showed -27 ps in its unbuffered
        netlist against +4 ps in an earlier run of the same unit, on a path
        of logic that this release did not change. make pnr laid out
        aw_csr, aw_sched, aw_fetch and aw_out (-B16) on their final RTL, and
-       aw_merge at full size on its RTL before the two pipeline changes of
-       aw_merge_acc, each with no DRC violation, no unrouted net, no
-       negative setup or hold slack at WC and BC, and its routed netlist
-       proved equal to its RTL (README, section Layout). aw_merge was not
-       laid out again on its final RTL, and the 8-bit variants of the
-       changed units were not laid out.
+       aw_merge at full size on its final RTL (266,159 cells, WC setup
+       +512.5 ps, proved with an equivalence budget of 3,600 s), each with
+       no DRC violation, no unrouted net, no negative setup or hold slack
+       at WC and BC, and its routed netlist proved equal to its RTL
+       (README, section Layout). aw_fetch now needs
+       ``PNR_FLOW_VARS=CORE_UTILIZATION=20`` for its 2,732 ports. The
+       8-bit variants of the changed units were not laid out.
    * - Mutants of merge jobs
      - No mutant rows were drawn on aw_merge or on the lines that this
        release changed in other units, so no mutant shows that the merge
