@@ -24,19 +24,22 @@ sim_run = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
 # whole as one coroutine of about 240,000 lines, and gcc had not finished it
 # after 36 minutes at -O1. It takes almost no run time. It is compiled
 # without the precompiled header, because gcc refuses a header built at
-# another level. Output files of 5,000 statements compile in a sixth less
-# CPU time than files of the default size.
+# another level. Output files of 5,000 statements in 8 groups compile in a
+# sixth less CPU time than files of the default size.
 #
-# A top-level build with coverage takes about 11 minutes of CPU time, and 5
-# to 9 minutes on 8 jobs of a loaded host. Its runs are 4 to 6 times faster
-# than at -O0 (mask_field_maxima in 128 s of CPU time instead of 809 s).
+# The three top-level builds of make test run at once, so each takes only 4
+# jobs. One with coverage then took 462 s of CPU time and 228 s of wall
+# time at a load average of 24, with at most 3.2 GB in use, against 485 s
+# of CPU time at -O0. A loaded host ran out of memory while the three
+# compiled on 8 jobs each. The runs are 4 to 6 times faster than at -O0
+# (mask_field_maxima in 128 s of CPU time instead of 809 s).
 VERILATOR      ?= verilator
-VL_BUILD_JOBS  ?= 8
+VL_BUILD_JOBS  ?= 4
 VL_COVERAGE    ?= 0
 VL_HUGE_MB     ?= 8
 VL_BUILD_FLAGS ?= --cc --exe --main --timing --autoflush --assert --timescale 1ns/1ps \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    --output-split 5000 --output-split-cfuncs 5000
+    --output-split 5000 --output-split-cfuncs 5000 --output-groups 8
 VL_COVER_FLAGS := --coverage-line --coverage-user
 VL_MAKE_VARS    = OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
     'VL_HUGE=$$(shell find $$< -size +$(VL_HUGE_MB)M)' \
