@@ -10,10 +10,13 @@ import subprocess
 import sys
 
 UNITS = ["aw_csr", "aw_sched", "aw_mask", "aw_ptw", "aw_fetch", "aw_kvbuf",
-         "aw_qk", "aw_smax", "aw_pv", "aw_out", "aw_append"]
+         "aw_qk", "aw_smax", "aw_pv", "aw_out", "aw_append", "aw_merge"]
 
 # Shared library modules counted in the share of one unit
 LIBRARY_OWNERS = {"aw_fp_kv8_to_bf16": "aw_pv"}
+
+# Modules that only merge jobs run
+MERGE_ONLY = ("aw_merge", "aw_sched_merge")
 
 OPERATORS = ["eq_flip", "rel_bound", "and_or", "logic_and_or", "add_sub",
              "const_bit", "negate", "index_shift", "reset_flip", "swap"]
@@ -357,6 +360,17 @@ def read_source(path, commit):
                           check=True).stdout
 
 
+def changed_lines(path, since, commit):
+    """Line numbers that git diff -U0 shows as added or changed since a commit."""
+    command = ["git", "diff", "-U0", since] + ([commit] if commit else []) + ["--", path]
+    diff = subprocess.run(command, capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def list_sources(paths, commit):
     if commit is None:
         return sorted(p for p in paths if p.endswith(".v"))
@@ -374,8 +388,19 @@ def read_tests(path, commit):
     return tests
 
 
-def top_test(unit, text):
+def merge_test(text):
     low = text.lower()
+    if re.search(r"err|fail|fault|rank|bad", low):
+        return "merge_errors"
+    if re.search(r"nan|_inf|inf_|neg", low):
+        return "merge_special_values"
+    return "merge_basic"
+
+
+def top_test(unit, text, path=""):
+    low = text.lower()
+    if os.path.basename(path)[:-2].startswith(MERGE_ONLY) or "merge" in low:
+        return merge_test(text)
     if "append" in low or unit == "aw_append":
         return "append"
     if "urgent" in low:
@@ -391,9 +416,9 @@ def top_test(unit, text):
     return "multi_page"
 
 
-def unit_test(unit, text, tests):
+def unit_test(unit, text, tests, path=""):
     own = [name for name, flist in tests if flist.startswith("dv/unit/" + unit[3:] + "/")]
-    return own[0] if own else top_test(unit, text)
+    return own[0] if own else top_test(unit, text, path)
 
 
 # ---- Shares ----
@@ -441,6 +466,8 @@ def main():
     parser.add_argument("--random-source", default="dv/mutants/random_source.bin")
     parser.add_argument("--tests", default="dv/tests.mk")
     parser.add_argument("--total", type=int, default=30)
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only on lines added or changed since this commit")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
@@ -452,8 +479,10 @@ def main():
         if unit is None:
             continue
         texts[path] = read_source(path, args.commit).split("\n")
+        changed = changed_lines(path, args.changed_since, args.commit) if args.changed_since else None
         for number, klass, found in candidates("\n".join(texts[path])):
-            lines[(path, number)] = (unit, klass, found)
+            if changed is None or number in changed:
+                lines[(path, number)] = (unit, klass, found)
     if args.list:
         for (path, number), (unit, klass, found) in sorted(lines.items()):
             print(f"{unit}\t{path}:{number}\t{klass}\t{' '.join(found)}")
@@ -469,10 +498,17 @@ def main():
 
     # shares still open
     counts = {u: sum(1 for v in lines.values() if v[0] == u) for u in UNITS}
+    earlier = rows
+    if args.changed_since:
+        # A draw on changed lines shares its own total among the units that
+        # have such lines, and counts only the rows already on those lines.
+        counts = {u: n for u, n in counts.items() if n}
+        drawn = {(path, texts[path][number - 1].strip()) for path, number in lines}
+        earlier = [r for r in rows if (r["file"], r["old"]) in drawn]
     share = shares(args.total, counts)
-    have = {u: sum(1 for r in rows if r["unit"] == u) for u in UNITS}
-    need = {u: max(0, share[u] - have[u]) for u in UNITS}
-    have_control = sum(1 for r in rows if r["class"] == "control")
+    have = {u: sum(1 for r in earlier if r["unit"] == u) for u in counts}
+    need = {u: max(0, share[u] - have[u]) for u in counts}
+    have_control = sum(1 for r in earlier if r["class"] == "control")
     control_target = max(0, args.total // 2 - have_control)
     quota = split(need, control_target)
 
@@ -499,7 +535,7 @@ def main():
         new = found[operator].strip()
         row = {"id": f"m{next_id:02d}", "unit": unit, "file": path, "line": number,
                "class": klass, "operator": operator, "old": old, "new": new,
-               "test": unit_test(unit, old, tests), "status": "not run", "reason": ""}
+               "test": unit_test(unit, old, tests, path), "status": "not run", "reason": ""}
         rows.append(row)
         added.append(row)
         taken.add((path, old))
@@ -517,7 +553,7 @@ def main():
     for row in added:
         print(f"{row['id']}  {row['unit']:<10} {row['class']:<8} {row['operator']:<13}"
               f"{row['file']}:{row['line']}")
-    for unit in UNITS:
+    for unit in quota:
         if any(quota[unit]):
             print(f"{unit}: {sum(quota[unit])} row(s) still open, no candidate line")
     print(f"{len(added)} rows added, {len(rows)} in the table")
