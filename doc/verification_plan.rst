@@ -2308,25 +2308,30 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 34 one-line faults. Rows
+The mutant table (dv/mutants/mutants.tsv) holds 42 one-line faults. Rows
 m01 to m30 were drawn once across the eleven units, half of them in control
 logic. Each row gives the line, the old and new text, the operator and the
-test that must catch it. ``make mutants`` applies every row to a copy of
-rtl/ in the build folder and runs that test on it. A row counts as killed
-only when the test fails by its own checks, never by a build error or a
-time-out. Rows m12 and m13 are waived as equivalent, and the reason column
-of the table gives the argument for each. Neither was proved equivalent by
-a tool. The result of the last run is given in the README, section Measured
-results.
+test that must catch it. ``make mutants`` applies every row of the units
+listed in dv/mutants/enabled.txt to a copy of rtl/ in the build folder and
+runs that test on it. A row counts as killed only when the test fails by
+its own checks, its cycle watchdog included, never by a build error or a
+time-out. A row whose old text has moved is found by that text, and a row
+whose text is gone from its file is not applied. Rows m12 and m13 are
+waived as equivalent, and the reason column of the table gives the
+argument for each. Neither was proved equivalent by a tool. The result of
+the last run is given in the README, section Measured results.
 
 Row m26 was drawn in aw_pv and moved with its line into
 aw_fp_kv8_to_bf16.v when the INT8 conversion of aw_pv became that shared
 module. The draw script counts that module in the share of aw_pv, the
 unit of m26, although aw_qk instantiates it as well.
 
+7.1 -F8 rows
+------------
+
 Rows m31 to m34 were added by a later draw over the two files of the -F8
 element path, aw_fp_kv8_to_bf16.v and aw_append_quant.v, with
-``--total 19``. The script draws whole files, not line ranges, and that
+``--total 19``. The script then drew whole files, not line ranges, and that
 total leaves aw_append four rows to fill (two in control logic) and aw_pv
 none. The rows therefore fall on lines of aw_append_quant.v that -F8
 shares with -I8 (the reciprocal divider and the write beat), and m33 on
@@ -2360,6 +2365,81 @@ are listed below.
      - Write beat marked full on every flush
      - append_f8
      - Killed
+
+7.2 Merge rows
+--------------
+
+Rows m35 to m42 cover merge jobs. They were drawn on the frozen RTL of
+release 1.3 over the whole of aw_merge and over the lines of aw_csr,
+aw_sched, aw_fetch and aw_out that were added or changed since release 1.2
+(commit e222e36), by the command below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --commit 8fcf401 --changed-since e222e36 \
+       --total 8 rtl/units
+
+With ``--changed-since`` the script shares the total among the units that
+have changed lines, one row each at least and the rest in proportion to
+their candidate lines, and half of it goes to control logic. aw_merge
+holds 446 of the 588 candidate lines and gets three rows, aw_fetch two,
+and aw_csr, aw_sched and aw_out one each. Four rows are in control logic.
+A line of aw_merge or aw_sched_merge, or one that names a merge, picks
+merge_errors when it names an error, failure, rank or bad entry,
+merge_special_values when it names a NaN, an infinity or a negative value,
+and merge_basic otherwise. Lines of aw_csr and aw_fetch run the unit tests
+of those units, whose testbenches also drive merge traffic.
+
+Two rows survived their drawn test because the line matters only in a
+failed job. Each was then run on an existing test that fails such a job,
+which kills it, and that test now stands in the row. The rows are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 22 34
+
+   * - Row
+     - Fault
+     - Test
+     - Outcome
+   * - m35
+     - Log-sum-exp read of a merge buffer counted on every other buffer
+     - merge_errors
+     - Survived merge_basic, killed by the testbench watchdog
+   * - m36
+     - Bulk merge result reads eligible only while the bulk pause is held
+     - fetch_random
+     - Killed
+   * - m37
+     - Drop mode of a failed job taken from the next context
+     - kv_error_v1_after_v0
+     - Survived multi_page and fault_order, killed
+   * - m38
+     - Result burst issued for the buffer of the read stage
+     - merge_basic
+     - Killed
+   * - m39
+     - Hand-over command names the result burst buffer
+     - merge_basic
+     - Killed
+   * - m40
+     - Attention results taken from the merge path
+     - merge_basic
+     - Killed
+   * - m41
+     - Merge flag of a start read from the next context's descriptor
+     - csr_ring_wrap
+     - Killed
+   * - m42
+     - Result read tagged with the buffer of the beat being written
+     - fetch_random
+     - Killed
+
+Every new row is killed, so the table holds 40 killed rows and the two
+waived rows m12 and m13, with no row equivalent or surviving. Nine earlier
+rows have moved with edits to their files (m02, m04, m05, m09, m15, m16,
+m18, m22 and m27) and are found by their text. No row has lost its line.
 
 8. Running
 ==========
