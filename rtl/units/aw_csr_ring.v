@@ -210,15 +210,32 @@ module aw_csr_ring #(
   // ---- Slot addresses ----
   // Both slot addresses are registered, so the decision only selects one.
   // They trail the consumer index by a cycle, so no decision is made in the
-  // cycle after a read is accepted. Base and size change only while the
-  // ring is idle and disabled, so their own one-cycle lag is never seen.
+  // cycle after a read is accepted. The slot offset covers the low
+  // DESC_OFFSET_W bits only, so each address is a short add of the offset
+  // to the base's low bits, whose carry selects the base's high bits or
+  // those plus one, both registered. Base and size change only while the
+  // ring is idle and disabled, so the lag of these registers is never seen.
+  localparam HI_W = AW_ADDR_W - DESC_OFFSET_W;
+
+  reg [HI_W-1:0] uring_hi_q;
+  reg [HI_W-1:0] uring_hi_inc_q;
+  reg [HI_W-1:0] bring_hi_q;
+  reg [HI_W-1:0] bring_hi_inc_q;
+
+  wire [DESC_OFFSET_W:0] uring_low = {1'b0, regs_uring_base[DESC_OFFSET_W-1:0]} +
+      {1'b0, desc_offset(uring_cons_q, regs_uring_size)};
+  wire [DESC_OFFSET_W:0] bring_low = {1'b0, regs_bring_base[DESC_OFFSET_W-1:0]} +
+      {1'b0, desc_offset(bring_cons_q, regs_bring_size)};
+
   always @(posedge clk) begin
-    uring_addr_q <= regs_uring_base + {{(AW_ADDR_W - DESC_OFFSET_W) {1'b0}}, desc_offset(
-        uring_cons_q, regs_uring_size
-    )};
-    bring_addr_q <= regs_bring_base + {{(AW_ADDR_W - DESC_OFFSET_W) {1'b0}}, desc_offset(
-        bring_cons_q, regs_bring_size
-    )};
+    uring_hi_q     <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W];
+    uring_hi_inc_q <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W] + 1'b1;
+    bring_hi_q     <= regs_bring_base[AW_ADDR_W-1:DESC_OFFSET_W];
+    bring_hi_inc_q <= regs_bring_base[AW_ADDR_W-1:DESC_OFFSET_W] + 1'b1;
+    uring_addr_q   <= {uring_low[DESC_OFFSET_W] ? uring_hi_inc_q : uring_hi_q,
+                       uring_low[DESC_OFFSET_W-1:0]};
+    bring_addr_q   <= {bring_low[DESC_OFFSET_W] ? bring_hi_inc_q : bring_hi_q,
+                       bring_low[DESC_OFFSET_W-1:0]};
   end
 
   always @(posedge clk or negedge rst_n) begin
