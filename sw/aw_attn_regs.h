@@ -113,9 +113,9 @@
 
 /* ---- Reset values ---- */
 #define AW_ID_RST                  0x41574154u
-#define AW_VERSION_B16_RST         0x00000103u
-#define AW_VERSION_I8_RST          0x00010103u
-#define AW_VERSION_F8_RST          0x00030103u
+#define AW_VERSION_B16_RST         0x00000104u
+#define AW_VERSION_I8_RST          0x00010104u
+#define AW_VERSION_F8_RST          0x00030104u
 #define AW_CTRL_RST                0x00000000u
 #define AW_KV_HEADS_RST            0x00000001u
 #define AW_KV_INFLIGHT_RST         0x00000010u

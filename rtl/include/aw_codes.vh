@@ -90,4 +90,4 @@ localparam [1:0] AW_FAULT_BUSERR = 2'd2;
 
 // ---- Identification ----
 localparam [31:0] AW_ID_VALUE  = 32'h4157_4154;
-localparam [15:0] AW_VERSION   = 16'h0103;
+localparam [15:0] AW_VERSION   = 16'h0104;

@@ -8,7 +8,7 @@ localparam AW_DESC_SEQ_LSB      = 32;
 localparam AW_DESC_LEN_LSB      = 64;
 localparam AW_DESC_KIND_BIT     = 85;
 localparam AW_DESC_TREE_BIT     = 86;
-// TREE is the one reserved bit left in this version
+// The former reserved field is TREE, which a merge job must still leave clear
 localparam AW_DESC_RSVD_LSB     = 86;
 localparam AW_DESC_RSVD_W       = 1;
 localparam AW_DESC_APPEND_BIT   = 87;
@@ -54,6 +54,11 @@ localparam AW_MH_G_W            = 4;
 localparam AW_MH_G_MAX          = 8;
 localparam AW_MH_RSVD1_LSB      = 36;
 localparam AW_MH_RSVD1_W        = 28;
+localparam AW_MH_T_LSB          = 36;
+localparam AW_MH_T_W            = 5;
+// A tree job's reserved bits above T; without TREE, RSVD1 still covers T
+localparam AW_MH_TREE_RSVD_LSB  = 41;
+localparam AW_MH_TREE_RSVD_W    = 23;
 localparam AW_MH_GLOBAL_LSB     = 64;
 localparam AW_MH_GLOBAL_W       = 16;
 localparam AW_MH_GLOBALS        = 8;
@@ -62,6 +67,14 @@ localparam AW_MH_RSVD2_W        = 64;
 localparam AW_MH_SUMMARY_LSB    = 256;
 localparam AW_MH_SUMMARY_W      = 256;
 localparam AW_MH_LEAVES_PER_BEAT = 8;
+
+// ---- Mask descriptor lines ----
+localparam AW_MD_HEADER_LINE    = 0;
+localparam AW_MD_ROWS_LINE      = 1;
+localparam AW_MD_LEAF_LINE      = 1;
+localparam AW_MD_TREE_LEAF_LINE = 2;
+localparam AW_MD_ROW_WORD_LSB   = 0;
+localparam AW_MD_ROW_WORDS_W    = 256;
 
 // ---- Block-table entry ----
 localparam AW_BT_ENTRY_BYTES    = 4;

@@ -140,6 +140,25 @@ localparam AW_MASK_BIT_SEL_W    = 3;
 localparam AW_MASK_LINE_LEAVES  = 8;
 localparam AW_MASK_LEAF_SEL_W   = 3;
 localparam AW_BOUNDARY_SHIFT    = 12;
+localparam AW_MASK_LINES_MAX      = 33;
+localparam AW_MASK_TREE_LINES_MAX = 34;
+
+// ---- Tree masks ----
+localparam AW_TREE_T_W            = 5;
+localparam AW_TREE_T_MAX          = 16;
+localparam AW_TREE_NODE_W         = 4;
+localparam AW_TREE_ROW_WORD_W     = 16;
+localparam AW_TREE_ROWS_W         = 256;
+localparam AW_TREE_J0_W           = 7;
+localparam AW_TREE_J0_MIN         = -63;
+localparam AW_TREE_J0_MAX         = 15;
+// j0 of a page without a block token, and of every page of a job without TREE
+localparam [6:0] AW_TREE_J0_NONE  = 7'h40;
+
+// ---- Page token tree fields {block_only, j0} ----
+localparam AW_TOKEN_TREE_W        = 8;
+localparam AW_TOKEN_J0_LSB        = 0;
+localparam AW_TOKEN_BLOCK_ONLY_BIT = 7;
 
 // ---- Merge jobs ----
 localparam AW_MERGE_K_MAX         = 64;

@@ -85,9 +85,9 @@ localparam AW_RING_INDEX_VALUE_W     = 16;
 
 // ---- Reset values ----
 localparam [31:0] AW_ID_RST              = 32'h4157_4154;
-localparam [31:0] AW_VERSION_B16_RST     = 32'h0000_0103;
-localparam [31:0] AW_VERSION_I8_RST      = 32'h0001_0103;
-localparam [31:0] AW_VERSION_F8_RST      = 32'h0003_0103;
+localparam [31:0] AW_VERSION_B16_RST     = 32'h0000_0104;
+localparam [31:0] AW_VERSION_I8_RST      = 32'h0001_0104;
+localparam [31:0] AW_VERSION_F8_RST      = 32'h0003_0104;
 localparam [31:0] AW_CTRL_RST            = 32'h0000_0000;
 localparam [31:0] AW_KV_HEADS_RST        = 32'h0000_0001;
 localparam [31:0] AW_KV_INFLIGHT_RST     = 32'h0000_0010;
