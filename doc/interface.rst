@@ -25,8 +25,12 @@ row by row with their log-sum-exps, and writes one result area and one
 record as an attention job does. Merge jobs share the rings, the contexts and
 the completion ring with attention jobs.
 
-This specification describes version 1.3 of the block, which the VERSION
-register reports as 0x0103 (section 4.2).
+A tree job is an attention job for speculative decoding. The last T tokens
+of its context (1 to 16) are a tree of draft tokens, and each query row sees
+only those of them that its own row word selects (section 7.1).
+
+This specification describes version 1.4 of the block, which the VERSION
+register reports as 0x0104 (section 4.2).
 
 Three variants are built from one source. They differ only in the KV page
 format. -I8 and -F8 are called the 8-bit variants below. They share the page
@@ -363,8 +367,8 @@ The register map is listed below. The access types are RO (read only), RW
    * - 0x004
      - VERSION
      - RO
-     - 0x00000103 (-B16), 0x00010103 (-I8), 0x00030103 (-F8)
-     - VERSION [15:0] = 0x0103 (version 1.3, major [15:8], minor [7:0]),
+     - 0x00000104 (-B16), 0x00010104 (-I8), 0x00030104 (-F8)
+     - VERSION [15:0] = 0x0104 (version 1.4, major [15:8], minor [7:0]),
        VARIANT [17:16] (0 -B16, 1 -I8, 3 -F8). Bit 16 is set for the 8-bit
        page layout with scales, as in version 1.1, and bit 17 for E4M3
        elements.
@@ -642,7 +646,7 @@ The job descriptor is 64 bytes. Its fields are listed below.
      - 0 attention job, 1 merge job (section 6.8)
    * - [86]
      - TREE
-     - Reserved in this version, must be 0
+     - Tree job (section 7.1), attention jobs only
    * - [87]
      - APPEND
      - Append the new token's K and V rows
@@ -684,7 +688,7 @@ Checks 1 to 8 apply to an attention job (KIND 0):
 
 1. LEN is above 1,048,576.
 2. LEN is 0 and APPEND is set.
-3. TREE is set.
+3. TREE is set and LEN is 0.
 4. HEAD is not below KV_HEADS.
 5. SCALE is an infinity or a NaN.
 6. QADDR, BTADDR, MASKADDR or OUTADDR has a bit set in [63:48], or is not
@@ -706,14 +710,15 @@ HEAD is checked for a merge job because it names the pair that section 5.3
 orders. Fields that a variant, the kind or the flags do not use are not
 checked (SCADDR in -B16, APADDR without APPEND, and SCALE, BTADDR, SCADDR,
 MASKADDR and APADDR of a merge job). A structure that runs past the top of the
-48-bit address space wraps around and is a software error.
+48-bit address space wraps around and is a software error. A merge job with
+TREE set fails check 10, as in version 1.3. The tree size T of an attention
+job is checked with its mask header (section 6.3).
 
 6.3 Mask descriptor
 -------------------
 
 The mask descriptor is 128-byte aligned. Its first 64-byte line is the
-header. Leaf words follow from the second line on. The header's fields are
-listed below.
+header. The header's fields are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -743,7 +748,11 @@ listed below.
    * - [35:32]
      - G
      - Global pages, 0 to 8
-   * - [63:36]
+   * - [40:36]
+     - T
+     - Tokens in the tree block, 1 to 16 and at most LEN when TREE is set.
+       Must be 0 when TREE is clear.
+   * - [63:41]
      - reserved
      - Must be 0
    * - [64 + 16g + 15 : 64 + 16g]
@@ -756,43 +765,105 @@ listed below.
      - SUMMARY
      - Bitmap summary. Bit i covers pages 64i to 64i + 63.
 
-Leaf word k (k = 0, 1, ...) belongs to the k-th set summary bit in ascending
-order and sits in line ``1 + k / 8`` at bits ``[64(k mod 8) + 63 :
-64(k mod 8)]``. Bit j of the leaf word of summary bit i selects page
-``64i + j``. Only the header, the summary bits up to the query page's and
-their leaf words are used. The SUMMARY and leaf words are ignored when BITMAP
-is clear, and GLOBAL entries at or above G are ignored.
+The lines that follow the header depend on the descriptor's TREE bit, as
+listed below. With TREE set, line 1 holds the row words and every leaf line
+moves up by one.
 
-The descriptor occupies lines 0 to ``L = 1 + qp / 512``, with qp the query
-page, so at most 2,112 bytes, and line k is at ``(MASKADDR + 64k) mod 2^48``.
-These are the header and every leaf line that the summary bits up to the
-query page's can need (lines 0 and 1 for qp below 512, lines 0 to 32 for qp =
-16,383). The whole extent must be memory that can be read without side
-effects.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Line
+     - TREE clear
+     - TREE set
+   * - 0
+     - Header
+     - Header
+   * - 1
+     - Leaf words 0 to 7
+     - Row words 0 to 15 in bits [255:0], bits [511:256] ignored
+   * - k from 2
+     - Leaf words 8(k - 1) to 8(k - 1) + 7
+     - Leaf words 8(k - 2) to 8(k - 2) + 7
+
+Row word r (r from 0 to 15) is the 16-bit field at bits ``[16r + 15 : 16r]``
+of line 1. Its bit j lets query row r see token ``LEN - T + j`` of the
+tree block (section 7.1). Bits j at or above T are ignored.
+
+Leaf word k (k = 0, 1, ...) belongs to the k-th set summary bit in ascending
+order and sits at bits ``[64(k mod 8) + 63 : 64(k mod 8)]`` of line
+``1 + k / 8``, or of line ``2 + k / 8`` with TREE set. Bit j of the leaf word
+of summary bit i selects page ``64i + j``. Only the header, the row words of
+a tree job, the summary bits up to the query page's and their leaf words are
+used. The SUMMARY and leaf words are ignored when BITMAP is clear, and GLOBAL
+entries at or above G are ignored.
+
+The descriptor occupies lines 0 to L, with ``L = 1 + qp / 512``, or
+``L = 2 + qp / 512`` with TREE set, and qp the query page. Line k is at
+``(MASKADDR + 64k) mod 2^48``. The extent holds the header, the row words of
+a tree job and every leaf line that the summary bits up to the query page's
+can need, so it is at most 2,112 bytes (lines 0 to 32 for qp = 16,383), or
+2,176 bytes with TREE set (lines 0 to 33). The whole extent must be memory
+that can be read without side effects.
 
 A job with LEN above 0 starts its mask reads after its descriptor check (a
 parked job when it is released). It reads every line from 0 to L exactly once,
 whether or not BITMAP is set, as bursts issued in ascending address order
 without waiting for any data. Line 0 starts a burst, and a burst ends after 16
 lines, before a 4 KiB boundary, or at line L, so a job issues one to three
-mask bursts. Their order against the job's block-table and Q reads is free.
+mask bursts, also with TREE set. Their order against the job's block-table
+and Q reads is free. Because the descriptor is 128-byte aligned, lines 0 and
+1 are always in the first burst. The bursts of a tree job at three query
+pages are listed below for two MASKADDR offsets within a 4 KiB page.
 
-With BITMAP set and a header that passes its check, let c be the number of
-set SUMMARY bits from 0 to ``qp / 64``. Leaf line k (k from 1 to L) is needed
-when ``c > 8(k - 1)``. No leaf line is needed otherwise. A read error on the
-header line is the mask header read's error. A read error on a needed leaf
-line is the error of that leaf line read of section 10.2. A read error on a
-line that is not needed is ignored, whatever the order in which the data
-returns. The data of lines that are not needed is discarded, so these reads
-may meet any write of any job in any order, and section 5.3 does not apply to
-them. The job's record is written only after all of its mask reads have
-returned, those of lines that are not needed and those of a job in error
-included.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 35 35
+
+   * - qp
+     - L
+     - Bursts at offset 0
+     - Bursts at offset 3,968
+   * - 511
+     - 2
+     - Lines 0 to 2 (3 beats)
+     - Lines 0 to 1, line 2 (2 and 1 beats)
+   * - 512
+     - 3
+     - Lines 0 to 3 (4 beats)
+     - Lines 0 to 1, lines 2 to 3 (2 and 2 beats)
+   * - 16,383
+     - 33
+     - Lines 0 to 15, 16 to 31, 32 to 33 (16, 16 and 2 beats)
+     - Lines 0 to 1, 2 to 17, 18 to 33 (2, 16 and 16 beats)
+
+The mask header read is the read of line 0, and with TREE set of lines 0
+and 1. Its lines are always needed. With BITMAP set and a header that passes
+its check, let c be the number of set SUMMARY bits from 0 to ``qp / 64``.
+Leaf line k is needed when ``c > 8(k - 1)`` (k from 1 to L), or with TREE set
+when ``c > 8(k - 2)`` (k from 2 to L). No leaf line is needed otherwise. A
+read error on a line of the mask header read is that read's error. A read
+error on a needed leaf line is the error of that leaf line read of section
+10.2. A read error on a line that is not needed is ignored, whatever the
+order in which the data returns. The data of lines that are not needed is
+discarded, so these reads may meet any write of any job in any order, and
+section 5.3 does not apply to them. The job's record is written only after
+all of its mask reads have returned, those of lines that are not needed and
+those of a job in error included.
 
 The mask descriptor fails its check, with status bad descriptor, when a
 reserved bit is set, N is above 64, N is above 0 and D is 0 or above 64, G is
-above 8, or a GLOBAL entry below G is 16,384 or more. The check is made only
-for a job with LEN above 0. A job with LEN 0 reads no mask descriptor.
+above 8, a GLOBAL entry below G is 16,384 or more, or T is not 0 with TREE
+clear. With TREE set it also fails when T is 0, above 16 or above LEN. The
+check is made only for a job with LEN above 0 and only on a mask header read
+without error. A job with LEN 0 reads no mask descriptor.
+
+The mask header read and its check together have one outcome. A read error
+on line 0, or on line 1 of a tree job, gives bus error, whatever the header
+holds. Otherwise any failed check, a bad T included, gives bad descriptor.
+Both rank as the mask header's step of section 10.2, ahead of every leaf
+line, the append source and Q. Every check gives the same status, so the
+order among them does not matter.
 
 6.4 Block table and scale array
 -------------------------------
@@ -946,12 +1017,58 @@ least one of these holds:
 3. ``p = GLOBAL[g]`` for some g below G.
 4. BITMAP is set, SUMMARY bit ``p / 64`` is set and bit ``p mod 64`` of its
    leaf word is set.
+5. TREE is set and p holds a token of the tree block (section 7.1).
 
-Every visited page is visited exactly once, in ascending order. Pages above
-the query page are never visited. A job with LEN 0 visits no page. Page p has
-``v = 64`` valid tokens below the query page and ``v = LEN - 64 qp`` on the
-query page. Tokens at or past v are masked: they add nothing to any result,
-whatever the page holds there, including infinities and NaN.
+A page is selected by the mask when one of rules 1 to 4 holds. Every visited
+page is visited exactly once, in ascending order, whichever rules name it.
+Pages above the query page are never visited. A job with LEN 0 visits no
+page. Page p has ``v = 64`` valid tokens below the query page and
+``v = LEN - 64 qp`` on the query page. Tokens at or past v are masked: they
+add nothing to any result, whatever the page holds there, including
+infinities and NaN.
+
+7.1 Tree block
+--------------
+
+The tree block of a tree job is tokens ``LEN - T`` to ``LEN - 1`` of the
+context, with T from the mask header. Token ``LEN - T + j`` is node j of the
+tree (j from 0 to T - 1). Rule 5 visits the pages that hold the block: the
+query page always, and page ``qp - 1`` as well when ``LEN - T`` is below
+``64 qp``. A visited page that the mask does not select is visited for the
+block alone.
+
+Every row sees a subset of the valid tokens of the visited pages. Token i
+of a visited page (``i < LEN``) is seen by row r as listed below. A token
+that a row does not see is hidden from that row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Token i
+     - Seen by row r when
+   * - ``i >= LEN - T`` (in the block)
+     - Bit ``i - (LEN - T)`` of row word r is set
+   * - ``i < LEN - T``, on a page that the mask selects
+     - Always, as in a job without TREE
+   * - ``i < LEN - T``, on a page visited for the block alone
+     - Never
+
+A token that no row sees is read from memory but adds nothing to any
+result, whatever the page holds there, including infinities and NaN. The
+cases below follow from the rules and are legal:
+
+* A row word of zero. The row sees no token of the block, and only the
+  tokens before the block on the pages that the mask selects.
+* T equal to LEN. The whole context is the block, every visited page is
+  visited for the block alone, and each row sees exactly the nodes of its
+  row word.
+* A mask that selects no page. A tree job still visits the pages of the
+  block, so it visits one or two pages.
+
+For a token t (0 to 63) of page p, the node number is
+``j = t + 64p - (LEN - T)``, and t is in the block when j is 0 or more. On
+the query page ``j = t + T - v``, and on page ``qp - 1`` ``j = t + T - v - 64``.
 
 8. Computation
 ==============
@@ -968,7 +1085,8 @@ visited token t and s the softmax scale, the block computes
    \qquad
    \mathrm{lse}_r = \ln \sum_t e^{s\, q\cdot k_t}
 
-over all valid tokens of all visited pages. In the 8-bit variants, k_t and
+over the tokens that row r sees: every valid token of every visited page, or
+in a tree job those of section 7.1. In the 8-bit variants, k_t and
 v_t are the dequantized values (the element's INT8 or E4M3 value times the
 page's K or V scale). The results
 are rounded to BF16 with round-to-nearest-even.
@@ -1015,18 +1133,27 @@ evaluation keeps. For any other job the results and log-sum-exps are
 undefined and may hold infinities or NaN. Its status and record, and every
 other job, are not affected.
 
-Within that range the row sum l of a row is never 0 once the job has visited
+Within that range the row sum l of a row is never 0 once the row has seen
 a token. The score at the row maximum gives ``P = 1`` exactly, so l is
 at least 1 in -B16, and at least 1 to within the BF16 rounding of
 ``P x V scale`` in the 8-bit variants. A row therefore gives zero results and a log-sum-exp
-of negative infinity only in a job without visited tokens (section 8.4).
+of negative infinity only when it sees no token of the job (section 8.4).
 
-8.4 Jobs without visited tokens
+8.4 Rows without visited tokens
 -------------------------------
 
 A job with status ok that visits no page (including LEN 0) writes +0
 (0x0000) to every result and negative infinity (0xFF800000) to every
 log-sum-exp. No result is NaN.
+
+In a tree job a row can see no token of a visited page, or no token of the
+whole job. A token hidden from a row has a weight of exactly +0 in that
+row, whatever its score, and its V values are not multiplied into the row.
+A page on which a row sees no token leaves the row's running maximum and
+sum exactly as they were. A row of an ok job that sees no token writes
++0 to each of its results and negative infinity to its log-sum-exp, and
+the other rows are not affected. No result is NaN because of a hidden
+token.
 
 8.5 NaN elements
 ----------------
@@ -1043,7 +1170,10 @@ dimensions that hold no NaN V element in any valid token, and the
 log-sum-exp bound applies as usual. The status, record and other jobs are
 not affected.
 A NaN element in a masked token has no effect (section 7), and INT8 has no
-NaN.
+NaN. In a tree job a NaN in the K of a valid token makes the score NaN only
+in the rows that see the token, so only those rows become NaN, and a NaN in
+its V reaches only the results of those rows. A NaN in a token that no row
+sees has no effect.
 
 8.6 Merge computation
 ---------------------
@@ -1262,12 +1392,25 @@ larger one saturates. A product below 2^-10 in magnitude gives a zero with
 its sign, and one of exactly 2^-10 gives that zero too. The NaN codes are
 never written.
 
-The append is written only after the mask header, the leaf lines that the job
-needs (section 6.3), the append source and Q have been read without error and
+The append is written only after the mask header (lines 0 and 1 of a tree
+job), the leaf lines that the job needs (section 6.3), the append source and
+Q have been read without error and
 every visited page up to the query page and the query page itself have been
 translated without fault. The query page's KV read is issued only after both
 append write responses have returned. The write responses of the append are
 awaited before the job's record is written.
+
+A tree job appends in the same way, one token at ``LEN - 1``, which is the
+last node of its block. Software that has the K and V rows of T new nodes
+can append them with T jobs of the same SEQ and HEAD. With LEN0 the context
+length before the block, job n (n from 1 to T) has ``LEN = LEN0 + n``, T set
+to n in its mask header, the rows of node n - 1 as its append source, and
+row words that name only nodes 0 to n - 1. These jobs are dependent, so they
+run in ring order (section 5.3), and each one reads the nodes that the jobs
+before it appended. Software takes from job n the rows that it mapped to
+node n - 1. Software can instead
+write the K and V rows of the whole block into the KV pages itself before it
+rings, and submit one tree job with APPEND clear.
 
 10. Completion status
 =====================
@@ -1304,7 +1447,7 @@ Every accepted job ends with one of four statuses.
 
 The status and the page count never depend on timing. The operations of a job
 are ordered as follows: the descriptor read, the descriptor check, the mask
-header read and check, the reads of the needed leaf lines, the append source
+header read (line 0, and line 1 of a tree job) and check, the reads of the needed leaf lines, the append source
 read, the Q read, then for each visited page in ascending order its
 block-table (and scale) line read and translation, for the query page of an
 append job the append write, and the page's KV read, then the result writes.
@@ -1313,7 +1456,8 @@ after the last visited page. Every job that passes its descriptor check reads
 Q, including a job with LEN 0, which reads no mask descriptor. The status is
 that of the earliest failing operation, and the record's PAGES field is the
 number of visited pages before it (0 for a failure before the first page, the
-number of visited pages for ok and for a result write failure).
+number of visited pages for ok and for a result write failure). The visited
+pages of a tree job include those visited for the block alone.
 
 After the failing operation a job may still read, in whole bursts, the KV
 pages that it visits after that operation and below any page fault of the
@@ -1441,7 +1585,9 @@ returns each write response 200 cycles after the last write beat, with no
 backpressure on any channel.
 
 The latency of a job that visits P pages is at most ``520 P + 1,500`` cycles
-in every variant, measured from the cycle in which the producer index write
+in every variant, tree jobs included, with the pages that a tree job
+visits for its block alone counted in P. It is measured from the cycle in
+which the producer index write
 is accepted (the AXI4-Lite W handshake) to the cycle in which the record's
 write response is accepted.
 
