@@ -309,6 +309,13 @@ fields are listed below.
        translation is required and the append waits for it
    * - end
      - The last token of the job
+   * - j0
+     - Node number of the page's token 0 in a tree job, signed (section
+       13.3). ``AW_TREE_J0_NONE`` (-64) on a page without a block token and
+       on every token of a job without TREE.
+   * - block_only
+     - The page is visited for the tree block alone, so its tokens before
+       the block are hidden from every row
    * - addr (aw_ptw)
      - Physical page address
    * - kscale, vscale (aw_ptw)
@@ -516,9 +523,10 @@ to BF16 as in section 7.6), forms 16 x 32 BF16
 products per cycle, sums each row's 32 products in a pipelined FP32 tree and
 combines the four chunks. The score is the sum times
 ``c = softmax scale x log2(e)`` (times the K scale in -I8), formed once per
-page. A subnormal K scale is read as zero. Tokens at or past ``count`` get
-negative infinity after the tree. A page takes 256 cycles in every variant
-when its quarters are ready.
+page. A subnormal K scale is read as zero. Tokens at or past ``count``, and
+in a tree job the tokens hidden from a row, get negative infinity after the
+tree (section 13.4). A page takes 256 cycles in every variant when its
+quarters are ready.
 
 aw_qk starts a page once K0 is COMPUTING. After the last read of token 31 it
 releases K0, and it reads token 32 only once K1 is COMPUTING, holding the
@@ -544,14 +552,18 @@ page's weights are summed in FP32 and merged as ``l = alpha x l + page sum``.
 The row sums after the page ride on ``smax_p_l`` with token 63. In -I8 the
 weight sent is ``P x V scale`` rounded once, and the row sum adds the rounded
 weights times the reciprocal of the V scale (the rounded ``P`` where the
-V scale is zero). A subnormal V scale is read as zero.
+V scale is zero). A subnormal V scale is read as zero. A token hidden from a
+row, or at or past ``count``, has a weight of exactly +0 in that row, and
+each token's ``smax_p_visible`` tells aw_pv which rows see it (section
+13.5).
 
 7.3 Values
 ----------
 
 aw_pv takes a page header and waits for V0. For each token it multiplies the
 token's 16 weights by its 128 V values into 2,048 FP32 page accumulators that
-start at zero. Products of tokens at or past ``count`` are forced to zero.
+start at zero. Products of tokens at or past ``count``, and of the rows whose
+``smax_p_visible`` bit is clear, are forced to zero.
 Each accumulator is updated once every four cycles. It releases V0 after the
 last read of token 31, reads token 32 only once V1 is COMPUTING (the weights
 wait in their stream meanwhile), and releases V1 after the last read of
@@ -944,7 +956,8 @@ stop every later read of the job. Between the descriptor and that burst the
 read data channel carries 67 beats (mask lines, the query page's block-table
 line and Q), so the start of the chain is set by the memory. A job whose
 query page is 512 or above reads ``qp / 512`` more mask lines, up to 31
-beats. From the first KV burst the pages stream at one beat per cycle, 512
+beats, and a tree job reads one line more (section 13.8). From the first KV
+burst the pages stream at one beat per cycle, 512
 cycles a page.
 
 After the last KV beat aw_qk needs 42 cycles to drain its adder trees, aw_smax
@@ -1431,7 +1444,282 @@ close, each buffer would be held about 20 cycles longer and the job would
 reach the target. The merge latency test measures K = 1, 2, 16 and 64 in
 every variant, with partials 4 KiB aligned and straddling.
 
-13. Units
+13. Tree masks
+==============
+
+A tree job (Awasa-ATTN Interface Specification, section 7.1) differs from
+other attention jobs in four places: aw_mask reads one more mask line and
+adds the block's pages to its stream, every page token carries two tree
+fields to aw_qk, aw_qk masks each score per row, and aw_smax and aw_pv give
+hidden tokens exactly zero weight and zero products. aw_csr only relaxes
+its descriptor check, and the other units do not change.
+
+13.1 Changes per unit
+---------------------
+
+The changes are listed below by unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Change
+   * - aw_csr
+     - Check 3 of the interface specification becomes TREE with LEN 0. A
+       merge job with TREE set still fails check 10. TREE reaches aw_mask
+       as bit ``AW_DESC_TREE_BIT`` of ``csr_start_desc``.
+   * - aw_mask
+     - Extent lines 0 to ``2 + qp / 512``, line 1 always needed and part of
+       the header read, leaf lines from line 2, the T check, the row words
+       sent to aw_qk, the block pages merged into the window source, and
+       ``j0`` and ``block_only`` on every token
+   * - aw_ptw
+     - Carries ``j0`` and ``block_only`` with each token
+   * - aw_sched
+     - Carries them through the page queue into the slot queue entry
+   * - aw_qk
+     - Row words of each context, the visibility vector of every token, and
+       the per-row mask in the tail mask stage. Passes the row words and
+       the tree fields to aw_smax with the page.
+   * - aw_smax
+     - Weight +0 for every hidden or tail token, m and l kept for a row
+       whose page maximum is negative infinity, and the visibility vector
+       sent with each token's weights
+   * - aw_pv
+     - Products of hidden rows forced to +0
+
+A job without TREE sends ``j0 = AW_TREE_J0_NONE`` and ``block_only`` 0 on
+every token, which makes every row see every valid token, so the units
+need no separate tree flag after aw_mask.
+
+13.2 Mask reads and row words
+-----------------------------
+
+aw_mask takes TREE from the start descriptor. With TREE set its extent is
+lines 0 to ``2 + qp / 512`` (34 lines at most), split into one to three
+bursts by the rule of the interface specification (section 6.3), and each
+leaf line sits one line higher than without TREE. The leaf
+store keeps leaf lines by their leaf index, descriptor line minus
+``AW_MD_LEAF_LINE`` or ``AW_MD_TREE_LEAF_LINE``, so its depth and banks do
+not change.
+
+The header outcome of a tree job is decided when line 1 arrives. Line 1 is
+in the first burst and its beat always follows that of line 0, so the
+decision never waits on another burst. A read error on line 0 or line 1 is
+reported with code BUSERR and rank ``{MASK, 0, 0}``. Otherwise a failed
+header check, T included, is reported with BADDESC and the same rank. With
+TREE set, T fails when it is 0, above ``AW_TREE_T_MAX`` or above LEN, and
+the reserved bits are ``AW_MH_TREE_RSVD_*``. Without TREE the reserved bits
+are ``AW_MH_RSVD1_*`` as before, so a nonzero T fails.
+
+In the cycle after line 1 of a tree job returns without error, aw_mask
+pulses ``mask_tree_valid`` with the context and bits [255:0] of the line on
+``mask_tree_rows``. aw_qk stores them in its row word register of that
+context. ``mask_setup_done`` of a tree job rises only after this pulse, so
+never for a job whose line 1 failed, and it still waits for every needed
+leaf line, so the words are in place before any slot is allocated to the
+job. A context's row words change only at the
+pulse of its next tree job, and that job starts only after every page of the
+previous one has left aw_qk, because its slots are freed only after aw_pv
+has read the page.
+
+13.3 Block pages and token fields
+---------------------------------
+
+The pages of the block are qp and, when T is above the query page's count
+v, ``qp - 1``. Both lie at the top of the window's range, so aw_mask merges
+them into the window source instead of adding a source. For a tree job the
+window source runs from ``min(w0, b0)`` to qp, with ``w0 = max(qp - W, 0)``
+when WIN_EN is set (no window page otherwise) and ``b0`` the first block
+page. Each page that it offers carries a window flag, set when WIN_EN is set
+and the page is at or above w0. The generator keeps its four sources, its
+two-cycle step and its single output compare, so the rule of one token every
+4 cycles holds, and a page that several sources name is still sent once.
+A tree job always visits qp, so its last visited page is qp and its ``last``
+flag comes from the same look-ahead.
+
+``block_only`` is set on a page of a tree job that the window source offers
+without its window flag and that no other source offers in the same step.
+``j0`` is formed from ``jq = T - v`` (-63 to 15), registered at setup, as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Page
+     - ``j0``
+     - Range
+   * - qp of a tree job
+     - ``jq``
+     - -63 to 15
+   * - ``qp - 1`` of a tree job with ``jq`` above 0
+     - ``jq - 64``
+     - -63 to -49
+   * - Any other page, and every token of a job without TREE
+     - ``AW_TREE_J0_NONE``
+     - -64
+
+``j0`` equals ``64p - (LEN - T)`` on both block pages, and is at most -64 on
+every other page, so -64 stands for every page that holds no block token.
+The append-only and closing tokens carry -64 and ``block_only`` 0. aw_ptw
+and aw_sched carry both fields unchanged with the token, through every
+stage and queue, as they carry ``count``.
+
+13.4 Visibility and scores
+--------------------------
+
+For token t of a page and row r, with ``j = t + j0`` taken as an 8-bit signed
+sum, the row sees the token exactly when
+
+* t is below ``count``, and
+* j is 0 or more and bit ``j[3:0]`` of row word r is set, or j is below 0
+  and ``block_only`` is clear.
+
+For a valid token j is at most 15, so four bits select the bit, and the bits
+of a row word at or above T are never selected. The 16 results form the
+token's visibility vector, bit r for row r. For a job without TREE it is
+all ones below ``count`` and zero from ``count`` on, which is the tail mask.
+
+aw_qk holds ``j0`` and ``block_only`` in the page fields of each bank, taken
+from the slot queue entry at the pop, and reads the row words of the page's
+context from its row word registers. It forms the vector from the token's
+tag and the bank's fields in stage 38 and registers it. In stage 39 it
+replaces the score of every row whose bit is clear by negative infinity,
+where it replaced that of a tail token before, and the keys of the row
+maxima are formed from the masked scores. A hidden token's score, and with
+it any NaN or infinity of its K data, never reaches the score buffer or the
+row maximum, and a page on which a row sees nothing has a row maximum of
+negative infinity. No stage is added.
+
+At the hand-over aw_qk offers ``qk_page_tree_rows`` (the row words of the
+page's context), ``qk_page_j0`` and ``qk_page_block_only`` with the other
+``qk_page_*`` fields.
+
+13.5 Weights
+------------
+
+aw_smax takes the three fields into the bank's page fields at the take and
+forms each token's visibility vector by the rule of section 13.4 in its issue
+stage. In stage 15, where it set the weight of a tail token to zero, lane k
+in phase p gives row ``4p + k`` a weight of +0 when its bit is clear. The
+lane's own result, which may be the NaN of ``-inf - (-inf)``, is discarded
+without effect. The row-sum term of that weight is +0 in every variant. The
+vector is pushed with the token into the weight FIFO and leaves on
+``smax_p_visible`` with ``smax_p_data``.
+
+For a row whose page maximum is negative infinity the existing path keeps
+m and l: ``m_new = max(m_old, -inf)`` equals ``m_old``, so alpha is exactly
+1.0 by the equal flag, the page sum is +0, and ``l_new = 1.0 x l_old + 0``
+equals ``l_old``. On a first page such a row keeps the start values, m
+negative infinity and l +0. aw_pv then merges the row with alpha 1.0 and
+page sums of +0, so its accumulators keep their values too. A row that sees
+no token of the job reaches aw_out with m negative infinity and l +0, which
+gives +0 results and a log-sum-exp of negative infinity by the rule of
+section 7.5.
+
+13.6 Values
+-----------
+
+aw_pv forces to +0 the products of every row whose ``smax_p_visible`` bit
+is clear, for all 32 lanes of the row and all four chunks of the token, so
+that a NaN or infinity in the V of a hidden token reaches no accumulator. The
+bit travels with the weights of the token through the operand pipeline, and
+the forced product enters the page accumulator adder as +0. The force must
+not add a stage to the adder ring, whose latency must equal the four chunks
+of a token, so it is applied at the multiplier, either on its product output
+or through its zero special case. Tokens at or past ``count`` keep their
+forced operands, and their bits are clear as well.
+
+13.7 Signals
+------------
+
+The new inter-unit signals are listed below. Every payload is valid in the
+cycles of the stream that it travels with and is held with it until the
+transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Signal
+     - Width
+     - From, to
+     - Meaning
+   * - ``mask_tree_valid``
+     - 1
+     - aw_mask, aw_qk
+     - Pulse: line 1 of a tree job returned without error
+   * - ``mask_tree_ctx``
+     - 2
+     - aw_mask, aw_qk
+     - Its context
+   * - ``mask_tree_rows``
+     - 256
+     - aw_mask, aw_qk
+     - Row words, row r at bits 16r
+   * - ``mask_pg_j0``
+     - 7
+     - aw_mask, aw_ptw
+     - Token's ``j0``, signed, with ``mask_pg_valid``
+   * - ``mask_pg_block_only``
+     - 1
+     - aw_mask, aw_ptw
+     - Token's ``block_only``, with ``mask_pg_valid``
+   * - ``ptw_pg_j0``
+     - 7
+     - aw_ptw, aw_sched
+     - ``j0``, with ``ptw_pg_valid``
+   * - ``ptw_pg_block_only``
+     - 1
+     - aw_ptw, aw_sched
+     - ``block_only``, with ``ptw_pg_valid``
+   * - ``sched_slot_j0``
+     - 7
+     - aw_sched, aw_qk
+     - ``j0`` of the slot's page, with ``sched_slot_valid``
+   * - ``sched_slot_block_only``
+     - 1
+     - aw_sched, aw_qk
+     - ``block_only`` of the slot's page, with ``sched_slot_valid``
+   * - ``qk_page_tree_rows``
+     - 256
+     - aw_qk, aw_smax
+     - Row words of the page's context, with ``qk_page_valid``
+   * - ``qk_page_j0``
+     - 7
+     - aw_qk, aw_smax
+     - ``j0`` of the page, with ``qk_page_valid``
+   * - ``qk_page_block_only``
+     - 1
+     - aw_qk, aw_smax
+     - ``block_only`` of the page, with ``qk_page_valid``
+   * - ``smax_p_visible``
+     - 16
+     - aw_smax, aw_pv
+     - Bit r: row r sees the token, with ``smax_p_valid``
+
+The page queue entries of aw_sched grow by 8 bits to 148 and the slot queue
+entries by 8 bits to 117. The token fields use ``AW_TOKEN_TREE_W`` and the
+positions ``AW_TOKEN_J0_LSB`` and ``AW_TOKEN_BLOCK_ONLY_BIT`` where a unit
+packs them into one word.
+
+13.8 Latency
+------------
+
+A tree job reads one mask line more than the same job without TREE, which
+adds one beat ahead of Q on the read data channel and about one cycle to the
+start of the chain. Setup waits for line 2 instead of line 1 before its scan,
+one cycle later, and is not on the chain because Q takes longer. The
+visibility is applied in existing stages of aw_qk, aw_smax and aw_pv, and
+the block pages use the window source's step, so no stage and no cycle per
+page is added. The only other cost is the pages visited for the block alone,
+at most two, which the latency target counts in P. The latency tests run a
+one-page tree append job and a job whose block crosses into ``qp - 1`` in
+every variant.
+
+14. Units
 =========
 
 The sections below describe each unit: its operation, pipeline, storage
