@@ -80,6 +80,13 @@ checks (9 to 13), and both sets are formed in parallel. A read error or a
 failed check ends the job at once with mode NONE, page count 0 and status
 BUSERR (TAG 0) or BADDESC.
 
+An attention job may have TREE (bit ``AW_DESC_TREE_BIT``) set, and check 3
+fails only when TREE is set with LEN 0. A merge job with TREE set fails
+check 10 as before. aw_csr decodes TREE for these checks alone and adds no
+port for it, because aw_mask takes the bit from ``csr_start_desc``, and T is
+checked by aw_mask with the mask header. The field ``AW_DESC_RSVD_*``
+names the same bit and is used by the merge check only.
+
 A waiting job starts when no older context still in flight is either unread
 (FETCH or CHECK) or a dependent job (same SEQ and HEAD, append flag on
 either). Age is kept in a 4 x 4 matrix written at each acceptance, and the
@@ -182,7 +189,8 @@ asserts the properties listed below.
    * - Start
      - Only for a job whose good descriptor has returned and that has not
        started, never before an older dependent or unread job, payload
-       equal to the descriptor read, merge flag equal to its KIND bit
+       equal to the descriptor read, merge flag equal to its KIND bit, no
+       start of a tree job with LEN 0 or of a merge job with TREE set
    * - Urgent acceptance
      - Raised in the cycle after every urgent descriptor read, rising only
        then or when a parked job is released, and high only for an urgent

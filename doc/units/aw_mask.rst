@@ -10,7 +10,9 @@ Setup
 -----
 
 A start with LEN above 0 reads the whole descriptor extent at once, lines 0
-to ``1 + qp / 512``, before the header is known. Bursts are issued in line
+to ``1 + qp / 512``, or to ``2 + qp / 512`` when TREE (bit
+``AW_DESC_TREE_BIT`` of ``csr_start_desc``) is set, before the header is
+known. Bursts are issued in line
 order. Each starts at the next line and ends after 16 lines, before a 4 KiB
 boundary, or at the last line, so a job issues one to three bursts and the
 header leads the first. A request carries the line number of its first beat
@@ -22,7 +24,7 @@ with LEN 0 reads nothing and raises ``mask_setup_done`` at once.
 The header is checked as its beat arrives, and the summary is cut to the
 bits up to the query page's, ``qp / 64``. Its population count gives the
 number of leaves L, and lines 1 to ``ceil(L / 8)`` are the needed leaf
-lines. Leaf lines are written into the leaf store as they arrive, in any
+lines, or lines 2 to ``1 + ceil(L / 8)`` with TREE set. Leaf lines are written into the leaf store as they arrive, in any
 order and before or after the header. Their flags (one bit per leaf word,
 set when the word is not zero) are taken on arrival as well. The query
 page's leaf is the last one and counts only its pages up to qp. A line that
@@ -32,7 +34,8 @@ the scan starts.
 
 A scan builds the effective summary, which keeps a summary bit only if its
 leaf word has a page up to qp. It starts when the header has passed its
-check and line 1 is in, and visits only the summary bytes that have a set
+check and the first leaf line (line 1, or line 2 with TREE set) is in,
+and visits only the summary bytes that have a set
 bit, at most one per cycle. A byte whose first leaf has rank r waits until
 leaf lines ``r / 8`` and ``r / 8 + 1`` are in, because its leaves lie in
 those two lines at most. Line ``r / 8`` alone is enough when r is a
@@ -55,7 +58,10 @@ most one, and nothing after it.
    * - Error on the header beat (line 0)
      - BUSERR
      - {MASK, 0, 0}
-   * - Header check of the interface specification fails
+   * - Error on line 1 of a tree job
+     - BUSERR
+     - {MASK, 0, 0}
+   * - Header check of the interface specification fails, T included
      - BADDESC
      - {MASK, 0, 0}
    * - Error on a needed leaf line
@@ -67,12 +73,16 @@ that returns before the header is kept as the lowest erring line of the
 context, and is reported together with the header once the header shows
 that the line is needed. The needed lines are always the first ones, so the
 lowest erring line decides. A header error or a failed check takes
-precedence over it.
+precedence over it. In a tree job the header outcome is reported when line
+1 has arrived, a read error on either line ahead of a failed check.
 
 Leaf store
 ----------
 
-Leaves are kept by rank, 32 lines of 512 bits per context. The store is two
+Leaves are kept by rank, 32 lines of 512 bits per context. A leaf line is
+stored by its leaf index, the descriptor line minus ``AW_MD_LEAF_LINE``, or
+minus ``AW_MD_TREE_LEAF_LINE`` with TREE set, so the addresses below are the
+same in both cases. The store is two
 banks of 512 x 64 (aw_lib_ram_sp, two fakeram7_64x256 macros each), even
 lines in bank 0 and odd lines in bank 1, addressed ``{ctx, line / 2}``. A
 returning line is written in its arrival cycle. Lines of one burst alternate
@@ -93,6 +103,19 @@ because a tree of compares does not fit the cycle. The generator
 stays one page ahead, so the ``last`` flag is known when a page is sent.
 The first dilated page, ``qp mod D`` when ``N x D`` exceeds qp, comes from a
 14-cycle restoring remainder at setup.
+
+In a tree job the window source also covers the block pages, as in
+Awasa-ATTN Microarchitecture, section 13.3. Its range starts at
+``min(w0, b0)``, where w0 is ``max(qp - W, 0)`` with WIN_EN set and b0 is
+``qp - 1`` when T is above the query page's count and qp otherwise. It
+offers each page with a window flag, set when WIN_EN is set and the page is
+at or above w0. The step sets ``block_only`` when the window source offers
+the chosen page without its flag and no other source offers it, and forms
+``j0`` from the registered ``jq = T - v``: ``jq`` on qp, ``jq - 64`` on
+``qp - 1`` when jq is above 0, and ``AW_TREE_J0_NONE`` on every other page
+and on every page of a job without TREE. Both fields are registered with
+the page and leave with its token. The compares and selects add no cycle to
+the step.
 
 The bitmap producer serves all contexts. It takes a context's effective
 summary through the pipelined 256-bit priority encoder (two stages), forms
@@ -138,18 +161,64 @@ register to complete its handshake. ``mask_ctx_busy`` is high while a burst
 is outstanding or still to be issued, setup is running, a leaf is queued or in the producer, a
 token remains to be sent, or the output register holds the context's token.
 
+Tree masks
+----------
+
+The new ports are listed below. None of the existing ports changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``mask_tree_valid``
+     - out
+     - 1
+     - Pulse in the cycle after the beat of line 1 of a tree job on
+       ``fetch_rd_*``, when that beat has no error. At most one per job, and
+       at least one cycle before the context's ``mask_setup_done`` rises.
+   * - ``mask_tree_ctx``
+     - out
+     - 2
+     - Context of the pulse
+   * - ``mask_tree_rows``
+     - out
+     - 256
+     - Bits [255:0] of line 1 with the pulse, row word r at bits 16r
+   * - ``mask_pg_j0``
+     - out
+     - 7
+     - ``j0`` of the token, signed, valid and stable with ``mask_pg_valid``
+       until ``ptw_pg_ready``
+   * - ``mask_pg_block_only``
+     - out
+     - 1
+     - ``block_only`` of the token, as ``mask_pg_j0``
+
+The setup of a tree job takes T from bits ``AW_MH_T_*`` of the header and
+checks it as the header arrives, with LEN from the start. ``jq`` and b0 are
+registered once the header has passed its check. The row words are not kept
+in aw_mask.
+
 Checker
 -------
 
 aw_mask_sva asserts that both valid/ready outputs hold until accepted, that
 read bursts are 1 to 16 beats and stay within 4 KiB, that each job reads
-lines 0 to ``1 + qp / 512`` once in the burst split above before its context
-goes idle, that no token leaves without credit or before
+lines 0 to ``1 + qp / 512`` (``2 + qp / 512`` with TREE) once in the burst
+split above before its context goes idle, that no token leaves without credit or before
 ``mask_setup_done``, that a context whose previous token was not an end
 token gets its next token within 4 cycles while it has credit and the
 output is ready, that visited pages of a
 context ascend up to qp with consecutive ``idx``, that counts, ``tail``,
 ``last`` and ``end`` follow the stream rules, that nothing follows an end
 token, that an offered token keeps its context busy, that errors carry
-phase MASK, and that the pages sent equal a reference set built from the
-header and leaves as they pass the read bus.
+phase MASK, that the pages sent equal a reference set built from the
+header and leaves as they pass the read bus, and for a tree job that the
+block pages are in that set, that ``j0`` and
+``block_only`` match the reference, that ``mask_tree_valid`` pulses once
+before ``mask_setup_done`` with line 1 of the job, and that tokens of a job
+without TREE carry ``AW_TREE_J0_NONE`` and ``block_only`` 0.
