@@ -19,7 +19,7 @@ are listed below.
 
    * - Stage
      - Work
-      * - I1
+   * - I1
      - Token as received, with its context's block-table line base and head
    * - I2
      - Block-table line ``BTADDR / 64 + page / 16``, and ``page x
@@ -33,13 +33,13 @@ are listed below.
    * - T0
      - Pick of a context whose head token has its lines, urgent first,
        otherwise round robin
-      * - T1
+   * - T1
      - Entry and scale words, and the states of both lines, read from the
        cache
    * - X1
      - Fault code: BUSERR if a needed line read failed, otherwise PAGE if
        the entry's VALID bit is clear
-      * - X2
+   * - X2
      - ``PPN x KV_HEADS`` reduced from nine partial products to a sum and a
        carry row by four levels of 3:2 counters
    * - X3
@@ -100,6 +100,40 @@ tokens is inside.
 A token of a context must not arrive in the cycle of that context's start.
 aw_mask cannot send one that early.
 
+Tree masks
+----------
+
+aw_ptw carries the two tree fields of every token from ``mask_pg_*`` to
+``ptw_pg_*`` unchanged, through I1 to Out and the token queues, tokens
+without ``visit`` and dropped tokens included. The token queue entries grow
+by 8 bits. The new ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``mask_pg_j0``
+     - in
+     - 7
+     - ``j0`` of the token, taken with ``mask_pg_valid`` and ``ptw_pg_ready``
+   * - ``mask_pg_block_only``
+     - in
+     - 1
+     - ``block_only`` of the token, taken with it
+   * - ``ptw_pg_j0``
+     - out
+     - 7
+     - ``j0`` of the token in the output register, valid with
+       ``ptw_pg_valid`` and held until ``sched_pg_ready``
+   * - ``ptw_pg_block_only``
+     - out
+     - 1
+     - ``block_only`` of the token, as ``ptw_pg_j0``
+
 Checker
 -------
 
@@ -107,7 +141,8 @@ aw_ptw_sva asserts that the read and token outputs hold until accepted, that
 line reads are single 64-byte aligned beats, that no token leaves that did
 not come in, that a context's tokens leave in ``idx`` order and none after
 its end or fault token, that only translated tokens carry a fault, that
-scales are 1.0 in -B16, that the tail pulse matches a clean tail token
+scales are 1.0 in -B16, that ``j0`` and ``block_only`` leave as they came
+in, that the tail pulse matches a clean tail token
 leaving, and that the context is busy while its tokens or reads are inside.
 It also asserts the round robin of the translation pick: while one
 context's head waits ready, no other context takes two normal picks.

@@ -66,7 +66,9 @@ as a zero K scale.
 Each token's four chunk sums are added as ``(c0 + c1) + (c2 + c3)`` and the
 result is multiplied by c. Tokens at or past ``count`` are replaced by
 negative infinity after the multiplier, so stale Inf or NaN in the K half
-never reaches a score or the row maximum.
+never reaches a score or the row maximum. In a tree job the same stage
+replaces the score of every row that does not see the token (section Tree
+masks).
 
 Scores are written to the page's score bank in token order (word = token,
 row r at bits 32r). The row maxima of the page being scored are kept in one
@@ -148,8 +150,10 @@ The stages of a K read are listed below, counted from the read enable.
      - Page constant of the token's bank selected into a register
    * - 34 to 39
      - Multiply by the page constant
+   * - 38
+     - Visibility vector of the token registered
    * - 39
-     - Tail mask, keys of the scores for the row maxima
+     - Tail and tree mask per row, keys of the scores for the row maxima
    * - 40
      - Score write and row maximum update, bank of a page dropped at
        token 32 complete
@@ -224,8 +228,11 @@ aw_qk uses no RAM. Its flops are listed below.
      - 32,768
      - 64 words of 512 bits, word 4r + j
    * - Page fields
-     - 3 x 78
-     - slot, context, flags, count, V scale, c
+     - 3 x 86
+     - slot, context, flags, count, V scale, c, j0, block_only
+   * - Row word registers
+     - 4 x 256
+     - row words of each context's tree job
    * - Row maxima
      - 3 x 512
      - one set per score bank
@@ -241,6 +248,71 @@ aw_qk uses no RAM. Its flops are listed below.
    * - Pipeline
      - about 1,400
      - K beat, scores, tags
+
+Tree masks
+----------
+
+aw_qk keeps one register of 16 row words per context. It writes the
+register of ``mask_tree_ctx`` in the cycle after ``mask_tree_valid`` and
+never otherwise. A context's register is written only before any slot of
+its job is allocated, so every page of the job reads the same words, and a
+job without TREE never reads them.
+
+At the pop aw_qk stores ``sched_slot_j0`` and ``sched_slot_block_only`` in
+the bank's page fields. For each token it forms the visibility vector of
+Awasa-ATTN Microarchitecture, section 13.4, from the token number in the
+tag, the bank's ``count``, ``j0`` and ``block_only`` and the row words of
+the bank's context, and registers it in stage 38. The sum ``t + j0`` and the
+16 bit selects fit one stage, because the fields are registered long before
+the token arrives. In stage 39 each row whose bit is clear takes negative
+infinity instead of its score, where the tail mask used to act on the whole
+token, and the keys for the row maxima are formed from the masked scores.
+A page on which a row sees no token therefore has ``qk_page_max`` negative
+infinity in that row.
+
+The new ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``mask_tree_valid``
+     - in
+     - 1
+     - Pulse: row words of a tree job
+   * - ``mask_tree_ctx``
+     - in
+     - 2
+     - Their context
+   * - ``mask_tree_rows``
+     - in
+     - 256
+     - The row words, row r at bits 16r, with the pulse
+   * - ``sched_slot_j0``
+     - in
+     - 7
+     - ``j0`` of the entry, taken at the pop
+   * - ``sched_slot_block_only``
+     - in
+     - 1
+     - ``block_only`` of the entry, taken at the pop
+   * - ``qk_page_tree_rows``
+     - out
+     - 256
+     - Row words of the page's context, valid with ``qk_page_valid`` and
+       held until ``smax_page_ready``
+   * - ``qk_page_j0``
+     - out
+     - 7
+     - ``j0`` of the page, as ``qk_page_tree_rows``
+   * - ``qk_page_block_only``
+     - out
+     - 1
+     - ``block_only`` of the page, as ``qk_page_tree_rows``
 
 Assertions
 ----------
@@ -262,5 +334,8 @@ The bound checker aw_qk_sva asserts the following:
   over in turn, and a page is offered only after its 64 writes (none, or
   tokens 0 to 31, for a dropped page).
 * For every computed page, each token at or past ``count`` holds negative
-  infinity in all rows, and ``qk_page_max`` equals the row maxima of the
-  written scores.
+  infinity in all rows, each row that a token is hidden from holds negative
+  infinity for it, and ``qk_page_max`` equals the row maxima of the written
+  scores.
+* The row word register of a context is written only by ``mask_tree_valid``
+  and never while a page of that context is in the unit.

@@ -125,6 +125,8 @@ listed below.
      - Descriptor softmax scale
    * - kscale, vscale
      - Page scales from aw_ptw
+   * - j0, block_only
+     - Token's tree fields from aw_ptw
 
 Errors
 ------
@@ -255,6 +257,39 @@ the context, the urgent flag, K (LEN [6:0]) and the list address (QADDR
 [47:0]) from a register, and aw_merge queues the job. ``sched_abort`` and
 ``sched_ctx_err`` of a merge context reach no unit that holds it.
 
+Tree masks
+----------
+
+aw_sched takes the two tree fields of each token into its page queue entry
+and copies them into the slot queue entry at the allocation, beside
+``count``. It does not use them. The new ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``ptw_pg_j0``
+     - in
+     - 7
+     - ``j0`` of the token, taken with ``ptw_pg_valid``
+   * - ``ptw_pg_block_only``
+     - in
+     - 1
+     - ``block_only`` of the token, taken with it
+   * - ``sched_slot_j0``
+     - out
+     - 7
+     - ``j0`` of the slot's page, valid with ``sched_slot_valid`` and held
+       until ``qk_slot_ready``
+   * - ``sched_slot_block_only``
+     - out
+     - 1
+     - ``block_only`` of the slot's page, as ``sched_slot_j0``
+
 Pipeline
 --------
 
@@ -303,10 +338,10 @@ The unit holds two RAMs and flops, listed below.
    * - Accumulator store
      - 1,024 bits x 256 words, four fakeram7_256x256
    * - Page queues (4 x 4 entries)
-     - idx, count, visit, last, tail, end, fault, address, K and V scales
-       (140 bits per entry)
+     - idx, count, visit, last, tail, end, fault, address, K and V scales,
+       j0 and block_only (148 bits per entry)
    * - Slot queue (4 entries)
-     - Slot queue fields (109 bits per entry)
+     - Slot queue fields (117 bits per entry)
    * - Slot table (4 entries)
      - Held, bulk, context, page ordinal
    * - Context state (4 contexts)
@@ -340,6 +375,7 @@ job, a merge hand-off exactly one cycle after each merge start with its
 fields, no Q request, Q beat or page token for a merge context, ``merge_done``
 only for a running merge job, merge ends only after their ``merge_done`` and
 in its order, MERGE exactly for a merge that aw_merge reported ok and then
-with K pages, one owner per buffer half (a slot is allocated only when free
+with K pages, slot queue tree fields equal to those of the allocated token,
+one owner per buffer half (a slot is allocated only when free
 and not held) and no refill while an array reads (a slot taken by aw_qk is not
 allocated again before kvbuf shows it free).
