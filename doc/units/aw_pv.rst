@@ -41,7 +41,8 @@ The operand pipeline is listed below.
        (Awasa-ATTN Microarchitecture, section 7.6). Masked tokens and idle
        cycles select their forced operands.
    * - 3
-     - Operand register, 512 split BF16 multipliers (2 cycles)
+     - Operand register, 512 split BF16 multipliers (2 cycles), row
+       visibility bits registered beside the weights
    * - 5
      - Split FP32 adders (4 cycles) on the page accumulators
 
@@ -62,12 +63,44 @@ token of a page adds to +0 instead of the ring, so every page starts from zero
 without a clear pass.
 
 Tokens at or past the page's count multiply +0 by +0, because stale V data may
-hold infinities or NaN. Idle cycles multiply -0 by +0, and the -0 product
+hold infinities or NaN. In a tree job the products of a row that does not
+see the token are forced to +0 in the same way (section Tree masks). Idle cycles multiply -0 by +0, and the -0 product
 leaves every sum unchanged, so the ring can hold a finished page for as long
 as the merge needs. V reads of -I8 are issued on even chunks only (beat
 ``2t + j/2``), and odd chunks take the upper half of the beat read before them.
 
 The row sums on ``smax_p_l`` are captured with token 63.
+
+Tree masks
+----------
+
+Each token's ``smax_p_visible`` is taken with its weights and travels with
+them, one bit per row. Every product of a row whose bit is clear enters the
+page accumulator adders as +0, in all four chunks of the token and whatever
+the V data holds, so a NaN or infinity in a hidden token reaches no
+accumulator. The force is applied inside the two multiplier stages, either
+by the multiplier's zero special case for that row's lanes or by clearing
+the product on its way to the adder, and adds no stage, because the ring
+latency must stay equal to ``AW_CHUNKS``. A row bit drives the 32 lanes of
+its row in a chunk, so it is registered in copies as the weight operands
+are. A row with no visible token on a page has page sums of +0, and with
+alpha 1.0 from aw_smax its merge leaves its accumulators as they were.
+
+The new port is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``smax_p_visible``
+     - in
+     - 16
+     - Bit r: row r sees the token, taken with ``smax_p_valid`` and
+       ``pv_p_ready``
 
 V releases
 ----------
@@ -220,7 +253,8 @@ own slot without its error flag, within the quarter, before the quarter's
 release and never after a drop, token 32 of a page still read is taken only
 once V1 is COMPUTING without its error flag, each V quarter is released
 exactly once per page, a plain release follows the quarter's last read, a
-drop release names only quarters of which nothing was read, the final
+drop release names only quarters of which nothing was read, the product
+of a row whose visibility bit is clear is +0 at the adder input, the final
 stream runs in row-major order with ``pv_out_last`` on word 63, with a
 constant context and stable maxima and sums, and the store is idle during a
 final stream. No property covers m and l across a drop.

@@ -24,7 +24,8 @@ The page header (``smax_pg_*``) is offered when alpha is complete and the
 previous page's token 63 has left. The 64 token slots follow. Each reads one
 score word in its first cycle, and lane k serves row 4p + k in phase p of the
 slot. P is rounded to BF16 and gathered into one 256-bit word per token
-(row r at bits 16r). Tokens at or past ``count`` get P = 0.
+(row r at bits 16r). Tokens at or past ``count`` get P = 0, and so does
+every row that does not see the token in a tree job (section Tree masks).
 
 In -I8 the weight sent is ``P x V scale`` rounded once to BF16. The row sum
 adds that weight times ``1/V scale``, computed once per page with aw_fp_recip,
@@ -50,6 +51,56 @@ m and l of every context are left as they were. The next page can be taken
 once aw_pv has taken the bare header. The bank return of a dropped page
 never meets that of a computed page, because a computed page's last read
 comes at least three cycles before the issue stage is idle again.
+
+Tree masks
+----------
+
+At the take aw_smax stores ``qk_page_tree_rows``, ``qk_page_j0`` and
+``qk_page_block_only`` in the bank's page fields. In the issue cycle of each
+token slot it forms the token's visibility vector by the rule of Awasa-ATTN
+Microarchitecture, section 13.4, from the token number, ``count`` and these
+fields, and carries it down the pipeline. In stage 15 lane k of phase p
+selects +0 as the weight of row ``4p + k`` when bit ``4p + k`` is clear, in
+place of the lane's P, which may be the NaN of ``-inf - (-inf)`` and is
+discarded. In -I8 the weight sent and the row-sum term of such a row are +0
+as well, so the row sum adds exactly nothing for the token. The vector is
+pushed with the token into the weight FIFO and leaves on ``smax_p_visible``.
+
+A row whose page maximum is negative infinity keeps its m and l exactly.
+``m_new`` equals ``m_old`` by the exact maximum, so the equal flag gives
+alpha 1.0, and every weight of the row is +0, so the page sum is +0 and
+``l_new = 1.0 x l_old + (+0)`` is ``l_old``. On a first page the row keeps
+the start values (m negative infinity, l +0). No select beyond the weight
+select of stage 15 is needed for this, and the bound checker asserts it.
+
+The new ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``qk_page_tree_rows``
+     - in
+     - 256
+     - Row words of the page's context, taken with ``qk_page_valid`` and
+       ``smax_page_ready``
+   * - ``qk_page_j0``
+     - in
+     - 7
+     - ``j0`` of the page, taken with it
+   * - ``qk_page_block_only``
+     - in
+     - 1
+     - ``block_only`` of the page, taken with it
+   * - ``smax_p_visible``
+     - out
+     - 16
+     - Bit r: row r sees the token. Valid with ``smax_p_valid`` and held
+       with ``smax_p_data`` until ``pv_p_ready``. Zero from ``count`` on.
 
 Pipeline
 --------
@@ -83,7 +134,7 @@ The stages of one phase are listed below, counted from its issue.
      - ``alpha x l_old`` started
    * - 15
      - 15
-     - P or alpha, tail mask
+     - P or alpha, tail and tree mask per row
    * - 16
      - 21
      - BF16 weight gathered, token pushed after phase 3
@@ -133,10 +184,10 @@ The storage of aw_smax is listed below.
      - 4 contexts x 2 x 512 bits
      - flops
    * - Page fields
-     - 3 banks x about 1,120 bits
-     - flops (fields, m_new, alpha, equal flags)
+     - 3 banks x about 1,390 bits
+     - flops (fields, row words, j0, block_only, m_new, alpha, equal flags)
    * - Weight FIFO
-     - 8 x 262 bits
+     - 8 x 278 bits
      - aw_lib_fifo
 
 Each bank is written only by aw_qk while aw_qk owns it and read only by
@@ -165,3 +216,8 @@ The bound checker aw_smax_sva asserts the following:
   row whose maximum did not rise.
 * While all valid scores of the job and the page maxima are finite, no
   alpha, m, weight or row sum is NaN.
+* The weight of a row whose ``smax_p_visible`` bit is clear is +0, and the
+  vector follows the rule of section 13.4 for the page's fields.
+* A row whose page maximum is negative infinity leaves the page with the m
+  and l it had before it (the start values on a first page), also when
+  every score of the row on the page is negative infinity.
