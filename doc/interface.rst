@@ -1060,9 +1060,8 @@ cases below follow from the rules and are legal:
 
 * A row word of zero. The row sees no token of the block, and only the
   tokens before the block on the pages that the mask selects.
-* T equal to LEN. The whole context is the block, every visited page is
-  visited for the block alone, and each row sees exactly the nodes of its
-  row word.
+* T equal to LEN. The whole context is the block, on page 0, and each row
+  sees exactly the nodes of its row word, whatever the mask selects.
 * A mask that selects no page. A tree job still visits the pages of the
   block, so it visits one or two pages.
 
