@@ -1446,8 +1446,8 @@ Every accepted job ends with one of four statuses.
 
 The status and the page count never depend on timing. The operations of a job
 are ordered as follows: the descriptor read, the descriptor check, the mask
-header read (line 0, and line 1 of a tree job) and check, the reads of the needed leaf lines, the append source
-read, the Q read, then for each visited page in ascending order its
+header read (line 0, and line 1 of a tree job) and check, the reads of the
+needed leaf lines, the append source read, the Q read, then for each visited page in ascending order its
 block-table (and scale) line read and translation, for the query page of an
 append job the append write, and the page's KV read, then the result writes.
 An append job's query page that is not visited is translated and appended
