@@ -19,6 +19,15 @@ module aw_ptw_sva #(
     input logic        mask_pg_valid,
     input logic        ptw_pg_ready,
     input logic [ 1:0] mask_pg_ctx,
+    input logic [13:0] mask_pg_page,
+    input logic [14:0] mask_pg_idx,
+    input logic [ 6:0] mask_pg_count,
+    input logic        mask_pg_visit,
+    input logic        mask_pg_last,
+    input logic        mask_pg_tail,
+    input logic        mask_pg_end,
+    input logic [ 6:0] mask_pg_j0,
+    input logic        mask_pg_block_only,
     input logic        ptw_pg_valid,
     input logic        sched_pg_ready,
     input logic [ 1:0] ptw_pg_ctx,
@@ -29,6 +38,8 @@ module aw_ptw_sva #(
     input logic        ptw_pg_last,
     input logic        ptw_pg_tail,
     input logic        ptw_pg_end,
+    input logic [ 6:0] ptw_pg_j0,
+    input logic        ptw_pg_block_only,
     input logic [47:0] ptw_pg_addr,
     input logic [31:0] ptw_pg_kscale,
     input logic [31:0] ptw_pg_vscale,
@@ -82,6 +93,54 @@ module aw_ptw_sva #(
     end
   end
 
+  // ---- Token fields ----
+  // Tokens of a context leave in the order they came in, and once one is
+  // dropped every later one is dropped until the next start, so each token
+  // that leaves is the oldest one taken in since the last that left. Its
+  // fields other than the translation leave as they came in. The credits of
+  // aw_mask keep at most four tokens of a context inside.
+  localparam int FIELDS_W = 14 + 15 + 7 + 4 + 7 + 1;
+  localparam int DEPTH = 8;
+
+  logic [FIELDS_W-1:0] taken[CTX][DEPTH];
+  int taken_wr[CTX];
+  int taken_rd[CTX];
+  wire [FIELDS_W-1:0] in_fields = {mask_pg_page, mask_pg_idx, mask_pg_count, mask_pg_visit,
+                                   mask_pg_last, mask_pg_tail, mask_pg_end, mask_pg_j0,
+                                   mask_pg_block_only};
+  wire [FIELDS_W-1:0] out_fields = {ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit,
+                                    ptw_pg_last, ptw_pg_tail, ptw_pg_end, ptw_pg_j0,
+                                    ptw_pg_block_only};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        taken_wr[c] <= 0;
+        taken_rd[c] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (csr_start_valid && csr_start_ctx == c) begin
+          taken_wr[c] <= 0;
+          taken_rd[c] <= 0;
+        end else begin
+          if (in_fire && mask_pg_ctx == c) begin
+            taken[c][taken_wr[c]%DEPTH] <= in_fields;
+            taken_wr[c] <= taken_wr[c] + 1;
+          end
+          if (out_fire && ptw_pg_ctx == c) taken_rd[c] <= taken_rd[c] + 1;
+        end
+      end
+    end
+  end
+
+  a_pg_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> taken_rd[ptw_pg_ctx] < taken_wr[ptw_pg_ctx] &&
+                   out_fields == taken[ptw_pg_ctx][taken_rd[ptw_pg_ctx]%DEPTH])
+  else $error("aw_ptw: ctx %0d token idx %0d left with fields other than it came in",
+              $sampled(ptw_pg_ctx), $sampled(ptw_pg_idx));
+
   // ---- Control known ----
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -111,7 +170,8 @@ module aw_ptw_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ptw_pg_valid && !sched_pg_ready |=> ptw_pg_valid && $stable(
       {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last, ptw_pg_tail,
-       ptw_pg_end, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale, ptw_pg_fault}
+       ptw_pg_end, ptw_pg_j0, ptw_pg_block_only, ptw_pg_addr, ptw_pg_kscale, ptw_pg_vscale,
+       ptw_pg_fault}
   ))
   else $error("aw_ptw: token withdrawn or changed");
 

@@ -37,6 +37,8 @@ module aw_ptw #(
     mask_pg_last,
     mask_pg_tail,
     mask_pg_end,
+    mask_pg_j0,
+    mask_pg_block_only,
     ptw_pg_valid,
     sched_pg_ready,
     ptw_pg_ctx,
@@ -47,6 +49,8 @@ module aw_ptw #(
     ptw_pg_last,
     ptw_pg_tail,
     ptw_pg_end,
+    ptw_pg_j0,
+    ptw_pg_block_only,
     ptw_pg_addr,
     ptw_pg_kscale,
     ptw_pg_vscale,
@@ -101,6 +105,8 @@ module aw_ptw #(
   input wire mask_pg_last;
   input wire mask_pg_tail;
   input wire mask_pg_end;
+  input wire [AW_TREE_J0_W-1:0] mask_pg_j0;
+  input wire mask_pg_block_only;
   output wire ptw_pg_valid;
   input wire sched_pg_ready;
   output wire [AW_CTX_W-1:0] ptw_pg_ctx;
@@ -111,6 +117,8 @@ module aw_ptw #(
   output wire ptw_pg_last;
   output wire ptw_pg_tail;
   output wire ptw_pg_end;
+  output wire [AW_TREE_J0_W-1:0] ptw_pg_j0;
+  output wire ptw_pg_block_only;
   output wire [AW_ADDR_W-1:0] ptw_pg_addr;
   output wire [AW_FP_W-1:0] ptw_pg_kscale;
   output wire [AW_FP_W-1:0] ptw_pg_vscale;
@@ -158,6 +166,7 @@ module aw_ptw #(
   reg [AW_IDX_W-1:0] q_idx[0:CTX*QUEUE_DEPTH-1];
   reg [AW_COUNT_W-1:0] q_count[0:CTX*QUEUE_DEPTH-1];
   reg [AW_TOKEN_FLAGS_W-1:0] q_flags[0:CTX*QUEUE_DEPTH-1];
+  reg [AW_TOKEN_TREE_W-1:0] q_tree[0:CTX*QUEUE_DEPTH-1];
   reg [LINE_IDX_W-1:0] q_bt_idx[0:CTX*QUEUE_DEPTH-1];
   reg [LINE_IDX_W-1:0] q_sc_idx[0:CTX*QUEUE_DEPTH-1];
   reg [SC_SHIFT-1:0] q_sc_slot[0:CTX*QUEUE_DEPTH-1];
@@ -359,6 +368,7 @@ module aw_ptw #(
   reg i1_last;
   reg i1_tail;
   reg i1_end;
+  reg [AW_TOKEN_TREE_W-1:0] i1_tree;
   reg [LINE_W-1:0] i1_bt_base;
   reg [AW_HEAD_W-1:0] i1_head;
 
@@ -371,6 +381,7 @@ module aw_ptw #(
   reg i2_last;
   reg i2_tail;
   reg i2_end;
+  reg [AW_TOKEN_TREE_W-1:0] i2_tree;
   reg [LINE_W-1:0] i2_bt_line;
   reg [SLICE_PROD_W-1:0] i2_prod_low;
   reg [SLICE_PROD_W-1:0] i2_prod_mid;
@@ -421,6 +432,7 @@ module aw_ptw #(
       i1_last <= mask_pg_last;
       i1_tail <= mask_pg_tail;
       i1_end <= mask_pg_end;
+      i1_tree <= {mask_pg_block_only, mask_pg_j0};
       i1_bt_base <= bt_base[mask_pg_ctx];
       i1_head <= head[mask_pg_ctx];
     end
@@ -433,6 +445,7 @@ module aw_ptw #(
       i2_last    <= i1_last;
       i2_tail    <= i1_tail;
       i2_end     <= i1_end;
+      i2_tree    <= i1_tree;
       i2_bt_line <= i1_bt_addr;
       i2_prod_low  <= i1_page * kv_heads_q[0+:SLICE_W];
       i2_prod_mid  <= i1_page * kv_heads_q[SLICE_W+:SLICE_W];
@@ -451,6 +464,7 @@ module aw_ptw #(
   reg r_last;
   reg r_tail;
   reg r_end;
+  reg [AW_TOKEN_TREE_W-1:0] r_tree;
   reg [LINE_W-1:0] r_bt_line;
   reg [LINE_W-1:0] r_sc_base;
   reg [SLOT_IDX_W-1:0] r_slot;
@@ -580,6 +594,7 @@ module aw_ptw #(
       r_last    <= i2_last;
       r_tail    <= i2_tail;
       r_end     <= i2_end;
+      r_tree    <= i2_tree;
       r_bt_line <= i2_bt_line;
       r_sc_base <= sc_base[i2_ctx];
       r_slot    <= i2_slot;
@@ -732,6 +747,7 @@ module aw_ptw #(
       q_idx[push_slot]     <= r_idx;
       q_count[push_slot]   <= r_count;
       q_flags[push_slot]   <= {r_visit, r_last, r_tail, r_end};
+      q_tree[push_slot]    <= r_tree;
       q_bt_idx[push_slot]  <= push_bt_idx;
       q_sc_idx[push_slot]  <= push_sc_idx;
       q_sc_slot[push_slot] <= r_sc_slot;
@@ -747,6 +763,7 @@ module aw_ptw #(
   reg [AW_IDX_W-1:0] t1_idx;
   reg [AW_COUNT_W-1:0] t1_count;
   reg [AW_TOKEN_FLAGS_W-1:0] t1_flags;
+  reg [AW_TOKEN_TREE_W-1:0] t1_tree;
   reg [LINE_IDX_W-1:0] t1_bt_idx;
   reg [LINE_IDX_W-1:0] t1_sc_idx;
   reg [SC_SHIFT-1:0] t1_sc_slot;
@@ -767,6 +784,7 @@ module aw_ptw #(
       t1_idx       <= q_idx[pick_slot];
       t1_count     <= q_count[pick_slot];
       t1_flags     <= q_flags[pick_slot];
+      t1_tree      <= q_tree[pick_slot];
       t1_bt_idx    <= q_bt_idx[pick_slot];
       t1_sc_idx    <= q_sc_idx[pick_slot];
       t1_sc_slot   <= q_sc_slot[pick_slot];
@@ -905,6 +923,7 @@ module aw_ptw #(
       .in_last        (t1_flags[AW_FLAG_LAST]),
       .in_tail        (t1_flags[AW_FLAG_TAIL]),
       .in_end         (t1_flags[AW_FLAG_END]),
+      .in_tree        (t1_tree),
       .in_need        (t1_flags[AW_FLAG_VISIT] || t1_flags[AW_FLAG_TAIL]),
       .in_head        (head[t1_ctx]),
       .in_bt_entry    (t1_bt_entry),
@@ -925,6 +944,8 @@ module aw_ptw #(
       .ptw_pg_last    (ptw_pg_last),
       .ptw_pg_tail    (ptw_pg_tail),
       .ptw_pg_end     (ptw_pg_end),
+      .ptw_pg_j0      (ptw_pg_j0),
+      .ptw_pg_block_only(ptw_pg_block_only),
       .ptw_pg_addr    (ptw_pg_addr),
       .ptw_pg_kscale  (ptw_pg_kscale),
       .ptw_pg_vscale  (ptw_pg_vscale),

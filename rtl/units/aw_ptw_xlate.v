@@ -19,6 +19,7 @@ module aw_ptw_xlate #(
     in_last,
     in_tail,
     in_end,
+    in_tree,
     in_need,
     in_head,
     in_bt_entry,
@@ -39,6 +40,8 @@ module aw_ptw_xlate #(
     ptw_pg_last,
     ptw_pg_tail,
     ptw_pg_end,
+    ptw_pg_j0,
+    ptw_pg_block_only,
     ptw_pg_addr,
     ptw_pg_kscale,
     ptw_pg_vscale,
@@ -59,7 +62,8 @@ module aw_ptw_xlate #(
   localparam CTX = AW_CTX_NUM;
   localparam PROD_W = AW_PPN_W + AW_KV_HEADS_W;
   localparam STAGES = 4;
-  localparam TOKEN_W = AW_CTX_W + AW_PAGE_W + AW_IDX_W + AW_COUNT_W + AW_TOKEN_FLAGS_W;
+  localparam TOKEN_W = AW_CTX_W + AW_PAGE_W + AW_IDX_W + AW_COUNT_W + AW_TOKEN_FLAGS_W +
+      AW_TOKEN_TREE_W;
   localparam ROWS = AW_KV_HEADS_W;
 
   // ---- Ports ----
@@ -77,6 +81,7 @@ module aw_ptw_xlate #(
   input wire in_last;
   input wire in_tail;
   input wire in_end;
+  input wire [AW_TOKEN_TREE_W-1:0] in_tree;
   input wire in_need;
   input wire [AW_HEAD_W-1:0] in_head;
   input wire [AW_BT_ENTRY_W-1:0] in_bt_entry;
@@ -97,6 +102,8 @@ module aw_ptw_xlate #(
   output reg ptw_pg_last;
   output reg ptw_pg_tail;
   output reg ptw_pg_end;
+  output reg [AW_TREE_J0_W-1:0] ptw_pg_j0;
+  output reg ptw_pg_block_only;
   output reg [AW_ADDR_W-1:0] ptw_pg_addr;
   output reg [AW_FP_W-1:0] ptw_pg_kscale;
   output reg [AW_FP_W-1:0] ptw_pg_vscale;
@@ -146,7 +153,7 @@ module aw_ptw_xlate #(
 
   always @(posedge clk) begin
     if (advance) begin
-      token_s1  <= {in_ctx, in_page, in_idx, in_count, in_visit, in_last, in_tail, in_end};
+      token_s1  <= {in_ctx, in_page, in_idx, in_count, in_tree, in_visit, in_last, in_tail, in_end};
       fault_s1  <= in_fault;
       ppn_s1    <= in_bt_entry[AW_PPN_W-1:0];
       head_s1   <= in_head;
@@ -267,8 +274,8 @@ module aw_ptw_xlate #(
       fault_s4 <= fault_s3;
       addr_s4 <= page_addr;
       scales_s4 <= scales_s3;
-      {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_visit, ptw_pg_last, ptw_pg_tail,
-       ptw_pg_end} <= token_s4;
+      {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_block_only, ptw_pg_j0,
+       ptw_pg_visit, ptw_pg_last, ptw_pg_tail, ptw_pg_end} <= token_s4;
       ptw_pg_fault <= fault_s4;
       ptw_pg_addr <= ((fault_s4 == AW_FAULT_NONE) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) ? addr_s4 : {AW_ADDR_W{1'b0}};
       if ((VARIANT != AW_VARIANT_B16) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) begin
