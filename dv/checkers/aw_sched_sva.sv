@@ -15,6 +15,7 @@ module aw_sched_sva #(
     parameter int PAGE_W     = 14,
     parameter int IDX_W      = 15,
     parameter int COUNT_W    = 7,
+    parameter int J0_W       = 7,
     parameter int FP_W       = 32,
     parameter int FAULT_W    = 2,
     parameter int STATUS_W   = 2,
@@ -65,6 +66,8 @@ module aw_sched_sva #(
     input logic                  ptw_pg_last,
     input logic                  ptw_pg_tail,
     input logic                  ptw_pg_end,
+    input logic [      J0_W-1:0] ptw_pg_j0,
+    input logic                  ptw_pg_block_only,
     input logic [    ADDR_W-1:0] ptw_pg_addr,
     input logic [      FP_W-1:0] ptw_pg_kscale,
     input logic [      FP_W-1:0] ptw_pg_vscale,
@@ -127,6 +130,8 @@ module aw_sched_sva #(
     input logic                  sched_slot_first,
     input logic                  sched_slot_last,
     input logic [   COUNT_W-1:0] sched_slot_count,
+    input logic [      J0_W-1:0] sched_slot_j0,
+    input logic                  sched_slot_block_only,
     input logic [      FP_W-1:0] sched_slot_scale,
     input logic [      FP_W-1:0] sched_slot_kscale,
     input logic [      FP_W-1:0] sched_slot_vscale,
@@ -558,7 +563,8 @@ module aw_sched_sva #(
       sched_slot_valid && !qk_slot_ready |=> sched_slot_valid &&
       $stable(
       {sched_slot_id, sched_slot_ctx, sched_slot_first, sched_slot_last,
-               sched_slot_count, sched_slot_scale, sched_slot_kscale, sched_slot_vscale}
+               sched_slot_count, sched_slot_j0, sched_slot_block_only, sched_slot_scale,
+               sched_slot_kscale, sched_slot_vscale}
   ))
   else $error("aw_sched: slot entry withdrawn or changed");
 
@@ -631,10 +637,16 @@ module aw_sched_sva #(
   localparam logic [1:0] STEP_KV = 2'd2;
   localparam logic [1:0] FAULT_NONE = 2'd0;
 
-  // ---- Page ordinals in queue order ----
-  logic [IDX_W-1:0] queue_idx [CTXS][PGQ_DEPTH];
-  int               queue_head[CTXS];
-  int               queue_tail[CTXS];
+  // ---- Page ordinals and slot fields in queue order ----
+  localparam int FIELDS_W = COUNT_W + 1 + J0_W + 1;
+
+  logic [   IDX_W-1:0] queue_idx   [CTXS][PGQ_DEPTH];
+  logic [FIELDS_W-1:0] queue_fields[CTXS][PGQ_DEPTH];
+  int                  queue_head  [CTXS];
+  int                  queue_tail  [CTXS];
+  logic [FIELDS_W-1:0] slotq_fields[SLOTS];
+  int                  slotq_head;
+  int                  slotq_tail;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,6 +657,8 @@ module aw_sched_sva #(
     end else begin
       if (push) begin
         queue_idx[ptw_pg_ctx][queue_tail[ptw_pg_ctx]] <= ptw_pg_idx;
+        queue_fields[ptw_pg_ctx][queue_tail[ptw_pg_ctx]] <= {ptw_pg_count, ptw_pg_last, ptw_pg_j0,
+                                                            ptw_pg_block_only};
         queue_tail[ptw_pg_ctx] <= (queue_tail[ptw_pg_ctx] + 1) % PGQ_DEPTH;
       end
       if (sched_pgq_pop) begin
@@ -652,6 +666,29 @@ module aw_sched_sva #(
       end
     end
   end
+
+  // ---- Slot queue fields ----
+  // The count, last flag and tree fields of each slot queue entry are those
+  // of the token that received the slot.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slotq_head <= 0;
+      slotq_tail <= 0;
+    end else begin
+      if (sched_alloc) begin
+        slotq_fields[slotq_tail] <= queue_fields[sched_pgq_pop_ctx][queue_head[sched_pgq_pop_ctx]];
+        slotq_tail <= (slotq_tail + 1) % SLOTS;
+      end
+      if (slot_pop) slotq_head <= (slotq_head + 1) % SLOTS;
+    end
+  end
+
+  a_slot_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_pop |-> {sched_slot_count, sched_slot_last, sched_slot_j0, sched_slot_block_only} ==
+                   slotq_fields[slotq_head])
+  else $error("aw_sched: slot queue entry of context %0d differs from its token",
+              $sampled(sched_slot_ctx));
 
   // ---- Errors reported this cycle, lowest rank per context ----
   // KV read errors are left out, because their rank comes from the slot

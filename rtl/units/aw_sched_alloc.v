@@ -23,6 +23,8 @@ module aw_sched_alloc (
     ptw_pg_last,
     ptw_pg_tail,
     ptw_pg_end,
+    ptw_pg_j0,
+    ptw_pg_block_only,
     ptw_pg_addr,
     ptw_pg_kscale,
     ptw_pg_vscale,
@@ -53,6 +55,8 @@ module aw_sched_alloc (
     sched_slot_first,
     sched_slot_last,
     sched_slot_count,
+    sched_slot_j0,
+    sched_slot_block_only,
     sched_slot_scale,
     sched_slot_kscale,
     sched_slot_vscale
@@ -72,7 +76,8 @@ module aw_sched_alloc (
   localparam TK_ADDR_LSB = TK_FAULT_LSB + AW_FAULT_W;
   localparam TK_KSCALE_LSB = TK_ADDR_LSB + AW_ADDR_W;
   localparam TK_VSCALE_LSB = TK_KSCALE_LSB + AW_FP_W;
-  localparam TK_W = TK_VSCALE_LSB + AW_FP_W;
+  localparam TK_TREE_LSB = TK_VSCALE_LSB + AW_FP_W;
+  localparam TK_W = TK_TREE_LSB + AW_TOKEN_TREE_W;
 
   // ---- Slot queue entry ----
   localparam SQ_SLOT_LSB = 0;
@@ -83,7 +88,8 @@ module aw_sched_alloc (
   localparam SQ_SCALE_LSB = SQ_COUNT_LSB + AW_COUNT_W;
   localparam SQ_KSCALE_LSB = SQ_SCALE_LSB + AW_FP_W;
   localparam SQ_VSCALE_LSB = SQ_KSCALE_LSB + AW_FP_W;
-  localparam SQ_W = SQ_VSCALE_LSB + AW_FP_W;
+  localparam SQ_TREE_LSB = SQ_VSCALE_LSB + AW_FP_W;
+  localparam SQ_W = SQ_TREE_LSB + AW_TOKEN_TREE_W;
 
   localparam PGQ_ADDR_W = $clog2(AW_PGQ_DEPTH);
   localparam SQ_DEPTH = AW_SLOTS;
@@ -110,6 +116,8 @@ module aw_sched_alloc (
   input wire ptw_pg_last;
   input wire ptw_pg_tail;
   input wire ptw_pg_end;
+  input wire [AW_TREE_J0_W-1:0] ptw_pg_j0;
+  input wire ptw_pg_block_only;
   input wire [AW_ADDR_W-1:0] ptw_pg_addr;
   input wire [AW_FP_W-1:0] ptw_pg_kscale;
   input wire [AW_FP_W-1:0] ptw_pg_vscale;
@@ -140,6 +148,8 @@ module aw_sched_alloc (
   output wire sched_slot_first;
   output wire sched_slot_last;
   output wire [AW_COUNT_W-1:0] sched_slot_count;
+  output wire [AW_TREE_J0_W-1:0] sched_slot_j0;
+  output wire sched_slot_block_only;
   output wire [AW_FP_W-1:0] sched_slot_scale;
   output wire [AW_FP_W-1:0] sched_slot_kscale;
   output wire [AW_FP_W-1:0] sched_slot_vscale;
@@ -161,16 +171,17 @@ module aw_sched_alloc (
   wire push = ptw_pg_valid && pg_ready_q;
   wire [TK_W-1:0] push_token;
 
-  assign push_token[TK_IDX_LSB+:AW_IDX_W]     = ptw_pg_idx;
-  assign push_token[TK_COUNT_LSB+:AW_COUNT_W] = ptw_pg_count;
-  assign push_token[TK_VISIT_BIT]             = ptw_pg_visit;
-  assign push_token[TK_LAST_BIT]              = ptw_pg_last;
-  assign push_token[TK_TAIL_BIT]              = ptw_pg_tail;
-  assign push_token[TK_END_BIT]               = ptw_pg_end;
-  assign push_token[TK_FAULT_LSB+:AW_FAULT_W] = ptw_pg_fault;
-  assign push_token[TK_ADDR_LSB+:AW_ADDR_W]   = ptw_pg_addr;
-  assign push_token[TK_KSCALE_LSB+:AW_FP_W]   = ptw_pg_kscale;
-  assign push_token[TK_VSCALE_LSB+:AW_FP_W]   = ptw_pg_vscale;
+  assign push_token[TK_IDX_LSB+:AW_IDX_W]         = ptw_pg_idx;
+  assign push_token[TK_COUNT_LSB+:AW_COUNT_W]     = ptw_pg_count;
+  assign push_token[TK_VISIT_BIT]                 = ptw_pg_visit;
+  assign push_token[TK_LAST_BIT]                  = ptw_pg_last;
+  assign push_token[TK_TAIL_BIT]                  = ptw_pg_tail;
+  assign push_token[TK_END_BIT]                   = ptw_pg_end;
+  assign push_token[TK_FAULT_LSB+:AW_FAULT_W]     = ptw_pg_fault;
+  assign push_token[TK_ADDR_LSB+:AW_ADDR_W]       = ptw_pg_addr;
+  assign push_token[TK_KSCALE_LSB+:AW_FP_W]       = ptw_pg_kscale;
+  assign push_token[TK_VSCALE_LSB+:AW_FP_W]       = ptw_pg_vscale;
+  assign push_token[TK_TREE_LSB+:AW_TOKEN_TREE_W] = {ptw_pg_block_only, ptw_pg_j0};
 
   // ---- Page queues ----
   wire [AW_CTX_NUM-1:0] head_valid;
@@ -384,14 +395,15 @@ module aw_sched_alloc (
   wire [SQ_W-1:0] slotq_head;
   wire [SQ_ADDR_W:0] slotq_count;
 
-  assign slotq_push[SQ_SLOT_LSB+:AW_SLOT_W]   = slot;
-  assign slotq_push[SQ_CTX_LSB+:AW_CTX_W]     = pop_ctx;
-  assign slotq_push[SQ_FIRST_BIT]             = first_q[pop_ctx];
-  assign slotq_push[SQ_LAST_BIT]              = pop_token[TK_LAST_BIT];
-  assign slotq_push[SQ_COUNT_LSB+:AW_COUNT_W] = pop_token[TK_COUNT_LSB+:AW_COUNT_W];
-  assign slotq_push[SQ_SCALE_LSB+:AW_FP_W]    = ctx_scale[pop_ctx*AW_FP_W+:AW_FP_W];
-  assign slotq_push[SQ_KSCALE_LSB+:AW_FP_W]   = pop_token[TK_KSCALE_LSB+:AW_FP_W];
-  assign slotq_push[SQ_VSCALE_LSB+:AW_FP_W]   = pop_token[TK_VSCALE_LSB+:AW_FP_W];
+  assign slotq_push[SQ_SLOT_LSB+:AW_SLOT_W]       = slot;
+  assign slotq_push[SQ_CTX_LSB+:AW_CTX_W]         = pop_ctx;
+  assign slotq_push[SQ_FIRST_BIT]                 = first_q[pop_ctx];
+  assign slotq_push[SQ_LAST_BIT]                  = pop_token[TK_LAST_BIT];
+  assign slotq_push[SQ_COUNT_LSB+:AW_COUNT_W]     = pop_token[TK_COUNT_LSB+:AW_COUNT_W];
+  assign slotq_push[SQ_SCALE_LSB+:AW_FP_W]        = ctx_scale[pop_ctx*AW_FP_W+:AW_FP_W];
+  assign slotq_push[SQ_KSCALE_LSB+:AW_FP_W]       = pop_token[TK_KSCALE_LSB+:AW_FP_W];
+  assign slotq_push[SQ_VSCALE_LSB+:AW_FP_W]       = pop_token[TK_VSCALE_LSB+:AW_FP_W];
+  assign slotq_push[SQ_TREE_LSB+:AW_TOKEN_TREE_W] = pop_token[TK_TREE_LSB+:AW_TOKEN_TREE_W];
 
   aw_lib_fifo #(
       .WIDTH(SQ_W),
@@ -412,13 +424,15 @@ module aw_sched_alloc (
   wire [SQ_ADDR_W:0] unused_slotq_count = slotq_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign sched_slot_id     = slotq_head[SQ_SLOT_LSB+:AW_SLOT_W];
-  assign sched_slot_ctx    = slotq_head[SQ_CTX_LSB+:AW_CTX_W];
-  assign sched_slot_first  = slotq_head[SQ_FIRST_BIT];
-  assign sched_slot_last   = slotq_head[SQ_LAST_BIT];
-  assign sched_slot_count  = slotq_head[SQ_COUNT_LSB+:AW_COUNT_W];
-  assign sched_slot_scale  = slotq_head[SQ_SCALE_LSB+:AW_FP_W];
-  assign sched_slot_kscale = slotq_head[SQ_KSCALE_LSB+:AW_FP_W];
-  assign sched_slot_vscale = slotq_head[SQ_VSCALE_LSB+:AW_FP_W];
+  assign sched_slot_id         = slotq_head[SQ_SLOT_LSB+:AW_SLOT_W];
+  assign sched_slot_ctx        = slotq_head[SQ_CTX_LSB+:AW_CTX_W];
+  assign sched_slot_first      = slotq_head[SQ_FIRST_BIT];
+  assign sched_slot_last       = slotq_head[SQ_LAST_BIT];
+  assign sched_slot_count      = slotq_head[SQ_COUNT_LSB+:AW_COUNT_W];
+  assign sched_slot_scale      = slotq_head[SQ_SCALE_LSB+:AW_FP_W];
+  assign sched_slot_kscale     = slotq_head[SQ_KSCALE_LSB+:AW_FP_W];
+  assign sched_slot_vscale     = slotq_head[SQ_VSCALE_LSB+:AW_FP_W];
+  assign sched_slot_j0         = slotq_head[SQ_TREE_LSB+AW_TOKEN_J0_LSB+:AW_TREE_J0_W];
+  assign sched_slot_block_only = slotq_head[SQ_TREE_LSB+AW_TOKEN_BLOCK_ONLY_BIT];
 
 endmodule
