@@ -14,12 +14,17 @@ module aw_qk_sva #(
     input logic         sched_slot_first,
     input logic         sched_slot_last,
     input logic [  6:0] sched_slot_count,
+    input logic [  6:0] sched_slot_j0,
+    input logic         sched_slot_block_only,
     input logic [ 31:0] sched_slot_scale,
     input logic [ 31:0] sched_slot_kscale,
     input logic [ 31:0] sched_slot_vscale,
     input logic [  7:0] kvbuf_k_ready,
     input logic [  7:0] kvbuf_k_err,
     input logic [  3:0] sched_ctx_err,
+    input logic         mask_tree_valid,
+    input logic [  1:0] mask_tree_ctx,
+    input logic [255:0] mask_tree_rows,
     input logic         qk_buf_rd_en,
     input logic [  1:0] qk_buf_rd_slot,
     input logic [  7:0] qk_buf_rd_addr,
@@ -47,6 +52,9 @@ module aw_qk_sva #(
     input logic         qk_page_last,
     input logic [  6:0] qk_page_count,
     input logic [ 31:0] qk_page_vscale,
+    input logic [255:0] qk_page_tree_rows,
+    input logic [  6:0] qk_page_j0,
+    input logic         qk_page_block_only,
     input logic [511:0] qk_page_max,
     input logic         smax_bank_free,
     input logic [  1:0] smax_bank_free_id,
@@ -104,7 +112,7 @@ module aw_qk_sva #(
       qk_page_valid && !smax_page_ready |=> qk_page_valid && $stable(
       {qk_page_bank,
       qk_page_slot, qk_page_ctx, qk_page_first, qk_page_last, qk_page_count, qk_page_vscale,
-      qk_page_max}
+      qk_page_tree_rows, qk_page_j0, qk_page_block_only, qk_page_max}
   ))
   else $error("aw_qk: page hand-over withdrawn or changed before ready");
 
@@ -119,8 +127,8 @@ module aw_qk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid && !qk_slot_ready |=> sched_slot_valid && $stable(
       {sched_slot_id,
-      sched_slot_ctx, sched_slot_first, sched_slot_last, sched_slot_count, sched_slot_scale,
-      sched_slot_kscale, sched_slot_vscale}
+      sched_slot_ctx, sched_slot_first, sched_slot_last, sched_slot_count, sched_slot_j0,
+      sched_slot_block_only, sched_slot_scale, sched_slot_kscale, sched_slot_vscale}
   ))
   else $error("aw_qk: slot entry withdrawn or changed before ready");
 
@@ -400,6 +408,106 @@ module aw_qk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       qk_page_valid && !qk_page_skip |-> qk_page_max == row_max[qk_page_bank])
   else $error("aw_qk: page maximum differs from the written scores");
+
+  // ---- Tree masks ----
+  // The checker keeps its own copy of each context's row words and of the
+  // tree fields of each bank's page, and forms the visibility of every
+  // score write from them.
+  logic [255:0] rows_model[4];
+  logic [6:0] bank_j0[BANKS];
+  logic [BANKS-1:0] bank_block_only;
+  logic [1:0] bank_ctx[BANKS];
+  logic [6:0] bank_count[BANKS];
+  int in_unit[4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < 4; ctx++) begin
+        rows_model[ctx] <= '0;
+        in_unit[ctx] <= 0;
+      end
+    end else begin
+      if (mask_tree_valid) rows_model[mask_tree_ctx] <= mask_tree_rows;
+      if (slot_take && next_bank_q < 2'(BANKS)) begin
+        bank_j0[next_bank_q] <= sched_slot_j0;
+        bank_block_only[next_bank_q] <= sched_slot_block_only;
+        bank_ctx[next_bank_q] <= sched_slot_ctx;
+        bank_count[next_bank_q] <= sched_slot_count;
+      end
+      for (int ctx = 0; ctx < 4; ctx++) begin
+        in_unit[ctx] <= in_unit[ctx] + int'(slot_take && sched_slot_ctx == 2'(ctx)) -
+            int'(page_take && qk_page_ctx == 2'(ctx));
+      end
+    end
+  end
+
+  // Rows that see the token of the score write, by the rule of t + j0
+  logic [ROWS-1:0] write_visible;
+
+  always_comb begin
+    automatic int bank = (qk_sc_wr_bank < 2'(BANKS)) ? int'(qk_sc_wr_bank) : BANKS - 1;
+    automatic logic [7:0] node = {2'b00, qk_sc_wr_addr} + {bank_j0[bank][6], bank_j0[bank]};
+    for (int row = 0; row < ROWS; row++) begin
+      if ({1'b0, qk_sc_wr_addr} >= bank_count[bank]) write_visible[row] = 1'b0;
+      else if (!node[7]) write_visible[row] = rows_model[bank_ctx[bank]][16*row+node[3:0]];
+      else write_visible[row] = !bank_block_only[bank];
+    end
+  end
+
+  // Row maxima of the page over the scores of its visible tokens alone
+  logic [511:0] visible_max[BANKS];
+
+  always @(posedge clk) begin
+    if (rst_n && qk_sc_wr_en && qk_sc_wr_bank < 2'(BANKS)) begin
+      for (int row = 0; row < ROWS; row++) begin
+        automatic logic [31:0] score = write_visible[row] ? qk_sc_wr_data[32*row+:32] : NEG_INF;
+        visible_max[qk_sc_wr_bank][32*row+:32] <= (qk_sc_wr_addr == 6'd0) ? score :
+            fp_max(visible_max[qk_sc_wr_bank][32*row+:32], score);
+      end
+    end
+  end
+
+  logic [ROWS-1:0] hidden_unmasked;
+
+  always_comb
+    for (int row = 0; row < ROWS; row++)
+      hidden_unmasked[row] = !write_visible[row] && qk_sc_wr_data[32*row+:32] != NEG_INF;
+
+  a_hidden_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) qk_sc_wr_en |-> hidden_unmasked == '0)
+  else $error("aw_qk: token %0d of bank %0d holds a score in hidden rows %h", qk_sc_wr_addr,
+              qk_sc_wr_bank, $sampled(hidden_unmasked));
+
+  // No hidden token reaches a row maximum, and a row that sees no token of
+  // the page has a maximum of negative infinity
+  a_page_max_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid && !qk_page_skip |-> qk_page_max == visible_max[qk_page_bank])
+  else $error("aw_qk: page maximum of bank %0d differs from that of the visible scores",
+              qk_page_bank);
+
+  a_page_tree_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qk_page_valid |-> qk_page_j0 == bank_j0[qk_page_bank] &&
+                        qk_page_block_only == bank_block_only[qk_page_bank] &&
+                        qk_page_tree_rows == rows_model[qk_page_ctx])
+  else $error("aw_qk: tree fields of bank %0d differ from its page's", qk_page_bank);
+
+  // Row words change only while no page of their context is in the unit
+  a_rows_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_tree_valid |-> in_unit[mask_tree_ctx] == 0 &&
+                          !(sched_slot_valid && sched_slot_ctx == mask_tree_ctx))
+  else $error("aw_qk: row words of context %0d written while its page is in the unit",
+              mask_tree_ctx);
+
+  c_hidden_token :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      qk_sc_wr_en && write_visible != '0 && write_visible != '1);
+
+  c_row_sees_nothing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      page_take && !qk_page_skip && qk_page_max[31:0] == NEG_INF && qk_page_count != 7'd0);
 
   // ---- Score bank numbers ----
   // The page fields and bank states are arrays of three, indexed by two-bit

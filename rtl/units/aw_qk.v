@@ -12,12 +12,17 @@ module aw_qk (
     sched_slot_first,
     sched_slot_last,
     sched_slot_count,
+    sched_slot_j0,
+    sched_slot_block_only,
     sched_slot_scale,
     sched_slot_kscale,
     sched_slot_vscale,
     kvbuf_k_ready,
     kvbuf_k_err,
     sched_ctx_err,
+    mask_tree_valid,
+    mask_tree_ctx,
+    mask_tree_rows,
     qk_buf_rd_en,
     qk_buf_rd_slot,
     qk_buf_rd_addr,
@@ -45,6 +50,9 @@ module aw_qk (
     qk_page_last,
     qk_page_count,
     qk_page_vscale,
+    qk_page_tree_rows,
+    qk_page_j0,
+    qk_page_block_only,
     qk_page_max,
     smax_bank_free,
     smax_bank_free_id
@@ -62,6 +70,7 @@ module aw_qk (
   parameter ROWS = AW_ROWS;
 
   localparam SCORES_W = ROWS * AW_FP_W;
+  localparam TREE_ROWS_W = ROWS * AW_TREE_ROW_WORD_W;
 
   // ---- Ports ----
   input wire clk;
@@ -73,12 +82,17 @@ module aw_qk (
   input wire sched_slot_first;
   input wire sched_slot_last;
   input wire [AW_COUNT_W-1:0] sched_slot_count;
+  input wire [AW_TREE_J0_W-1:0] sched_slot_j0;
+  input wire sched_slot_block_only;
   input wire [AW_FP_W-1:0] sched_slot_scale;
   input wire [AW_FP_W-1:0] sched_slot_kscale;
   input wire [AW_FP_W-1:0] sched_slot_vscale;
   input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_ready;
   input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_err;
   input wire [AW_CTX_NUM-1:0] sched_ctx_err;
+  input wire mask_tree_valid;
+  input wire [AW_CTX_W-1:0] mask_tree_ctx;
+  input wire [AW_TREE_ROWS_W-1:0] mask_tree_rows;
   output wire qk_buf_rd_en;
   output wire [AW_SLOT_W-1:0] qk_buf_rd_slot;
   output wire [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
@@ -106,6 +120,9 @@ module aw_qk (
   output wire qk_page_last;
   output wire [AW_COUNT_W-1:0] qk_page_count;
   output wire [AW_FP_W-1:0] qk_page_vscale;
+  output wire [TREE_ROWS_W-1:0] qk_page_tree_rows;
+  output wire [AW_TREE_J0_W-1:0] qk_page_j0;
+  output wire qk_page_block_only;
   output wire [SCORES_W-1:0] qk_page_max;
   input wire smax_bank_free;
   input wire [AW_SCORE_BANK_W-1:0] smax_bank_free_id;
@@ -136,6 +153,7 @@ module aw_qk (
   localparam ST_HOLD = ST_PAIR + AW_LAT_FADD_SPLIT;
   localparam ST_SCALE = ST_HOLD + AW_LAT_FADD_SPLIT;
   localparam ST_MASK = ST_SCALE + AW_LAT_FMUL_SPLIT;
+  localparam ST_VIS = ST_MASK - 1;
 
   // Front end
   localparam FE_W = 3;
@@ -210,6 +228,8 @@ module aw_qk (
   reg [AW_COUNT_W-1:0] info_count_q[0:AW_SCORE_BANKS-1];
   reg [AW_FP_W-1:0] info_vscale_q[0:AW_SCORE_BANKS-1];
   reg [AW_FP_W-1:0] info_c_q[0:AW_SCORE_BANKS-1];
+  reg [AW_TREE_J0_W-1:0] info_j0_q[0:AW_SCORE_BANKS-1];
+  reg info_block_only_q[0:AW_SCORE_BANKS-1];
   reg info_skip_q[0:AW_SCORE_BANKS-1];
   reg [AW_FP_W-1:0] page_scale_q;
   reg [AW_FP_W-1:0] page_kscale_q;
@@ -352,14 +372,16 @@ module aw_qk (
 
   always @(posedge clk) begin
     if (slot_pop) begin
-      info_slot_q[next_bank_q]   <= sched_slot_id;
-      info_ctx_q[next_bank_q]    <= sched_slot_ctx;
-      info_first_q[next_bank_q]  <= sched_slot_first;
-      info_last_q[next_bank_q]   <= sched_slot_last;
-      info_count_q[next_bank_q]  <= sched_slot_count;
-      info_vscale_q[next_bank_q] <= sched_slot_vscale;
-      page_scale_q               <= sched_slot_scale;
-      page_kscale_q              <= kscale_read;
+      info_slot_q[next_bank_q]       <= sched_slot_id;
+      info_ctx_q[next_bank_q]        <= sched_slot_ctx;
+      info_first_q[next_bank_q]      <= sched_slot_first;
+      info_last_q[next_bank_q]       <= sched_slot_last;
+      info_count_q[next_bank_q]      <= sched_slot_count;
+      info_vscale_q[next_bank_q]     <= sched_slot_vscale;
+      info_j0_q[next_bank_q]         <= sched_slot_j0;
+      info_block_only_q[next_bank_q] <= sched_slot_block_only;
+      page_scale_q                   <= sched_slot_scale;
+      page_kscale_q                  <= kscale_read;
     end
     if (scale_wait_q[SCALE_LAT]) begin
       info_c_q[cur_bank_q] <= page_c;
@@ -534,15 +556,69 @@ module aw_qk (
   endgenerate
 
   // ==========================================================================
+  // Tree row words
+  // ==========================================================================
+  // The words are reset, because every page hands its context's words to
+  // aw_smax, also in a job without TREE, which never writes them.
+  reg [TREE_ROWS_W-1:0] tree_rows_q[0:AW_CTX_NUM-1];
+
+  integer tree_ctx;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (tree_ctx = 0; tree_ctx < AW_CTX_NUM; tree_ctx = tree_ctx + 1) begin
+        tree_rows_q[tree_ctx] <= {TREE_ROWS_W{1'b0}};
+      end
+    end else if (mask_tree_valid) begin
+      tree_rows_q[mask_tree_ctx] <= mask_tree_rows[TREE_ROWS_W-1:0];
+    end
+  end
+
+  generate
+    if (ROWS < AW_ROWS) begin : g_rows_dropped
+      wire unused_rows = ^mask_tree_rows[AW_TREE_ROWS_W-1:TREE_ROWS_W];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Visibility vector
+  // ==========================================================================
+  // Bit r is set when row r sees the token: below the count, and either the
+  // node bit t + j0 of its row word, or before the block on a page that the
+  // mask selects. A job without TREE has j0 at -64, which leaves the tail
+  // mask alone.
+  wire [AW_TOKEN_W-1:0] vis_token = tag_q[ST_VIS][TAG_TOKEN+:AW_TOKEN_W];
+  wire [AW_SCORE_BANK_W-1:0] vis_bank = bank_index(tag_q[ST_VIS][TAG_BANK+:AW_SCORE_BANK_W]);
+  wire [AW_TREE_J0_W-1:0] vis_j0 = info_j0_q[vis_bank];
+  wire [AW_TREE_J0_W:0] vis_node = {2'b00, vis_token} + {vis_j0[AW_TREE_J0_W-1], vis_j0};
+  wire vis_in_block = ~vis_node[AW_TREE_J0_W];
+  wire vis_tail = {1'b0, vis_token} >= info_count_q[vis_bank];
+  wire vis_outside = ~info_block_only_q[vis_bank];
+  wire [TREE_ROWS_W-1:0] vis_rows = tree_rows_q[info_ctx_q[vis_bank]];
+  wire [ROWS-1:0] vis_next;
+  reg [ROWS-1:0] visible_q;
+
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_vis
+      wire [AW_TREE_ROW_WORD_W-1:0] word = vis_rows[row*AW_TREE_ROW_WORD_W+:AW_TREE_ROW_WORD_W];
+      assign vis_next[row] = ~vis_tail &
+          (vis_in_block ? word[vis_node[AW_TREE_NODE_W-1:0]] : vis_outside);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    visible_q <= vis_next;
+  end
+
+  // ==========================================================================
   // Masking and score write
   // ==========================================================================
-  // The mask replaces the score, because stale K past the count can hold
-  // Inf or NaN that no added offset would hide.
+  // The mask replaces the score, because stale K past the count, or of a
+  // token hidden from the row, can hold Inf or NaN that no added offset
+  // would hide.
   wire [TAG_W-1:0] mask_tag = tag_q[ST_MASK];
   wire mask_token_end = mask_tag[TAG_VALID] & (mask_tag[TAG_CHUNK+:AW_CHUNK_W] == LAST_CHUNK);
   wire [AW_TOKEN_W-1:0] mask_token = mask_tag[TAG_TOKEN+:AW_TOKEN_W];
   wire [AW_SCORE_BANK_W-1:0] mask_bank = mask_tag[TAG_BANK+:AW_SCORE_BANK_W];
-  wire masked = {1'b0, mask_token} >= info_count_q[bank_index(mask_bank)];
 
   reg score_valid_q;
   reg skip_end_q;
@@ -569,8 +645,12 @@ module aw_qk (
     end
   end
 
+  integer mask_row;
   always @(posedge clk) begin
-    score_q <= masked ? {ROWS{AW_FP_NEG_INF}} : row_score;
+    for (mask_row = 0; mask_row < ROWS; mask_row = mask_row + 1) begin
+      score_q[mask_row*AW_FP_W+:AW_FP_W] <= visible_q[mask_row] ?
+          row_score[mask_row*AW_FP_W+:AW_FP_W] : AW_FP_NEG_INF;
+    end
   end
 
   assign qk_sc_wr_en   = score_valid_q;
@@ -623,7 +703,7 @@ module aw_qk (
           keep_page ? page_value : score_value;
 
       always @(posedge clk) begin
-        score_key_q <= masked ? NEG_INF_KEY : row_key;
+        score_key_q <= visible_q[row] ? row_key : NEG_INF_KEY;
         if (score_valid_q & (score_first_q | ~keep_page)) begin
           page_key_q <= score_key_q;
         end
@@ -696,15 +776,18 @@ module aw_qk (
     end
   end
 
-  assign qk_page_valid  = page_done_q[bank_index(hand_bank_q)];
-  assign qk_page_bank   = hand_bank_q;
-  assign qk_page_skip   = info_skip_q[bank_index(hand_bank_q)];
-  assign qk_page_slot   = info_slot_q[bank_index(hand_bank_q)];
-  assign qk_page_ctx    = info_ctx_q[bank_index(hand_bank_q)];
-  assign qk_page_first  = info_first_q[bank_index(hand_bank_q)];
-  assign qk_page_last   = info_last_q[bank_index(hand_bank_q)];
-  assign qk_page_count  = info_count_q[bank_index(hand_bank_q)];
-  assign qk_page_vscale = info_vscale_q[bank_index(hand_bank_q)];
-  assign qk_page_max    = max_q[bank_index(hand_bank_q)];
+  assign qk_page_valid      = page_done_q[bank_index(hand_bank_q)];
+  assign qk_page_bank       = hand_bank_q;
+  assign qk_page_skip       = info_skip_q[bank_index(hand_bank_q)];
+  assign qk_page_slot       = info_slot_q[bank_index(hand_bank_q)];
+  assign qk_page_ctx        = info_ctx_q[bank_index(hand_bank_q)];
+  assign qk_page_first      = info_first_q[bank_index(hand_bank_q)];
+  assign qk_page_last       = info_last_q[bank_index(hand_bank_q)];
+  assign qk_page_count      = info_count_q[bank_index(hand_bank_q)];
+  assign qk_page_vscale     = info_vscale_q[bank_index(hand_bank_q)];
+  assign qk_page_tree_rows  = tree_rows_q[info_ctx_q[bank_index(hand_bank_q)]];
+  assign qk_page_j0         = info_j0_q[bank_index(hand_bank_q)];
+  assign qk_page_block_only = info_block_only_q[bank_index(hand_bank_q)];
+  assign qk_page_max        = max_q[bank_index(hand_bank_q)];
 
 endmodule

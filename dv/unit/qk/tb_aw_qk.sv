@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_aw_qk.sv : Score array scores, quarter releases, drops and page period
+// tb_aw_qk.sv : Score array scores, tree masks, releases and page period
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -20,6 +20,7 @@ module tb_aw_qk #(
   localparam int BANKS = AW_SCORE_BANKS;
   localparam int SKIP_PAGES_MIN = 10;
   localparam int DROP_WAIT_MAX = 6;
+  localparam int J0_NONE = -64;
   localparam real LOG2E = 1.4426950408889634;
 
   // Quarter owner states of the buffer model
@@ -47,12 +48,17 @@ module tb_aw_qk #(
   logic sched_slot_first;
   logic sched_slot_last;
   logic [AW_COUNT_W-1:0] sched_slot_count;
+  logic [AW_TREE_J0_W-1:0] sched_slot_j0;
+  logic sched_slot_block_only;
   logic [AW_FP_W-1:0] sched_slot_scale;
   logic [AW_FP_W-1:0] sched_slot_kscale;
   logic [AW_FP_W-1:0] sched_slot_vscale;
   logic [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_ready = '0;
   logic [AW_SLOTS*AW_PARTS-1:0] kvbuf_k_err = '0;
   logic [AW_CTX_NUM-1:0] sched_ctx_err;
+  logic mask_tree_valid = 1'b0;
+  logic [AW_CTX_W-1:0] mask_tree_ctx = '0;
+  logic [AW_TREE_ROWS_W-1:0] mask_tree_rows = '0;
   logic qk_buf_rd_en;
   logic [AW_SLOT_W-1:0] qk_buf_rd_slot;
   logic [AW_BUF_ADDR_W-1:0] qk_buf_rd_addr;
@@ -80,6 +86,9 @@ module tb_aw_qk #(
   logic qk_page_last;
   logic [AW_COUNT_W-1:0] qk_page_count;
   logic [AW_FP_W-1:0] qk_page_vscale;
+  logic [AW_TREE_ROWS_W-1:0] qk_page_tree_rows;
+  logic [AW_TREE_J0_W-1:0] qk_page_j0;
+  logic qk_page_block_only;
   logic [AW_ROW_FP_W-1:0] qk_page_max;
   logic smax_bank_free = 1'b0;
   logic [AW_SCORE_BANK_W-1:0] smax_bank_free_id = '0;
@@ -96,12 +105,17 @@ module tb_aw_qk #(
       .sched_slot_first (sched_slot_first),
       .sched_slot_last  (sched_slot_last),
       .sched_slot_count (sched_slot_count),
+      .sched_slot_j0    (sched_slot_j0),
+      .sched_slot_block_only(sched_slot_block_only),
       .sched_slot_scale (sched_slot_scale),
       .sched_slot_kscale(sched_slot_kscale),
       .sched_slot_vscale(sched_slot_vscale),
       .kvbuf_k_ready    (kvbuf_k_ready),
       .kvbuf_k_err      (kvbuf_k_err),
       .sched_ctx_err    (sched_ctx_err),
+      .mask_tree_valid  (mask_tree_valid),
+      .mask_tree_ctx    (mask_tree_ctx),
+      .mask_tree_rows   (mask_tree_rows),
       .qk_buf_rd_en     (qk_buf_rd_en),
       .qk_buf_rd_slot   (qk_buf_rd_slot),
       .qk_buf_rd_addr   (qk_buf_rd_addr),
@@ -129,6 +143,9 @@ module tb_aw_qk #(
       .qk_page_last     (qk_page_last),
       .qk_page_count    (qk_page_count),
       .qk_page_vscale   (qk_page_vscale),
+      .qk_page_tree_rows(qk_page_tree_rows),
+      .qk_page_j0       (qk_page_j0),
+      .qk_page_block_only(qk_page_block_only),
       .qk_page_max      (qk_page_max),
       .smax_bank_free   (smax_bank_free),
       .smax_bank_free_id(smax_bank_free_id)
@@ -160,6 +177,9 @@ module tb_aw_qk #(
   int late_error_pct = 0;
   int late_error_max = 0;
   int subnormal_pct = 0;
+  int tree_pct = 0;
+  int zero_word_pct = 20;
+  int block_only_pct = 50;
   int errors = 0;
 
   function automatic bit chance(int pct);
@@ -537,6 +557,10 @@ module tb_aw_qk #(
     logic [AW_FP_W-1:0]    scale;
     logic [AW_FP_W-1:0]    kscale;
     logic [AW_FP_W-1:0]    vscale;
+    bit                    tree;
+    int                    j0;
+    bit                    block_only;
+    bit                    visible[AW_PAGE_TOKENS][AW_ROWS];
     bit                    skip;
     bit                    may_skip;
     real                   score[AW_PAGE_TOKENS][AW_ROWS];
@@ -593,6 +617,46 @@ module tb_aw_qk #(
   endfunction
 
   // ==========================================================================
+  // ---- Tree masks ----
+  // ==========================================================================
+  // Row words that the DUT holds for each context, as last sent with
+  // mask_tree_valid (zero from reset)
+  logic [AW_TREE_ROWS_W-1:0] tree_rows[AW_CTX_NUM] = '{default: '0};
+
+  // Row r sees token t of a page when t is below the count and either bit
+  // t + j0 of its row word is set or, before the block, the page is not
+  // visited for the block alone.
+  function automatic void visibility(ref page_t page);
+    int node;
+    for (int t = 0; t < AW_PAGE_TOKENS; t++) begin
+      node = t + page.j0;
+      for (int r = 0; r < AW_ROWS; r++) begin
+        if (t >= page.count) page.visible[t][r] = 1'b0;
+        else if (node >= 0) page.visible[t][r] = tree_rows[page.ctx][16*r+node];
+        else page.visible[t][r] = !page.block_only;
+      end
+    end
+  endfunction
+
+  // Row words of a tree job, some rows zero, sent while no page of the
+  // context is in the DUT
+  task automatic send_rows(logic [AW_CTX_W-1:0] ctx, int t_size, bit [AW_ROWS-1:0] zero_rows);
+    logic [AW_TREE_ROWS_W-1:0] rows;
+    for (int r = 0; r < AW_ROWS; r++) begin
+      rows[16*r+:16] = zero_rows[r] ? 16'h0000 : 16'($urandom);
+      // bits at or above T must never be selected
+      if (chance(50)) rows[16*r+:16] |= ~((17'h1 << t_size) - 1);
+    end
+    mask_tree_valid = 1'b1;
+    mask_tree_ctx   = ctx;
+    mask_tree_rows  = rows;
+    @(negedge clk);
+    mask_tree_valid = 1'b0;
+    mask_tree_rows  = 'x;
+    tree_rows[ctx]  = rows;
+  endtask
+
+  // ==========================================================================
   // ---- Slot queue driver ----
   // ==========================================================================
   always @(posedge clk) begin
@@ -606,6 +670,8 @@ module tb_aw_qk #(
       sched_slot_first  <= entries[0].first;
       sched_slot_last   <= entries[0].last;
       sched_slot_count  <= entries[0].count;
+      sched_slot_j0     <= AW_TREE_J0_W'(entries[0].j0);
+      sched_slot_block_only <= entries[0].block_only;
       sched_slot_scale  <= entries[0].scale;
       sched_slot_kscale <= entries[0].kscale;
       sched_slot_vscale <= entries[0].vscale;
@@ -620,6 +686,10 @@ module tb_aw_qk #(
   int pages_done = 0;
   int pages_skipped = 0;
   int subnormal_pages = 0;
+  int tree_pages = 0;
+  int block_only_pages = 0;
+  int hidden_scores = 0;
+  int blind_rows = 0;
 
   always @(posedge clk) begin
     if (qk_sc_wr_en) bank_mem[qk_sc_wr_bank][qk_sc_wr_addr] <= qk_sc_wr_data;
@@ -662,6 +732,9 @@ module tb_aw_qk #(
         (qk_page_first != page.first) || (qk_page_last != page.last) ||
         (qk_page_count != page.count) || (qk_page_vscale != page.vscale))
       fail($sformatf("page fields of slot %0d differ", page.slot));
+    if ((qk_page_j0 != AW_TREE_J0_W'(page.j0)) || (qk_page_block_only != page.block_only) ||
+        (qk_page_tree_rows != tree_rows[page.ctx]))
+      fail($sformatf("tree fields of slot %0d differ", page.slot));
     if ((qk_page_skip && !page.may_skip) || (!qk_page_skip && page.skip))
       fail(
           $sformatf(
@@ -672,12 +745,16 @@ module tb_aw_qk #(
       return;
     end
     if (page.kscale[30:23] == 8'd0) subnormal_pages++;
+    if (page.tree) tree_pages++;
+    if (page.tree && page.block_only) block_only_pages++;
     for (int t = 0; t < AW_PAGE_TOKENS; t++) begin
       for (int r = 0; r < AW_ROWS; r++) begin
         got = bank_mem[bank][t][r*32+:32];
-        if (t >= page.count) begin
+        if (!page.visible[t][r]) begin
           if (got != AW_FP_NEG_INF)
-            fail($sformatf("token %0d row %0d past count %0d holds %h", t, r, page.count, got));
+            fail($sformatf("token %0d row %0d, hidden (count %0d, j0 %0d), holds %h", t, r,
+                           page.count, page.j0, got));
+          if (t < page.count) hidden_scores++;
         end else begin
           value = fp32_real(got);
           diff  = value - page.score[t][r];
@@ -685,6 +762,32 @@ module tb_aw_qk #(
           if (!(diff <= page.bound[t][r]))
             fail($sformatf("token %0d row %0d: %g, not %g", t, r, value, page.score[t][r]));
         end
+      end
+    end
+
+    // Row maxima over the visible tokens alone, negative infinity for a row
+    // that sees none of them
+    for (int r = 0; r < AW_ROWS; r++) begin
+      bit seen = 1'b0;
+      real best = 0.0;
+      real bound = 0.0;
+      got = qk_page_max[r*32+:32];
+      for (int t = 0; t < AW_PAGE_TOKENS; t++) begin
+        if (!page.visible[t][r]) continue;
+        if (!seen || (page.score[t][r] > best)) best = page.score[t][r];
+        if (page.bound[t][r] > bound) bound = page.bound[t][r];
+        seen = 1'b1;
+      end
+      if (!seen) begin
+        blind_rows++;
+        if (got != AW_FP_NEG_INF)
+          fail($sformatf("row %0d of slot %0d sees no token, page maximum %h", r, page.slot, got));
+      end else begin
+        diff = fp32_real(got) - best;
+        if (diff < 0.0) diff = -diff;
+        if (!(diff <= bound))
+          fail($sformatf("row %0d of slot %0d: page maximum %g, not %g", r, page.slot,
+                         fp32_real(got), best));
       end
     end
   endtask
@@ -746,8 +849,19 @@ module tb_aw_qk #(
   // of its job unless the job's error is slow, because the job is in error
   // before aw_qk takes them. Any page of a job with an error may be skipped,
   // because the error can come before aw_qk reaches it.
-  task automatic run_job(logic [AW_CTX_W-1:0] ctx, int pages, int last_count, bit subnormal = 1'b0);
+  //
+  // A tree job of T nodes (tree_size, or at random with tree_pct) ends its
+  // context on the last page, which is the query page. Its row words are
+  // sent first, with the rows of zero_rows cleared, and each block page is
+  // visited for the block alone by bit p of block_pattern for the page p
+  // places below the query page (at random when it is negative).
+  task automatic run_job(logic [AW_CTX_W-1:0] ctx, int pages, int last_count, bit subnormal = 1'b0,
+                         int tree_size = -1, bit [AW_ROWS-1:0] zero_rows = '0,
+                         int block_pattern = -1);
     page_t page;
+    bit tree;
+    int t_size;
+    int jq;
     logic [AW_FP_W-1:0] scale;
     logic [AW_FP_W-1:0] kscale;
     bit job_error;
@@ -776,6 +890,19 @@ module tb_aw_qk #(
     scale  = {1'b0, 8'($urandom_range(124, 121)), 23'($urandom)};
     kscale = {1'b0, 8'($urandom_range(122, 118)), 23'($urandom)};
     if (subnormal || chance(subnormal_pct)) kscale = {1'($urandom), 8'd0, 23'($urandom)};
+    tree = (tree_size > 0) || ((tree_size < 0) && chance(tree_pct));
+    t_size = 0;
+    jq = 0;
+    if (tree) begin
+      t_size = (tree_size > 0) ? tree_size : $urandom_range(AW_TREE_T_MAX, 1);
+      // a block that starts below the query page needs the page before it
+      if ((pages == 1) && (t_size > last_count)) t_size = last_count;
+      jq = t_size - last_count;
+      if (tree_size < 0) begin
+        for (int r = 0; r < AW_ROWS; r++) zero_rows[r] = chance(zero_word_pct);
+      end
+      send_rows(ctx, t_size, zero_rows);
+    end
     if (job_error) ctx_err[ctx] = 1'b1;
     any_error = job_error;
     if (chance(late_error_pct)) begin
@@ -811,6 +938,14 @@ module tb_aw_qk #(
       page.scale    = scale;
       page.kscale   = I8 ? kscale : 32'h3F80_0000;
       page.vscale   = {1'b0, 8'($urandom_range(126, 110)), 23'($urandom)};
+      page.tree     = tree;
+      page.j0       = J0_NONE;
+      if (tree && (p == pages - 1)) page.j0 = jq;
+      if (tree && (p == pages - 2) && (jq > 0)) page.j0 = jq - AW_PAGE_TOKENS;
+      page.block_only = 1'b0;
+      if (page.j0 != J0_NONE)
+        page.block_only = (block_pattern < 0) ? chance(block_only_pct) : block_pattern[pages-1-p];
+      visibility(page);
       page.skip     = job_error || qtr_error[2*p] || qtr_error[2*p+1];
       page.may_skip = any_error;
       if (!slow_error) job_error = page.skip;
@@ -976,7 +1111,21 @@ module tb_aw_qk #(
     run_job(2'd3, 2, 40, 1'b1);
     drain();
 
-    // Random contexts, counts, grants, close times, errors and stalls
+    // Tree jobs: T = 16 across a page boundary with a zero row word, the
+    // same block start with T = 5 and T = 16, the whole context as the
+    // block on a page that the mask does not select, a block-only page that
+    // no row sees, and a job without TREE on stale row words
+    run_job(2'd1, 2, 5, 1'b0, 16, 16'h0001, 2'b10);
+    run_job(2'd2, 3, 5, 1'b0, 16, 16'h8000, 2'b11);
+    run_job(2'd3, 1, 5, 1'b0, 5, 16'h0000, 2'b00);
+    run_job(2'd0, 1, 7, 1'b0, 7, 16'h00F0, 2'b01);
+    run_job(2'd1, 1, 40, 1'b0, 3, 16'hFFFF, 2'b01);
+    run_job(2'd2, 2, 64, 1'b0, 0);
+    drain();
+    if (tree_pages != 8) fail($sformatf("%0d tree pages in the directed run, not 8", tree_pages));
+
+    // Random contexts, counts, grants, close times, errors, stalls and trees
+    tree_pct       = 40;
     grant_pct      = 60;
     take_pct       = 50;
     offer_pct      = 70;
@@ -1010,6 +1159,10 @@ module tb_aw_qk #(
     if (pages_done < 3 * PERIOD_PAGES + RANDOM_JOBS) fail("too few pages checked");
     if (pages_skipped < SKIP_PAGES_MIN) fail("too few skipped pages");
     if (I8 && (subnormal_pages < 2)) fail("too few pages with a subnormal K scale");
+    $display("tree pages %0d, of them %0d for the block alone, %0d hidden scores, %0d rows seeing no token",
+             tree_pages, block_only_pages, hidden_scores, blind_rows);
+    if ((tree_pages < 40) || (block_only_pages < 10) || (blind_rows < 40))
+      fail("too few tree pages, block-only pages or rows that see no token");
     if ((drops_take < 5) || (drops_k0_wait < 6) || (drops_k1 < 10) || (drops_k1_err_wait < 5) ||
         (drops_job_k1 < 5) || (drops_clean_job < 10) || (drops_filling < 5))
       fail("a drop case was not reached");
