@@ -1120,17 +1120,21 @@ follows from the row sum of section 8.2, which adds BF16-rounded weights and
 so carries up to 2^-9 relative error into log(l). exp2 alone has a relative
 error of at most 2^-14 over [-126, 0].
 
-These bounds and the results of sections 8.1 and 8.2 hold for a job whose
-Q elements, valid K and V elements and used K and V scales are finite, and
-whose products, score constant c, scores, row sums and accumulators all stay
-within the FP32 range. In the 8-bit variants this requires every
-dequantized K and V value to be finite in FP32, and every used K and V
-scale to be zero or between 2^-64 and 2^64 in magnitude. Outside that range
-the reciprocal of a V scale can be flushed to zero, and in -F8 a weight times
-a subnormal element can be flushed, so a row can lose terms that the FP64
-evaluation keeps. For any other job the results and log-sum-exps are
-undefined and may hold infinities or NaN. Its status and record, and every
-other job, are not affected.
+These bounds and the results of sections 8.1 and 8.2 hold for each row
+whose Q elements, the K and V elements of the tokens that the row sees and
+the K and V scales of the pages on which it sees a token are finite, and
+whose own products, scores, row sum and accumulators, and the score
+constants c of those pages, stay within the FP32 range. In a job without
+TREE every row sees every valid token, so these elements and scales are the
+same for every row. In the 8-bit variants the conditions require every
+dequantized K and V value that the row sees to be finite in FP32, and each
+of those scales to be zero or between 2^-64 and 2^64 in magnitude. Outside
+that range the reciprocal of a V scale can be flushed to zero, and in -F8 a
+weight times a subnormal element can be flushed, so a row can lose terms
+that the FP64 evaluation keeps. For any other row the results and
+log-sum-exp are undefined and may hold infinities or NaN. The other rows of
+the job keep their bounds, and the status and record, and every other job,
+are not affected.
 
 Within that range the row sum l of a row is never 0 once the row has seen
 a token. The score at the row maximum gives ``P = 1`` exactly, so l is
@@ -1405,11 +1409,13 @@ can append them with T jobs of the same SEQ and HEAD. With LEN0 the context
 length before the block, job n (n from 1 to T) has ``LEN = LEN0 + n``, T set
 to n in its mask header, the rows of node n - 1 as its append source, and
 row words that name only nodes 0 to n - 1. These jobs are dependent, so they
-run in ring order (section 5.3), and each one reads the nodes that the jobs
-before it appended. Software takes from job n the rows that it mapped to
-node n - 1. Software can instead
-write the K and V rows of the whole block into the KV pages itself before it
-rings, and submit one tree job with APPEND clear.
+run in the order in which they are accepted (section 5.3). Software must
+place them on one ring, so that each job is accepted after the jobs before
+it and reads the nodes that they appended. Jobs on different rings can be
+accepted out of order, because the urgent ring is read first (section 5.2).
+Software takes from job n the rows that it mapped to node n - 1. It can
+instead write the K and V rows of the whole block into the KV pages itself
+before it rings, and submit one tree job with APPEND clear.
 
 10. Completion status
 =====================

@@ -1605,8 +1605,11 @@ forms each token's visibility vector by the rule of section 13.4 in its issue
 stage. In stage 15, where it set the weight of a tail token to zero, lane k
 in phase p gives row ``4p + k`` a weight of +0 when its bit is clear. The
 lane's own result, which may be the NaN of ``-inf - (-inf)``, is discarded
-without effect. The row-sum term of that weight is +0 in every variant. The
-vector is pushed with the token into the weight FIFO and leaves on
+without effect. In -I8 the bit is also applied after the V scale multiplier
+and after the unscale multiplier, so the weight sent and the row-sum term of
+a hidden row are +0 even where the page's V scale or its reciprocal is an
+infinity or a NaN. The row-sum term of a hidden row is +0 in every variant.
+The vector is pushed with the token into the weight FIFO and leaves on
 ``smax_p_visible`` with ``smax_p_data``.
 
 For a row whose page maximum is negative infinity the existing path keeps
@@ -1626,11 +1629,15 @@ aw_pv forces to +0 the products of every row whose ``smax_p_visible`` bit
 is clear, for all 32 lanes of the row and all four chunks of the token, so
 that a NaN or infinity in the V of a hidden token reaches no accumulator. The
 bit travels with the weights of the token through the operand pipeline, and
-the forced product enters the page accumulator adder as +0. The force must
-not add a stage to the adder ring, whose latency must equal the four chunks
-of a token, so it is applied at the multiplier, either on its product output
-or through its zero special case. Tokens at or past ``count`` keep their
-forced operands, and their bits are clear as well.
+the product is replaced by +0 after the multiplier, on its way to the page
+accumulator adder. A +0 weight alone is not enough, because the V operand is
+shared by the 16 rows of a lane and ``+0 x NaN`` is NaN, and the
+multiplier's zero special case gives NaN for a NaN or infinite operand. The
+force must not add a stage to the adder ring, whose latency must equal the
+four chunks of a token, so it is a clear of the product bits in front of the
+adder input, or a force input of the multiplier that overrides NaN and
+infinite operands. Tokens at or past ``count`` keep their forced operands,
+and their bits are clear as well.
 
 13.7 Signals
 ------------
@@ -1710,14 +1717,21 @@ packs them into one word.
 
 A tree job reads one mask line more than the same job without TREE, which
 adds one beat ahead of Q on the read data channel and about one cycle to the
-start of the chain. Setup waits for line 2 instead of line 1 before its scan,
-one cycle later, and is not on the chain because Q takes longer. The
-visibility is applied in existing stages of aw_qk, aw_smax and aw_pv, and
-the block pages use the window source's step, so no stage and no cycle per
-page is added. The only other cost is the pages visited for the block alone,
-at most two, which the latency target counts in P. The latency tests run a
-one-page tree append job and a job whose block crosses into ``qp - 1`` in
-every variant.
+start of the chain. With BITMAP clear or no set summary bit up to the query
+page, a tree job needs no leaf line, and its scan ends once the header has
+passed and line 1 is in, without waiting for line 2.
+
+With a needed leaf line the scan waits for line 2. Where line 2 starts a
+burst of its own (MASKADDR at offset 3,968 of a 4 KiB page), aw_fetch grants
+that burst only after the job's other control reads, so setup, the first
+token, its translation and an append move behind Q by about 15 cycles. A job
+without TREE whose needed leaf lines lie past its first burst waits in the
+same way.
+
+The visibility is applied in existing stages of aw_qk, aw_smax and aw_pv,
+and the block pages use the window source's step, so no stage and no cycle
+per page is added. The only other cost is the pages visited for the block
+alone, at most two, which the latency target counts in P.
 
 14. Units
 =========

@@ -35,10 +35,14 @@ the scan starts.
 A scan builds the effective summary, which keeps a summary bit only if its
 leaf word has a page up to qp. It starts when the header has passed its
 check and the first leaf line (line 1, or line 2 with TREE set) is in,
-and visits only the summary bytes that have a set
-bit, at most one per cycle. A byte whose first leaf has rank r waits until
-leaf lines ``r / 8`` and ``r / 8 + 1`` are in, because its leaves lie in
-those two lines at most. Line ``r / 8`` alone is enough when r is a
+and visits only the summary bytes that have a set bit, at most one per
+cycle. A tree job with BITMAP clear, or with no set summary bit up to
+``qp / 64``, needs no leaf line, and its scan ends as soon as the header has
+passed its check and line 1 is in, without waiting for line 2, which may sit
+in a burst that aw_fetch grants after Q. A byte whose first leaf has rank r
+waits until leaf lines ``r / 8`` and ``r / 8 + 1`` (leaf indices, stored as
+described under Leaf store) are in, because its leaves lie in those two
+lines at most. Line ``r / 8`` alone is enough when r is a
 multiple of 8 or the line is the last needed one. The scan therefore keeps
 pace with the arriving lines and ends one or two cycles after the last
 one. It also records the rank of each byte's first leaf.

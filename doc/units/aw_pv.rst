@@ -78,10 +78,12 @@ Each token's ``smax_p_visible`` is taken with its weights and travels with
 them, one bit per row. Every product of a row whose bit is clear enters the
 page accumulator adders as +0, in all four chunks of the token and whatever
 the V data holds, so a NaN or infinity in a hidden token reaches no
-accumulator. The force is applied inside the two multiplier stages, either
-by the multiplier's zero special case for that row's lanes or by clearing
-the product on its way to the adder, and adds no stage, because the ring
-latency must stay equal to ``AW_CHUNKS``. A row bit drives the 32 lanes of
+accumulator. The product is replaced by +0 after the multiplier, by clearing
+its bits in front of the adder input or by a force input of the multiplier
+that overrides NaN and infinite operands. The multiplier's zero special
+case is not enough, because ``+0 x NaN`` is NaN and the V operand is shared
+by the 16 rows of a lane. The force adds no stage, because the ring latency
+must stay equal to ``AW_CHUNKS``. A row bit drives the 32 lanes of
 its row in a chunk, so it is registered in copies as the weight operands
 are. A row with no visible token on a page has page sums of +0, and with
 alpha 1.0 from aw_smax its merge leaves its accumulators as they were.

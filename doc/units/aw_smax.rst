@@ -62,8 +62,11 @@ Microarchitecture, section 13.4, from the token number, ``count`` and these
 fields, and carries it down the pipeline. In stage 15 lane k of phase p
 selects +0 as the weight of row ``4p + k`` when bit ``4p + k`` is clear, in
 place of the lane's P, which may be the NaN of ``-inf - (-inf)`` and is
-discarded. In -I8 the weight sent and the row-sum term of such a row are +0
-as well, so the row sum adds exactly nothing for the token. The vector is
+discarded. In -I8 the bit is applied again after the V scale multiplier and
+after the unscale multiplier, so the weight sent and the row-sum term of such
+a row are +0 even where the page's V scale or its reciprocal is an infinity
+or a NaN, and the row sum adds exactly nothing for the token. The bits are
+carried to stages 21 and 26 for this. The vector is
 pushed with the token into the weight FIFO and leaves on ``smax_p_visible``.
 
 A row whose page maximum is negative infinity keeps its m and l exactly.
