@@ -99,7 +99,7 @@ module aw_csr_sva #(
       return (len == 21'd0) || (len > 21'd64) || app || tree || ({1'b0, d[95:88]} >= heads) ||
           addr_fault(d[191:128], 6) || addr_fault(d[447:384], 6);
     end
-    field_fault = (len > 21'd1048576) || (len == 21'd0 && app) || tree ||
+    field_fault = (len > 21'd1048576) || (len == 21'd0 && app) || (len == 21'd0 && tree) ||
         ({1'b0, d[95:88]} >= heads) || (d[126:119] == 8'hFF);
     addr_bad = addr_fault(d[191:128], 6);
     addr_bad |= addr_fault(d[255:192], 6);
@@ -491,6 +491,12 @@ module aw_csr_sva #(
       csr_start_desc == desc[csr_start_ctx] && csr_start_urgent == urgent[csr_start_ctx] &&
       csr_start_merge == desc[csr_start_ctx][85])
   else $error("aw_csr: start payload differs from the descriptor read");
+
+  // ---- Tree jobs ----
+  a_start_tree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_start_valid && csr_start_desc[86] |-> !csr_start_merge && csr_start_desc[84:64] != 21'd0)
+  else $error("aw_csr: start of context %0d with TREE set and LEN 0 or KIND set", csr_start_ctx);
 
   // ---- Urgent acceptance ----
   a_accept_at_read :

@@ -288,9 +288,9 @@ module aw_csr_ring #(
 
   wire bad_len = chk_len[AW_CTX_LEN_W-1] & (|chk_len[AW_CTX_LEN_W-2:0]);
   wire bad_empty_append = (chk_len == LEN_ZERO) & chk_append;
-  wire bad_reserved = |chk_desc[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W];
+  wire bad_empty_tree = (chk_len == LEN_ZERO) & chk_tree;
   wire bad_count = (chk_len == LEN_ZERO) | (chk_len > K_MAX);
-  wire bad_merge_flags = chk_append | chk_tree;
+  wire bad_merge_flags = chk_append | (|chk_desc[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W]);
   wire bad_head = ({1'b0, chk_head} >= regs_kv_heads);
   wire bad_scale = &chk_scale_exp;
   wire bad_qaddr = addr_bad(
@@ -323,7 +323,7 @@ module aw_csr_ring #(
   );
   // A merge job uses LEN as K and QADDR as its list address, and leaves
   // SCALE, BTADDR, SCADDR, MASKADDR and APADDR unchecked.
-  wire attention_bad = bad_len | bad_empty_append | bad_reserved | bad_head | bad_scale |
+  wire attention_bad = bad_len | bad_empty_append | bad_empty_tree | bad_head | bad_scale |
       bad_qaddr | bad_btaddr | bad_maskaddr | bad_outaddr | bad_scaddr | bad_apaddr;
   wire merge_bad = bad_count | bad_merge_flags | bad_head | bad_qaddr | bad_outaddr;
   wire chk_bad = chk_merge ? merge_bad : attention_bad;
