@@ -248,7 +248,8 @@ module tb_aw_csr_ring;
   // One job in five is a merge. Its SCALE, BTADDR, SCADDR, MASKADDR and
   // APADDR hold values that would fail an attention job, because a merge
   // job leaves them unchecked. One merge in eleven fails one of checks 9 to
-  // 13, taken in turn, and one attention job in 97 sets TREE.
+  // 13, taken in turn. One attention job in 97 sets TREE, and every other
+  // one of these has LEN 0, which fails check 3.
   localparam int MERGE_BAD_KINDS = 8;
 
   function automatic bit is_merge(bit [31:0] tag);
@@ -296,16 +297,18 @@ module tb_aw_csr_ring;
     bit [31:0] tag = next_tag++;
     bit merge = is_merge(tag) && count != bad_desc_at[ring];
     bit tree = !merge && tag % 97 == 0;
+    bit tree_bad = tree && tag % 194 == 0;
     j.read_error = count == read_error_at[ring];
     j.desc = merge ? make_merge_desc(tag) : make_desc(tag, count == bad_desc_at[ring]);
     if (tree) j.desc[86] = 1'b1;
+    if (tree_bad) j.desc[84:64] = 21'd0;
     j.read_cycle = -1;
     j.pages = 15'(tag % 5);
     if (j.read_error) begin
       j.status = ST_BUSERR;
       j.pages  = '0;
       j.mode   = MODE_NONE;
-    end else if (count == bad_desc_at[ring] || tree || (merge && merge_bad_kind(tag) >= 0)) begin
+    end else if (count == bad_desc_at[ring] || tree_bad || (merge && merge_bad_kind(tag) >= 0)) begin
       j.status = ST_BADDESC;
       j.pages  = '0;
       j.mode   = MODE_NONE;
