@@ -35,6 +35,8 @@ module aw_mask #(
     mask_pg_last,
     mask_pg_tail,
     mask_pg_end,
+    mask_pg_j0,
+    mask_pg_block_only,
     sched_pgq_pop,
     sched_pgq_pop_ctx,
     sched_abort,
@@ -42,6 +44,9 @@ module aw_mask #(
     mask_err_ctx,
     mask_err_code,
     mask_err_rank,
+    mask_tree_valid,
+    mask_tree_ctx,
+    mask_tree_rows,
     mask_setup_done,
     mask_ctx_busy
 );
@@ -81,6 +86,8 @@ module aw_mask #(
   output wire mask_pg_last;
   output wire mask_pg_tail;
   output wire mask_pg_end;
+  output wire [AW_TREE_J0_W-1:0] mask_pg_j0;
+  output wire mask_pg_block_only;
   input wire sched_pgq_pop;
   input wire [AW_CTX_W-1:0] sched_pgq_pop_ctx;
   input wire [AW_CTX_NUM-1:0] sched_abort;
@@ -88,6 +95,9 @@ module aw_mask #(
   output wire [AW_CTX_W-1:0] mask_err_ctx;
   output wire [AW_STATUS_W-1:0] mask_err_code;
   output wire [AW_RANK_W-1:0] mask_err_rank;
+  output wire mask_tree_valid;
+  output wire [AW_CTX_W-1:0] mask_tree_ctx;
+  output wire [AW_TREE_ROWS_W-1:0] mask_tree_rows;
   output wire [AW_CTX_NUM-1:0] mask_setup_done;
   output wire [AW_CTX_NUM-1:0] mask_ctx_busy;
 
@@ -102,6 +112,9 @@ module aw_mask #(
   wire [AW_CTX_LEN_W-2:0] start_len_less = start_len[AW_CTX_LEN_W-2:0] - 1'b1;
   wire [AW_PAGE_W-1:0] start_qp = start_len_less[AW_TOKEN_W+:AW_PAGE_W];
   wire [AW_COUNT_W-1:0] start_qcount = {1'b0, start_len_less[AW_TOKEN_W-1:0]} + 1'b1;
+  wire start_tree = csr_start_desc[AW_DESC_TREE_BIT];
+  wire [AW_TREE_T_W-1:0] start_tree_limit = (|start_len[AW_CTX_LEN_W-1:AW_TREE_NODE_W]) ?
+      AW_TREE_T_MAX[AW_TREE_T_W-1:0] : {1'b0, start_len[AW_TREE_NODE_W-1:0]};
 
   // ---- Setup ----
   wire [CTX-1:0] cfg_valid;
@@ -111,6 +124,7 @@ module aw_mask #(
   wire [AW_MASK_DIL_W-1:0] cfg_dil_d;
   wire [AW_MH_G_W-1:0] cfg_globals_n;
   wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
+  wire [AW_TREE_T_W-1:0] cfg_tree_t;
   wire load_valid;
   wire [AW_CTX_W-1:0] load_ctx;
   wire [AW_MH_SUMMARY_W-1:0] load_summary;
@@ -131,59 +145,65 @@ module aw_mask #(
   wire [CTX-1:0] setup_busy;
 
   aw_mask_setup u_setup (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (csr_start_valid),
-      .start_ctx     (csr_start_ctx),
-      .start_urgent  (csr_start_urgent),
-      .start_len_zero(start_len_zero),
-      .start_qp      (start_qp),
-      .start_addr    (start_addr),
-      .cancel        (sched_abort),
-      .mask_rd_valid (mask_rd_valid),
-      .fetch_rd_ready(fetch_rd_ready),
-      .mask_rd_addr  (mask_rd_addr),
-      .mask_rd_beats (mask_rd_beats),
-      .mask_rd_ctx   (mask_rd_ctx),
-      .mask_rd_urgent(mask_rd_urgent),
-      .mask_rd_user  (mask_rd_user),
-      .fetch_rd_valid(fetch_rd_valid),
-      .fetch_rd_data (fetch_rd_data),
-      .fetch_rd_err  (fetch_rd_err),
-      .fetch_rd_last (fetch_rd_last),
-      .fetch_rd_ctx  (fetch_rd_ctx),
-      .fetch_rd_user (fetch_rd_user),
-      .fetch_rd_beat (fetch_rd_beat),
-      .mask_err_valid(mask_err_valid),
-      .mask_err_ctx  (mask_err_ctx),
-      .mask_err_code (mask_err_code),
-      .mask_err_rank (mask_err_rank),
-      .cfg_valid     (cfg_valid),
-      .cfg_win_en    (cfg_win_en),
-      .cfg_window    (cfg_window),
-      .cfg_dil_n     (cfg_dil_n),
-      .cfg_dil_d     (cfg_dil_d),
-      .cfg_globals_n (cfg_globals_n),
-      .cfg_globals   (cfg_globals),
-      .load_valid    (load_valid),
-      .load_ctx      (load_ctx),
-      .load_summary  (load_summary),
-      .flag_valid    (flag_valid),
-      .flag_ctx      (flag_ctx),
-      .flag_line     (flag_line),
-      .flag_any      (flag_any),
-      .flag_masked   (flag_masked),
-      .scan_valid    (scan_valid),
-      .scan_ctx      (scan_ctx),
-      .scan_leaves   (scan_leaves),
-      .scan_qbit     (scan_qbit),
-      .scan_done     (scan_done),
-      .store_valid   (store_valid),
-      .store_ctx     (store_ctx),
-      .store_line    (store_line),
-      .store_data    (store_data),
-      .setup_done    (mask_setup_done),
-      .busy          (setup_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_valid     (csr_start_valid),
+      .start_ctx       (csr_start_ctx),
+      .start_urgent    (csr_start_urgent),
+      .start_len_zero  (start_len_zero),
+      .start_qp        (start_qp),
+      .start_addr      (start_addr),
+      .start_tree      (start_tree),
+      .start_tree_limit(start_tree_limit),
+      .cancel          (sched_abort),
+      .mask_rd_valid   (mask_rd_valid),
+      .fetch_rd_ready  (fetch_rd_ready),
+      .mask_rd_addr    (mask_rd_addr),
+      .mask_rd_beats   (mask_rd_beats),
+      .mask_rd_ctx     (mask_rd_ctx),
+      .mask_rd_urgent  (mask_rd_urgent),
+      .mask_rd_user    (mask_rd_user),
+      .fetch_rd_valid  (fetch_rd_valid),
+      .fetch_rd_data   (fetch_rd_data),
+      .fetch_rd_err    (fetch_rd_err),
+      .fetch_rd_last   (fetch_rd_last),
+      .fetch_rd_ctx    (fetch_rd_ctx),
+      .fetch_rd_user   (fetch_rd_user),
+      .fetch_rd_beat   (fetch_rd_beat),
+      .mask_err_valid  (mask_err_valid),
+      .mask_err_ctx    (mask_err_ctx),
+      .mask_err_code   (mask_err_code),
+      .mask_err_rank   (mask_err_rank),
+      .cfg_valid       (cfg_valid),
+      .cfg_win_en      (cfg_win_en),
+      .cfg_window      (cfg_window),
+      .cfg_dil_n       (cfg_dil_n),
+      .cfg_dil_d       (cfg_dil_d),
+      .cfg_globals_n   (cfg_globals_n),
+      .cfg_globals     (cfg_globals),
+      .cfg_tree_t      (cfg_tree_t),
+      .load_valid      (load_valid),
+      .load_ctx        (load_ctx),
+      .load_summary    (load_summary),
+      .flag_valid      (flag_valid),
+      .flag_ctx        (flag_ctx),
+      .flag_line       (flag_line),
+      .flag_any        (flag_any),
+      .flag_masked     (flag_masked),
+      .scan_valid      (scan_valid),
+      .scan_ctx        (scan_ctx),
+      .scan_leaves     (scan_leaves),
+      .scan_qbit       (scan_qbit),
+      .scan_done       (scan_done),
+      .store_valid     (store_valid),
+      .store_ctx       (store_ctx),
+      .store_line      (store_line),
+      .store_data      (store_data),
+      .mask_tree_valid (mask_tree_valid),
+      .mask_tree_ctx   (mask_tree_ctx),
+      .mask_tree_rows  (mask_tree_rows),
+      .setup_done      (mask_setup_done),
+      .busy            (setup_busy)
   );
 
   // ---- Leaf store and bitmap producer ----
@@ -236,6 +256,8 @@ module aw_mask #(
   wire [CTX-1:0] tok_last;
   wire [CTX-1:0] tok_tail;
   wire [CTX-1:0] tok_end;
+  wire [AW_TREE_J0_W-1:0] tok_j0[0:CTX-1];
+  wire [CTX-1:0] tok_block_only;
   wire [CTX-1:0] gen_busy;
 
   genvar ctx;
@@ -249,6 +271,7 @@ module aw_mask #(
           .start_qp      (start_qp),
           .start_qcount  (start_qcount),
           .start_append  (start_append),
+          .start_tree    (start_tree),
           .cfg_valid     (cfg_valid[ctx]),
           .cfg_win_en    (cfg_win_en),
           .cfg_window    (cfg_window),
@@ -256,6 +279,7 @@ module aw_mask #(
           .cfg_dil_d     (cfg_dil_d),
           .cfg_globals_n (cfg_globals_n),
           .cfg_globals   (cfg_globals),
+          .cfg_tree_t    (cfg_tree_t),
           .setup_done    (mask_setup_done[ctx]),
           .cancel        (sched_abort[ctx]),
           .leaf_valid    (leaf_valid[ctx]),
@@ -272,6 +296,8 @@ module aw_mask #(
           .tok_last      (tok_last[ctx]),
           .tok_tail      (tok_tail[ctx]),
           .tok_end       (tok_end[ctx]),
+          .tok_j0        (tok_j0[ctx]),
+          .tok_block_only(tok_block_only[ctx]),
           .busy          (gen_busy[ctx])
       );
     end
@@ -361,6 +387,8 @@ module aw_mask #(
   reg out_last;
   reg out_tail;
   reg out_end;
+  reg [AW_TREE_J0_W-1:0] out_j0;
+  reg out_block_only;
 
   always @(posedge clk) begin
     if (grant) begin
@@ -372,6 +400,8 @@ module aw_mask #(
       out_last  <= tok_last[grant_ctx];
       out_tail  <= tok_tail[grant_ctx];
       out_end   <= tok_end[grant_ctx];
+      out_j0    <= tok_j0[grant_ctx];
+      out_block_only <= tok_block_only[grant_ctx];
     end
   end
 
@@ -384,6 +414,8 @@ module aw_mask #(
   assign mask_pg_last  = out_last;
   assign mask_pg_tail  = out_tail;
   assign mask_pg_end   = out_end;
+  assign mask_pg_j0    = out_j0;
+  assign mask_pg_block_only = out_block_only;
 
   // ---- Busy ----
   // A token waiting in the output register keeps its context busy, so the

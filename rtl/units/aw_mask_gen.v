@@ -10,6 +10,7 @@ module aw_mask_gen (
     start_qp,
     start_qcount,
     start_append,
+    start_tree,
     cfg_valid,
     cfg_win_en,
     cfg_window,
@@ -17,6 +18,7 @@ module aw_mask_gen (
     cfg_dil_d,
     cfg_globals_n,
     cfg_globals,
+    cfg_tree_t,
     setup_done,
     cancel,
     leaf_valid,
@@ -33,6 +35,8 @@ module aw_mask_gen (
     tok_last,
     tok_tail,
     tok_end,
+    tok_j0,
+    tok_block_only,
     busy
 );
 
@@ -66,6 +70,7 @@ module aw_mask_gen (
   input wire [AW_PAGE_W-1:0] start_qp;
   input wire [AW_COUNT_W-1:0] start_qcount;
   input wire start_append;
+  input wire start_tree;
   input wire cfg_valid;
   input wire cfg_win_en;
   input wire [AW_MH_W_W-1:0] cfg_window;
@@ -73,6 +78,7 @@ module aw_mask_gen (
   input wire [DIL_W-1:0] cfg_dil_d;
   input wire [AW_MH_G_W-1:0] cfg_globals_n;
   input wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
+  input wire [AW_TREE_T_W-1:0] cfg_tree_t;
   input wire setup_done;
   input wire cancel;
   input wire leaf_valid;
@@ -89,6 +95,8 @@ module aw_mask_gen (
   output reg tok_last;
   output reg tok_tail;
   output reg tok_end;
+  output reg [AW_TREE_J0_W-1:0] tok_j0;
+  output reg tok_block_only;
   output wire busy;
 
   // ---- Job state ----
@@ -99,6 +107,18 @@ module aw_mask_gen (
   reg [AW_IDX_W-1:0] idx;
   reg pend_ok;
   reg [AW_PAGE_W-1:0] pend_page;
+  reg pend_block_only;
+
+  // ---- Tree block ----
+  // The block pages are qp and, when T exceeds the query page's count, qp - 1.
+  // They extend the window source down to the first of them, and a page
+  // below the mask's own window start carries no window flag.
+  reg tree;
+  reg [AW_PAGE_W-1:0] qp_prev;
+  reg [AW_PAGE_W-1:0] win_low;
+  reg win_mask;
+  reg [AW_TREE_J0_W-1:0] j0_qp;
+  reg [AW_TREE_J0_W-1:0] j0_prev;
 
   // ---- Source state ----
   reg win_ok;
@@ -171,6 +191,7 @@ module aw_mask_gen (
   wire [AW_PAGE_W:0] dil_plus = {1'b0, dil_page} + {{(AW_PAGE_W + 1 - DIL_W) {1'b0}}, dil_d};
 
   reg [CAND_W-1:0] win_cand_s1;
+  reg win_flag_s1;
   reg [CAND_W-1:0] dil_cand_s1;
   reg [CAND_W-1:0] glb_cand_s1;
   reg [CAND_W-1:0] bmp_cand_s1;
@@ -187,6 +208,7 @@ module aw_mask_gen (
 
   always @(posedge clk) begin
     win_cand_s1       <= win_ok ? {1'b0, win_page} : NONE;
+    win_flag_s1       <= win_mask && (win_page >= win_low);
     dil_cand_s1       <= dil_ok ? {1'b0, dil_page} : NONE;
     glb_cand_s1       <= glb_min;
     bmp_cand_s1       <= (leaf_ok && leaf_found) ? {1'b0, leaf_grp, leaf_index} : NONE;
@@ -236,6 +258,9 @@ module aw_mask_gen (
 
   assign step = (phase == PH_RUN) && setup_done && fresh_s1 && known_s1 && !tok_valid && !cancel;
 
+  wire next_block_only = tree && win_at_min && !win_flag_s1 && !dil_at_min && !glb_at_min &&
+      !bmp_at_min;
+
   wire take_bmp = step && !next_none && bmp_at_min;
   wire leaf_empties = take_bmp && leaf_rest_zero_s1;
   assign leaf_load = (phase == PH_RUN) && !cancel && leaf_valid && (leaf_empties || (!leaf_ok && !step));
@@ -244,6 +269,15 @@ module aw_mask_gen (
   // ---- Token of a visited page ----
   wire [AW_COUNT_W-1:0] pend_count = (pend_page == qp) ? qcount : AW_PAGE_TOKENS[AW_COUNT_W-1:0];
   wire pend_is_qp = pend_page == qp;
+  wire pend_is_prev = pend_page == qp_prev;
+
+  // ---- Window start and block fields at setup ----
+  // jq = T - v, the node number of the query page's token 0, is -63 to 15,
+  // so it fits j0 as it is, and jq - 64 on qp - 1 sets only the top bit.
+  wire [AW_PAGE_W-1:0] win_first = (qp >= {{(AW_PAGE_W - AW_MH_W_W) {1'b0}}, cfg_window}) ?
+      qp - {{(AW_PAGE_W - AW_MH_W_W) {1'b0}}, cfg_window} : {AW_PAGE_W{1'b0}};
+  wire [AW_TREE_J0_W-1:0] block_jq = {{(AW_TREE_J0_W - AW_TREE_T_W) {1'b0}}, cfg_tree_t} - qcount;
+  wire block_low = {{(AW_COUNT_W - AW_TREE_T_W) {1'b0}}, cfg_tree_t} > qcount;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,7 +313,7 @@ module aw_mask_gen (
           if (cfg_valid) begin
             phase    <= PH_PREP;
             div_step <= DIV_STEPS[DIV_STEP_W-1:0] - 1'b1;
-            win_ok   <= cfg_win_en;
+            win_ok   <= cfg_win_en || tree;
             for (g = 0; g < GLOBALS; g = g + 1) begin
               glb_pend[g] <= (g < cfg_globals_n) && (cfg_globals[g*AW_PAGE_W+:AW_PAGE_W] <= qp);
             end
@@ -344,14 +378,23 @@ module aw_mask_gen (
   // ---- Datapath registers ----
   always @(posedge clk) begin
     if (start_valid) begin
-      qp     <= start_qp;
-      qcount <= start_qcount;
-      append <= start_append;
+      qp      <= start_qp;
+      qp_prev <= start_qp - 1'b1;
+      qcount  <= start_qcount;
+      append  <= start_append;
+      tree    <= start_tree;
     end
 
     if ((phase == PH_WAIT) && cfg_valid) begin
-      win_page <= (qp >= {{(AW_PAGE_W - AW_MH_W_W) {1'b0}}, cfg_window}) ?
-          qp - {{(AW_PAGE_W - AW_MH_W_W) {1'b0}}, cfg_window} : {AW_PAGE_W{1'b0}};
+      win_low  <= win_first;
+      win_mask <= cfg_win_en;
+      if (tree && (!cfg_win_en || (block_low && (cfg_window == {AW_MH_W_W{1'b0}})))) begin
+        win_page <= block_low ? qp_prev : qp;
+      end else begin
+        win_page <= win_first;
+      end
+      j0_qp <= tree ? block_jq : AW_TREE_J0_NONE;
+      j0_prev <= (tree && block_low) ? {1'b1, block_jq[AW_TREE_J0_W-2:0]} : AW_TREE_J0_NONE;
       dil_n <= cfg_dil_n;
       dil_d <= cfg_dil_d;
       dil_last <= qp - {{(AW_PAGE_W - DIL_W) {1'b0}}, cfg_dil_d};
@@ -377,6 +420,7 @@ module aw_mask_gen (
         dil_page <= dil_plus_s1;
       end
       pend_page <= next_page;
+      pend_block_only <= next_block_only;
     end
 
     if (leaf_load) begin
@@ -395,6 +439,8 @@ module aw_mask_gen (
       tok_last  <= next_none;
       tok_tail  <= append && pend_is_qp;
       tok_end   <= next_none && !(append && !pend_is_qp);
+      tok_j0    <= pend_is_qp ? j0_qp : pend_is_prev ? j0_prev : AW_TREE_J0_NONE;
+      tok_block_only <= pend_block_only;
     end else if ((phase == PH_TAIL) && !tok_valid) begin
       tok_page  <= qp;
       tok_idx   <= idx;
@@ -403,6 +449,8 @@ module aw_mask_gen (
       tok_last  <= 1'b0;
       tok_tail  <= 1'b1;
       tok_end   <= 1'b1;
+      tok_j0    <= AW_TREE_J0_NONE;
+      tok_block_only <= 1'b0;
     end else if ((phase == PH_TERM) && !tok_valid) begin
       tok_page  <= {AW_PAGE_W{1'b0}};
       tok_idx   <= {AW_IDX_W{1'b0}};
@@ -411,6 +459,8 @@ module aw_mask_gen (
       tok_last  <= 1'b0;
       tok_tail  <= 1'b0;
       tok_end   <= 1'b1;
+      tok_j0    <= AW_TREE_J0_NONE;
+      tok_block_only <= 1'b0;
     end
   end
 

@@ -11,6 +11,8 @@ module aw_mask_setup (
     start_len_zero,
     start_qp,
     start_addr,
+    start_tree,
+    start_tree_limit,
     cancel,
     mask_rd_valid,
     fetch_rd_ready,
@@ -37,6 +39,7 @@ module aw_mask_setup (
     cfg_dil_d,
     cfg_globals_n,
     cfg_globals,
+    cfg_tree_t,
     load_valid,
     load_ctx,
     load_summary,
@@ -54,6 +57,9 @@ module aw_mask_setup (
     store_ctx,
     store_line,
     store_data,
+    mask_tree_valid,
+    mask_tree_ctx,
+    mask_tree_rows,
     setup_done,
     busy
 );
@@ -94,6 +100,7 @@ module aw_mask_setup (
   localparam [ST_W-1:0] ST_SCAN = 3'd3;
   localparam [ST_W-1:0] ST_DONE = 3'd4;
   localparam [ST_W-1:0] ST_FAIL = 3'd5;
+  localparam [ST_W-1:0] ST_ROWS = 3'd6;
 
   // ---- Ports ----
   input wire clk;
@@ -104,6 +111,8 @@ module aw_mask_setup (
   input wire start_len_zero;
   input wire [AW_PAGE_W-1:0] start_qp;
   input wire [AW_ADDR_W-1:0] start_addr;
+  input wire start_tree;
+  input wire [AW_TREE_T_W-1:0] start_tree_limit;
   input wire [CTX-1:0] cancel;
   output reg mask_rd_valid;
   input wire fetch_rd_ready;
@@ -130,6 +139,7 @@ module aw_mask_setup (
   output wire [AW_MASK_DIL_W-1:0] cfg_dil_d;
   output wire [AW_MH_G_W-1:0] cfg_globals_n;
   output wire [GLOBALS*AW_PAGE_W-1:0] cfg_globals;
+  output wire [AW_TREE_T_W-1:0] cfg_tree_t;
   output wire load_valid;
   output wire [AW_CTX_W-1:0] load_ctx;
   output wire [AW_MH_SUMMARY_W-1:0] load_summary;
@@ -147,6 +157,9 @@ module aw_mask_setup (
   output wire [AW_CTX_W-1:0] store_ctx;
   output wire [SLOT_W-1:0] store_line;
   output wire [AW_DATA_W-1:0] store_data;
+  output wire mask_tree_valid;
+  output wire [AW_CTX_W-1:0] mask_tree_ctx;
+  output wire [AW_TREE_ROWS_W-1:0] mask_tree_rows;
   output wire [CTX-1:0] setup_done;
   output wire [CTX-1:0] busy;
 
@@ -155,6 +168,10 @@ module aw_mask_setup (
   reg [AW_ADDR_W-1:0] base[0:CTX-1];
   reg [HIGH_W-1:0] base_high_next[0:CTX-1];
   reg [CTX-1:0] urgent;
+  reg [CTX-1:0] tree;
+  reg [AW_TREE_T_W-1:0] tree_limit[0:CTX-1];
+  reg [CTX-1:0] header_err;
+  reg [CTX-1:0] header_fail;
   reg [GROUP_W-1:0] query_group[0:CTX-1];
   reg [AW_LEAF_W-1:0] query_mask[0:CTX-1];
   reg [CTX-1:0] query_bit;
@@ -172,8 +189,9 @@ module aw_mask_setup (
   // ============================================================================
   // ---- Read requests ----
   // ============================================================================
-  // Lines 0 to 1 + qp / 512 are read from the start, before the header is
-  // known, so the leaf lines do not wait a round trip behind the header.
+  // Lines 0 to 1 + qp / 512, or 2 + qp / 512 in a tree job, are read from
+  // the start, before the header is known, so the leaf lines do not wait a
+  // round trip behind the header.
   // Every line is read even after an error or an abort, because each line
   // of the extent is read exactly once per job.
   reg [CTX-1:0] want_read;
@@ -276,6 +294,8 @@ module aw_mask_setup (
   // ============================================================================
   reg b1_valid;
   reg [AW_CTX_W-1:0] b1_ctx;
+  reg b1_tree;
+  reg [AW_TREE_T_W-1:0] b1_tree_limit;
   reg [GROUP_W-1:0] b1_query_group;
   reg [AW_USER_W-1:0] b1_line;
   reg b1_err;
@@ -293,6 +313,8 @@ module aw_mask_setup (
   always @(posedge clk) begin
     if (fetch_rd_valid) begin
       b1_ctx <= fetch_rd_ctx;
+      b1_tree <= tree[fetch_rd_ctx];
+      b1_tree_limit <= tree_limit[fetch_rd_ctx];
       b1_query_group <= query_group[fetch_rd_ctx];
       b1_line <= fetch_rd_user + {{(AW_USER_W - AW_BEAT_IDX_W) {1'b0}}, fetch_rd_beat};
       b1_err <= fetch_rd_err;
@@ -301,15 +323,23 @@ module aw_mask_setup (
     end
   end
 
-  wire b1_live = b1_valid && ((state[b1_ctx] == ST_HEADER) || (state[b1_ctx] == ST_LEAVES));
-  wire b1_header = b1_line == {AW_USER_W{1'b0}};
-  wire [SLOT_W-1:0] b1_slot = b1_line[SLOT_W-1:0] - 1'b1;
+  wire b1_live = b1_valid && ((state[b1_ctx] == ST_HEADER) || (state[b1_ctx] == ST_ROWS) ||
+      (state[b1_ctx] == ST_LEAVES));
+  wire b1_header = b1_line == AW_MD_HEADER_LINE[AW_USER_W-1:0];
+  wire b1_rows = b1_tree && (b1_line == AW_MD_ROWS_LINE[AW_USER_W-1:0]);
+  wire [SLOT_W-1:0] b1_slot = b1_line[SLOT_W-1:0] -
+      (b1_tree ? AW_MD_TREE_LEAF_LINE[SLOT_W-1:0] : AW_MD_LEAF_LINE[SLOT_W-1:0]);
+
+  // ---- Row words of a tree job ----
+  assign mask_tree_valid = b1_valid && b1_rows && !b1_err;
+  assign mask_tree_ctx = b1_ctx;
+  assign mask_tree_rows = b1_data[AW_MD_ROW_WORD_LSB+:AW_MD_ROW_WORDS_W];
 
   // ---- Leaf line into the store ----
-  assign store_valid = b1_live && !b1_header && !b1_err;
-  assign store_ctx   = b1_ctx;
-  assign store_line  = b1_slot;
-  assign store_data  = b1_data;
+  assign store_valid = b1_live && !b1_header && !b1_rows && !b1_err;
+  assign store_ctx = b1_ctx;
+  assign store_line = b1_slot;
+  assign store_data = b1_data;
 
   // ---- Leaf flags ----
   // Only the query page's leaf, the last one, is limited to pages up to qp.
@@ -344,6 +374,7 @@ module aw_mask_setup (
   wire [AW_MH_N_W-1:0] header_n = header[AW_MH_N_LSB+:AW_MH_N_W];
   wire [AW_MH_D_W-1:0] header_d = header[AW_MH_D_LSB+:AW_MH_D_W];
   wire header_bitmap = header[AW_MH_BITMAP_BIT];
+  wire [AW_TREE_T_W-1:0] header_t = header[AW_MH_T_LSB+:AW_MH_T_W];
   reg globals_ok;
   reg [GLOBALS*AW_PAGE_W-1:0] header_globals;
   integer g;
@@ -359,8 +390,13 @@ module aw_mask_setup (
     end
   end
 
+  // T takes bits that are reserved without TREE. Its limit is min(LEN, 16).
+  wire tree_ok = (header[AW_MH_TREE_RSVD_LSB+:AW_MH_TREE_RSVD_W] == {AW_MH_TREE_RSVD_W{1'b0}}) &&
+      (header_t != {AW_TREE_T_W{1'b0}}) && (header_t <= b1_tree_limit);
+  wire plain_ok = header[AW_MH_RSVD1_LSB+:AW_MH_RSVD1_W] == {AW_MH_RSVD1_W{1'b0}};
+
   wire header_ok = (header[AW_MH_RSVD0_LSB+:AW_MH_RSVD0_W] == {AW_MH_RSVD0_W{1'b0}}) &&
-      (header[AW_MH_RSVD1_LSB+:AW_MH_RSVD1_W] == {AW_MH_RSVD1_W{1'b0}}) &&
+      (b1_tree ? tree_ok : plain_ok) &&
       (header[AW_MH_RSVD2_LSB+:AW_MH_RSVD2_W] == {AW_MH_RSVD2_W{1'b0}}) &&
       (header_n <= AW_MH_N_MAX[AW_MH_N_W-1:0]) &&
       ((header_n == {AW_MH_N_W{1'b0}}) ||
@@ -410,9 +446,13 @@ module aw_mask_setup (
   reg h2_valid;
   reg [AW_CTX_W-1:0] h2_ctx;
   reg [AW_USER_W-1:0] h2_line;
+  reg h2_tree;
+  reg h2_rows;
+  reg [SLOT_W-1:0] h2_slot;
   reg h2_err;
   reg h2_last;
   reg h2_ok;
+  reg [AW_TREE_T_W-1:0] h2_tree_t;
   reg h2_win_en;
   reg [AW_MH_W_W-1:0] h2_window;
   reg [AW_MASK_DIL_W-1:0] h2_dil_n;
@@ -434,6 +474,9 @@ module aw_mask_setup (
     if (b1_valid) begin
       h2_ctx  <= b1_ctx;
       h2_line <= b1_line;
+      h2_tree <= b1_tree;
+      h2_rows <= b1_rows;
+      h2_slot <= b1_slot;
       h2_err  <= b1_err;
       h2_last <= b1_last;
     end
@@ -447,6 +490,7 @@ module aw_mask_setup (
       h2_globals   <= header_globals;
       h2_summary   <= header_summary;
       h2_counts    <= part_counts;
+      h2_tree_t    <= header_t;
     end
   end
 
@@ -466,18 +510,34 @@ module aw_mask_setup (
   // erring line, because the needed lines are always the first ones.
   wire [LINE_W-1:0] h2_lines = h2_leaves[LEAVES_W-1:LEAF_SLOT_W] +
       {{(LINE_W - 1) {1'b0}}, |h2_leaves[LEAF_SLOT_W-1:0]};
-  wire h2_live = h2_valid && ((state[h2_ctx] == ST_HEADER) || (state[h2_ctx] == ST_LEAVES));
+  wire h2_live = h2_valid && ((state[h2_ctx] == ST_HEADER) || (state[h2_ctx] == ST_ROWS) ||
+      (state[h2_ctx] == ST_LEAVES));
   wire h2_known = state[h2_ctx] == ST_LEAVES;
-  wire h2_header = h2_line == {AW_USER_W{1'b0}};
-  wire [SLOT_W-1:0] h2_slot = h2_line[SLOT_W-1:0] - 1'b1;
+  wire h2_header = h2_line == AW_MD_HEADER_LINE[AW_USER_W-1:0];
+  wire h2_leaf = !h2_header && !h2_rows;
   wire h2_header_pass = h2_live && h2_header && !h2_err && h2_ok;
   wire h2_header_bad = h2_live && h2_header && (h2_err || !h2_ok);
-  wire h2_early_bad = h2_header_pass && early_err[h2_ctx] &&
+  wire h2_early_bad = h2_header_pass && !h2_tree && early_err[h2_ctx] &&
       ({1'b0, early_slot[h2_ctx]} < h2_lines);
-  wire h2_late_bad = h2_live && h2_known && !h2_header && h2_err &&
-      ({1'b0, h2_slot} < lines[h2_ctx]);
-  wire h2_early_err = h2_live && !h2_known && !h2_header && h2_err;
-  wire h2_leaf_bad = h2_early_bad || h2_late_bad;
+  wire h2_late_bad = h2_live && h2_known && h2_leaf && h2_err && ({1'b0, h2_slot} < lines[h2_ctx]);
+  wire h2_early_err = h2_live && !h2_known && h2_leaf && h2_err;
+
+  // ---- Header outcome of a tree job ----
+  // The outcome waits for line 1, whose read error outranks a failed check.
+  // Line 1 always follows the header in the first burst, so the state is
+  // ST_ROWS when it arrives. Leaf errors seen before it are kept as early
+  // errors and judged here.
+  wire h2_rows_live = h2_valid && h2_rows && (state[h2_ctx] == ST_ROWS);
+  wire h2_rows_err = h2_rows_live && (h2_err || header_err[h2_ctx]);
+  wire h2_rows_fail = h2_rows_live && !h2_err && !header_err[h2_ctx] && header_fail[h2_ctx];
+  wire h2_rows_pass = h2_rows_live && !h2_err && !header_err[h2_ctx] && !header_fail[h2_ctx];
+  wire h2_rows_early_bad = h2_rows_pass && early_err[h2_ctx] &&
+      ({1'b0, early_slot[h2_ctx]} < lines[h2_ctx]);
+  wire h2_rows_good = h2_rows_pass && !h2_rows_early_bad;
+
+  wire h2_plain_bad = h2_header_bad && !h2_tree;
+  wire h2_header_error = h2_plain_bad || h2_rows_err || h2_rows_fail;
+  wire h2_leaf_bad = h2_early_bad || h2_late_bad || h2_rows_early_bad;
   wire h2_header_good = h2_header_pass && !h2_early_bad;
 
   assign cfg_win_en    = h2_win_en;
@@ -486,6 +546,7 @@ module aw_mask_setup (
   assign cfg_dil_d     = h2_dil_d;
   assign cfg_globals_n = h2_globals_n;
   assign cfg_globals   = h2_globals;
+  assign cfg_tree_t    = h2_tree_t;
   assign load_valid    = h2_header_good;
   assign load_ctx      = h2_ctx;
   assign load_summary  = h2_summary;
@@ -495,7 +556,8 @@ module aw_mask_setup (
     for (ctx = 0; ctx < CTX; ctx = ctx + 1) begin : g_cfg
       assign cfg_valid[ctx] = h2_header_good && (h2_ctx == ctx);
       assign setup_done[ctx] = state[ctx] == ST_DONE;
-      assign busy[ctx] = (state[ctx] == ST_HEADER) || (state[ctx] == ST_LEAVES) ||
+      assign busy[ctx] = (state[ctx] == ST_HEADER) || (state[ctx] == ST_ROWS) ||
+          (state[ctx] == ST_LEAVES) ||
           (state[ctx] == ST_SCAN) || (bursts[ctx] != {BURSTS_W{1'b0}}) || reads_open[ctx];
     end
   endgenerate
@@ -505,14 +567,14 @@ module aw_mask_setup (
     if (!rst_n) begin
       mask_err_valid <= 1'b0;
     end else begin
-      mask_err_valid <= (h2_header_bad || h2_leaf_bad) && !cancel[h2_ctx];
+      mask_err_valid <= (h2_header_error || h2_leaf_bad) && !cancel[h2_ctx];
     end
   end
 
   always @(posedge clk) begin
     mask_err_ctx  <= h2_ctx;
-    mask_err_code <= (h2_header_bad && !h2_err) ? AW_ST_BADDESC : AW_ST_BUSERR;
-    mask_err_rank <= h2_header_bad ? RANK_HEADER : RANK_LEAVES;
+    mask_err_code <= ((h2_plain_bad && !h2_err) || h2_rows_fail) ? AW_ST_BADDESC : AW_ST_BUSERR;
+    mask_err_rank <= h2_header_error ? RANK_HEADER : RANK_LEAVES;
   end
 
   // ============================================================================
@@ -553,11 +615,14 @@ module aw_mask_setup (
         bursts[c]  <= {BURSTS_W{1'b0}};
         line_ok[c] <= {SLOTS{1'b0}};
       end
-      reads_open <= {CTX{1'b0}};
-      early_err  <= {CTX{1'b0}};
-      scan_sent  <= {CTX{1'b0}};
-      urgent     <= {CTX{1'b0}};
-      query_bit  <= {CTX{1'b0}};
+      reads_open  <= {CTX{1'b0}};
+      early_err   <= {CTX{1'b0}};
+      scan_sent   <= {CTX{1'b0}};
+      urgent      <= {CTX{1'b0}};
+      query_bit   <= {CTX{1'b0}};
+      tree        <= {CTX{1'b0}};
+      header_err  <= {CTX{1'b0}};
+      header_fail <= {CTX{1'b0}};
     end else begin
       scan_valid <= scan_pick;
       for (c = 0; c < CTX; c = c + 1) begin
@@ -577,13 +642,14 @@ module aw_mask_setup (
         if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
           state[c]     <= start_len_zero ? ST_DONE : ST_HEADER;
           urgent[c]    <= start_urgent;
+          tree[c]      <= start_tree;
           early_err[c] <= 1'b0;
           line_ok[c]   <= {SLOTS{1'b0}};
           scan_sent[c] <= 1'b0;
         end else if (cancel[c] && (state[c] != ST_DONE) && (state[c] != ST_IDLE)) begin
           state[c] <= ST_FAIL;
         end else begin
-          if (h2_live && (h2_ctx == c[AW_CTX_W-1:0]) && !h2_header && !h2_err) begin
+          if (h2_live && (h2_ctx == c[AW_CTX_W-1:0]) && h2_leaf && !h2_err) begin
             line_ok[c][h2_slot] <= 1'b1;
           end
           if (h2_early_err && (h2_ctx == c[AW_CTX_W-1:0])) begin
@@ -592,11 +658,18 @@ module aw_mask_setup (
           if (scan_pick && (scan_pick_ctx == c[AW_CTX_W-1:0])) begin
             scan_sent[c] <= 1'b1;
           end
-          if ((h2_header_bad || h2_leaf_bad) && (h2_ctx == c[AW_CTX_W-1:0])) begin
+          if ((h2_header_error || h2_leaf_bad) && (h2_ctx == c[AW_CTX_W-1:0])) begin
             state[c] <= ST_FAIL;
+          end else if (h2_live && h2_header && h2_tree && (h2_ctx == c[AW_CTX_W-1:0])) begin
+            state[c]       <= ST_ROWS;
+            header_err[c]  <= h2_err;
+            header_fail[c] <= !h2_ok;
+            query_bit[c]   <= h2_summary[query_group[c]];
           end else if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
             state[c]     <= ST_LEAVES;
             query_bit[c] <= h2_summary[query_group[c]];
+          end else if (h2_rows_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
+            state[c] <= ST_LEAVES;
           end else if (leaves_in[c] && scan_sent[c]) begin
             state[c] <= scan_done[c] ? ST_DONE : ST_SCAN;
           end else if ((state[c] == ST_SCAN) && scan_done[c]) begin
@@ -623,8 +696,10 @@ module aw_mask_setup (
         leaves[c] <= {LEAVES_W{1'b0}};
         lines[c] <= {LINE_W{1'b0}};
         next_line[c] <= {LINE_W{1'b0}};
-        final_line[c]  <= {{(LINE_W + AW_MASK_LINE_SHIFT - AW_PAGE_W) {1'b0}},
-                           start_qp[AW_PAGE_W-1:AW_MASK_LINE_SHIFT]} + 1'b1;
+        tree_limit[c] <= start_tree_limit;
+        final_line[c] <= {{(LINE_W + AW_MASK_LINE_SHIFT - AW_PAGE_W) {1'b0}},
+                          start_qp[AW_PAGE_W-1:AW_MASK_LINE_SHIFT]} +
+            (start_tree ? AW_MD_TREE_LEAF_LINE[LINE_W-1:0] : AW_MD_LEAF_LINE[LINE_W-1:0]);
       end else begin
         if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
           leaves[c] <= h2_leaves;
