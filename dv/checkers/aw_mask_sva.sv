@@ -15,6 +15,12 @@ module aw_mask_sva (
     input logic [  1:0] mask_rd_ctx,
     input logic         mask_rd_urgent,
     input logic [  7:0] mask_rd_user,
+    input logic         fetch_rd_valid,
+    input logic [511:0] fetch_rd_data,
+    input logic         fetch_rd_err,
+    input logic [  1:0] fetch_rd_ctx,
+    input logic [  7:0] fetch_rd_user,
+    input logic [  3:0] fetch_rd_beat,
     input logic         mask_pg_valid,
     input logic         ptw_pg_ready,
     input logic [  1:0] mask_pg_ctx,
@@ -25,6 +31,8 @@ module aw_mask_sva (
     input logic         mask_pg_last,
     input logic         mask_pg_tail,
     input logic         mask_pg_end,
+    input logic [  6:0] mask_pg_j0,
+    input logic         mask_pg_block_only,
     input logic         sched_pgq_pop,
     input logic [  1:0] sched_pgq_pop_ctx,
     input logic [  3:0] sched_abort,
@@ -32,6 +40,9 @@ module aw_mask_sva (
     input logic [  1:0] mask_err_ctx,
     input logic [  1:0] mask_err_code,
     input logic [ 19:0] mask_err_rank,
+    input logic         mask_tree_valid,
+    input logic [  1:0] mask_tree_ctx,
+    input logic [255:0] mask_tree_rows,
     input logic [  3:0] mask_setup_done,
     input logic [  3:0] mask_ctx_busy,
 
@@ -67,6 +78,8 @@ module aw_mask_sva (
   int          qcount                                                       [CTX];
   bit          append                                                       [CTX];
   bit          len_zero                                                     [CTX];
+  bit          tree                                                         [CTX];
+  int          job_len                                                      [CTX];
 
   int          len;
 
@@ -90,6 +103,8 @@ module aw_mask_sva (
           qp[c]        <= (len > 0) ? (len - 1) / 64 : 0;
           qcount[c]    <= (len > 0) ? len - 64 * ((len - 1) / 64) : 0;
           append[c]    <= csr_start_desc[87];
+          tree[c]      <= csr_start_desc[86];
+          job_len[c]   <= len;
         end else begin
           credit[c] <= credit[c] - int'(pg_fire && mask_pg_ctx == c) + int'(sched_pgq_pop && sched_pgq_pop_ctx == c);
           if (pg_fire && mask_pg_ctx == c) begin
@@ -108,7 +123,7 @@ module aw_mask_sva (
   // ---- Control known ----
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mask_rd_valid, mask_pg_valid, mask_err_valid, mask_setup_done, mask_ctx_busy}
+      {mask_rd_valid, mask_pg_valid, mask_err_valid, mask_tree_valid, mask_setup_done, mask_ctx_busy}
   ))
   else $error("aw_mask: unknown control");
 
@@ -130,8 +145,9 @@ module aw_mask_sva (
     );
 
   // ---- Descriptor extent ----
-  // Lines 0 to 1 + qp / 512 go out once each, in ascending bursts that end
-  // after 16 lines, before a 4 KiB boundary or at the last line.
+  // Lines 0 to 1 + qp / 512 (2 + qp / 512 with TREE) go out once each, in
+  // ascending bursts that end after 16 lines, before a 4 KiB boundary or at
+  // the last line.
   logic [47:0] mask_base [CTX];
   int          line_next [CTX];
   int          line_final[CTX];
@@ -149,7 +165,8 @@ module aw_mask_sva (
           extent_len = int'(csr_start_desc[84:64]);
           mask_base[c]  <= csr_start_desc[367:320];
           line_next[c]  <= 0;
-          line_final[c] <= (extent_len > 0) ? 1 + (extent_len - 1) / (64 * 512) : -1;
+          line_final[c] <= (extent_len > 0) ?
+              1 + int'(csr_start_desc[86]) + (extent_len - 1) / (64 * 512) : -1;
         end else if (rd_fire && mask_rd_ctx == c) begin
           line_next[c] <= line_next[c] + int'(mask_rd_beats);
         end
@@ -197,7 +214,7 @@ module aw_mask_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mask_pg_valid && !ptw_pg_ready |=> mask_pg_valid && $stable(
       {mask_pg_ctx, mask_pg_page, mask_pg_idx, mask_pg_count, mask_pg_visit, mask_pg_last,
-       mask_pg_tail, mask_pg_end}
+       mask_pg_tail, mask_pg_end, mask_pg_j0, mask_pg_block_only}
   ))
   else $error("aw_mask: token withdrawn or changed");
 
@@ -327,6 +344,108 @@ module aw_mask_sva (
         GAP_LIMIT
     );
 
+  // ---- Tree header and row words from the read bus ----
+  localparam logic [6:0] J0_NONE = 7'h40;
+  localparam logic [19:0] RANK_HEADER = {3'd1, 15'd0, 2'd0};
+
+  wire  [  7:0] rd_line = fetch_rd_user + 8'(fetch_rd_beat);
+  int           tree_t   [CTX];
+  bit           header_in[CTX];
+  bit           rows_in  [CTX];
+  bit           rows_bad [CTX];
+  bit           pulsed   [CTX];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      if (!rst_n || (csr_start_valid && csr_start_ctx == c)) begin
+        tree_t[c]    <= 0;
+        header_in[c] <= 1'b0;
+        rows_in[c]   <= 1'b0;
+        rows_bad[c]  <= 1'b0;
+        pulsed[c]    <= 1'b0;
+      end else begin
+        if (fetch_rd_valid && fetch_rd_ctx == c && rd_line == 8'd0 && !fetch_rd_err) begin
+          header_in[c] <= 1'b1;
+          tree_t[c]    <= int'(fetch_rd_data[40:36]);
+        end
+        if (fetch_rd_valid && fetch_rd_ctx == c && rd_line == 8'd1 && tree[c]) begin
+          rows_in[c]  <= !fetch_rd_err;
+          rows_bad[c] <= fetch_rd_err;
+        end
+        if (mask_tree_valid && mask_tree_ctx == c) pulsed[c] <= 1'b1;
+      end
+    end
+  end
+
+  // T of the header: 1 to min(LEN, 16) with TREE, 0 without it. The
+  // arguments are sampled, so a start in the same cycle does not show.
+  function automatic bit t_legal(bit with_tree, int t, int length);
+    if (!with_tree) return t == 0;
+    return t >= 1 && t <= 16 && t <= length;
+  endfunction
+
+  a_tree_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_rd_valid && rd_line == 8'd1 && !fetch_rd_err && tree[fetch_rd_ctx] |=>
+      mask_tree_valid && mask_tree_ctx == $past(
+      fetch_rd_ctx
+  ) && mask_tree_rows == $past(
+      fetch_rd_data[255:0]
+  ))
+  else $error("aw_mask: line 1 of a tree job not passed on as row words in the next cycle");
+
+  a_tree_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_tree_valid |-> $past(
+      fetch_rd_valid && rd_line == 8'd1 && !fetch_rd_err && fetch_rd_ctx == mask_tree_ctx
+  ) && tree[mask_tree_ctx])
+  else $error("aw_mask: row words of ctx %0d without line 1 of a tree job", mask_tree_ctx);
+
+  a_tree_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_tree_valid |-> !pulsed[mask_tree_ctx] && !mask_setup_done[mask_tree_ctx])
+  else $error("aw_mask: ctx %0d row words repeated or after setup done", mask_tree_ctx);
+
+  a_tree_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!mask_setup_done[0] || len_zero[0] || !tree[0] || pulsed[0]) &&
+      (!mask_setup_done[1] || len_zero[1] || !tree[1] || pulsed[1]) &&
+      (!mask_setup_done[2] || len_zero[2] || !tree[2] || pulsed[2]) &&
+      (!mask_setup_done[3] || len_zero[3] || !tree[3] || pulsed[3]))
+  else $error("aw_mask: tree job set up before its row words");
+
+  a_setup_t :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!mask_setup_done[0] || len_zero[0] || (header_in[0] && t_legal(tree[0], tree_t[0], job_len[0]))) &&
+      (!mask_setup_done[1] || len_zero[1] || (header_in[1] && t_legal(tree[1], tree_t[1], job_len[1]))) &&
+      (!mask_setup_done[2] || len_zero[2] || (header_in[2] && t_legal(tree[2], tree_t[2], job_len[2]))) &&
+      (!mask_setup_done[3] || len_zero[3] || (header_in[3] && t_legal(tree[3], tree_t[3], job_len[3]))))
+  else $error("aw_mask: job set up with an illegal T");
+
+  // The outcome of a tree job's header read waits for line 1, and an error
+  // on line 1 outranks every check.
+  a_err_tree_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_err_valid && tree[mask_err_ctx] && mask_err_rank == RANK_HEADER |->
+      rows_in[mask_err_ctx] || rows_bad[mask_err_ctx])
+  else $error("aw_mask: ctx %0d header outcome before line 1", mask_err_ctx);
+
+  a_err_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_err_valid && tree[mask_err_ctx] && rows_bad[mask_err_ctx] |->
+      mask_err_code == 2'd2 && mask_err_rank == RANK_HEADER)
+  else $error("aw_mask: ctx %0d line 1 error reported as %0d rank %h", $sampled(mask_err_ctx),
+              $sampled(mask_err_code), $sampled(mask_err_rank));
+
+  a_err_tree_t :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_err_valid && tree[mask_err_ctx] && header_in[mask_err_ctx] && rows_in[mask_err_ctx] &&
+      !t_legal(
+      tree[mask_err_ctx], tree_t[mask_err_ctx], job_len[mask_err_ctx]
+  ) |-> mask_err_code == 2'd3 && mask_err_rank == RANK_HEADER)
+  else $error("aw_mask: ctx %0d bad T reported as %0d rank %h", $sampled(mask_err_ctx),
+              $sampled(mask_err_code), $sampled(mask_err_rank));
+
   // ---- Reference set ----
   // The header and every presented leaf are kept per context, and a page is
   // in the reference set when the visited-page rule selects it.
@@ -380,7 +499,8 @@ module aw_mask_sva (
     end
   end
 
-  function automatic bit visited(int c, int page);
+  // Rules 1 to 4: the pages that the mask itself selects
+  function automatic bit selected(int c, int page);
     int distance = qp[c] - page;
     if (page < 0 || page > qp[c] || len_zero[c]) return 1'b0;
     if (win_en[c] && page + window[c] >= qp[c]) return 1'b1;
@@ -390,6 +510,20 @@ module aw_mask_sva (
       if (globals[c][g] == page) return 1'b1;
     end
     return leaf_page[c][page];
+  endfunction
+
+  // Rule 5: the query page, and qp - 1 when the block starts below qp
+  function automatic bit in_block(int c, int page);
+    if (!tree[c] || len_zero[c]) return 1'b0;
+    return page == qp[c] || (page == qp[c] - 1 && job_len[c] - tree_t[c] < 64 * qp[c]);
+  endfunction
+
+  function automatic bit visited(int c, int page);
+    return selected(c, page) || in_block(c, page);
+  endfunction
+
+  function automatic logic [6:0] block_j0(int c, int page);
+    return in_block(c, page) ? 7'(64 * page - (job_len[c] - tree_t[c])) : J0_NONE;
   endfunction
 
   // First page of the reference set from page 'from' on that was not sent,
@@ -404,6 +538,21 @@ module aw_mask_sva (
     end
     return -1;
   endfunction
+
+  a_pg_j0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire |-> mask_pg_j0 == (mask_pg_visit ? block_j0(
+      mask_pg_ctx, int'(mask_pg_page)
+  ) : J0_NONE))
+  else $error("aw_mask: ctx %0d page %0d j0 %0d", mask_pg_ctx, mask_pg_page, $signed(mask_pg_j0));
+
+  a_pg_block_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pg_fire |-> mask_pg_block_only == (mask_pg_visit && tree[mask_pg_ctx] && !selected(
+      mask_pg_ctx, int'(mask_pg_page)
+  )))
+  else $error("aw_mask: ctx %0d page %0d block_only %0d", mask_pg_ctx, mask_pg_page,
+              mask_pg_block_only);
 
   a_pg_reference :
   assert property (@(posedge clk) disable iff (!rst_n) pg_fire && mask_pg_visit |-> visited(
