@@ -17,6 +17,7 @@ module tb_aw_mask;
   localparam logic [1:0] ST_BADDESC = 2'd3;
   localparam logic [19:0] RANK_HEADER = {3'd1, 15'd0, 2'd0};
   localparam logic [19:0] RANK_LEAVES = {3'd1, 15'd1, 2'd0};
+  localparam int J0_NONE = -64;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -51,6 +52,8 @@ module tb_aw_mask;
   logic           mask_pg_last;
   logic           mask_pg_tail;
   logic           mask_pg_end;
+  logic   [  6:0] mask_pg_j0;
+  logic           mask_pg_block_only;
   logic           sched_pgq_pop;
   logic [    1:0] sched_pgq_pop_ctx;
   logic [CTX-1:0] sched_abort;
@@ -58,6 +61,9 @@ module tb_aw_mask;
   logic [    1:0] mask_err_ctx;
   logic [    1:0] mask_err_code;
   logic [   19:0] mask_err_rank;
+  logic           mask_tree_valid;
+  logic [    1:0] mask_tree_ctx;
+  logic [  255:0] mask_tree_rows;
   logic [CTX-1:0] mask_setup_done;
   logic [CTX-1:0] mask_ctx_busy;
 
@@ -94,6 +100,8 @@ module tb_aw_mask;
       .mask_pg_last     (mask_pg_last),
       .mask_pg_tail     (mask_pg_tail),
       .mask_pg_end      (mask_pg_end),
+      .mask_pg_j0       (mask_pg_j0),
+      .mask_pg_block_only(mask_pg_block_only),
       .sched_pgq_pop    (sched_pgq_pop),
       .sched_pgq_pop_ctx(sched_pgq_pop_ctx),
       .sched_abort      (sched_abort),
@@ -101,6 +109,9 @@ module tb_aw_mask;
       .mask_err_ctx     (mask_err_ctx),
       .mask_err_code    (mask_err_code),
       .mask_err_rank    (mask_err_rank),
+      .mask_tree_valid  (mask_tree_valid),
+      .mask_tree_ctx    (mask_tree_ctx),
+      .mask_tree_rows   (mask_tree_rows),
       .mask_setup_done  (mask_setup_done),
       .mask_ctx_busy    (mask_ctx_busy)
   );
@@ -117,9 +128,14 @@ module tb_aw_mask;
   int lat_max = 40;
   int interleave_pct = 20;
   int header_delay = 0;
+  int rows_delay = 0;
   int worst_gap = 0;
   int jobs_done = 0;
   int tokens_seen = 0;
+  int tree_jobs = 0;
+  int tree_tokens = 0;
+  int block_only_tokens = 0;
+  int rows_passed = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -148,12 +164,18 @@ module tb_aw_mask;
     bit     urgent;
     longint addr;
     int     qp;
+    bit     tree;
     // header
     bit     good;
     bit     expect_hdr_err;
+    logic [1:0] hdr_code;
     bit     expect_leaf_err;
     int     leaf_lines;
     int     final_line;
+    int     next_line;
+    int     burst_beats[$];
+    bit     expect_rows;
+    bit     rows_seen;
     // expected tokens
     int     exp_page[$];
     bit     exp_visit[$];
@@ -161,6 +183,8 @@ module tb_aw_mask;
     bit     exp_end[$];
     bit     exp_last[$];
     int     exp_count[$];
+    int     exp_j0[$];
+    bit     exp_block_only[$];
     int     got;
     bit     line_read[64];
     bit     header_read;
@@ -187,6 +211,9 @@ module tb_aw_mask;
   // ============================================================================
   // A header and its leaves as the test writes them into memory.
   typedef struct {
+    bit           tree;
+    int           t;
+    logic [511:0] rows;
     bit           win_en;
     bit           bitmap;
     int           w;
@@ -206,8 +233,15 @@ module tb_aw_mask;
     return int'(m.global_high[i] | 16'(m.globals[i]));
   endfunction
 
-  function automatic bit header_valid(mask_t m);
-    if (m.rsvd0 != 0 || m.rsvd1 != 0 || m.rsvd2 != 0) return 0;
+  // T shares the low bits of the reserved field of a job without TREE
+  function automatic int t_field(mask_t m);
+    return int'(5'(m.t) | m.rsvd1[4:0]);
+  endfunction
+
+  function automatic bit header_valid(mask_t m, int len);
+    if (m.rsvd0 != 0 || m.rsvd1[27:5] != 0 || m.rsvd2 != 0) return 0;
+    if (m.tree && (t_field(m) == 0 || t_field(m) > 16 || t_field(m) > len)) return 0;
+    if (!m.tree && t_field(m) != 0) return 0;
     if (m.n > 64) return 0;
     if (m.n > 0 && (m.d == 0 || m.d > 64)) return 0;
     if (m.g > 8) return 0;
@@ -216,10 +250,14 @@ module tb_aw_mask;
   endfunction
 
   // Visited pages from the rule: every page 0..qp tested against each source.
-  function automatic void visited_pages(mask_t m, int len, ref int pages[$]);
+  // selected tells whether the mask itself names the page, and a tree job
+  // adds the pages that hold its block.
+  function automatic void visited_pages(mask_t m, int len, ref int pages[$], ref bit selected[$]);
     int qp;
     bit hit;
+    bit block;
     pages.delete();
+    selected.delete();
     if (len == 0) return;
     qp = (len - 1) / PAGE_TOKENS;
     for (int p = 0; p <= qp; p++) begin
@@ -228,8 +266,20 @@ module tb_aw_mask;
       for (int k = 1; k <= m.n; k++) if (p == qp - k * m.d) hit = 1;
       for (int i = 0; i < m.g; i++) if (p == global_field(m, i)) hit = 1;
       if (m.bitmap && m.summary[p/64] && m.leaf_by_group[p/64][p%64]) hit = 1;
-      if (hit) pages.push_back(p);
+      block = m.tree && (p == qp || (p == qp - 1 && len - t_field(m) < 64 * qp));
+      if (hit || block) begin
+        pages.push_back(p);
+        selected.push_back(hit);
+      end
     end
+  endfunction
+
+  // Node number of the page's token 0, or -64 off the block
+  function automatic int page_j0(mask_t m, int len, int page);
+    int qp = (len - 1) / PAGE_TOKENS;
+    int j0 = 64 * page - (len - t_field(m));
+    if (!m.tree || page < qp - 1 || j0 < -63) return J0_NONE;
+    return j0;
   endfunction
 
   function automatic int leaves_needed(mask_t m, int qp);
@@ -237,6 +287,10 @@ module tb_aw_mask;
     if (!m.bitmap) return 0;
     for (int i = 0; i <= qp / 64; i++) if (m.summary[i]) count++;
     return count;
+  endfunction
+
+  function automatic int first_leaf(bit tree);
+    return tree ? 2 : 1;
   endfunction
 
   // ---- Writing a descriptor into memory ----
@@ -254,6 +308,7 @@ module tb_aw_mask;
     line0[31:24] = m.d[7:0];
     line0[35:32] = m.g[3:0];
     line0[63:36] = m.rsvd1;
+    line0[40:36] = line0[40:36] | 5'(m.t);
     for (int i = 0; i < 8; i++) begin
       line0[64+16*i+:16] = m.global_high[i] | 16'(m.globals[i]);
     end
@@ -261,12 +316,13 @@ module tb_aw_mask;
     line0[511:256] = m.summary;
     memory[base_line] = line0;
     k = 0;
-    for (int i = 0; i < 33; i++) memory[base_line+1+i] = read_line(-1);
+    for (int i = 0; i < 34; i++) memory[base_line+1+i] = read_line(-1);
+    if (m.tree) memory[base_line+1] = m.rows;
     for (int i = 0; i < 256; i++) begin
       if (m.summary[i]) begin
-        line = memory[base_line+1+k/8];
+        line = memory[base_line+first_leaf(m.tree)+k/8];
         line[64*(k%8)+:64] = m.leaf_by_group[i];
-        memory[base_line+1+k/8] = line;
+        memory[base_line+first_leaf(m.tree)+k/8] = line;
         k++;
       end
     end
@@ -324,6 +380,26 @@ module tb_aw_mask;
     m.rsvd0 = '0;
     m.rsvd1 = '0;
     m.rsvd2 = '0;
+    m.tree = 0;
+    m.t = 0;
+    m.rows = read_line(-1);
+    return m;
+  endfunction
+
+  // Tree block of T nodes with row words of every kind: zero, all ones,
+  // single nodes and random bits, some set at or above T
+  function automatic mask_t with_tree(mask_t m, int t);
+    m.tree = 1;
+    m.t = t;
+    m.rows = read_line(-1);
+    for (int r = 0; r < 16; r++) begin
+      case ($urandom_range(0, 4))
+        0: m.rows[16*r+:16] = '0;
+        1: m.rows[16*r+:16] = '1;
+        2: m.rows[16*r+:16] = 16'd1 << $urandom_range(0, 15);
+        default: m.rows[16*r+:16] = 16'($urandom);
+      endcase
+    end
     return m;
   endfunction
 
@@ -333,47 +409,60 @@ module tb_aw_mask;
   longint next_region = 64'h0000_1000_0000;
 
   task automatic start_job(int ctx, int len, bit append, bit urgent, mask_t m,
-                           longint err_line = -1, int abort_after = -1);
+                           longint err_line = -1, int abort_after = -1, longint err_line2 = -1,
+                           int offset = -1);
     int pages[$];
+    bit selected[$];
     int qp;
-    int k;
+    int leaf_first;
     longint addr;
     logic [511:0] desc;
 
-    // Regions are 8 KiB apart with a random 128-byte offset, so a
+    // Regions are 16 KiB apart with a random 128-byte offset, so a
     // descriptor sometimes crosses a 4 KiB boundary.
-    addr = next_region + 128 * $urandom_range(0, 31) +
-        (($urandom_range(0, 1) == 0) ? 4096 - 128 * $urandom_range(1, 8) : 0);
+    if (offset >= 0) addr = next_region + offset;
+    else
+      addr = next_region + 128 * $urandom_range(0, 31) +
+          (($urandom_range(0, 1) == 0) ? 4096 - 128 * $urandom_range(1, 8) : 0);
     next_region += 64'h4000;
     write_mask(m, addr);
     if (err_line >= 0) bad_line[(addr>>6)+err_line] = 1;
+    if (err_line2 >= 0) bad_line[(addr>>6)+err_line2] = 1;
 
     jobs[ctx] = fresh_job();
     jobs[ctx].active = 1;
     jobs[ctx].len = len;
     jobs[ctx].append = append;
     jobs[ctx].urgent = urgent;
+    jobs[ctx].tree = m.tree;
+    if (m.tree) tree_jobs++;
     jobs[ctx].addr = addr;
     jobs[ctx].start_cycle = cycle;
     jobs[ctx].abort_planned = (abort_after >= 0);
     jobs[ctx].abort_after = abort_after;
     qp = (len > 0) ? (len - 1) / 64 : 0;
+    leaf_first = first_leaf(m.tree);
     jobs[ctx].qp = qp;
-    jobs[ctx].good = (len == 0) || header_valid(m);
+    jobs[ctx].good = (len == 0) || header_valid(m, len);
     jobs[ctx].leaf_lines = (len > 0) ? (leaves_needed(m, qp) + 7) / 8 : 0;
-    jobs[ctx].final_line = 1 + qp / 512;
+    jobs[ctx].final_line = leaf_first + qp / 512;
+    jobs[ctx].expect_rows = m.tree && len > 0 && !bad_line.exists((addr >> 6) + 1);
 
-    // expected error
-    if (len > 0 && err_line == 0) begin
+    // expected error: a read error on the header read (line 0, and line 1
+    // with TREE) outranks a failed check, which outranks a leaf line
+    if (len > 0 && (bad_line.exists(addr >> 6) || (m.tree && bad_line.exists((addr >> 6) + 1)))) begin
       jobs[ctx].expect_hdr_err = 1;
+      jobs[ctx].hdr_code = ST_BUSERR;
     end else if (len > 0 && !jobs[ctx].good) begin
       jobs[ctx].expect_hdr_err = 1;
-    end else if (len > 0 && err_line >= 1 && err_line <= jobs[ctx].leaf_lines) begin
-      jobs[ctx].expect_leaf_err = 1;
+      jobs[ctx].hdr_code = ST_BADDESC;
+    end else if (len > 0) begin
+      for (int i = 0; i < jobs[ctx].leaf_lines; i++)
+      if (bad_line.exists((addr >> 6) + leaf_first + i)) jobs[ctx].expect_leaf_err = 1;
     end
 
     // expected tokens
-    if (len > 0 && jobs[ctx].good) visited_pages(m, len, pages);
+    if (len > 0 && jobs[ctx].good) visited_pages(m, len, pages, selected);
     if (!jobs[ctx].expect_hdr_err && !jobs[ctx].expect_leaf_err) begin
       for (int i = 0; i < pages.size(); i++) begin
         jobs[ctx].exp_page.push_back(pages[i]);
@@ -382,6 +471,8 @@ module tb_aw_mask;
         jobs[ctx].exp_last.push_back(i == pages.size() - 1);
         jobs[ctx].exp_end.push_back((i == pages.size() - 1) && !(append && pages[i] != qp));
         jobs[ctx].exp_count.push_back((pages[i] == qp) ? len - 64 * qp : 64);
+        jobs[ctx].exp_j0.push_back(page_j0(m, len, pages[i]));
+        jobs[ctx].exp_block_only.push_back(!selected[i]);
       end
       if (append && (pages.size() == 0 || pages[pages.size()-1] != qp)) begin
         jobs[ctx].exp_page.push_back(qp);
@@ -390,6 +481,8 @@ module tb_aw_mask;
         jobs[ctx].exp_last.push_back(0);
         jobs[ctx].exp_end.push_back(1);
         jobs[ctx].exp_count.push_back(len - 64 * qp);
+        jobs[ctx].exp_j0.push_back(J0_NONE);
+        jobs[ctx].exp_block_only.push_back(0);
       end else if (!append && pages.size() == 0) begin
         jobs[ctx].exp_page.push_back(-1);
         jobs[ctx].exp_visit.push_back(0);
@@ -397,11 +490,14 @@ module tb_aw_mask;
         jobs[ctx].exp_last.push_back(0);
         jobs[ctx].exp_end.push_back(1);
         jobs[ctx].exp_count.push_back(-1);
+        jobs[ctx].exp_j0.push_back(J0_NONE);
+        jobs[ctx].exp_block_only.push_back(0);
       end
     end
 
     desc = '0;
     desc[84:64] = len[20:0];
+    desc[86] = m.tree;
     desc[87] = append;
     desc[367:320] = addr[47:0];
     sched_queue[ctx] = 0;
@@ -426,6 +522,7 @@ module tb_aw_mask;
     int     user;
     longint due;
     int     beat;
+    longint hold_until;
   } burst_t;
 
   burst_t bursts[$];
@@ -449,6 +546,7 @@ module tb_aw_mask;
       b.user = mask_rd_user;
       b.due = cycle + $urandom_range(lat_min, lat_max);
       b.beat = 0;
+      b.hold_until = 0;
       if (mask_rd_beats == 0 || mask_rd_beats > 16)
         fail($sformatf("ctx %0d burst of %0d beats", ctx, mask_rd_beats));
       if ((mask_rd_addr >> 12) != ((mask_rd_addr + 64 * mask_rd_beats - 1) >> 12))
@@ -467,6 +565,27 @@ module tb_aw_mask;
         b.due += header_delay;
       end else if (!jobs[ctx].header_read) begin
         fail($sformatf("ctx %0d reads line %0d before the header", ctx, first));
+      end
+      // Bursts follow each other from line 0 and end after 16 lines, before
+      // a 4 KiB boundary or at the last line.
+      begin
+        int want_beats;
+        want_beats = jobs[ctx].final_line - jobs[ctx].next_line + 1;
+        if (want_beats > 16) want_beats = 16;
+        if (want_beats > 64 - int'(mask_rd_addr[11:6])) want_beats = 64 - int'(mask_rd_addr[11:6]);
+        if (first != jobs[ctx].next_line || mask_rd_user != first[7:0] ||
+            mask_rd_beats != want_beats[4:0])
+          fail($sformatf(
+               "ctx %0d burst of %0d beats from line %0d (user %0d), want %0d from line %0d",
+               ctx,
+               mask_rd_beats,
+               first,
+               mask_rd_user,
+               want_beats,
+               jobs[ctx].next_line
+               ));
+        jobs[ctx].next_line = first + mask_rd_beats;
+        jobs[ctx].burst_beats.push_back(mask_rd_beats);
       end
       for (int i = 0; i < mask_rd_beats; i++) begin
         if (first + i > jobs[ctx].final_line)
@@ -488,11 +607,13 @@ module tb_aw_mask;
     fetch_rd_err   = 1'b0;
     fetch_rd_last  = 1'b0;
     if (rst_n) begin
-      for (int i = 0; i < bursts.size(); i++) if (bursts[i].due <= cycle) ready_list.push_back(i);
+      for (int i = 0; i < bursts.size(); i++)
+      if (bursts[i].due <= cycle && bursts[i].hold_until <= cycle) ready_list.push_back(i);
       if (ready_list.size() > 0) begin
         int pick;
         longint line;
         if (current_burst >= 0 && current_burst < bursts.size() && bursts[current_burst].due <= cycle &&
+            bursts[current_burst].hold_until <= cycle &&
             $urandom_range(
                 1, 100
             ) > interleave_pct)
@@ -506,6 +627,10 @@ module tb_aw_mask;
         fetch_rd_user = bursts[pick].user[7:0];
         fetch_rd_beat = bursts[pick].beat[3:0];
         fetch_rd_last = (bursts[pick].beat == bursts[pick].beats - 1);
+        // line 1 of a tree job is held back after the header on request
+        if (rows_delay > 0 && bursts[pick].user == 0 && bursts[pick].beat == 0 &&
+            jobs[bursts[pick].ctx].tree)
+          bursts[pick].hold_until = cycle + rows_delay;
         bursts[pick].beat++;
         current_burst = pick;
         if (fetch_rd_last) begin
@@ -559,6 +684,8 @@ module tb_aw_mask;
       int n;
       c = mask_pg_ctx;
       tokens_seen++;
+      if (jobs[c].tree) tree_tokens++;
+      if (mask_pg_block_only) block_only_tokens++;
       if (!jobs[c].active || jobs[c].finished) begin
         fail($sformatf("ctx %0d token with no job running", c));
       end else if (jobs[c].aborted) begin
@@ -578,9 +705,11 @@ module tb_aw_mask;
               mask_pg_idx != n[14:0] && jobs[c].exp_visit[n] ||
               mask_pg_visit != jobs[c].exp_visit[n] || mask_pg_tail != jobs[c].exp_tail[n] ||
               mask_pg_last != jobs[c].exp_last[n] || mask_pg_end != jobs[c].exp_end[n] ||
-              (jobs[c].exp_count[n] >= 0 && mask_pg_count != jobs[c].exp_count[n]))
+              (jobs[c].exp_count[n] >= 0 && mask_pg_count != jobs[c].exp_count[n]) ||
+              $signed(mask_pg_j0) != jobs[c].exp_j0[n] ||
+              mask_pg_block_only != jobs[c].exp_block_only[n])
             fail($sformatf(
-                 "ctx %0d token %0d: got page %0d idx %0d count %0d v%0d l%0d t%0d e%0d, want page %0d count %0d v%0d l%0d t%0d e%0d",
+                 "ctx %0d token %0d: got page %0d idx %0d count %0d v%0d l%0d t%0d e%0d j0 %0d b%0d, want page %0d count %0d v%0d l%0d t%0d e%0d j0 %0d b%0d",
                  c,
                  n,
                  mask_pg_page,
@@ -590,12 +719,16 @@ module tb_aw_mask;
                  mask_pg_last,
                  mask_pg_tail,
                  mask_pg_end,
+                 $signed(mask_pg_j0),
+                 mask_pg_block_only,
                  jobs[c].exp_page[n],
                  jobs[c].exp_count[n],
                  jobs[c].exp_visit[n],
                  jobs[c].exp_last[n],
                  jobs[c].exp_tail[n],
-                 jobs[c].exp_end[n]
+                 jobs[c].exp_end[n],
+                 jobs[c].exp_j0[n],
+                 jobs[c].exp_block_only[n]
                  ));
           if (!jobs[c].exp_visit[n] && (mask_pg_idx != (jobs[c].exp_visit.size() - 1)))
             fail($sformatf("ctx %0d closing token idx %0d", c, mask_pg_idx));
@@ -633,9 +766,7 @@ module tb_aw_mask;
       if (!jobs[c].active || jobs[c].error_seen)
         fail($sformatf("ctx %0d unexpected or repeated error", c));
       else if (jobs[c].expect_hdr_err) begin
-        logic [1:0] want;
-        want = bad_line.exists(jobs[c].addr >> 6) ? ST_BUSERR : ST_BADDESC;
-        if (mask_err_code != want || mask_err_rank != RANK_HEADER)
+        if (mask_err_code != jobs[c].hdr_code || mask_err_rank != RANK_HEADER)
           fail($sformatf("ctx %0d header error code %0d rank %h", c, mask_err_code, mask_err_rank));
       end else if (jobs[c].expect_leaf_err) begin
         if (mask_err_code != ST_BUSERR || mask_err_rank != RANK_LEAVES)
@@ -650,6 +781,22 @@ module tb_aw_mask;
       jobs[c].error_seen = 1;
       jobs[c].finished = 1;
       sched_abort[c] = 1'b1;
+    end
+  end
+
+  // ---- Row words ----
+  always @(posedge clk) begin
+    if (rst_n && mask_tree_valid) begin
+      int c;
+      c = mask_tree_ctx;
+      if (!jobs[c].active || !jobs[c].tree) fail($sformatf("ctx %0d row words without a tree job", c));
+      else if (jobs[c].rows_seen) fail($sformatf("ctx %0d row words twice", c));
+      else if (mask_setup_done[c]) fail($sformatf("ctx %0d row words after setup done", c));
+      else if (mask_tree_rows !== memory[(jobs[c].addr>>6)+1][255:0])
+        fail($sformatf("ctx %0d row words %h, want line 1 %h", c, mask_tree_rows,
+                       memory[(jobs[c].addr>>6)+1][255:0]));
+      jobs[c].rows_seen = 1;
+      rows_passed++;
     end
   end
 
@@ -696,6 +843,8 @@ module tb_aw_mask;
       if (jobs[ctx].error_seen && mask_setup_done[ctx])
         fail($sformatf("ctx %0d setup done after error", ctx));
     end
+    if (jobs[ctx].rows_seen != jobs[ctx].expect_rows)
+      fail($sformatf("ctx %0d row words %0s", ctx, jobs[ctx].rows_seen ? "not expected" : "missing"));
     jobs[ctx].active = 0;
     jobs_done++;
   endtask
@@ -716,9 +865,170 @@ module tb_aw_mask;
   endfunction
 
   task automatic run_one(int ctx, int len, bit append, mask_t m, longint err_line = -1,
-                         int abort_after = -1);
-    start_job(ctx, len, append, $urandom_range(0, 1), m, err_line, abort_after);
+                         int abort_after = -1, longint err_line2 = -1, int offset = -1);
+    start_job(ctx, len, append, $urandom_range(0, 1), m, err_line, abort_after, err_line2, offset);
     wait_idle(ctx);
+  endtask
+
+  // ============================================================================
+  // ---- Tree masks ----
+  // ============================================================================
+  // A one-node tree job at query page qp with its descriptor at a given
+  // offset in a 4 KiB page, against the burst table of the specification
+  task automatic run_bursts(int ctx, int qp, int offset, int want[$]);
+    mask_t m;
+    m = with_tree(empty_mask(), 1);
+    run_one(ctx, 64 * qp + 1, 0, m, -1, -1, -1, offset);
+    if (jobs[ctx].burst_beats != want)
+      fail($sformatf(
+           "qp %0d at offset %0d: bursts of %p beats, want %p", qp, offset, jobs[ctx].burst_beats, want));
+  endtask
+
+  task automatic directed_tree();
+    mask_t m;
+
+    // block inside the query page, alone and selected by the window
+    m = with_tree(empty_mask(), 5);
+    run_one(0, 64 * 10 + 20, 0, m);
+    m.win_en = 1;
+    m.w = 0;
+    run_one(1, 64 * 10 + 20, 1, m);
+    m = with_tree(empty_mask(), 16);
+    run_one(2, 64 * 7 + 16, 1, m);
+
+    // block across a page boundary, each page selected or not
+    m = with_tree(empty_mask(), 16);
+    run_one(3, 64 * 10 + 5, 0, m);
+    run_one(0, 64 * 10 + 5, 1, m);
+    m.win_en = 1;
+    m.w = 0;
+    run_one(1, 64 * 10 + 5, 0, m);
+    m.w = 1;
+    run_one(2, 64 * 10 + 5, 1, m);
+    m.w = 40;
+    run_one(3, 64 * 10 + 5, 0, m);
+    m.win_en = 0;
+    m.g = 1;
+    m.globals[0] = 9;
+    run_one(0, 64 * 10 + 5, 0, m);
+    m.g = 0;
+    m.bitmap = 1;
+    m.summary[0] = 1;
+    m.leaf_by_group[0] = 64'h0000_0000_0000_0201;
+    run_one(1, 64 * 10 + 5, 1, m);
+    m = with_tree(empty_mask(), 2);
+    run_one(2, 64 * 300 + 1, 0, m);
+    m.n = 1;
+    m.d = 1;
+    run_one(3, 64 * 300 + 1, 1, m);
+
+    // the whole context is the block, and a block from page 0 into page 1
+    m = with_tree(empty_mask(), 7);
+    run_one(0, 7, 1, m);
+    m = with_tree(empty_mask(), 16);
+    run_one(1, 16, 0, m);
+    run_one(2, 65, 1, m);
+    m = with_tree(empty_mask(), 1);
+    run_one(3, 1, 0, m);
+
+    // a mask that selects neither block page
+    m = with_tree(empty_mask(), 12);
+    m.n = 3;
+    m.d = 5;
+    m.g = 2;
+    m.globals[0] = 3;
+    m.globals[1] = 0;
+    run_one(0, 64 * 40 + 4, 0, m);
+    m.bitmap = 1;
+    m.summary[0] = 1;
+    m.leaf_by_group[0] = 64'h8000_0000_0000_0110;
+    run_one(1, 64 * 40 + 4, 1, m);
+    m = with_tree(empty_mask(), 9);
+    m.bitmap = 1;
+    m.summary = '1;
+    for (int i = 0; i < 256; i++) m.leaf_by_group[i] = 64'd1 << (i % 61);
+    run_one(2, LEN_MAX, 0, m, -1, -1, -1, 3968);
+    m.leaf_by_group[255] = 64'hC000_0000_0000_0000;
+    run_one(3, LEN_MAX, 1, m, -1, -1, -1, 0);
+
+    // line addresses and bursts
+    run_bursts(0, 511, 0, '{3});
+    run_bursts(1, 511, 3968, '{2, 1});
+    run_bursts(2, 512, 0, '{4});
+    run_bursts(3, 512, 3968, '{2, 2});
+    run_bursts(0, 16383, 0, '{16, 16, 2});
+    run_bursts(1, 16383, 3968, '{2, 16, 16});
+
+    // SLVERR on line 1: alone, over a failed check, with line 0, and with a
+    // needed leaf line, also when that leaf line returns before the header
+    m = with_tree(random_mask(640, 0), 4);
+    run_one(2, 640, 1, m, 1);
+    m.rsvd2 = 64'h1;
+    run_one(3, 640, 0, m, 1);
+    m = with_tree(empty_mask(), 4);
+    run_one(0, 640, 0, m, 0, -1, 1);
+    m = with_tree(random_mask(LEN_MAX, 3), 3);
+    run_one(1, LEN_MAX, 1, m, 1, -1, 2);
+    header_delay = 300;
+    m = with_tree(random_mask(LEN_MAX, 3), 6);
+    run_one(2, LEN_MAX, 0, m, 1, -1, 3, 3968);
+    m = with_tree(random_mask(LEN_MAX, 3), 6);
+    run_one(3, LEN_MAX, 1, m, 2, -1, -1, 3968);
+    m = with_tree(random_mask(64 * 600, 0), 6);
+    run_one(0, 64 * 600, 1, m, 3, -1, -1, 3968);
+    header_delay = 0;
+
+    // line 1 well behind the header: a good header, a failed check, a bad
+    // T, SLVERR on line 1, and leaf lines in and out of need while it waits
+    rows_delay = 40;
+    m = with_tree(random_mask(LEN_MAX, 3), 8);
+    run_one(1, LEN_MAX, 1, m, -1, -1, -1, 3968);
+    m.rsvd0 = 6'h01;
+    run_one(2, LEN_MAX, 0, m, -1, -1, -1, 3968);
+    m = with_tree(empty_mask(), 0);
+    run_one(3, 640, 1, m);
+    m = with_tree(random_mask(LEN_MAX, 3), 8);
+    run_one(0, LEN_MAX, 0, m, 1, -1, 5, 3968);
+    m = with_tree(random_mask(LEN_MAX, 3), 8);
+    run_one(1, LEN_MAX, 1, m, 3, -1, -1, 3968);
+    m = with_tree(random_mask(LEN_MAX, 3), 8);
+    run_one(2, LEN_MAX, 0, m, 33, -1, -1, 3968);
+    m = with_tree(random_mask(64 * 700, 0), 2);
+    run_one(3, 64 * 700, 1, m, 3, -1, -1, 3968);
+    rows_delay = 0;
+
+    // each bad T, the legal edges beside them, and T without TREE
+    m = with_tree(empty_mask(), 0);
+    run_one(1, 640, 0, m);
+    m = with_tree(empty_mask(), 17);
+    run_one(2, 640, 1, m);
+    m = with_tree(empty_mask(), 31);
+    run_one(3, 640, 0, m);
+    m = with_tree(empty_mask(), 4);
+    run_one(0, 3, 1, m);
+    m = with_tree(empty_mask(), 16);
+    run_one(1, 15, 0, m);
+    m = with_tree(empty_mask(), 6);
+    run_one(2, 6, 0, m);
+    m = empty_mask();
+    m.t = 5;
+    run_one(3, 640, 0, m);
+    m = with_tree(empty_mask(), 3);
+    m.rsvd1[5] = 1'b1;
+    run_one(0, 640, 0, m);
+    m = with_tree(empty_mask(), 3);
+    m.rsvd1[27] = 1'b1;
+    run_one(1, 640, 0, m);
+    m = with_tree(empty_mask(), 0);
+    run_one(2, 640, 0, m, 1);
+    m = with_tree(random_mask(LEN_MAX, 3), 20);
+    run_one(3, LEN_MAX, 0, m, 2);
+
+    // abort in mid stream
+    m = with_tree(empty_mask(), 16);
+    m.win_en = 1;
+    m.w = 255;
+    run_one(0, 300 * 64 + 3, 0, m, -1, 10);
   endtask
 
   task automatic directed();
@@ -916,6 +1226,11 @@ module tb_aw_mask;
           for (int i = 0; i < 256; i++)
           m.leaf_by_group[i] &= {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
         end
+        if (len > 0 && $urandom_range(0, 3) == 0) begin
+          int t = $urandom_range(1, (len < 16) ? len : 16);
+          if ($urandom_range(0, 15) == 0) t = $urandom_range(0, 1) ? 0 : $urandom_range(17, 31);
+          m = with_tree(m, t);
+        end
         if ($urandom_range(0, 15) == 0) m.rsvd1[$urandom_range(0, 27)] = 1;
         if ($urandom_range(0, 15) == 0) err_line = $urandom_range(0, 6);
         if ($urandom_range(0, 15) == 0) abort_after = $urandom_range(1, 8);
@@ -957,12 +1272,14 @@ module tb_aw_mask;
 
     // directed, full speed then with backpressure
     directed();
+    directed_tree();
     $display("directed at full speed: worst gap %0d", worst_gap);
     ready_pct = 60;
     fetch_ready_pct = 50;
     pop_pct = 40;
     lat_max = 200;
     directed();
+    directed_tree();
     $display("directed with backpressure: worst gap %0d", worst_gap);
 
     // random, small contexts, four at a time
@@ -984,6 +1301,8 @@ module tb_aw_mask;
 
     $display("jobs %0d, tokens %0d, worst gap %0d cycles (limit %0d)", jobs_done, tokens_seen,
              worst_gap, GAP_LIMIT);
+    $display("tree jobs %0d, their tokens %0d, block-only tokens %0d, row words passed %0d",
+             tree_jobs, tree_tokens, block_only_tokens, rows_passed);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
