@@ -12,6 +12,7 @@ module aw_mask_gen_fv #(
     input logic [ 13:0] start_qp,
     input logic [  6:0] start_qcount,
     input logic         start_append,
+    input logic         start_tree,
     input logic         cfg_valid,
     input logic         cfg_win_en,
     input logic [  7:0] cfg_window,
@@ -19,6 +20,7 @@ module aw_mask_gen_fv #(
     input logic [  6:0] cfg_dil_d,
     input logic [  3:0] cfg_globals_n,
     input logic [111:0] cfg_globals,
+    input logic [  4:0] cfg_tree_t,
     input logic         setup_done,
     input logic         leaf_valid,
     input logic [  7:0] leaf_group,
@@ -29,6 +31,7 @@ module aw_mask_gen_fv #(
 );
 
   localparam int GLOBALS = 8;
+  localparam logic [6:0] J0_NONE = 7'h40;
 
   logic        leaf_pop;
   logic        tok_valid;
@@ -39,6 +42,8 @@ module aw_mask_gen_fv #(
   logic        tok_last;
   logic        tok_tail;
   logic        tok_end;
+  logic [ 6:0] tok_j0;
+  logic        tok_block_only;
   logic        busy;
 
   aw_mask_gen dut (
@@ -49,6 +54,7 @@ module aw_mask_gen_fv #(
       .start_qp      (start_qp),
       .start_qcount  (start_qcount),
       .start_append  (start_append),
+      .start_tree    (start_tree),
       .cfg_valid     (cfg_valid),
       .cfg_win_en    (cfg_win_en),
       .cfg_window    (cfg_window),
@@ -56,6 +62,7 @@ module aw_mask_gen_fv #(
       .cfg_dil_d     (cfg_dil_d),
       .cfg_globals_n (cfg_globals_n),
       .cfg_globals   (cfg_globals),
+      .cfg_tree_t    (cfg_tree_t),
       .setup_done    (setup_done),
       .cancel        (1'b0),
       .leaf_valid    (leaf_valid),
@@ -72,6 +79,8 @@ module aw_mask_gen_fv #(
       .tok_last      (tok_last),
       .tok_tail      (tok_tail),
       .tok_end       (tok_end),
+      .tok_j0        (tok_j0),
+      .tok_block_only(tok_block_only),
       .busy          (busy)
   );
 
@@ -90,6 +99,8 @@ module aw_mask_gen_fv #(
   logic [ 13:0] qp;
   logic [  6:0] qcount;
   logic         append;
+  logic         tree;
+  logic [  4:0] tree_t;
   logic         cfg_seen;
   logic         win_en;
   logic [  7:0] window;
@@ -106,6 +117,7 @@ module aw_mask_gen_fv #(
   logic         qp_sent;
   logic         have_prev;
   logic [ 13:0] prev_page;
+  logic         prev_block_only;
   logic [ 14:0] visits;
   logic         last_seen;
   logic         end_seen;
@@ -133,6 +145,7 @@ module aw_mask_gen_fv #(
       qp         <= start_qp;
       qcount     <= start_qcount;
       append     <= start_append;
+      tree       <= start_tree;
       cfg_seen   <= 1'b0;
       done_seen  <= 1'b0;
       setup_seen <= 1'b0;
@@ -153,6 +166,7 @@ module aw_mask_gen_fv #(
         dil_d     <= cfg_dil_d;
         globals_n <= cfg_globals_n;
         globals   <= cfg_globals;
+        tree_t    <= cfg_tree_t;
       end
       if (bitmap_done) done_seen <= 1'b1;
       if (setup_done) setup_seen <= 1'b1;
@@ -165,6 +179,7 @@ module aw_mask_gen_fv #(
         if (tok_visit) begin
           have_prev <= 1'b1;
           prev_page <= tok_page;
+          prev_block_only <= tok_block_only;
           visits    <= visits + 1'b1;
           if (tok_page == watch) watch_sent <= 1'b1;
           if (tok_page == qp) qp_sent <= 1'b1;
@@ -178,10 +193,11 @@ module aw_mask_gen_fv #(
   always @(posedge clk) watch_q <= watch;
 
   // ---- Reference set ----
-  // Page p is visited when p <= qp and the window, a dilated step, a global
-  // entry or a presented bitmap leaf selects it. The query page stays below
-  // 256, so the distance to it is taken on 8 bits.
-  function automatic logic visited(input logic [13:0] page, input logic bitmap_hit);
+  // Page p is selected when p <= qp and the window, a dilated step, a global
+  // entry or a presented bitmap leaf names it, and visited when it is
+  // selected or holds a token of a tree job's block. The query page stays
+  // below 256, so the distance to it is taken on 8 bits.
+  function automatic logic selected(input logic [13:0] page, input logic bitmap_hit);
     logic [13:0] distance;
     logic [ 7:0] near;
     logic        in_window;
@@ -196,12 +212,28 @@ module aw_mask_gen_fv #(
     for (int g = 0; g < GLOBALS; g++) begin
       if (g < globals_n && globals[14*g+:14] == page) in_globals = 1'b1;
     end
-    visited = page <= qp && (in_window || in_dilated || in_globals || bitmap_hit);
+    selected = page <= qp && (in_window || in_dilated || in_globals || bitmap_hit);
   endfunction
 
-  wire watch_ref = visited(
+  // The block starts below qp exactly when T exceeds the query page's count
+  function automatic logic in_block(input logic [13:0] page);
+    in_block = tree && !len_zero &&
+        (page == qp || (page + 14'd1 == qp && {2'd0, tree_t} > qcount));
+  endfunction
+
+  // j0 = 64 p - (LEN - T) = 64 (p - qp) + T - v on the block pages
+  function automatic logic [6:0] block_j0(input logic [13:0] page);
+    logic [6:0] jq;
+    jq = {2'd0, tree_t} - qcount;
+    if (!in_block(page)) block_j0 = J0_NONE;
+    else if (page == qp) block_j0 = jq;
+    else block_j0 = jq - 7'd64;
+  endfunction
+
+  wire watch_sel = selected(
       watch, watch_leaf || (leaf_valid && leaf_group == watch[13:6] && leaf_bits[watch[5:0]])
   );
+  wire watch_ref = watch_sel || in_block(watch);
 
   // ---- Contract of setup, bitmap and output ----
   always @* begin
@@ -212,12 +244,17 @@ module aw_mask_gen_fv #(
       assume (!start_valid || !busy && !tok_valid && (!job || end_seen));
       assume (!start_valid || start_len_zero || start_qp <= QP_MAX);
       assume (!start_valid || start_len_zero || (start_qcount >= 7'd1 && start_qcount <= 7'd64));
+      assume (!start_valid || !start_tree || !start_len_zero);
 
       // one good header per job with LEN above 0
       assume (!cfg_valid || (job && !len_zero && !cfg_seen && !start_valid));
       assume (!cfg_valid || cfg_dil_n <= 7'd64);
       assume (!cfg_valid || cfg_dil_n == 7'd0 || (cfg_dil_d >= 7'd1 && cfg_dil_d <= 7'd64));
       assume (!cfg_valid || cfg_globals_n <= 4'd8);
+
+      // T from 1 to 16 and at most LEN, which is 64 qp + v
+      assume (!cfg_valid || !tree || (cfg_tree_t >= 5'd1 && cfg_tree_t <= 5'd16));
+      assume (!cfg_valid || !tree || qp != 14'd0 || {2'd0, cfg_tree_t} <= qcount);
       assume (!setup_done || (cfg_seen && !start_valid));
 
       // nonzero leaves in ascending groups up to the query page, then done
@@ -317,8 +354,23 @@ module aw_mask_gen_fv #(
   a_len_zero :
   assert property (@(posedge clk) !rst_n || !take || !len_zero || (!tok_visit && !tok_tail && tok_end));
 
+  // ---- Tree fields ----
+  a_j0 :
+  assert property (@(posedge clk) !rst_n || !take || tok_j0 == (tok_visit ? block_j0(tok_page) : J0_NONE));
+
+  a_block_only :
+  assert property (@(posedge clk) !rst_n || !take || !tok_visit || tok_page != watch ||
+                   tok_block_only == (tree && !watch_sel));
+
+  a_block_only_visit :
+  assert property (@(posedge clk) !rst_n || !take || tok_visit || !tok_block_only);
+
   // ---- Reachability ----
   c_long_job :
   cover property (@(posedge clk) rst_n && take && tok_end && visits >= 15'd3 && leaf_seen && tok_tail);
+
+  c_tree_job :
+  cover property (@(posedge clk) rst_n && take && tok_end && tree && visits >= 15'd2 && tok_tail &&
+                  have_prev && prev_block_only && prev_page + 14'd1 == qp);
 
 endmodule
