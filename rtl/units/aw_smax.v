@@ -22,6 +22,9 @@ module aw_smax #(
     qk_page_count,
     qk_page_vscale,
     qk_page_max,
+    qk_page_tree_rows,
+    qk_page_j0,
+    qk_page_block_only,
     sched_ctx_err,
     smax_bank_free,
     smax_bank_free_id,
@@ -38,6 +41,7 @@ module aw_smax #(
     smax_p_valid,
     pv_p_ready,
     smax_p_data,
+    smax_p_visible,
     smax_p_token,
     smax_p_l
 );
@@ -65,6 +69,9 @@ module aw_smax #(
   input wire [AW_COUNT_W-1:0] qk_page_count;
   input wire [AW_FP_W-1:0] qk_page_vscale;
   input wire [AW_ROW_FP_W-1:0] qk_page_max;
+  input wire [AW_TREE_ROWS_W-1:0] qk_page_tree_rows;
+  input wire [AW_TREE_J0_W-1:0] qk_page_j0;
+  input wire qk_page_block_only;
   input wire [AW_CTX_NUM-1:0] sched_ctx_err;
   output wire smax_bank_free;
   output wire [AW_SCORE_BANK_W-1:0] smax_bank_free_id;
@@ -81,6 +88,7 @@ module aw_smax #(
   output wire smax_p_valid;
   input wire pv_p_ready;
   output wire [AW_ROW_BF_W-1:0] smax_p_data;
+  output wire [AW_ROWS-1:0] smax_p_visible;
   output wire [AW_TOKEN_W-1:0] smax_p_token;
   output wire [AW_ROW_FP_W-1:0] smax_p_l;
 
@@ -95,7 +103,8 @@ module aw_smax #(
   localparam BANK_CODES = 1 << AW_SCORE_BANK_W;
   localparam OUT_DEPTH = 8;
   localparam OUT_COUNT_W = 4;
-  localparam OUT_W = AW_ROW_BF_W + AW_TOKEN_W;
+  localparam OUT_W = AW_ROW_BF_W + AW_ROWS + AW_TOKEN_W;
+  localparam NODE_W = AW_TREE_J0_W + 1;
   localparam [AW_TOKEN_W-1:0] LAST_TOKEN = {AW_TOKEN_W{1'b1}};
   localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
 
@@ -184,6 +193,9 @@ module aw_smax #(
   reg [AW_ROW_FP_W-1:0] info_alpha_q[0:AW_SCORE_BANKS-1];
   reg [AW_ROWS-1:0] info_same_q[0:AW_SCORE_BANKS-1];
   reg info_skip_q[0:AW_SCORE_BANKS-1];
+  reg [AW_TREE_ROWS_W-1:0] info_rows_q[0:AW_SCORE_BANKS-1];
+  reg [AW_TREE_J0_W-1:0] info_j0_q[0:AW_SCORE_BANKS-1];
+  reg info_block_only_q[0:AW_SCORE_BANKS-1];
 
   // Read views over every bank number
   wire [AW_SLOT_W-1:0] info_slot[0:BANK_CODES-1];
@@ -196,6 +208,9 @@ module aw_smax #(
   wire [AW_ROW_FP_W-1:0] info_alpha[0:BANK_CODES-1];
   wire [AW_ROWS-1:0] info_same[0:BANK_CODES-1];
   wire info_skip[0:BANK_CODES-1];
+  wire [AW_TREE_ROWS_W-1:0] info_rows[0:BANK_CODES-1];
+  wire [AW_TREE_J0_W-1:0] info_j0[0:BANK_CODES-1];
+  wire info_block_only[0:BANK_CODES-1];
 
   // Bank numbers past the last bank read the last bank, because a read past
   // the end of an array is unknown to the equivalence checker and left open
@@ -205,17 +220,20 @@ module aw_smax #(
     for (code = 0; code < BANK_CODES; code = code + 1) begin : g_bank_view
       localparam SOURCE = (code < AW_SCORE_BANKS) ? code : AW_SCORE_BANKS - 1;
 
-      assign bank_rdata[code]  = ram_rdata[SOURCE];
-      assign info_slot[code]   = info_slot_q[SOURCE];
-      assign info_ctx[code]    = info_ctx_q[SOURCE];
-      assign info_first[code]  = info_first_q[SOURCE];
-      assign info_last[code]   = info_last_q[SOURCE];
-      assign info_count[code]  = info_count_q[SOURCE];
-      assign info_vscale[code] = info_vscale_q[SOURCE];
-      assign info_m[code]      = info_m_q[SOURCE];
-      assign info_alpha[code]  = info_alpha_q[SOURCE];
-      assign info_same[code]   = info_same_q[SOURCE];
-      assign info_skip[code]   = info_skip_q[SOURCE];
+      assign bank_rdata[code]      = ram_rdata[SOURCE];
+      assign info_slot[code]       = info_slot_q[SOURCE];
+      assign info_ctx[code]        = info_ctx_q[SOURCE];
+      assign info_first[code]      = info_first_q[SOURCE];
+      assign info_last[code]       = info_last_q[SOURCE];
+      assign info_count[code]      = info_count_q[SOURCE];
+      assign info_vscale[code]     = info_vscale_q[SOURCE];
+      assign info_m[code]          = info_m_q[SOURCE];
+      assign info_alpha[code]      = info_alpha_q[SOURCE];
+      assign info_same[code]       = info_same_q[SOURCE];
+      assign info_skip[code]       = info_skip_q[SOURCE];
+      assign info_rows[code]       = info_rows_q[SOURCE];
+      assign info_j0[code]         = info_j0_q[SOURCE];
+      assign info_block_only[code] = info_block_only_q[SOURCE];
     end
   endgenerate
 
@@ -279,12 +297,15 @@ module aw_smax #(
 
   always @(posedge clk) begin
     if (page_take) begin
-      info_slot_q[qk_page_bank]   <= qk_page_slot;
-      info_ctx_q[qk_page_bank]    <= qk_page_ctx;
-      info_first_q[qk_page_bank]  <= qk_page_first;
-      info_last_q[qk_page_bank]   <= qk_page_last;
-      info_count_q[qk_page_bank]  <= qk_page_count;
-      info_vscale_q[qk_page_bank] <= vscale_read;
+      info_slot_q[qk_page_bank]       <= qk_page_slot;
+      info_ctx_q[qk_page_bank]        <= qk_page_ctx;
+      info_first_q[qk_page_bank]      <= qk_page_first;
+      info_last_q[qk_page_bank]       <= qk_page_last;
+      info_count_q[qk_page_bank]      <= qk_page_count;
+      info_vscale_q[qk_page_bank]     <= vscale_read;
+      info_rows_q[qk_page_bank]       <= qk_page_tree_rows;
+      info_j0_q[qk_page_bank]         <= qk_page_j0;
+      info_block_only_q[qk_page_bank] <= qk_page_block_only;
     end
     if (take_run) begin
       m_old_q    <= m_old;
@@ -417,6 +438,36 @@ module aw_smax #(
     end
   end
 
+  // ---- Token visibility ----
+  // A row sees a token below count when t + j0 is a node of the block that
+  // its row word sets, or lies before the block on a page that the mask
+  // selects. The vector rides beside the tags up to the weight stage.
+  wire [AW_TREE_J0_W-1:0] issue_j0 = info_j0[cur_bank_q];
+  wire [NODE_W-1:0] issue_node = {{(NODE_W - AW_TOKEN_W) {1'b0}}, token_q} +
+      {issue_j0[AW_TREE_J0_W-1], issue_j0};
+  wire issue_in_block = ~issue_node[NODE_W-1];
+  wire issue_below_count = {1'b0, token_q} < info_count[cur_bank_q];
+  wire issue_before_seen = ~info_block_only[cur_bank_q];
+  wire [AW_TREE_ROWS_W-1:0] issue_rows = info_rows[cur_bank_q];
+  wire [AW_ROWS-1:0] issue_visible;
+  reg [AW_ROWS-1:0] visible_q[1:ST_WEIGHT];
+
+  generate
+    for (row = 0; row < AW_ROWS; row = row + 1) begin : g_visible
+      wire [AW_TREE_ROW_WORD_W-1:0] word = issue_rows[row*AW_TREE_ROW_WORD_W+:AW_TREE_ROW_WORD_W];
+
+      assign issue_visible[row] = issue_below_count &
+          (issue_in_block ? word[issue_node[AW_TREE_NODE_W-1:0]] : issue_before_seen);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    visible_q[1] <= issue_visible;
+    for (stage = 2; stage <= ST_WEIGHT; stage = stage + 1) begin
+      visible_q[stage] <= visible_q[stage-1];
+    end
+  end
+
   // ---- Bank return ----
   wire [TAG_W-1:0] word_tag = tag_q[ST_WORD];
   wire word_read = word_tag[TAG_VALID] & ~word_tag[TAG_HEADER] & (word_tag[TAG_PHASE+:PHASE_W] == {PHASE_W{1'b0}});
@@ -479,13 +530,14 @@ module aw_smax #(
       last_term_tag[TAG_VALID] & ~last_term_tag[TAG_HEADER] &
       (last_term_tag[TAG_PHASE+:PHASE_W] == early_term_phase);
   wire [AW_SCORE_BANK_W-1:0] early_power_bank = tag_q[ST_POWER-1][TAG_BANK+:AW_SCORE_BANK_W];
-  wire [AW_TOKEN_W-1:0] early_power_token = tag_q[ST_POWER-1][TAG_TOKEN+:AW_TOKEN_W];
+  wire [PHASE_W-1:0] early_power_phase = tag_q[ST_POWER-1][TAG_PHASE+:PHASE_W];
+  wire [AW_ROWS-1:0] early_power_visible = visible_q[ST_POWER-1];
 
   reg [LANES*AW_FP_W-1:0] merge_alpha_q;
   reg [LANES*AW_FP_W-1:0] merge_l_old_q;
   reg term_direct_q;
   reg [AW_FP_W-1:0] lane_vscale_q;
-  reg power_mask_q;
+  reg [LANES-1:0] power_hide_q;
 
   integer early_lane;
   always @(posedge clk) begin
@@ -496,10 +548,10 @@ module aw_smax #(
       merge_l_old_q[early_lane*AW_FP_W+:AW_FP_W] <=
           early_rescale_first ? {AW_FP_W{1'b0}} :
           early_l_old[(early_rescale_phase*LANES+early_lane)*AW_FP_W+:AW_FP_W];
+      power_hide_q[early_lane] <= ~early_power_visible[early_power_phase*LANES+early_lane];
     end
     term_direct_q <= ~|info_vscale[early_term_bank][AW_FP_W-2:AW_FP32_FRAC_W];
     lane_vscale_q <= info_vscale[early_power_bank];
-    power_mask_q  <= {1'b0, early_power_token} >= info_count[early_power_bank];
   end
 
   wire [LANES*AW_FP_W-1:0] lane_power;
@@ -532,7 +584,7 @@ module aw_smax #(
           .clk        (clk),
           .diff_a     (diff_a_q),
           .diff_b     (diff_b_q),
-          .mask       (power_mask_q),
+          .mask       (power_hide_q[lane]),
           .vscale     (lane_vscale_q),
           .recip      (lane_recip),
           .direct     (term_direct_q),
@@ -596,7 +648,7 @@ module aw_smax #(
   wire                  out_push_ready;
   wire                  out_valid;
   wire [     OUT_W-1:0] out_data;
-  wire [AW_TOKEN_W-1:0] out_token = out_data[AW_ROW_BF_W+:AW_TOKEN_W];
+  wire [AW_TOKEN_W-1:0] out_token = out_data[AW_ROW_BF_W+AW_ROWS+:AW_TOKEN_W];
   wire                  out_last = out_token == LAST_TOKEN;
   wire                  p_take = smax_p_valid & pv_p_ready;
   wire                  pg_take = smax_pg_valid & pv_pg_ready;
@@ -611,7 +663,7 @@ module aw_smax #(
       .rst_n     (rst_n),
       .push_valid(weight_push),
       .push_ready(out_push_ready),
-      .push_data ({weight_tag[TAG_TOKEN+:AW_TOKEN_W], lane_weight, gather_q}),
+      .push_data ({weight_tag[TAG_TOKEN+:AW_TOKEN_W], visible_q[ST_WEIGHT], lane_weight, gather_q}),
       .pop_valid (out_valid),
       .pop_ready (p_take),
       .pop_data  (out_data),
@@ -669,21 +721,22 @@ module aw_smax #(
     end
   end
 
-  assign smax_pg_valid = hdr_done_q & ~stream_q;
-  assign smax_pg_skip  = info_skip[hdr_bank_q];
-  assign smax_pg_slot  = info_slot[hdr_bank_q];
-  assign smax_pg_ctx   = info_ctx[hdr_bank_q];
-  assign smax_pg_first = info_first[hdr_bank_q];
-  assign smax_pg_last  = info_last[hdr_bank_q];
-  assign smax_pg_count = info_count[hdr_bank_q];
-  assign smax_pg_alpha = info_alpha[hdr_bank_q];
-  assign smax_pg_m     = info_m[hdr_bank_q];
+  assign smax_pg_valid  = hdr_done_q & ~stream_q;
+  assign smax_pg_skip   = info_skip[hdr_bank_q];
+  assign smax_pg_slot   = info_slot[hdr_bank_q];
+  assign smax_pg_ctx    = info_ctx[hdr_bank_q];
+  assign smax_pg_first  = info_first[hdr_bank_q];
+  assign smax_pg_last   = info_last[hdr_bank_q];
+  assign smax_pg_count  = info_count[hdr_bank_q];
+  assign smax_pg_alpha  = info_alpha[hdr_bank_q];
+  assign smax_pg_m      = info_m[hdr_bank_q];
 
   // The sums change while earlier tokens wait, so they are shown only with
   // token 63 to keep the payload stable.
-  assign smax_p_valid  = out_valid & stream_q & (~out_last | l_ready_q);
-  assign smax_p_data   = out_data[AW_ROW_BF_W-1:0];
-  assign smax_p_token  = out_token;
-  assign smax_p_l      = out_last ? l_out_q : {AW_ROW_FP_W{1'b0}};
+  assign smax_p_valid   = out_valid & stream_q & (~out_last | l_ready_q);
+  assign smax_p_data    = out_data[AW_ROW_BF_W-1:0];
+  assign smax_p_visible = out_data[AW_ROW_BF_W+:AW_ROWS];
+  assign smax_p_token   = out_token;
+  assign smax_p_l       = out_last ? l_out_q : {AW_ROW_FP_W{1'b0}};
 
 endmodule

@@ -85,12 +85,15 @@ module aw_smax_lane #(
     if (I8) begin : g_int8
       // Weight is P x V scale rounded once. The sum adds the weight times
       // 1/V scale, or the rounded P where the V scale is zero or subnormal.
-      wire    [AW_FP_W-1:0] scaled;
-      wire    [AW_BF_W-1:0] scaled_bf16;
-      reg     [AW_BF_W-1:0] weight_q;
-      wire    [AW_FP_W-1:0] unscaled;
-      reg     [AW_BF_W-1:0] direct_q    [1:DIRECT_DELAY];
-      integer               stage;
+      // A hidden row forces both to +0 behind the multipliers, because a
+      // zero P times the V scale or its reciprocal can still give -0 or NaN.
+      wire    [   AW_FP_W-1:0] scaled;
+      wire    [   AW_BF_W-1:0] scaled_bf16;
+      reg     [   AW_BF_W-1:0] weight_q;
+      wire    [   AW_FP_W-1:0] unscaled;
+      reg     [   AW_BF_W-1:0] direct_q    [1:DIRECT_DELAY];
+      reg     [DIRECT_DELAY:1] hide_q;
+      integer                  stage;
 
       aw_fp_mul #(
           .SPLIT(1)
@@ -107,7 +110,8 @@ module aw_smax_lane #(
       );
 
       always @(posedge clk) begin
-        weight_q <= scaled_bf16;
+        hide_q   <= {hide_q[DIRECT_DELAY-1:1], mask};
+        weight_q <= hide_q[AW_LAT_FMUL_SPLIT] ? {AW_BF_W{1'b0}} : scaled_bf16;
       end
 
       aw_fp_mul #(
@@ -127,7 +131,9 @@ module aw_smax_lane #(
       end
 
       assign weight = weight_q;
-      assign term   = direct ? {direct_q[DIRECT_DELAY], {AW_BF_W{1'b0}}} : unscaled;
+      assign term   = hide_q[DIRECT_DELAY] ? {AW_FP_W{1'b0}} :
+                      direct               ? {direct_q[DIRECT_DELAY], {AW_BF_W{1'b0}}} :
+                                             unscaled;
 
     end else begin : g_bf16
       reg [AW_BF_W-1:0] weight_q;
