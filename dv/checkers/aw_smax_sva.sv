@@ -22,6 +22,9 @@ module aw_smax_sva #(
     input logic [  6:0] qk_page_count,
     input logic [ 31:0] qk_page_vscale,
     input logic [511:0] qk_page_max,
+    input logic [255:0] qk_page_tree_rows,
+    input logic [  6:0] qk_page_j0,
+    input logic         qk_page_block_only,
     input logic [  3:0] sched_ctx_err,
     input logic         smax_bank_free,
     input logic [  1:0] smax_bank_free_id,
@@ -38,6 +41,7 @@ module aw_smax_sva #(
     input logic         smax_p_valid,
     input logic         pv_p_ready,
     input logic [255:0] smax_p_data,
+    input logic [ 15:0] smax_p_visible,
     input logic [  5:0] smax_p_token,
     input logic [511:0] smax_p_l,
     input logic         read_now,
@@ -59,6 +63,7 @@ module aw_smax_sva #(
 
   localparam logic [31:0] NEG_INF = 32'hFF80_0000;
   localparam logic [31:0] ONE = 32'h3F80_0000;
+  localparam logic [31:0] POS_ZERO = 32'h0000_0000;
   localparam int ROWS = 16;
   localparam int BANKS = 3;
 
@@ -81,6 +86,32 @@ module aw_smax_sva #(
 
   function automatic logic fp32_finite(logic [31:0] value);
     return value[30:23] != 8'hFF;
+  endfunction
+
+  // NaN or positive infinity: anything but a finite value or negative infinity
+  function automatic logic fp32_wild_max(logic [31:0] value);
+    return (value[30:23] == 8'hFF) && (value != NEG_INF);
+  endfunction
+
+  // Row visibility of token t below count, from the page's tree fields
+  function automatic logic [15:0] visible_rule(logic [5:0] token, logic [6:0] count,
+                                               logic [255:0] rows, logic [6:0] j0,
+                                               logic block_only);
+    logic [15:0] visible;
+    int node;
+    node = int'(token) + int'($signed(j0));
+    for (int row = 0; row < ROWS; row++) begin
+      if ({1'b0, token} >= count) visible[row] = 1'b0;
+      else if (node >= 0) visible[row] = rows[16*row+(node%16)];
+      else visible[row] = !block_only;
+    end
+    return visible;
+  endfunction
+
+  function automatic logic [255:0] row_mask16(logic [15:0] rows);
+    logic [255:0] mask;
+    for (int row = 0; row < ROWS; row++) mask[16*row+:16] = {16{rows[row]}};
+    return mask;
   endfunction
 
   function automatic logic any_fp32_nan(logic [511:0] values);
@@ -140,7 +171,7 @@ module aw_smax_sva #(
   a_p_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       smax_p_valid && !pv_p_ready |=> smax_p_valid && $stable(
-      {smax_p_data, smax_p_token, smax_p_l}
+      {smax_p_data, smax_p_visible, smax_p_token, smax_p_l}
   ))
   else $error("aw_smax: weights withdrawn or changed before ready");
 
@@ -150,8 +181,12 @@ module aw_smax_sva #(
   logic [BANKS-1:0] held;
   logic [BANKS-1:0] skipped;
   logic [1:0] expect_bank;
-  logic [63:0] wild[BANKS];
+  logic [15:0] wild[BANKS][64];
   logic [511:0] page_max[BANKS];
+  logic [6:0] page_count[BANKS];
+  logic [255:0] page_rows[BANKS];
+  logic [6:0] page_j0[BANKS];
+  logic page_block_only[BANKS];
   logic good[BANKS];
   logic [3:0] ctx_good;
   logic [511:0] m_seen[4];
@@ -168,21 +203,35 @@ module aw_smax_sva #(
     end else begin
       if (read_now) reads[cur_bank_q] <= reads[cur_bank_q] + 7'd1;
       if (qk_sc_wr_en) begin
-        wild[qk_sc_wr_bank][qk_sc_wr_addr] <= 1'b0;
         for (int row = 0; row < ROWS; row++) begin
-          if (!fp32_finite(qk_sc_wr_data[32*row+:32])) wild[qk_sc_wr_bank][qk_sc_wr_addr] <= 1'b1;
+          wild[qk_sc_wr_bank][qk_sc_wr_addr][row] <= !fp32_finite(qk_sc_wr_data[32*row+:32]);
         end
       end
       if (page_take) begin
+        // Only the scores that a row sees must be finite, because a hidden
+        // or tail score is negative infinity. A row that sees nothing of the
+        // page has a maximum of negative infinity.
         logic page_good;
-        page_good = ((wild[qk_page_bank] << (7'd64 - qk_page_count)) == 64'd0) &&
-            !any_fp32_wild(qk_page_max) && (qk_page_first || ctx_good[qk_page_ctx]);
-        held[qk_page_bank]     <= 1'b1;
-        skipped[qk_page_bank]  <= take_skip;
-        reads[qk_page_bank]    <= '0;
-        expect_bank            <= bank_after(qk_page_bank);
-        page_max[qk_page_bank] <= qk_page_max;
-        good[qk_page_bank]     <= page_good;
+        page_good = qk_page_first || ctx_good[qk_page_ctx];
+        for (int token = 0; token < 64; token++) begin
+          if ((wild[qk_page_bank][token] & visible_rule(
+                  6'(token), qk_page_count, qk_page_tree_rows, qk_page_j0, qk_page_block_only
+              )) != 16'd0)
+            page_good = 1'b0;
+        end
+        for (int row = 0; row < ROWS; row++) begin
+          if (fp32_wild_max(qk_page_max[32*row+:32])) page_good = 1'b0;
+        end
+        held[qk_page_bank]            <= 1'b1;
+        skipped[qk_page_bank]         <= take_skip;
+        reads[qk_page_bank]           <= '0;
+        expect_bank                   <= bank_after(qk_page_bank);
+        page_max[qk_page_bank]        <= qk_page_max;
+        page_count[qk_page_bank]      <= qk_page_count;
+        page_rows[qk_page_bank]       <= qk_page_tree_rows;
+        page_j0[qk_page_bank]         <= qk_page_j0;
+        page_block_only[qk_page_bank] <= qk_page_block_only;
+        good[qk_page_bank]            <= page_good;
         if (!take_skip) ctx_good[qk_page_ctx] <= page_good;
       end
       if (smax_bank_free) held[smax_bank_free_id] <= 1'b0;
@@ -220,7 +269,11 @@ module aw_smax_sva #(
   logic       streaming;
   logic [5:0] next_token;
   logic [1:0] header_bank;
+  logic [1:0] stream_bank;
+  logic [1:0] stream_ctx;
+  logic       stream_first;
   logic       stream_good;
+  logic [511:0] l_seen[4];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,12 +286,18 @@ module aw_smax_sva #(
         streaming   <= !smax_pg_skip;
         next_token  <= '0;
         header_bank <= bank_after(header_bank);
+        stream_bank <= header_bank;
+        stream_ctx <= smax_pg_ctx;
+        stream_first <= smax_pg_first;
         stream_good <= good[header_bank];
         if (!smax_pg_skip) m_seen[smax_pg_ctx] <= smax_pg_m;
       end
       if (p_take) begin
         next_token <= smax_p_token + 6'd1;
-        if (&smax_p_token) streaming <= 1'b0;
+        if (&smax_p_token) begin
+          streaming <= 1'b0;
+          l_seen[stream_ctx] <= smax_p_l;
+        end
       end
     end
   end
@@ -281,6 +340,56 @@ module aw_smax_sva #(
         (smax_pg_m[32*row+:32] == m_seen[smax_pg_ctx][32*row+:32]) |->
         smax_pg_alpha[32*row+:32] == ONE)
     else $error("aw_smax: alpha of row %0d is not 1 with an unchanged maximum", row);
+  end
+
+  // ---- Tree visibility and hidden weights ----
+  // The checker forms the vector from the fields taken with the page and
+  // judges the weights by its own vector, not by the one sent.
+  wire [15:0] visible_expect = visible_rule(
+      smax_p_token,
+      page_count[stream_bank],
+      page_rows[stream_bank],
+      page_j0[stream_bank],
+      page_block_only[stream_bank]
+  );
+
+  a_visible_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_p_valid |-> smax_p_visible == visible_expect)
+  else
+    $error(
+        "aw_smax: token %0d visibility %h, %h expected",
+        $sampled(smax_p_token),
+        $sampled(smax_p_visible),
+        $sampled(visible_expect)
+    );
+
+  a_hidden_weight_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      smax_p_valid |-> (smax_p_data & ~row_mask16(visible_expect)) == 256'd0)
+  else $error("aw_smax: nonzero weight of a hidden row (token %0d)", $sampled(smax_p_token));
+
+  // ---- Rows that see nothing of a page ----
+  // m and l leave the page as they came, or at the start values on a first
+  // page, also where all the row's scores are negative infinity.
+  for (genvar row = 0; row < ROWS; row++) begin : g_empty_row
+    a_empty_row_m :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smax_pg_valid && !smax_pg_skip && (page_max[header_bank][32*row+:32] == NEG_INF) |->
+        smax_pg_m[32*row+:32] == (smax_pg_first ? NEG_INF : m_seen[smax_pg_ctx][32*row+:32]))
+    else $error("aw_smax: m of row %0d changed by a page it sees nothing of", row);
+
+    a_empty_row_alpha :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smax_pg_valid && !smax_pg_skip && (page_max[header_bank][32*row+:32] == NEG_INF) |->
+        smax_pg_alpha[32*row+:32] == ONE)
+    else $error("aw_smax: alpha of row %0d is not 1 on a page it sees nothing of", row);
+
+    a_empty_row_l :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        smax_p_valid && (&smax_p_token) && (page_max[stream_bank][32*row+:32] == NEG_INF) |->
+        smax_p_l[32*row+:32] == (stream_first ? POS_ZERO : l_seen[stream_ctx][32*row+:32]))
+    else $error("aw_smax: l of row %0d changed by a page it sees nothing of", row);
   end
 
   // ---- No NaN from finite scores ----
@@ -372,6 +481,10 @@ module aw_smax_sva #(
 
   c_stream_stall :
   cover property (@(posedge clk) disable iff (!rst_n) smax_p_valid && !pv_p_ready);
+
+  c_hidden_row :
+  cover property (@(posedge clk) disable iff (!rst_n) p_take && (smax_p_visible != 16'hFFFF) &&
+      (smax_p_visible != 16'h0000));
 
   wire unused = ^{qk_page_slot, qk_page_last, qk_page_vscale, smax_pg_slot, smax_pg_last,
                   smax_pg_count};
