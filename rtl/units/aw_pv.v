@@ -18,6 +18,7 @@ module aw_pv (
     smax_p_valid,
     pv_p_ready,
     smax_p_data,
+    smax_p_visible,
     smax_p_token,
     smax_p_l,
     kvbuf_v_ready,
@@ -75,6 +76,7 @@ module aw_pv (
   input wire smax_p_valid;
   output wire pv_p_ready;
   input wire [WEIGHTS_W-1:0] smax_p_data;
+  input wire [ROWS-1:0] smax_p_visible;
   input wire [AW_TOKEN_W-1:0] smax_p_token;
   input wire [ROW_INFO_W-1:0] smax_p_l;
   input wire [AW_SLOTS*AW_PARTS-1:0] kvbuf_v_ready;
@@ -195,6 +197,7 @@ module aw_pv (
   reg token_busy_q;
   reg [AW_TOKEN_W-1:0] token_q;
   reg [WEIGHTS_W-1:0] weight_q;
+  reg [ROWS-1:0] visible_q;
 
   wire issue = (phase_q == FIRST_CHUNK) ? (weight_take || bare_take) : token_busy_q;
   wire [AW_TOKEN_W-1:0] issue_token = weight_take ? smax_p_token : bare_take ? TOKEN_LAST : token_q;
@@ -202,8 +205,9 @@ module aw_pv (
 
   always @(posedge clk) begin
     if (weight_take) begin
-      token_q  <= smax_p_token;
-      weight_q <= smax_p_data;
+      token_q   <= smax_p_token;
+      weight_q  <= smax_p_data;
+      visible_q <= smax_p_visible;
     end
     if (bare_take) begin
       token_q <= TOKEN_LAST;
@@ -287,9 +291,11 @@ module aw_pv (
 
   // ---- Weights aligned with the V data ----
   reg [WEIGHTS_W-1:0] weight_s2;
+  reg [ROWS-1:0] visible_s2;
 
   always @(posedge clk) begin
-    weight_s2 <= weight_q;
+    weight_s2  <= weight_q;
+    visible_s2 <= visible_q;
   end
 
   // ---- V data to BF16 ----
@@ -321,8 +327,11 @@ module aw_pv (
   // ---- Operand register ----
   // Masked tokens multiply +0 by +0, because stale V may hold Inf or NaN.
   // Idle cycles multiply -0 by +0, and the -0 product leaves the sum alone.
+  // The V of a token is shared by all rows, so a row that does not see it
+  // has its products forced to +0 in the array instead.
   reg [    WEIGHTS_W-1:0] weight_s3;
   reg [LANES*AW_BF_W-1:0] value_s3;
+  reg [         ROWS-1:0] hide_s3;
 
   always @(posedge clk) begin
     for (row = 0; row < ROWS; row = row + 1) begin
@@ -330,6 +339,7 @@ module aw_pv (
                                          masked_s2 ? {AW_BF_W{1'b0}} :
                                                      weight_s2[row*AW_BF_W+:AW_BF_W];
     end
+    hide_s3 <= (!valid_s2 || masked_s2) ? {ROWS{1'b0}} : ~visible_s2;
     value_s3 <= (!valid_s2 || masked_s2) ? {(LANES * AW_BF_W) {1'b0}} :
                 IS_I8                    ? value_i8 :
                                            value_b16[LANES*AW_BF_W-1:0];
@@ -346,6 +356,7 @@ module aw_pv (
       .clk   (clk),
       .weight(weight_s3),
       .value (value_s3),
+      .hide  (hide_s3),
       .clear (first_s3),
       .accum (accum)
   );

@@ -6,6 +6,7 @@ module aw_pv_array (
     clk,
     weight,
     value,
+    hide,
     clear,
     accum
 );
@@ -22,6 +23,7 @@ module aw_pv_array (
   input wire clk;
   input wire [WEIGHT_W-1:0] weight;
   input wire [LANES*AW_BF_W-1:0] value;
+  input wire [ROWS-1:0] hide;
   input wire clear;
   output wire [ACCUM_W-1:0] accum;
 
@@ -41,10 +43,21 @@ module aw_pv_array (
   // multipliers, and the one-cycle form missed the clock behind that
   // fan-out. aw_pv counts the extra cycle.
   reg [AW_LAT_BMUL_SPLIT-1:0] clear_q;
+  reg [ROWS-1:0] hide_q[1:AW_LAT_BMUL_SPLIT];
+  integer stage;
 
   always @(posedge clk) begin
-    clear_q <= {clear_q[AW_LAT_BMUL_SPLIT-2:0], clear};
+    clear_q   <= {clear_q[AW_LAT_BMUL_SPLIT-2:0], clear};
+    hide_q[1] <= hide;
+    for (stage = 2; stage <= AW_LAT_BMUL_SPLIT; stage = stage + 1) begin
+      hide_q[stage] <= hide_q[stage-1];
+    end
   end
+
+  // ---- Products into the adders ----
+  // A row that does not see the token adds +0 whatever its V holds, so a
+  // NaN or infinity of a hidden token reaches no sum.
+  wire [ACCUM_W-1:0] addend;
 
   // ---- Product and accumulate ring per lane ----
   // Each lane keeps four accumulators in flight, one in each stage of the
@@ -61,6 +74,8 @@ module aw_pv_array (
         wire [AW_FP_W-1:0] product;
         wire [AW_FP_W-1:0] sum;
 
+        assign addend[BIT+:AW_FP_W] = hide_q[AW_LAT_BMUL_SPLIT][row] ? {AW_FP_W{1'b0}} : product;
+
         aw_fp_bf16_mul #(
             .SPLIT(1)
         ) u_mul (
@@ -75,7 +90,7 @@ module aw_pv_array (
         ) u_add (
             .clk(clk),
             .a  (clear_q[AW_LAT_BMUL_SPLIT-1] ? {AW_FP_W{1'b0}} : sum),
-            .b  (product),
+            .b  (addend[BIT+:AW_FP_W]),
             .sum(sum)
         );
 
