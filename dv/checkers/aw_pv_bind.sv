@@ -16,6 +16,7 @@ bind aw_pv aw_pv_sva #(
     .smax_p_valid     (smax_p_valid),
     .pv_p_ready       (pv_p_ready),
     .smax_p_token     (smax_p_token),
+    .smax_p_visible   (smax_p_visible),
     .kvbuf_v_ready    (kvbuf_v_ready),
     .kvbuf_v_err      (kvbuf_v_err),
     .page_skip_q      (page_skip_q),
@@ -37,5 +38,6 @@ bind aw_pv aw_pv_sva #(
     .pv_out_data      (pv_out_data),
     .pv_out_last      (pv_out_last),
     .pv_out_m         (pv_out_m),
-    .pv_out_l         (pv_out_l)
+    .pv_out_l         (pv_out_l),
+    .array_addend     (u_array.addend)
 );

@@ -16,6 +16,7 @@ module aw_pv_sva #(
     input logic          smax_p_valid,
     input logic          pv_p_ready,
     input logic [   5:0] smax_p_token,
+    input logic [  15:0] smax_p_visible,
     input logic [   7:0] kvbuf_v_ready,
     input logic [   7:0] kvbuf_v_err,
     input logic          page_skip_q,
@@ -37,7 +38,8 @@ module aw_pv_sva #(
     input logic [1023:0] pv_out_data,
     input logic          pv_out_last,
     input logic [ 511:0] pv_out_m,
-    input logic [ 511:0] pv_out_l
+    input logic [ 511:0] pv_out_l,
+    input logic [16383:0] array_addend
 );
 
   localparam int READS_PER_PAGE = (VARIANT != 0) ? 128 : 256;
@@ -63,6 +65,49 @@ module aw_pv_sva #(
   assert property (@(posedge clk) started && !rst_n |->
       !pv_pg_ready && !pv_p_ready && !pv_out_valid && !pv_buf_rd_en && !pv_acc_en && !pv_v_release)
   else $error("aw_pv: port open in reset");
+
+  // ---- Hidden products ----
+  // A token taken in cycle c enters the page adders in chunks from cycle
+  // c + 5 to c + 8. Every adder operand of a row that does not see the token
+  // must then be +0, whatever the V holds.
+  localparam int ADDER_STAGE = 5;
+  localparam int LAST_ADDER_STAGE = ADDER_STAGE + 3;
+
+  logic [15:0] hidden_rows[1:LAST_ADDER_STAGE];
+  logic [15:0] hidden_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage <= LAST_ADDER_STAGE; stage++) hidden_rows[stage] <= '0;
+    end else begin
+      hidden_rows[1] <= weight_fire ? ~smax_p_visible : 16'd0;
+      for (int stage = 2; stage <= LAST_ADDER_STAGE; stage++) hidden_rows[stage] <= hidden_rows[stage-1];
+    end
+  end
+
+  always_comb begin
+    hidden_now = '0;
+    for (int stage = ADDER_STAGE; stage <= LAST_ADDER_STAGE; stage++) begin
+      hidden_now = hidden_now | hidden_rows[stage];
+    end
+  end
+
+  function automatic logic hidden_addends_zero(logic [16383:0] addend, logic [15:0] rows);
+    for (int row = 0; row < 16; row++) begin
+      if (rows[row] && (addend[row*1024+:1024] != '0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_hidden_product_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) hidden_addends_zero(
+      array_addend, hidden_now
+  ))
+  else $error("aw_pv: nonzero product of a hidden row at the adders (rows %h)", hidden_now);
+
+  c_hidden_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      weight_fire && (smax_p_visible != 16'hFFFF) && (smax_p_visible != 16'h0000));
 
   // ---- Output stream held until taken ----
   a_out_held :
