@@ -206,6 +206,8 @@ module aw_attn #(
   wire sched_slot_first;
   wire sched_slot_last;
   wire [AW_COUNT_W-1:0] sched_slot_count;
+  wire [AW_TREE_J0_W-1:0] sched_slot_j0;
+  wire sched_slot_block_only;
   wire [AW_FP_W-1:0] sched_slot_scale;
   wire [AW_FP_W-1:0] sched_slot_kscale;
   wire [AW_FP_W-1:0] sched_slot_vscale;
@@ -228,6 +230,11 @@ module aw_attn #(
   wire mask_pg_last;
   wire mask_pg_tail;
   wire mask_pg_end;
+  wire [AW_TREE_J0_W-1:0] mask_pg_j0;
+  wire mask_pg_block_only;
+  wire mask_tree_valid;
+  wire [AW_CTX_W-1:0] mask_tree_ctx;
+  wire [AW_TREE_ROWS_W-1:0] mask_tree_rows;
   wire mask_err_valid;
   wire [AW_CTX_W-1:0] mask_err_ctx;
   wire [AW_STATUS_W-1:0] mask_err_code;
@@ -250,6 +257,8 @@ module aw_attn #(
   wire ptw_pg_last;
   wire ptw_pg_tail;
   wire ptw_pg_end;
+  wire [AW_TREE_J0_W-1:0] ptw_pg_j0;
+  wire ptw_pg_block_only;
   wire [AW_ADDR_W-1:0] ptw_pg_addr;
   wire [AW_FP_W-1:0] ptw_pg_kscale;
   wire [AW_FP_W-1:0] ptw_pg_vscale;
@@ -312,6 +321,9 @@ module aw_attn #(
   wire qk_page_last;
   wire [AW_COUNT_W-1:0] qk_page_count;
   wire [AW_FP_W-1:0] qk_page_vscale;
+  wire [AW_TREE_ROWS_W-1:0] qk_page_tree_rows;
+  wire [AW_TREE_J0_W-1:0] qk_page_j0;
+  wire qk_page_block_only;
   wire [AW_ROW_FP_W-1:0] qk_page_max;
   wire smax_page_ready;
   wire smax_bank_free;
@@ -327,6 +339,7 @@ module aw_attn #(
   wire [AW_ROW_FP_W-1:0] smax_pg_m;
   wire smax_p_valid;
   wire [AW_ROW_BF_W-1:0] smax_p_data;
+  wire [AW_ROWS-1:0] smax_p_visible;
   wire [AW_TOKEN_W-1:0] smax_p_token;
   wire [AW_ROW_FP_W-1:0] smax_p_l;
   wire pv_pg_ready;
@@ -552,6 +565,8 @@ module aw_attn #(
       .ptw_pg_last(ptw_pg_last),
       .ptw_pg_tail(ptw_pg_tail),
       .ptw_pg_end(ptw_pg_end),
+      .ptw_pg_j0(ptw_pg_j0),
+      .ptw_pg_block_only(ptw_pg_block_only),
       .ptw_pg_addr(ptw_pg_addr),
       .ptw_pg_kscale(ptw_pg_kscale),
       .ptw_pg_vscale(ptw_pg_vscale),
@@ -599,6 +614,8 @@ module aw_attn #(
       .sched_slot_first(sched_slot_first),
       .sched_slot_last(sched_slot_last),
       .sched_slot_count(sched_slot_count),
+      .sched_slot_j0(sched_slot_j0),
+      .sched_slot_block_only(sched_slot_block_only),
       .sched_slot_scale(sched_slot_scale),
       .sched_slot_kscale(sched_slot_kscale),
       .sched_slot_vscale(sched_slot_vscale),
@@ -648,6 +665,8 @@ module aw_attn #(
       .mask_pg_last(mask_pg_last),
       .mask_pg_tail(mask_pg_tail),
       .mask_pg_end(mask_pg_end),
+      .mask_pg_j0(mask_pg_j0),
+      .mask_pg_block_only(mask_pg_block_only),
       .sched_pgq_pop(sched_pgq_pop),
       .sched_pgq_pop_ctx(sched_pgq_pop_ctx),
       .sched_abort(sched_abort),
@@ -655,6 +674,9 @@ module aw_attn #(
       .mask_err_ctx(mask_err_ctx),
       .mask_err_code(mask_err_code),
       .mask_err_rank(mask_err_rank),
+      .mask_tree_valid(mask_tree_valid),
+      .mask_tree_ctx(mask_tree_ctx),
+      .mask_tree_rows(mask_tree_rows),
       .mask_setup_done(mask_setup_done),
       .mask_ctx_busy(mask_ctx_busy)
   );
@@ -695,6 +717,8 @@ module aw_attn #(
       .mask_pg_last(mask_pg_last),
       .mask_pg_tail(mask_pg_tail),
       .mask_pg_end(mask_pg_end),
+      .mask_pg_j0(mask_pg_j0),
+      .mask_pg_block_only(mask_pg_block_only),
       .ptw_pg_valid(ptw_pg_valid),
       .sched_pg_ready(sched_pg_ready),
       .ptw_pg_ctx(ptw_pg_ctx),
@@ -705,6 +729,8 @@ module aw_attn #(
       .ptw_pg_last(ptw_pg_last),
       .ptw_pg_tail(ptw_pg_tail),
       .ptw_pg_end(ptw_pg_end),
+      .ptw_pg_j0(ptw_pg_j0),
+      .ptw_pg_block_only(ptw_pg_block_only),
       .ptw_pg_addr(ptw_pg_addr),
       .ptw_pg_kscale(ptw_pg_kscale),
       .ptw_pg_vscale(ptw_pg_vscale),
@@ -877,12 +903,17 @@ module aw_attn #(
       .sched_slot_first(sched_slot_first),
       .sched_slot_last(sched_slot_last),
       .sched_slot_count(sched_slot_count),
+      .sched_slot_j0(sched_slot_j0),
+      .sched_slot_block_only(sched_slot_block_only),
       .sched_slot_scale(sched_slot_scale),
       .sched_slot_kscale(sched_slot_kscale),
       .sched_slot_vscale(sched_slot_vscale),
       .kvbuf_k_ready(kvbuf_k_ready),
       .kvbuf_k_err(kvbuf_k_err),
       .sched_ctx_err(sched_ctx_err),
+      .mask_tree_valid(mask_tree_valid),
+      .mask_tree_ctx(mask_tree_ctx),
+      .mask_tree_rows(mask_tree_rows),
       .qk_buf_rd_en(qk_buf_rd_en),
       .qk_buf_rd_slot(qk_buf_rd_slot),
       .qk_buf_rd_addr(qk_buf_rd_addr),
@@ -910,6 +941,9 @@ module aw_attn #(
       .qk_page_last(qk_page_last),
       .qk_page_count(qk_page_count),
       .qk_page_vscale(qk_page_vscale),
+      .qk_page_tree_rows(qk_page_tree_rows),
+      .qk_page_j0(qk_page_j0),
+      .qk_page_block_only(qk_page_block_only),
       .qk_page_max(qk_page_max),
       .smax_bank_free(smax_bank_free),
       .smax_bank_free_id(smax_bank_free_id)
@@ -935,6 +969,9 @@ module aw_attn #(
       .qk_page_last(qk_page_last),
       .qk_page_count(qk_page_count),
       .qk_page_vscale(qk_page_vscale),
+      .qk_page_tree_rows(qk_page_tree_rows),
+      .qk_page_j0(qk_page_j0),
+      .qk_page_block_only(qk_page_block_only),
       .qk_page_max(qk_page_max),
       .sched_ctx_err(sched_ctx_err),
       .smax_bank_free(smax_bank_free),
@@ -952,6 +989,7 @@ module aw_attn #(
       .smax_p_valid(smax_p_valid),
       .pv_p_ready(pv_p_ready),
       .smax_p_data(smax_p_data),
+      .smax_p_visible(smax_p_visible),
       .smax_p_token(smax_p_token),
       .smax_p_l(smax_p_l)
   );
@@ -975,6 +1013,7 @@ module aw_attn #(
       .smax_p_valid(smax_p_valid),
       .pv_p_ready(pv_p_ready),
       .smax_p_data(smax_p_data),
+      .smax_p_visible(smax_p_visible),
       .smax_p_token(smax_p_token),
       .smax_p_l(smax_p_l),
       .kvbuf_v_ready(kvbuf_v_ready),
