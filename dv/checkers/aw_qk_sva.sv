@@ -507,7 +507,7 @@ module aw_qk_sva #(
 
   c_row_sees_nothing :
   cover property (@(posedge clk) disable iff (!rst_n)
-      page_take && !qk_page_skip && qk_page_max[31:0] == NEG_INF && qk_page_count != 7'd0);
+      page_take && !qk_page_skip && qk_page_max[31:0] == NEG_INF && qk_page_count == 7'd64);
 
   // ---- Score bank numbers ----
   // The page fields and bank states are arrays of three, indexed by two-bit
