@@ -587,13 +587,13 @@ module aw_qk (
   // mask selects. A job without TREE has j0 at -64, which leaves the tail
   // mask alone.
   wire [AW_TOKEN_W-1:0] vis_token = tag_q[ST_VIS][TAG_TOKEN+:AW_TOKEN_W];
-  wire [AW_SCORE_BANK_W-1:0] vis_bank = bank_index(tag_q[ST_VIS][TAG_BANK+:AW_SCORE_BANK_W]);
-  wire [AW_TREE_J0_W-1:0] vis_j0 = info_j0_q[vis_bank];
+  wire [AW_SCORE_BANK_W-1:0] vis_bank = tag_q[ST_VIS][TAG_BANK+:AW_SCORE_BANK_W];
+  wire [AW_TREE_J0_W-1:0] vis_j0 = info_j0_q[bank_index(vis_bank)];
   wire [AW_TREE_J0_W:0] vis_node = {2'b00, vis_token} + {vis_j0[AW_TREE_J0_W-1], vis_j0};
   wire vis_in_block = ~vis_node[AW_TREE_J0_W];
-  wire vis_tail = {1'b0, vis_token} >= info_count_q[vis_bank];
-  wire vis_outside = ~info_block_only_q[vis_bank];
-  wire [TREE_ROWS_W-1:0] vis_rows = tree_rows_q[info_ctx_q[vis_bank]];
+  wire vis_tail = {1'b0, vis_token} >= info_count_q[bank_index(vis_bank)];
+  wire vis_outside = ~info_block_only_q[bank_index(vis_bank)];
+  wire [TREE_ROWS_W-1:0] vis_rows = tree_rows_q[info_ctx_q[bank_index(vis_bank)]];
   wire [ROWS-1:0] vis_next;
   reg [ROWS-1:0] visible_q;
 
