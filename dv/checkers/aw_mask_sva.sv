@@ -123,7 +123,14 @@ module aw_mask_sva (
   // ---- Control known ----
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mask_rd_valid, mask_pg_valid, mask_err_valid, mask_tree_valid, mask_setup_done, mask_ctx_busy}
+      {
+        mask_rd_valid,
+        mask_pg_valid,
+        mask_err_valid,
+        mask_tree_valid,
+        mask_setup_done,
+        mask_ctx_busy
+      }
   ))
   else $error("aw_mask: unknown control");
 
@@ -163,8 +170,8 @@ module aw_mask_sva (
       for (int c = 0; c < CTX; c++) begin
         if (csr_start_valid && csr_start_ctx == c) begin
           extent_len = int'(csr_start_desc[84:64]);
-          mask_base[c]  <= csr_start_desc[367:320];
-          line_next[c]  <= 0;
+          mask_base[c] <= csr_start_desc[367:320];
+          line_next[c] <= 0;
           line_final[c] <= (extent_len > 0) ?
               1 + int'(csr_start_desc[86]) + (extent_len - 1) / (64 * 512) : -1;
         end else if (rd_fire && mask_rd_ctx == c) begin
@@ -348,12 +355,12 @@ module aw_mask_sva (
   localparam logic [6:0] J0_NONE = 7'h40;
   localparam logic [19:0] RANK_HEADER = {3'd1, 15'd0, 2'd0};
 
-  wire  [  7:0] rd_line = fetch_rd_user + 8'(fetch_rd_beat);
-  int           tree_t   [CTX];
-  bit           header_in[CTX];
-  bit           rows_in  [CTX];
-  bit           rows_bad [CTX];
-  bit           pulsed   [CTX];
+  wire [7:0] rd_line = fetch_rd_user + 8'(fetch_rd_beat);
+  int        tree_t                                      [CTX];
+  bit        header_in                                   [CTX];
+  bit        rows_in                                     [CTX];
+  bit        rows_bad                                    [CTX];
+  bit        pulsed                                      [CTX];
 
   always @(posedge clk) begin
     for (int c = 0; c < CTX; c++) begin
@@ -395,8 +402,7 @@ module aw_mask_sva (
   else $error("aw_mask: line 1 of a tree job not passed on as row words in the next cycle");
 
   a_tree_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mask_tree_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) mask_tree_valid |-> $past(
       fetch_rd_valid && rd_line == 8'd1 && !fetch_rd_err && fetch_rd_ctx == mask_tree_ctx
   ) && tree[mask_tree_ctx])
   else $error("aw_mask: row words of ctx %0d without line 1 of a tree job", mask_tree_ctx);
@@ -416,10 +422,15 @@ module aw_mask_sva (
 
   a_setup_t :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!mask_setup_done[0] || len_zero[0] || (header_in[0] && t_legal(tree[0], tree_t[0], job_len[0]))) &&
-      (!mask_setup_done[1] || len_zero[1] || (header_in[1] && t_legal(tree[1], tree_t[1], job_len[1]))) &&
-      (!mask_setup_done[2] || len_zero[2] || (header_in[2] && t_legal(tree[2], tree_t[2], job_len[2]))) &&
-      (!mask_setup_done[3] || len_zero[3] || (header_in[3] && t_legal(tree[3], tree_t[3], job_len[3]))))
+      (!mask_setup_done[0] || len_zero[0] || (header_in[0] && t_legal(
+      tree[0], tree_t[0], job_len[0]
+  ))) && (!mask_setup_done[1] || len_zero[1] || (header_in[1] && t_legal(
+      tree[1], tree_t[1], job_len[1]
+  ))) && (!mask_setup_done[2] || len_zero[2] || (header_in[2] && t_legal(
+      tree[2], tree_t[2], job_len[2]
+  ))) && (!mask_setup_done[3] || len_zero[3] || (header_in[3] && t_legal(
+      tree[3], tree_t[3], job_len[3]
+  ))))
   else $error("aw_mask: job set up with an illegal T");
 
   // The outcome of a tree job's header read waits for line 1, and an error
@@ -434,8 +445,19 @@ module aw_mask_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mask_err_valid && tree[mask_err_ctx] && rows_bad[mask_err_ctx] |->
       mask_err_code == 2'd2 && mask_err_rank == RANK_HEADER)
-  else $error("aw_mask: ctx %0d line 1 error reported as %0d rank %h", $sampled(mask_err_ctx),
-              $sampled(mask_err_code), $sampled(mask_err_rank));
+  else
+    $error(
+        "aw_mask: ctx %0d line 1 error reported as %0d rank %h",
+        $sampled(
+            mask_err_ctx
+        ),
+        $sampled(
+            mask_err_code
+        ),
+        $sampled(
+            mask_err_rank
+        )
+    );
 
   a_err_tree_t :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -443,8 +465,19 @@ module aw_mask_sva (
       !t_legal(
       tree[mask_err_ctx], tree_t[mask_err_ctx], job_len[mask_err_ctx]
   ) |-> mask_err_code == 2'd3 && mask_err_rank == RANK_HEADER)
-  else $error("aw_mask: ctx %0d bad T reported as %0d rank %h", $sampled(mask_err_ctx),
-              $sampled(mask_err_code), $sampled(mask_err_rank));
+  else
+    $error(
+        "aw_mask: ctx %0d bad T reported as %0d rank %h",
+        $sampled(
+            mask_err_ctx
+        ),
+        $sampled(
+            mask_err_code
+        ),
+        $sampled(
+            mask_err_rank
+        )
+    );
 
   // ---- Reference set ----
   // The header and every presented leaf are kept per context, and a page is
@@ -551,8 +584,10 @@ module aw_mask_sva (
       pg_fire |-> mask_pg_block_only == (mask_pg_visit && tree[mask_pg_ctx] && !selected(
       mask_pg_ctx, int'(mask_pg_page)
   )))
-  else $error("aw_mask: ctx %0d page %0d block_only %0d", mask_pg_ctx, mask_pg_page,
-              mask_pg_block_only);
+  else
+    $error(
+        "aw_mask: ctx %0d page %0d block_only %0d", mask_pg_ctx, mask_pg_page, mask_pg_block_only
+    );
 
   a_pg_reference :
   assert property (@(posedge clk) disable iff (!rst_n) pg_fire && mask_pg_visit |-> visited(

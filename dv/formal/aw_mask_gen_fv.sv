@@ -217,8 +217,7 @@ module aw_mask_gen_fv #(
 
   // The block starts below qp exactly when T exceeds the query page's count
   function automatic logic in_block(input logic [13:0] page);
-    in_block = tree && !len_zero &&
-        (page == qp || (page + 14'd1 == qp && {2'd0, tree_t} > qcount));
+    in_block = tree && !len_zero && (page == qp || (page + 14'd1 == qp && {2'd0, tree_t} > qcount));
   endfunction
 
   // j0 = 64 p - (LEN - T) = 64 (p - qp) + T - v on the block pages
@@ -356,7 +355,9 @@ module aw_mask_gen_fv #(
 
   // ---- Tree fields ----
   a_j0 :
-  assert property (@(posedge clk) !rst_n || !take || tok_j0 == (tok_visit ? block_j0(tok_page) : J0_NONE));
+  assert property (@(posedge clk) !rst_n || !take || tok_j0 == (tok_visit ? block_j0(
+      tok_page
+  ) : J0_NONE));
 
   a_block_only :
   assert property (@(posedge clk) !rst_n || !take || !tok_visit || tok_page != watch ||

@@ -52,7 +52,7 @@ module tb_aw_mask;
   logic           mask_pg_last;
   logic           mask_pg_tail;
   logic           mask_pg_end;
-  logic   [  6:0] mask_pg_j0;
+  logic [    6:0] mask_pg_j0;
   logic           mask_pg_block_only;
   logic           sched_pgq_pop;
   logic [    1:0] sched_pgq_pop_ctx;
@@ -70,50 +70,50 @@ module tb_aw_mask;
   aw_mask #(
       .VARIANT(0)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .csr_start_valid  (csr_start_valid),
-      .csr_start_ctx    (csr_start_ctx),
-      .csr_start_urgent (csr_start_urgent),
-      .csr_start_desc   (csr_start_desc),
-      .mask_rd_valid    (mask_rd_valid),
-      .fetch_rd_ready   (fetch_rd_ready),
-      .mask_rd_addr     (mask_rd_addr),
-      .mask_rd_beats    (mask_rd_beats),
-      .mask_rd_ctx      (mask_rd_ctx),
-      .mask_rd_urgent   (mask_rd_urgent),
-      .mask_rd_user     (mask_rd_user),
-      .fetch_rd_valid   (fetch_rd_valid),
-      .fetch_rd_data    (fetch_rd_data),
-      .fetch_rd_err     (fetch_rd_err),
-      .fetch_rd_last    (fetch_rd_last),
-      .fetch_rd_ctx     (fetch_rd_ctx),
-      .fetch_rd_user    (fetch_rd_user),
-      .fetch_rd_beat    (fetch_rd_beat),
-      .mask_pg_valid    (mask_pg_valid),
-      .ptw_pg_ready     (ptw_pg_ready),
-      .mask_pg_ctx      (mask_pg_ctx),
-      .mask_pg_page     (mask_pg_page),
-      .mask_pg_idx      (mask_pg_idx),
-      .mask_pg_count    (mask_pg_count),
-      .mask_pg_visit    (mask_pg_visit),
-      .mask_pg_last     (mask_pg_last),
-      .mask_pg_tail     (mask_pg_tail),
-      .mask_pg_end      (mask_pg_end),
-      .mask_pg_j0       (mask_pg_j0),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_start_valid   (csr_start_valid),
+      .csr_start_ctx     (csr_start_ctx),
+      .csr_start_urgent  (csr_start_urgent),
+      .csr_start_desc    (csr_start_desc),
+      .mask_rd_valid     (mask_rd_valid),
+      .fetch_rd_ready    (fetch_rd_ready),
+      .mask_rd_addr      (mask_rd_addr),
+      .mask_rd_beats     (mask_rd_beats),
+      .mask_rd_ctx       (mask_rd_ctx),
+      .mask_rd_urgent    (mask_rd_urgent),
+      .mask_rd_user      (mask_rd_user),
+      .fetch_rd_valid    (fetch_rd_valid),
+      .fetch_rd_data     (fetch_rd_data),
+      .fetch_rd_err      (fetch_rd_err),
+      .fetch_rd_last     (fetch_rd_last),
+      .fetch_rd_ctx      (fetch_rd_ctx),
+      .fetch_rd_user     (fetch_rd_user),
+      .fetch_rd_beat     (fetch_rd_beat),
+      .mask_pg_valid     (mask_pg_valid),
+      .ptw_pg_ready      (ptw_pg_ready),
+      .mask_pg_ctx       (mask_pg_ctx),
+      .mask_pg_page      (mask_pg_page),
+      .mask_pg_idx       (mask_pg_idx),
+      .mask_pg_count     (mask_pg_count),
+      .mask_pg_visit     (mask_pg_visit),
+      .mask_pg_last      (mask_pg_last),
+      .mask_pg_tail      (mask_pg_tail),
+      .mask_pg_end       (mask_pg_end),
+      .mask_pg_j0        (mask_pg_j0),
       .mask_pg_block_only(mask_pg_block_only),
-      .sched_pgq_pop    (sched_pgq_pop),
-      .sched_pgq_pop_ctx(sched_pgq_pop_ctx),
-      .sched_abort      (sched_abort),
-      .mask_err_valid   (mask_err_valid),
-      .mask_err_ctx     (mask_err_ctx),
-      .mask_err_code    (mask_err_code),
-      .mask_err_rank    (mask_err_rank),
-      .mask_tree_valid  (mask_tree_valid),
-      .mask_tree_ctx    (mask_tree_ctx),
-      .mask_tree_rows   (mask_tree_rows),
-      .mask_setup_done  (mask_setup_done),
-      .mask_ctx_busy    (mask_ctx_busy)
+      .sched_pgq_pop     (sched_pgq_pop),
+      .sched_pgq_pop_ctx (sched_pgq_pop_ctx),
+      .sched_abort       (sched_abort),
+      .mask_err_valid    (mask_err_valid),
+      .mask_err_ctx      (mask_err_ctx),
+      .mask_err_code     (mask_err_code),
+      .mask_err_rank     (mask_err_rank),
+      .mask_tree_valid   (mask_tree_valid),
+      .mask_tree_ctx     (mask_tree_ctx),
+      .mask_tree_rows    (mask_tree_rows),
+      .mask_setup_done   (mask_setup_done),
+      .mask_ctx_busy     (mask_ctx_busy)
   );
 
   // ============================================================================
@@ -157,45 +157,45 @@ module tb_aw_mask;
 
   // ---- One job as the model sees it ----
   typedef struct {
-    bit     active;
-    bit     finished;
-    int     len;
-    bit     append;
-    bit     urgent;
-    longint addr;
-    int     qp;
-    bit     tree;
+    bit         active;
+    bit         finished;
+    int         len;
+    bit         append;
+    bit         urgent;
+    longint     addr;
+    int         qp;
+    bit         tree;
     // header
-    bit     good;
-    bit     expect_hdr_err;
+    bit         good;
+    bit         expect_hdr_err;
     logic [1:0] hdr_code;
-    bit     expect_leaf_err;
-    int     leaf_lines;
-    int     final_line;
-    int     next_line;
-    int     burst_beats[$];
-    bit     expect_rows;
-    bit     rows_seen;
+    bit         expect_leaf_err;
+    int         leaf_lines;
+    int         final_line;
+    int         next_line;
+    int         burst_beats[$];
+    bit         expect_rows;
+    bit         rows_seen;
     // expected tokens
-    int     exp_page[$];
-    bit     exp_visit[$];
-    bit     exp_tail[$];
-    bit     exp_end[$];
-    bit     exp_last[$];
-    int     exp_count[$];
-    int     exp_j0[$];
-    bit     exp_block_only[$];
-    int     got;
-    bit     line_read[64];
-    bit     header_read;
-    bit     error_seen;
-    bit     aborted;
-    bit     abort_planned;
-    int     abort_after;
-    longint last_token_cycle;
-    int     gap;
-    bit     gap_open;
-    longint start_cycle;
+    int         exp_page[$];
+    bit         exp_visit[$];
+    bit         exp_tail[$];
+    bit         exp_end[$];
+    bit         exp_last[$];
+    int         exp_count[$];
+    int         exp_j0[$];
+    bit         exp_block_only[$];
+    int         got;
+    bit         line_read[64];
+    bit         header_read;
+    bit         error_seen;
+    bit         aborted;
+    bit         abort_planned;
+    int         abort_after;
+    longint     last_token_cycle;
+    int         gap;
+    bit         gap_open;
+    longint     start_cycle;
   } job_t;
 
   job_t jobs[CTX];
@@ -393,7 +393,9 @@ module tb_aw_mask;
     m.t = t;
     m.rows = read_line(-1);
     for (int r = 0; r < 16; r++) begin
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0: m.rows[16*r+:16] = '0;
         1: m.rows[16*r+:16] = '1;
         2: m.rows[16*r+:16] = 16'd1 << $urandom_range(0, 15);
@@ -422,8 +424,13 @@ module tb_aw_mask;
     // descriptor sometimes crosses a 4 KiB boundary.
     if (offset >= 0) addr = next_region + offset;
     else
-      addr = next_region + 128 * $urandom_range(0, 31) +
-          (($urandom_range(0, 1) == 0) ? 4096 - 128 * $urandom_range(1, 8) : 0);
+      addr = next_region + 128 * $urandom_range(
+          0, 31
+      ) + (($urandom_range(
+          0, 1
+      ) == 0) ? 4096 - 128 * $urandom_range(
+          1, 8
+      ) : 0);
     next_region += 64'h4000;
     write_mask(m, addr);
     if (err_line >= 0) bad_line[(addr>>6)+err_line] = 1;
@@ -450,7 +457,11 @@ module tb_aw_mask;
 
     // expected error: a read error on the header read (line 0, and line 1
     // with TREE) outranks a failed check, which outranks a leaf line
-    if (len > 0 && (bad_line.exists(addr >> 6) || (m.tree && bad_line.exists((addr >> 6) + 1)))) begin
+    if (len > 0 && (bad_line.exists(
+            addr >> 6
+        ) || (m.tree && bad_line.exists(
+            (addr >> 6) + 1
+        )))) begin
       jobs[ctx].expect_hdr_err = 1;
       jobs[ctx].hdr_code = ST_BUSERR;
     end else if (len > 0 && !jobs[ctx].good) begin
@@ -706,8 +717,9 @@ module tb_aw_mask;
               mask_pg_visit != jobs[c].exp_visit[n] || mask_pg_tail != jobs[c].exp_tail[n] ||
               mask_pg_last != jobs[c].exp_last[n] || mask_pg_end != jobs[c].exp_end[n] ||
               (jobs[c].exp_count[n] >= 0 && mask_pg_count != jobs[c].exp_count[n]) ||
-              $signed(mask_pg_j0) != jobs[c].exp_j0[n] ||
-              mask_pg_block_only != jobs[c].exp_block_only[n])
+              $signed(
+                  mask_pg_j0
+              ) != jobs[c].exp_j0[n] || mask_pg_block_only != jobs[c].exp_block_only[n])
             fail($sformatf(
                  "ctx %0d token %0d: got page %0d idx %0d count %0d v%0d l%0d t%0d e%0d j0 %0d b%0d, want page %0d count %0d v%0d l%0d t%0d e%0d j0 %0d b%0d",
                  c,
@@ -719,7 +731,9 @@ module tb_aw_mask;
                  mask_pg_last,
                  mask_pg_tail,
                  mask_pg_end,
-                 $signed(mask_pg_j0),
+                 $signed(
+                     mask_pg_j0
+                 ),
                  mask_pg_block_only,
                  jobs[c].exp_page[n],
                  jobs[c].exp_count[n],
@@ -789,12 +803,17 @@ module tb_aw_mask;
     if (rst_n && mask_tree_valid) begin
       int c;
       c = mask_tree_ctx;
-      if (!jobs[c].active || !jobs[c].tree) fail($sformatf("ctx %0d row words without a tree job", c));
+      if (!jobs[c].active || !jobs[c].tree)
+        fail($sformatf("ctx %0d row words without a tree job", c));
       else if (jobs[c].rows_seen) fail($sformatf("ctx %0d row words twice", c));
       else if (mask_setup_done[c]) fail($sformatf("ctx %0d row words after setup done", c));
       else if (mask_tree_rows !== memory[(jobs[c].addr>>6)+1][255:0])
-        fail($sformatf("ctx %0d row words %h, want line 1 %h", c, mask_tree_rows,
-                       memory[(jobs[c].addr>>6)+1][255:0]));
+        fail($sformatf(
+             "ctx %0d row words %h, want line 1 %h",
+             c,
+             mask_tree_rows,
+             memory[(jobs[c].addr>>6)+1][255:0]
+             ));
       jobs[c].rows_seen = 1;
       rows_passed++;
     end
@@ -844,7 +863,8 @@ module tb_aw_mask;
         fail($sformatf("ctx %0d setup done after error", ctx));
     end
     if (jobs[ctx].rows_seen != jobs[ctx].expect_rows)
-      fail($sformatf("ctx %0d row words %0s", ctx, jobs[ctx].rows_seen ? "not expected" : "missing"));
+      fail($sformatf("ctx %0d row words %0s", ctx, jobs[ctx].rows_seen ? "not expected" : "missing"
+           ));
     jobs[ctx].active = 0;
     jobs_done++;
   endtask
@@ -881,7 +901,12 @@ module tb_aw_mask;
     run_one(ctx, 64 * qp + 1, 0, m, -1, -1, -1, offset);
     if (jobs[ctx].burst_beats != want)
       fail($sformatf(
-           "qp %0d at offset %0d: bursts of %p beats, want %p", qp, offset, jobs[ctx].burst_beats, want));
+           "qp %0d at offset %0d: bursts of %p beats, want %p",
+           qp,
+           offset,
+           jobs[ctx].burst_beats,
+           want
+           ));
   endtask
 
   task automatic directed_tree();
@@ -1010,7 +1035,7 @@ module tb_aw_mask;
     run_one(1, 15, 0, m);
     m = with_tree(empty_mask(), 6);
     run_one(2, 6, 0, m);
-    m = empty_mask();
+    m   = empty_mask();
     m.t = 5;
     run_one(3, 640, 0, m);
     m = with_tree(empty_mask(), 3);
