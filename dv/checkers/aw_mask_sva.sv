@@ -401,10 +401,14 @@ module aw_mask_sva (
   ))
   else $error("aw_mask: line 1 of a tree job not passed on as row words in the next cycle");
 
+  // The context of the pulse is compared outside $past, which would
+  // otherwise take it from the cycle of the beat.
   a_tree_cause :
   assert property (@(posedge clk) disable iff (!rst_n) mask_tree_valid |-> $past(
-      fetch_rd_valid && rd_line == 8'd1 && !fetch_rd_err && fetch_rd_ctx == mask_tree_ctx
-  ) && tree[mask_tree_ctx])
+      fetch_rd_valid && rd_line == 8'd1 && !fetch_rd_err
+  ) && $past(
+      fetch_rd_ctx
+  ) == mask_tree_ctx && tree[mask_tree_ctx])
   else $error("aw_mask: row words of ctx %0d without line 1 of a tree job", mask_tree_ctx);
 
   a_tree_once :
