@@ -127,6 +127,7 @@ module tb_aw_mask;
   int lat_min = 1;
   int lat_max = 40;
   int interleave_pct = 20;
+  int tree_pct = 25;
   int header_delay = 0;
   int rows_delay = 0;
   int worst_gap = 0;
@@ -1251,7 +1252,7 @@ module tb_aw_mask;
           for (int i = 0; i < 256; i++)
           m.leaf_by_group[i] &= {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
         end
-        if (len > 0 && $urandom_range(0, 3) == 0) begin
+        if (len > 0 && $urandom_range(1, 100) <= tree_pct) begin
           int t = $urandom_range(1, (len < 16) ? len : 16);
           if ($urandom_range(0, 15) == 0) t = $urandom_range(0, 1) ? 0 : $urandom_range(17, 31);
           m = with_tree(m, t);
@@ -1323,6 +1324,17 @@ module tb_aw_mask;
     lat_max   = 300;
     random_jobs(24, LEN_MAX, 1);
     random_jobs(8, LEN_MAX, 2);
+
+    // tree jobs only, with their mask bursts returning side by side, so that
+    // line 1 of several contexts arrives in adjacent cycles
+    tree_pct = 100;
+    interleave_pct = 90;
+    lat_min = 1;
+    lat_max = 6;
+    random_jobs(150, 64 * 64 * 2, -1);
+    tree_pct = 25;
+    interleave_pct = 20;
+    lat_max = 300;
 
     $display("jobs %0d, tokens %0d, worst gap %0d cycles (limit %0d)", jobs_done, tokens_seen,
              worst_gap, GAP_LIMIT);
