@@ -19,6 +19,11 @@ $(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1,
 $(call test, mask_random,     dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, )
 $(call test, qk_random,       dv/unit/qk/tb_aw_qk.f,       tb_aw_qk,       1, both, )
 $(call test, qk_random_i8,    dv/unit/qk/tb_aw_qk.f,       tb_aw_qk_i8,    2, both, )
+$(call test, smax_random,     dv/unit/smax/tb_aw_smax.f,   tb_aw_smax,     1, both, )
+$(call test, smax_random_i8,  dv/unit/smax/tb_aw_smax.f,   tb_aw_smax_i8,  2, both, )
+$(call test, pv_random,       dv/unit/pv/tb_aw_pv.f,       tb_aw_pv,       1, both, )
+$(call test, pv_random_i8,    dv/unit/pv/tb_aw_pv.f,       tb_aw_pv_i8,    2, both, )
+$(call test, pv_random_f8,    dv/unit/pv/tb_aw_pv.f,       tb_aw_pv_f8,    3, both, )
 $(call test, csr_ring_wrap,   dv/unit/csr/tb_aw_csr_ring.f, tb_aw_csr_ring, 1, both, )
 
 # ---- Top level, -B16 ----
