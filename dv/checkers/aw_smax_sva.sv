@@ -114,33 +114,39 @@ module aw_smax_sva #(
     return mask;
   endfunction
 
-  function automatic logic any_fp32_nan(logic [511:0] values);
+  function automatic logic fp32_nan(logic [31:0] value);
+    return (value[30:23] == 8'hFF) && (value[22:0] != 23'd0);
+  endfunction
+
+  // The row checks below look only at the rows set in rows
+  function automatic logic any_fp32_nan(logic [511:0] values, logic [15:0] rows);
     for (int row = 0; row < ROWS; row++) begin
-      if ((values[32*row+23+:8] == 8'hFF) && (values[32*row+:23] != 23'd0)) return 1'b1;
+      if (rows[row] && fp32_nan(values[32*row+:32])) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function automatic logic any_fp32_wild(logic [511:0] values);
+  function automatic logic any_bf16_above_one(logic [255:0] values, logic [15:0] rows);
     for (int row = 0; row < ROWS; row++) begin
-      if (!fp32_finite(values[32*row+:32])) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic any_bf16_above_one(logic [255:0] values);
-    for (int row = 0; row < ROWS; row++) begin
-      if (values[16*row+:16] != 16'h8000 &&
+      if (rows[row] && values[16*row+:16] != 16'h8000 &&
           (values[16*row+15] || values[16*row+:15] > 15'h3F80)) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function automatic logic any_bf16_nan(logic [255:0] values);
+  function automatic logic any_bf16_nan(logic [255:0] values, logic [15:0] rows);
     for (int row = 0; row < ROWS; row++) begin
-      if ((values[16*row+7+:8] == 8'hFF) && (values[16*row+:7] != 7'd0)) return 1'b1;
+      if (rows[row] && (values[16*row+7+:8] == 8'hFF) && (values[16*row+:7] != 7'd0)) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // In the 8-bit variants the V scale enters the weight and the row-sum term
+  // of every row that sees a token. Zero (subnormals read as zero) and
+  // magnitudes from 2^-64 to 2^64 keep both finite.
+  function automatic logic vscale_in_range(logic [31:0] scale);
+    return (VARIANT == 0) || (scale[30:23] == 8'd0) ||
+        ((scale[30:23] >= 8'd63) && (scale[30:23] <= 8'd190));
   endfunction
 
   // ---- Reset ----
@@ -187,8 +193,8 @@ module aw_smax_sva #(
   logic [255:0] page_rows[BANKS];
   logic [6:0] page_j0[BANKS];
   logic page_block_only[BANKS];
-  logic good[BANKS];
-  logic [3:0] ctx_good;
+  logic [15:0] good[BANKS];
+  logic [15:0] ctx_good[4];
   logic [511:0] m_seen[4];
   logic [6:0] reads[BANKS];
   wire take_skip = page_take && (qk_page_skip || sched_ctx_err[qk_page_ctx]);
@@ -198,7 +204,7 @@ module aw_smax_sva #(
       held        <= '0;
       skipped     <= '0;
       expect_bank <= 2'd0;
-      ctx_good    <= 4'b0000;
+      for (int ctx = 0; ctx < 4; ctx++) ctx_good[ctx] <= '0;
       for (int bank = 0; bank < BANKS; bank++) reads[bank] <= '0;
     end else begin
       if (read_now) reads[cur_bank_q] <= reads[cur_bank_q] + 7'd1;
@@ -208,20 +214,26 @@ module aw_smax_sva #(
         end
       end
       if (page_take) begin
-        // Only the scores that a row sees must be finite, because a hidden
-        // or tail score is negative infinity. A row that sees nothing of the
-        // page has a maximum of negative infinity.
-        logic page_good;
-        page_good = qk_page_first || ctx_good[qk_page_ctx];
+        // A row stays good while every score that it sees is finite, because
+        // a hidden or tail score is negative infinity. A row that sees
+        // nothing of the page has a maximum of negative infinity, and its
+        // weights and sums do not depend on the V scale.
+        logic [15:0] page_good;
+        logic [15:0] page_seen;
+        logic [15:0] visible;
+        page_good = qk_page_first ? 16'hFFFF : ctx_good[qk_page_ctx];
+        page_seen = '0;
         for (int token = 0; token < 64; token++) begin
-          if ((wild[qk_page_bank][token] & visible_rule(
-                  6'(token), qk_page_count, qk_page_tree_rows, qk_page_j0, qk_page_block_only
-              )) != 16'd0)
-            page_good = 1'b0;
+          visible = visible_rule(
+              6'(token), qk_page_count, qk_page_tree_rows, qk_page_j0, qk_page_block_only
+          );
+          page_seen = page_seen | visible;
+          page_good = page_good & ~(wild[qk_page_bank][token] & visible);
         end
         for (int row = 0; row < ROWS; row++) begin
-          if (fp32_wild_max(qk_page_max[32*row+:32])) page_good = 1'b0;
+          if (fp32_wild_max(qk_page_max[32*row+:32])) page_good[row] = 1'b0;
         end
+        if (!vscale_in_range(qk_page_vscale)) page_good = page_good & ~page_seen;
         held[qk_page_bank]            <= 1'b1;
         skipped[qk_page_bank]         <= take_skip;
         reads[qk_page_bank]           <= '0;
@@ -272,7 +284,7 @@ module aw_smax_sva #(
   logic [1:0] stream_bank;
   logic [1:0] stream_ctx;
   logic       stream_first;
-  logic       stream_good;
+  logic [15:0] stream_good;
   logic [511:0] l_seen[4];
 
   always @(posedge clk or negedge rst_n) begin
@@ -280,7 +292,7 @@ module aw_smax_sva #(
       streaming   <= 1'b0;
       next_token  <= '0;
       header_bank <= 2'd0;
-      stream_good <= 1'b0;
+      stream_good <= '0;
     end else begin
       if (pg_take) begin
         streaming   <= !smax_pg_skip;
@@ -385,45 +397,53 @@ module aw_smax_sva #(
         smax_pg_alpha[32*row+:32] == ONE)
     else $error("aw_smax: alpha of row %0d is not 1 on a page it sees nothing of", row);
 
+    // A NaN sum need not keep its bits, and only comes from a row that is
+    // outside the range.
     a_empty_row_l :
     assert property (@(posedge clk) disable iff (!rst_n)
-        smax_p_valid && (&smax_p_token) && (page_max[stream_bank][32*row+:32] == NEG_INF) |->
+        smax_p_valid && (&smax_p_token) && (page_max[stream_bank][32*row+:32] == NEG_INF) &&
+        (stream_first || !fp32_nan(l_seen[stream_ctx][32*row+:32])) |->
         smax_p_l[32*row+:32] == (stream_first ? POS_ZERO : l_seen[stream_ctx][32*row+:32]))
     else $error("aw_smax: l of row %0d changed by a page it sees nothing of", row);
   end
 
   // ---- No NaN from finite scores ----
+  // Each row is judged alone, by the scores that it sees and, in the 8-bit
+  // variants, the V scale of each page on which it sees a token.
   a_header_no_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      smax_pg_valid && !smax_pg_skip && good[header_bank] |-> !any_fp32_nan(
-      smax_pg_alpha
+      smax_pg_valid && !smax_pg_skip |-> !any_fp32_nan(
+      smax_pg_alpha, good[header_bank]
   ) && !any_fp32_nan(
-      smax_pg_m
+      smax_pg_m, good[header_bank]
   ))
   else $error("aw_smax: NaN in page header from finite scores");
 
   a_weights_no_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      smax_p_valid && stream_good |-> !any_bf16_nan(
-      smax_p_data
+      smax_p_valid |-> !any_bf16_nan(
+      smax_p_data, stream_good
   ))
-  else $error("aw_smax: NaN weight from finite scores (token %0d)", smax_p_token);
+  else $error("aw_smax: NaN weight from finite scores (token %0d)", $sampled(smax_p_token));
 
   // In the 8-bit variants the weight carries the V scale, so only -B16 weights
   // are P itself
   if (VARIANT == 0) begin : g_weight_range
     a_weights_in_unit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        smax_p_valid && stream_good |-> !any_bf16_above_one(
-        smax_p_data
+        smax_p_valid |-> !any_bf16_above_one(
+        smax_p_data, stream_good
     ))
-    else $error("aw_smax: weight outside 0 to 1 from finite scores (token %0d)", smax_p_token);
+    else
+      $error(
+          "aw_smax: weight outside 0 to 1 from finite scores (token %0d)", $sampled(smax_p_token)
+      );
   end
 
   a_sums_no_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      smax_p_valid && stream_good && (&smax_p_token) |-> !any_fp32_nan(
-      smax_p_l
+      smax_p_valid && (&smax_p_token) |-> !any_fp32_nan(
+      smax_p_l, stream_good
   ))
   else $error("aw_smax: NaN row sum from finite scores");
 
