@@ -262,10 +262,11 @@ module tb_aw_smax #(
       end
     end
 
-    // A page that no row sees anything of may carry any V scale
+    // A page that no row sees anything of may carry any V scale. Elsewhere a
+    // NaN or infinite V scale leaves the rows that see a token undefined.
     seen_any = 1'b0;
     for (int row = 0; row < ROWS; row++) if (page.page_max[row] != NEG_INF) seen_any = 1'b1;
-    if (!seen_any && ($urandom_range(0, 1) == 1)) begin
+    if ((!seen_any && ($urandom_range(0, 1) == 1)) || ($urandom_range(0, 29) == 0)) begin
       page.vscale = $urandom_range(0, 1) ? QNAN : POS_INF;
       wild_scales++;
     end
@@ -317,6 +318,7 @@ module tb_aw_smax #(
   // Model and checks
   // ==========================================================================
   logic [31:0] m_state[AW_CTX_NUM][ROWS];
+  bit undefined[AW_CTX_NUM][ROWS];
   logic [31:0] l_bits[AW_CTX_NUM][ROWS];
   real l_state[AW_CTX_NUM][ROWS];
   page_t current;
@@ -342,6 +344,9 @@ module tb_aw_smax #(
     if (smax_pg_ctx != current.ctx) fail("header context differs");
     if (current.skip) return;
     for (int row = 0; row < ROWS; row++) begin
+      if (current.first) undefined[current.ctx][row] = 1'b0;
+      if (I8 && (current.vscale[30:23] == 8'hFF) && (current.page_max[row] != NEG_INF))
+        undefined[current.ctx][row] = 1'b1;
       m_old[row] = current.first ? NEG_INF : m_state[current.ctx][row];
       m_new[row] = fp_max(m_old[row], current.page_max[row]);
       page_sum[row] = 0.0;
@@ -380,7 +385,7 @@ module tb_aw_smax #(
       if (!current.visible[token][row]) begin
         hidden_weights++;
         if (weight !== 16'h0000) fail($sformatf("token %0d row %0d hidden weight %h", token, row, weight));
-      end else begin
+      end else if (!undefined[current.ctx][row]) begin
         power = 2.0 ** (fp32_real(current.score[token][row]) - fp32_real(m_new[row]));
         if (power < 2.0 ** -126) power = 0.0;
         wanted = I8 ? power * fp32_real(current.vscale) : power;
@@ -394,20 +399,22 @@ module tb_aw_smax #(
     // Row sums with token 63
     for (int row = 0; row < ROWS; row++) begin
       l_seen = smax_p_l[32*row+:32];
-      checks++;
-      if (current.page_max[row] == NEG_INF) begin
-        empty_rows++;
-        if (l_seen !== (current.first ? 32'h0 : l_bits[current.ctx][row]))
-          fail($sformatf("row %0d l %h changed by a page it sees nothing of", row, l_seen));
+      if (!undefined[current.ctx][row]) begin
+        checks++;
+        if (current.page_max[row] == NEG_INF) begin
+          empty_rows++;
+          if (l_seen !== (current.first ? 32'h0 : l_bits[current.ctx][row]))
+            fail($sformatf("row %0d l %h changed by a page it sees nothing of", row, l_seen));
+        end
+        if (current.first || (m_old[row] == NEG_INF)) l_wanted = page_sum[row];
+        else
+          l_wanted = l_state[current.ctx][row] *
+              2.0 ** (fp32_real(m_old[row]) - fp32_real(m_new[row])) + page_sum[row];
+        if (is_nan(l_seen) || !close(fp32_real(l_seen), l_wanted, 2.0 ** -7, 1.0e-30))
+          fail($sformatf("row %0d l %h, %g expected", row, l_seen, l_wanted));
+        l_state[current.ctx][row] = l_wanted;
       end
-      if (current.first || (m_old[row] == NEG_INF)) l_wanted = page_sum[row];
-      else
-        l_wanted = l_state[current.ctx][row] *
-            2.0 ** (fp32_real(m_old[row]) - fp32_real(m_new[row])) + page_sum[row];
-      if (is_nan(l_seen) || !close(fp32_real(l_seen), l_wanted, 2.0 ** -7, 1.0e-30))
-        fail($sformatf("row %0d l %h, %g expected", row, l_seen, l_wanted));
-      l_state[current.ctx][row] = l_wanted;
-      l_bits[current.ctx][row]  = l_seen;
+      l_bits[current.ctx][row] = l_seen;
     end
   endtask
 
