@@ -75,6 +75,9 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
   // bound applies over the others. Values are not compared when a used scale
   // lies outside the range of the bound.
   if (e.writes_results && e.merge) check_merge_rows(mem, e, name, pass, msg, worst_err, notes);
+  // A tree row that sees no token or a NaN K is exact and checked on its own,
+  // and one that sees a page with a scale outside the range is not compared.
+  if (e.writes_results && e.tree) check_tree_rows(mem, e, name, pass, msg, notes);
   if (e.writes_results && !e.merge && !e.nan_k && !e.scale_out_of_range) begin
     for (int r = 0; r < AW_ROWS; r++) begin
       real        diff;
@@ -89,6 +92,7 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
       norm      = 0.0;
       nan       = 1'b0;
       nan_wrong = 0;
+      if (e.tree && (e.row_empty[r] || e.row_nan_k[r] || e.row_out_of_range[r])) continue;
       for (int l = 0; l < 4; l++) begin
         bit [511:0] line;
         line = mem.read_line(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 64 * l));
@@ -97,7 +101,7 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
           real        got;
           real        want;
           element = line[16*j+:16];
-          if (e.nan_v[32*l+j]) begin
+          if (e.tree ? e.row_nan_v[r][32*l+j] : e.nan_v[32*l+j]) begin
             if (element != NAN_RESULT) nan_wrong++;
             continue;
           end
@@ -231,4 +235,41 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
     end
   end
   return pass;
+endfunction
+
+// Tree rows with exact outcomes: a row that sees no token writes +0 and
+// negative infinity, and a row that sees a NaN K writes the canonical NaNs
+function void aw_model::check_tree_rows(aw_mem mem, aw_expect e, string name, ref bit pass,
+                                        ref string msg, ref int notes);
+  for (int r = 0; r < AW_ROWS; r++) begin
+    bit [15:0] want_result;
+    bit [31:0] want_lse;
+    bit [31:0] lse_bits;
+    int        wrong;
+    if (!e.row_empty[r] && !e.row_nan_k[r]) continue;
+    want_result = e.row_empty[r] ? 16'h0000 : 16'h7FC0;
+    want_lse    = e.row_empty[r] ? AW_FP_NEG_INF : 32'h7FC0_0000;
+    wrong       = 0;
+    for (int d = 0; d < AW_HEAD_DIM; d++) begin
+      if (mem.read16(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 2 * d)) != want_result) wrong++;
+    end
+    lse_bits = mem.read32(e.out_addr + 48'(AW_OUT_LSE_OFFSET + 4 * r));
+    if (wrong != 0 || lse_bits != want_lse) begin
+      pass = 1'b0;
+      if (notes++ < 8) begin
+        msg = {
+          msg,
+          $sformatf(
+              "%s: tree row %0d %s has %0d results other than %04h and log-sum-exp %08h\n",
+              name,
+              r,
+              e.row_empty[r] ? "sees no token, yet" : "sees a NaN K, yet",
+              wrong,
+              want_result,
+              lse_bits
+          )
+        };
+      end
+    end
+  end
 endfunction

@@ -30,10 +30,14 @@ class aw_model;
   local bit    [47:0] page_addr       [        $];
   local real          page_kscale     [        $];
   local real          page_vscale     [        $];
+  local bit           page_scale_ok   [        $];
 
-  // NaN elements met in the valid tokens of the job being computed
+  // NaN elements met in the valid tokens of the job being computed, and in
+  // the token loaded last
   local bit           walk_nan_k;
   local bit           walk_nan_v      [128];
+  local bit           token_nan_k;
+  local bit           token_nan_v     [128];
 
   // Query rows and softmax scale of the job being computed
   local real          walk_q          [ 16] [128];
@@ -55,14 +59,24 @@ class aw_model;
                                            aw_expect whole, output real bound[16]);
   extern function bit check_whole_context(aw_mem mem, bit [47:0] out_addr, aw_expect whole,
                                           real bound[16], output string msg, output real worst);
+  extern local function void check_tree_rows(aw_mem mem, aw_expect e, string name, ref bit pass,
+                                             ref string msg, ref int notes);
   extern function void note_record_write(aw_mem mem, aw_expect e, bit [47:0] record_addr);
   extern function void visited_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$]);
+  extern function bit page_selected(aw_job job, aw_maskd mask, int unsigned page);
+  extern function void tree_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$],
+                                  ref bit block_only[$], ref int j0[$]);
+  extern static function int tree_j0(aw_job job, aw_maskd mask, int unsigned page);
+  extern static function bit [15:0] token_rows(aw_job job, aw_maskd mask, int unsigned page,
+                                               bit block_only, int t);
+  extern local function void selected_pages(aw_job job, aw_maskd mask, ref bit hit[]);
   extern function bit check(aw_mem mem, aw_cfg cfg, aw_expect e, output string msg,
                             output real worst_err);
   extern function void dump_case(string path, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
   extern function string case_json(string name, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
   extern local function string merge_json(aw_expect e);
   extern local function string whole_json(aw_expect e);
+  extern local function string tree_json(aw_expect e);
 
   // ---- Descriptor check ----
   static function bit addr_bad(bit [63:0] addr, int align_bits);
@@ -75,7 +89,7 @@ class aw_model;
     if (job.is_merge()) return merge_failed_check(cfg, job);
     if (job.len > AW_CTX_LEN_MAX) return 1;
     if (job.len == 0 && job.append) return 2;
-    if (job.tree || job.rsvd[1]) return 3;
+    if ((job.tree || job.rsvd[1]) && job.len == 0) return 3;
     if (32'(job.head) >= cfg.kv_heads) return 4;
     if (job.scale[30:23] == 8'hFF) return 5;
     if (addr_bad(job.qaddr, 6) || addr_bad(job.btaddr, 6)) return 6;
@@ -139,10 +153,20 @@ class aw_model;
 
   // ---- Mask lines read at job start ----
   // Lines 0 to 1 + qp / 512, the header and every leaf line that the summary
-  // bits up to the query page's can need. A job with LEN 0 reads none.
+  // bits up to the query page's can need, and one line more for the row
+  // words of a tree job. A job with LEN 0 reads none.
   static function int unsigned mask_read_lines(aw_job job);
     if (job.len == 0) return 0;
-    return 2 + job.query_page() / (AW_PAGE_TOKENS * AW_MH_LEAVES_PER_BEAT);
+    return 1 + mask_leaf_line(job) + job.query_page() / (AW_PAGE_TOKENS * AW_MH_LEAVES_PER_BEAT);
+  endfunction
+
+  // Line of leaf word 0, and the lines of the mask header read
+  static function int unsigned mask_leaf_line(aw_job job);
+    return aw_maskd::leaf_line(job.tree || job.rsvd[1]);
+  endfunction
+
+  static function int unsigned mask_header_lines(aw_job job);
+    return job.tree || job.rsvd[1] ? 2 : 1;
   endfunction
 
   // Bursts of the start read in issue order. Line 0 starts a burst, and a
@@ -437,10 +461,12 @@ class aw_model;
 
   // ---- Results in FP64 ----
   // Key and value of token t of visited page i, with the appended token in
-  // its slot when overlay is set. Every token loaded is valid, so its NaN
-  // elements are noted.
+  // its slot when overlay is set. Its NaN elements are left in token_nan_k
+  // and token_nan_v for the caller to note.
   local function void load_token(aw_expect e, int i, int t, bit overlay, output real key[128],
                                  output real value[128]);
+    token_nan_k = 1'b0;
+    foreach (token_nan_v[d]) token_nan_v[d] = 1'b0;
     if (walk_cfg.eight_bit()) begin
       for (int d = 0; d < 128; d++) begin
         bit [7:0] k8;
@@ -453,8 +479,8 @@ class aw_model;
           v8 = walk_mem.read8(page_addr[i] + 48'(8192 + 128 * t + d));
         end
         if (walk_cfg.variant == AW_VARIANT_F8) begin
-          if (e4m3_is_nan(k8)) walk_nan_k = 1'b1;
-          if (e4m3_is_nan(v8)) walk_nan_v[d] = 1'b1;
+          if (e4m3_is_nan(k8)) token_nan_k = 1'b1;
+          if (e4m3_is_nan(v8)) token_nan_v[d] = 1'b1;
           key[d]   = e4m3_to_real(k8) * page_kscale[i];
           value[d] = e4m3_to_real(v8) * page_vscale[i];
         end else begin
@@ -476,13 +502,19 @@ class aw_model;
           vline = walk_mem.read_line(page_addr[i] + 48'(16384 + 256 * t + 64 * l));
         end
         for (int j = 0; j < 32; j++) begin
-          if (bf16_is_nan(kline[16*j+:16])) walk_nan_k = 1'b1;
-          if (bf16_is_nan(vline[16*j+:16])) walk_nan_v[32*l+j] = 1'b1;
+          if (bf16_is_nan(kline[16*j+:16])) token_nan_k = 1'b1;
+          if (bf16_is_nan(vline[16*j+:16])) token_nan_v[32*l+j] = 1'b1;
           key[32*l+j]   = bf16_value[kline[16*j+:16]];
           value[32*l+j] = bf16_value[vline[16*j+:16]];
         end
       end
     end
+  endfunction
+
+  // A token that every row sees
+  local function void note_token_nan();
+    walk_nan_k |= token_nan_k;
+    foreach (walk_nan_v[d]) walk_nan_v[d] |= token_nan_v[d];
   endfunction
 
   local function real token_score(int r, const ref real key[128]);
@@ -506,6 +538,7 @@ class aw_model;
     end
     for (int t = 0; t < valid; t++) begin
       load_token(e, i, t, 1'b0, key, value);
+      note_token_nan();
       for (int r = 0; r < 16; r++) begin
         score[r][t] = token_score(r, key);
         if (score[r][t] > sum.peak[r]) sum.peak[r] = score[r][t];
@@ -523,12 +556,25 @@ class aw_model;
     return sum;
   endfunction
 
+  // Rows that see token t of visited page i. Every row sees every valid
+  // token of a job without TREE and of a page without a block token.
+  local function bit [15:0] seen_rows(aw_expect e, int i, int t);
+    bit [15:0] seen;
+    int        node;
+    if (!e.tree || (!e.block_only[i] && e.j0[i] == AW_J0_NONE)) return '1;
+    node = t + e.j0[i];
+    for (int r = 0; r < 16; r++) seen[r] = node >= 0 ? e.rows[r][node] : !e.block_only[i];
+    return seen;
+  endfunction
+
   local function void compute(aw_expect e);
     real         key           [128];
     real         value         [128];
     real         running_max   [ 16];
     real         row_sum       [ 16];
     real         acc           [ 16] [128];
+    bit          row_nan_k     [ 16];
+    bit          row_nan_v     [ 16] [128];
     aw_page_sum  repeats       [bit [182:0]];
     int unsigned qp;
     int unsigned slot;
@@ -538,6 +584,9 @@ class aw_model;
     e.tokens   = 0;
     walk_nan_k = 1'b0;
     foreach (walk_nan_v[d]) walk_nan_v[d] = 1'b0;
+    row_nan_k = '{default: 1'b0};
+    row_nan_v = '{default: '{default: 1'b0}};
+    e.row_out_of_range = '{default: 1'b0};
 
     for (int r = 0; r < 16; r++) begin
       for (int l = 0; l < 4; l++) begin
@@ -545,24 +594,28 @@ class aw_model;
         line = walk_mem.read_line(walk_job.qaddr[47:0] + 48'(256 * r + 64 * l));
         for (int j = 0; j < 32; j++) walk_q[r][32*l+j] = bf16_value[line[16*j+:16]];
       end
-      running_max[r] = fp_inf(1'b1);
-      row_sum[r]     = 0.0;
+      running_max[r]  = fp_inf(1'b1);
+      row_sum[r]      = 0.0;
+      e.row_tokens[r] = 0;
       for (int d = 0; d < 128; d++) acc[r][d] = 0.0;
     end
 
     foreach (e.visited[i]) begin
       int unsigned valid;
       bit          tail_append;
+      bit          per_row;
       bit [182:0]  key_of_page;
       valid       = e.visited[i] == qp ? walk_job.len - AW_PAGE_TOKENS * qp : AW_PAGE_TOKENS;
       tail_append = walk_job.append && e.visited[i] == qp;
+      per_row     = e.tree && (e.block_only[i] || e.j0[i] != AW_J0_NONE);
       key_of_page = {
         page_addr[i], 7'(valid), $realtobits(page_kscale[i]), $realtobits(page_vscale[i])
       };
 
       // A physical page seen before with the same scales is summed once on its
-      // own, then merged
-      if (!tail_append && repeats.exists(key_of_page)) begin
+      // own, then merged. Pages with per-row visibility are always summed
+      // token by token.
+      if (!tail_append && !per_row && repeats.exists(key_of_page)) begin
         aw_page_sum sum;
         if (repeats[key_of_page] == null) repeats[key_of_page] = page_sum(e, i, valid);
         sum = repeats[key_of_page];
@@ -576,19 +629,34 @@ class aw_model;
           row_sum[r] = row_sum[r] * old_part + sum.total[r] * new_part;
           for (int d = 0; d < 128; d++) acc[r][d] = acc[r][d] * old_part + sum.acc[r][d] * new_part;
           running_max[r] = peak;
+          e.row_tokens[r] += valid;
+          if (!page_scale_ok[i]) e.row_out_of_range[r] = 1'b1;
         end
         e.tokens += valid;
         continue;
       end
-      if (!tail_append) repeats[key_of_page] = null;
+      if (!tail_append && !per_row) repeats[key_of_page] = null;
 
       for (int t = 0; t < valid; t++) begin
+        bit [15:0] seen;
         load_token(e, i, t, tail_append && t == slot, key, value);
+        seen = seen_rows(e, i, t);
+        if (seen == '1) begin
+          note_token_nan();
+        end else begin
+          for (int r = 0; r < 16; r++) begin
+            if (!seen[r]) continue;
+            row_nan_k[r] |= token_nan_k;
+            for (int d = 0; d < 128; d++) row_nan_v[r][d] |= token_nan_v[d];
+          end
+        end
 
-        // Online softmax, exact enough in FP64
+        // Online softmax, exact enough in FP64. A hidden token adds nothing
+        // to its row.
         for (int r = 0; r < 16; r++) begin
           real score;
           real weight;
+          if (!seen[r]) continue;
           score = token_score(r, key);
           if (score > running_max[r]) begin
             real alpha;
@@ -600,17 +668,36 @@ class aw_model;
           weight = $exp(score - running_max[r]);
           row_sum[r] += weight;
           for (int d = 0; d < 128; d++) acc[r][d] += weight * value[d];
+          e.row_tokens[r]++;
+          if (!page_scale_ok[i]) e.row_out_of_range[r] = 1'b1;
         end
         e.tokens++;
       end
     end
 
     for (int r = 0; r < 16; r++) begin
+      if (e.row_tokens[r] == 0) begin
+        // A row that sees no token writes +0 and negative infinity
+        e.row_empty[r] = 1'b1;
+        for (int d = 0; d < 128; d++) e.result[r][d] = 0.0;
+        e.lse[r] = fp_inf(1'b1);
+        continue;
+      end
       for (int d = 0; d < 128; d++) e.result[r][d] = acc[r][d] / row_sum[r];
       e.lse[r] = running_max[r] + $ln(row_sum[r]);
     end
-    e.nan_k = walk_nan_k;
-    e.nan_v = walk_nan_v;
+    // A tree row leaves the range of the bound only through the scales of
+    // the pages on which it sees a token
+    if (e.tree) begin
+      e.scale_out_of_range = 1'b0;
+      for (int r = 0; r < 16; r++) begin
+        e.row_nan_k[r] = walk_nan_k || row_nan_k[r];
+        for (int d = 0; d < 128; d++) e.row_nan_v[r][d] = walk_nan_v[d] || row_nan_v[r][d];
+      end
+    end else begin
+      e.nan_k = walk_nan_k;
+      e.nan_v = walk_nan_v;
+    end
   endfunction
 
   // ---- Record ----

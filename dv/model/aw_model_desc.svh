@@ -115,6 +115,10 @@ class aw_maskd;
   bit [255:0] summary;
   bit [ 63:0] leaves  [$];
 
+  // Tree block size, inside RSVD1, and the row words of line 1
+  bit [  4:0] t;
+  bit [ 15:0] rows    [16];
+
   function bit [511:0] header();
     bit [511:0] h;
     h                                 = '0;
@@ -126,6 +130,7 @@ class aw_maskd;
     h[AW_MH_D_LSB+:AW_MH_D_W]         = d;
     h[AW_MH_G_LSB+:AW_MH_G_W]         = g;
     h[AW_MH_RSVD1_LSB+:AW_MH_RSVD1_W] = rsvd1;
+    h[AW_MH_T_LSB+:AW_MH_T_W] |= t;
     for (int i = 0; i < AW_MH_GLOBALS; i++) h[AW_MH_GLOBAL_LSB+AW_MH_GLOBAL_W*i+:16] = globals[i];
     h[AW_MH_RSVD2_LSB+:AW_MH_RSVD2_W]     = rsvd2;
     h[AW_MH_SUMMARY_LSB+:AW_MH_SUMMARY_W] = summary;
@@ -141,6 +146,7 @@ class aw_maskd;
     d      = h[AW_MH_D_LSB+:AW_MH_D_W];
     g      = h[AW_MH_G_LSB+:AW_MH_G_W];
     rsvd1  = h[AW_MH_RSVD1_LSB+:AW_MH_RSVD1_W];
+    t      = h[AW_MH_T_LSB+:AW_MH_T_W];
     for (int i = 0; i < AW_MH_GLOBALS; i++) globals[i] = h[AW_MH_GLOBAL_LSB+AW_MH_GLOBAL_W*i+:16];
     rsvd2   = h[AW_MH_RSVD2_LSB+:AW_MH_RSVD2_W];
     summary = h[AW_MH_SUMMARY_LSB+:AW_MH_SUMMARY_W];
@@ -154,36 +160,76 @@ class aw_maskd;
     return count;
   endfunction
 
-  function void store(aw_mem mem, bit [47:0] addr);
-    mem.write_line(addr, header(), '1);
-    foreach (leaves[k]) mem.write64(addr + 48'(AW_BEAT_BYTES + 8 * k), leaves[k]);
+  function bit [511:0] row_line();
+    bit [511:0] line;
+    line = '0;
+    for (int r = 0; r < AW_ROWS; r++) line[AW_MD_ROW_WORD_LSB+AW_TREE_ROW_WORD_W*r+:16] = rows[r];
+    return line;
   endfunction
 
-  // Reads the header and the leaf words of the set summary bits
-  function void load(aw_mem mem, bit [47:0] addr);
-    int unsigned count;
+  // A tree job keeps its row words in line 1 and its leaf words from line 2
+  static function int unsigned leaf_line(bit tree);
+    return tree ? AW_MD_TREE_LEAF_LINE : AW_MD_LEAF_LINE;
+  endfunction
+
+  function void store(aw_mem mem, bit [47:0] addr, bit tree = 1'b0);
+    bit [47:0] leaf_addr;
+    leaf_addr = addr + 48'(AW_BEAT_BYTES * leaf_line(tree));
+    mem.write_line(addr, header(), '1);
+    if (tree) mem.write_line(addr + 48'(AW_BEAT_BYTES * AW_MD_ROWS_LINE), row_line(), '1);
+    foreach (leaves[k]) mem.write64(leaf_addr + 48'(8 * k), leaves[k]);
+  endfunction
+
+  // Reads the header, the row words of a tree job and the leaf words of the
+  // set summary bits
+  function void load(aw_mem mem, bit [47:0] addr, bit tree = 1'b0);
+    int unsigned         count;
+    bit          [ 47:0] leaf_addr;
+    bit          [511:0] line;
     set_header(mem.read_line(addr));
+    line = tree ? mem.read_line(addr + 48'(AW_BEAT_BYTES * AW_MD_ROWS_LINE)) : '0;
+    for (int r = 0; r < AW_ROWS; r++) rows[r] = line[AW_MD_ROW_WORD_LSB+AW_TREE_ROW_WORD_W*r+:16];
     count = 0;
     for (int b = 0; b < 256; b++) count += summary[b];
     leaves.delete();
-    for (int k = 0; k < count; k++) leaves.push_back(mem.read64(addr + 48'(AW_BEAT_BYTES + 8 * k)));
+    leaf_addr = addr + 48'(AW_BEAT_BYTES * leaf_line(tree));
+    for (int k = 0; k < count; k++) leaves.push_back(mem.read64(leaf_addr + 48'(8 * k)));
+  endfunction
+
+  // Row word of a node: the node and all its ancestors, with parent[0] = -1
+  // and parent[j] below j
+  static function bit [15:0] path_word(int parent[], int node);
+    bit [15:0] word;
+    word = '0;
+    for (int j = node; j >= 0 && j < 16; j = parent[j]) word[j] = 1'b1;
+    return word;
   endfunction
 
   // Failed check of the mask descriptor
-  // First failing check, 1 to 5 in the order of the interface, or 0
-  function int failed_check();
-    if (rsvd0 != 0 || rsvd1 != 0 || rsvd2 != 0) return 1;
+  // First failing check, 1 to 6 in the order of the interface, or 0. With
+  // TREE clear a nonzero T is a reserved bit set (check 1), and with TREE set
+  // a bad T is check 6.
+  function int failed_check(bit tree = 1'b0, int unsigned len = 0);
+    bit [AW_MH_RSVD1_W-1:0] reserved;
+    reserved = rsvd1 | AW_MH_RSVD1_W'(t);
+    if (tree) reserved[AW_MH_T_W-1:0] = '0;
+    if (rsvd0 != 0 || reserved != 0 || rsvd2 != 0) return 1;
     if (n > AW_MH_N_MAX) return 2;
     if (n > 0 && (d == 0 || d > AW_MH_D_MAX)) return 3;
     if (g > AW_MH_G_MAX) return 4;
     for (int i = 0; i < g && i < AW_MH_GLOBALS; i++) if (globals[i] > AW_PAGE_MAX) return 5;
+    if (tree && (t == 0 || t > AW_TREE_T_MAX || 32'(t) > len)) return 6;
     return 0;
   endfunction
 
-  function bit bad();
-    return failed_check() != 0;
+  function bit bad(bit tree = 1'b0, int unsigned len = 0);
+    return failed_check(tree, len) != 0;
   endfunction
 endclass
+
+// ---- Tree token fields ----
+// j0 of a page without a block token, as a signed number
+localparam int AW_J0_NONE = int'($signed(AW_TREE_J0_NONE));
 
 // ---- Failing operation of a job, in program order ----
 localparam int AW_OP_NONE         = 0;
@@ -293,4 +339,19 @@ class aw_expect;
 
   // Set with the record address when the record write fails
   bit                  record_write_err;
+
+  // Tree job: T and the row words as read, the token fields of each visited
+  // page, and per row the tokens seen, a row that sees none (row_empty), a
+  // NaN K seen (every result NaN) and the NaN V dimensions seen. A row that
+  // sees a token of a page with a scale outside the range of the bound is
+  // marked in row_out_of_range. nan_k, nan_v and scale_out_of_range stay
+  // clear for a tree job.
+  bit                      tree;
+  int unsigned             tree_t;
+  bit              [ 15:0] rows                 [          16];
+  bit                      block_only           [           $];
+  int                      j0                   [           $];
+  int unsigned             row_tokens           [          16];
+  bit                      row_nan_k            [          16];
+  bit                      row_nan_v            [          16] [128];
 endclass

@@ -89,6 +89,7 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
   items = "";
   foreach (e.visited[i]) items = {items, i == 0 ? "" : ", ", $sformatf("%0d", e.visited[i])};
   text = {text, "    \"visited\": [", items, "],\n"};
+  if (e.tree) text = {text, tree_json(e)};
   text = {text, $sformatf("    \"record\": \"%032h\",\n", e.record)};
   text = {
     text,
@@ -137,7 +138,7 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
   // NaN elements and the scale range are listed only where they apply. The
   // results are not listed after a NaN K element, which makes every one NaN,
   // nor for a scale outside the range of the bound, which leaves them
-  // undefined.
+  // undefined. A tree job applies both rules row by row.
   if (e.writes_results && e.nan_k) text = {text, "    \"nan_k\": 1,\n"};
   items = "";
   foreach (e.nan_v[d]) begin
@@ -156,6 +157,7 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
     items = "";
     for (int r = 0; r < AW_ROWS && !e.nan_k && !e.scale_out_of_range; r++) begin
       if (e.merge && e.row_nan[r]) continue;
+      if (e.tree && (e.row_nan_k[r] || e.row_out_of_range[r])) continue;
       for (int d = 0; d < AW_HEAD_DIM; d++) begin
         if (e.result[r][d] != 0.0 || fp_is_nan(e.result[r][d])) begin
           items = {
@@ -170,6 +172,54 @@ function string aw_model::case_json(string name, aw_mem mem, aw_cfg cfg, aw_job 
   end
   if (e.merge) text = {text, merge_json(e)};
   text = {text, $sformatf("    \"tokens\": %0d\n  }\n}\n", e.tokens)};
+  return text;
+endfunction
+
+// Tree items: T, the row words and the token fields of each visited page as
+// read, and with results the rows that see no token, the rows that see a
+// NaN K, the [row, dimension] pairs that see a NaN V and the rows outside
+// the scale range
+function string aw_model::tree_json(aw_expect e);
+  string text;
+  string items;
+  text  = $sformatf("    \"tree\": 1,\n    \"t\": %0d,\n", e.tree_t);
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    items = {items, r == 0 ? "" : ", ", $sformatf("%0d", e.rows[r])};
+  end
+  text  = {text, "    \"rows\": [", items, "],\n"};
+  items = "";
+  foreach (e.block_only[i]) items = {items, i == 0 ? "" : ", ", $sformatf("%0d", e.block_only[i])};
+  text  = {text, "    \"block_only\": [", items, "],\n"};
+  items = "";
+  foreach (e.j0[i]) items = {items, i == 0 ? "" : ", ", $sformatf("%0d", e.j0[i])};
+  text = {text, "    \"j0\": [", items, "],\n"};
+  if (!e.writes_results) return text;
+
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    if (e.row_empty[r]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", r)};
+  end
+  text  = {text, "    \"row_empty\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    if (e.row_nan_k[r]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", r)};
+  end
+  text  = {text, "    \"row_nan_k\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    for (int d = 0; d < AW_HEAD_DIM; d++) begin
+      if (!e.row_nan_k[r] && e.row_nan_v[r][d]) begin
+        items = {items, items == "" ? "" : ", ", $sformatf("[%0d, %0d]", r, d)};
+      end
+    end
+  end
+  text  = {text, "    \"row_nan_v\": [", items, "],\n"};
+  items = "";
+  for (int r = 0; r < AW_ROWS; r++) begin
+    if (e.row_out_of_range[r]) items = {items, items == "" ? "" : ", ", $sformatf("%0d", r)};
+  end
+  text = {text, "    \"row_out_of_range\": [", items, "],\n"};
   return text;
 endfunction
 

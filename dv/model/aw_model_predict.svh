@@ -3,11 +3,9 @@
 // ============================================================================
 
 // ---- Visited pages ----
-function void aw_model::visited_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$]);
-  bit          hit[];
+// Pages that rules 1 to 4 of the mask select, from 0 to the query page
+function void aw_model::selected_pages(aw_job job, aw_maskd mask, ref bit hit[]);
   int unsigned qp;
-  pages.delete();
-  if (job.len == 0) return;
   qp  = job.query_page();
   hit = new[qp + 1];
 
@@ -39,8 +37,72 @@ function void aw_model::visited_pages(aw_job job, aw_maskd mask, ref int unsigne
       end
     end
   end
+endfunction
 
+function bit aw_model::page_selected(aw_job job, aw_maskd mask, int unsigned page);
+  bit hit[];
+  if (job.len == 0 || page > job.query_page()) return 1'b0;
+  selected_pages(job, mask, hit);
+  return hit[page];
+endfunction
+
+// A tree job also visits the pages of its block: the query page, and the
+// page below it when the block starts there
+function void aw_model::visited_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$]);
+  bit          hit[];
+  int unsigned qp;
+  pages.delete();
+  if (job.len == 0) return;
+  qp = job.query_page();
+  selected_pages(job, mask, hit);
+  if (job.tree || job.rsvd[1]) begin
+    hit[qp] = 1'b1;
+    if (qp > 0 && job.len < AW_PAGE_TOKENS * qp + 32'(mask.t)) hit[qp-1] = 1'b1;
+  end
   for (int unsigned p = 0; p <= qp; p++) if (hit[p]) pages.push_back(p);
+endfunction
+
+// ---- Tree block ----
+// Node number of token 0 of a page, 64p - (LEN - T), on a page that holds a
+// block token, and AW_J0_NONE on any other page and in a job without TREE
+function int aw_model::tree_j0(aw_job job, aw_maskd mask, int unsigned page);
+  longint j0;
+  if (!(job.tree || job.rsvd[1]) || job.len == 0) return AW_J0_NONE;
+  j0 = longint'(AW_PAGE_TOKENS) * longint'(page) - (longint'(job.len) - longint'(mask.t));
+  if (j0 <= longint'(AW_J0_NONE) || j0 >= longint'(mask.t)) return AW_J0_NONE;
+  return int'(j0);
+endfunction
+
+// Visited pages with their token fields
+function void aw_model::tree_pages(aw_job job, aw_maskd mask, ref int unsigned pages[$],
+                                   ref bit block_only[$], ref int j0[$]);
+  bit hit[];
+  visited_pages(job, mask, pages);
+  block_only.delete();
+  j0.delete();
+  if (job.len > 0) selected_pages(job, mask, hit);
+  foreach (pages[i]) begin
+    block_only.push_back((job.tree || job.rsvd[1]) && !hit[pages[i]]);
+    j0.push_back(tree_j0(job, mask, pages[i]));
+  end
+endfunction
+
+// Visibility vector of token t of a visited page, bit r for row r. Tokens at
+// or past the valid count are seen by no row.
+function bit [15:0] aw_model::token_rows(aw_job job, aw_maskd mask, int unsigned page,
+                                         bit block_only, int t);
+  int unsigned        qp;
+  int unsigned        valid;
+  int                 j0;
+  bit          [15:0] seen;
+  if (job.len == 0) return '0;
+  qp    = job.query_page();
+  valid = page == qp ? job.len - AW_PAGE_TOKENS * qp : AW_PAGE_TOKENS;
+  if (t < 0 || t >= int'(valid)) return '0;
+  j0 = tree_j0(job, mask, page);
+  if (t + j0 < 0) return block_only ? '0 : '1;
+  for (int r = 0; r < AW_ROWS; r++) seen[r] = mask.rows[r][t+j0];
+  return seen;
 endfunction
 
 // ---- Prediction ----
@@ -74,6 +136,7 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   page_addr.delete();
   page_kscale.delete();
   page_vscale.delete();
+  page_scale_ok.delete();
   status             = AW_ST_OK;
   pages              = 0;
   done               = 1'b0;
@@ -101,32 +164,38 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   e.out_addr = job.outaddr[47:0];
   for (int i = 0; i < AW_OUT_BEATS; i++) e.out_old[i] = mem.read_line(e.out_addr + 48'(64 * i));
 
-  // Mask header, check and leaf lines
+  // Mask header, check and leaf lines. The header read of a tree job holds
+  // line 1 with the row words, and its leaf words start one line higher.
+  e.tree = job.tree;
   if (!done && job.len > 0) begin
     // Every line of the start read is listed for dumps, though only the
     // header and the needed leaf lines decide the status.
     if (collect) void'(read_lines(job.maskaddr[47:0], mask_read_lines(job)));
-    if (read_lines(job.maskaddr[47:0], 1)) begin
+    if (read_lines(job.maskaddr[47:0], mask_header_lines(job))) begin
       status    = AW_ST_BUSERR;
       done      = 1'b1;
       e.fail_op = AW_OP_MASK_READ;
     end else begin
       mask = new();
-      mask.load(mem, job.maskaddr[47:0]);
-      if (mask.bad()) begin
+      mask.load(mem, job.maskaddr[47:0], job.tree);
+      if (job.tree) begin
+        e.tree_t = mask.t;
+        e.rows   = mask.rows;
+      end
+      if (mask.bad(job.tree, job.len)) begin
         status       = AW_ST_BADDESC;
         done         = 1'b1;
         e.fail_op    = AW_OP_MASK_CHECK;
-        e.mask_check = mask.failed_check();
+        e.mask_check = mask.failed_check(job.tree, job.len);
       end else begin
-        visited_pages(job, mask, e.visited);
+        tree_pages(job, mask, e.visited, e.block_only, e.j0);
         if (mask.bitmap) begin
-          int unsigned leaves;
-          leaves = mask.leaf_index(qp / AW_PAGE_TOKENS + 1);
+          int unsigned        leaves;
+          bit          [47:0] leaf_addr;
+          leaves    = mask.leaf_index(qp / AW_PAGE_TOKENS + 1);
+          leaf_addr = job.maskaddr[47:0] + 48'(AW_BEAT_BYTES * mask_leaf_line(job));
           // A leaf line fails the job only when it holds a needed leaf word
-          if (leaves > 0 && read_lines(
-                  job.maskaddr[47:0] + 48'(AW_BEAT_BYTES), (leaves - 1) / AW_MH_LEAVES_PER_BEAT + 1
-              )) begin
+          if (leaves > 0 && read_lines(leaf_addr, (leaves - 1) / AW_MH_LEAVES_PER_BEAT + 1)) begin
             status    = AW_ST_BUSERR;
             done      = 1'b1;
             e.fail_op = AW_OP_LEAF_READ;
@@ -152,13 +221,14 @@ function aw_expect aw_model::predict(aw_mem mem, aw_cfg cfg, aw_job job, bit des
   if (!done) begin
     foreach (e.visited[i]) begin
       bit [1:0] step;
+      bit       in_range;
       step = translate(e.visited[i], addr, kscale, vscale);
       page_addr.push_back(addr);
       page_kscale.push_back(scale_value(kscale));
       page_vscale.push_back(scale_value(vscale));
-      if (walk_cfg.eight_bit() && !(scale_in_range(kscale) && scale_in_range(vscale))) begin
-        e.scale_out_of_range = 1'b1;
-      end
+      in_range = scale_in_range(kscale) && scale_in_range(vscale);
+      page_scale_ok.push_back(!walk_cfg.eight_bit() || in_range);
+      if (!page_scale_ok[$]) e.scale_out_of_range = 1'b1;
       if (step != AW_ST_OK) begin
         status    = step;
         pages     = i;

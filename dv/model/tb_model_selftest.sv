@@ -341,7 +341,11 @@ module tb_model_selftest;
           job.len = 0;
           job.append = 1'b1;
         end
-        2:  job.rsvd = 2'b10;
+        2: begin
+          job.len    = 0;
+          job.append = 1'b0;
+          job.rsvd   = 2'b10;
+        end
         3:  job.head = 8'(HEADS);
         4:  job.scale = 32'h7F80_0000;
         5:  job.scale = 32'hFFC0_0000;
@@ -1414,11 +1418,12 @@ module tb_model_selftest;
     expect_true(e.reads.size() == 1 + 64 * 5 && e.reads[0].beats == 8,
                 $sformatf("merge of 64 reads %0d bursts", e.reads.size()));
 
-    // TREE is check 3 of an attention job, and bit 85 alone makes a merge
-    job      = make_job(200, 1'b0);
+    // TREE with LEN 0 is check 3 of an attention job, and bit 85 alone makes a merge
+    job      = make_job(0, 1'b0);
     job.tree = 1'b1;
     e        = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd5);
-    expect_true(e.status == AW_ST_BADDESC && e.desc_check == 3 && !e.merge, "TREE is check 3");
+    expect_true(e.status == AW_ST_BADDESC && e.desc_check == 3 && !e.merge,
+                "TREE with LEN 0 is check 3");
     job      = make_job(4, 1'b0);
     job.qaddr = 64'(LIST_ADDR);
     job.rsvd = 2'b01;
