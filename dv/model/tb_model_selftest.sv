@@ -131,11 +131,16 @@ module tb_model_selftest;
       end
     end else if (e.writes_results) begin
       for (int r = 0; r < 16; r++) begin
+        bit row_nan;
+        row_nan = e.nan_k || (e.tree && e.row_nan_k[r]);
         for (int d = 0; d < 128; d++) begin
-          if (e.nan_k || e.nan_v[d]) mem.write16(OUT_ADDR + 48'(256 * r + 2 * d), 16'h7FC0);
+          if (e.tree && e.row_empty[r]) mem.write16(OUT_ADDR + 48'(256 * r + 2 * d), 16'h0000);
+          else if (row_nan || e.nan_v[d] || (e.tree && e.row_nan_v[r][d]))
+            mem.write16(OUT_ADDR + 48'(256 * r + 2 * d), 16'h7FC0);
           else put_bf16(mem, OUT_ADDR + 48'(256 * r + 2 * d), e.result[r][d]);
         end
-        if (e.nan_k) mem.write32(OUT_ADDR + 48'(4096 + 4 * r), 32'h7FC0_0000);
+        if (e.tree && e.row_empty[r]) mem.write32(OUT_ADDR + 48'(4096 + 4 * r), 32'hFF80_0000);
+        else if (row_nan) mem.write32(OUT_ADDR + 48'(4096 + 4 * r), 32'h7FC0_0000);
         else mem.write32(OUT_ADDR + 48'(4096 + 4 * r), real_to_fp32(e.lse[r]));
       end
     end
@@ -1724,6 +1729,593 @@ module tb_model_selftest;
                 "a whole context 0.05 further in every dimension exceeds the bound");
   endtask
 
+  // ---- Tree jobs ----
+  function automatic aw_job make_tree_job(int unsigned len, bit append);
+    aw_job job;
+    job      = make_job(len, append);
+    job.tree = 1'b1;
+    return job;
+  endfunction
+
+  // Token t of a physical page: k[0] = key, and value in every V dimension
+  function automatic void put_token(aw_mem mem, aw_cfg cfg, int unsigned ppn, int t, real key,
+                                    real value);
+    put_bf16(mem, page_base(cfg, ppn) + 48'(256 * t), key);
+    for (int d = 0; d < 128; d++) begin
+      put_bf16(mem, page_base(cfg, ppn) + 48'(16384 + 256 * t + 2 * d), value);
+    end
+  endfunction
+
+  // Every result of row r is value and the log-sum-exp is lse, to 1e-12
+  function automatic bit row_is(aw_expect e, int r, real value, real lse);
+    if (e.row_empty[r] || !near(e.lse[r], lse, 1.0e-12)) return 1'b0;
+    for (int d = 0; d < 128; d++) if (!near(e.result[r][d], value, 1.0e-12)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit row_is_empty(aw_expect e, int r);
+    if (!e.row_empty[r] || !fp_is_inf(e.lse[r]) || e.lse[r] > 0.0) return 1'b0;
+    for (int d = 0; d < 128; d++) if (e.result[r][d] != 0.0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int flag_count(bit flags[16]);
+    int count;
+    count = 0;
+    foreach (flags[i]) count += flags[i];
+    return count;
+  endfunction
+
+  function automatic int cell_count(bit cells[16][128]);
+    int count;
+    count = 0;
+    foreach (cells[r, d]) count += cells[r][d];
+    return count;
+  endfunction
+
+  function automatic string int_text(int values[$]);
+    string text;
+    text = "";
+    foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+    return text;
+  endfunction
+
+  // Visited pages with their block_only and j0 fields
+  function automatic void expect_tree_pages(aw_expect e, int unsigned pages[$], int block_only[$],
+                                            int j0[$], string what);
+    int got_block_only[$];
+    expect_pages(e.visited, pages, what);
+    foreach (e.block_only[i]) got_block_only.push_back(int'(e.block_only[i]));
+    expect_true(got_block_only == block_only && e.j0 == j0, $sformatf(
+                "%s: block_only%s and j0%s, expected%s and%s",
+                what,
+                int_text(
+                    got_block_only
+                ),
+                int_text(
+                    e.j0
+                ),
+                int_text(
+                    block_only
+                ),
+                int_text(
+                    j0
+                )
+                ));
+  endfunction
+
+  // LEN = T = 4 on page 0, which the mask does not select. K is zero, so
+  // every seen token has weight 1, and node j holds V = j + 1. Tokens past
+  // LEN hold a NaN K and an infinite V, and row word bits at or above T
+  // are ignored.
+  task automatic test_tree_len_t();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    real      worst;
+    mem = new();
+    cfg = make_cfg(0);
+    job = make_tree_job(4, 1'b0);
+    mask = new();
+    mask.t = 5'd4;
+    mask.rows = '{
+        16'h0001,
+        16'h0003,
+        16'h0005,
+        16'h000F,
+        16'h0000,
+        16'h0008,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1,
+        16'hFFF1
+    };
+    mask.store(mem, MASK_ADDR, 1'b1);
+    map_pages(mem, 1);
+    for (int t = 0; t < 4; t++) put_token(mem, cfg, 100, t, 0.0, real'(t + 1));
+    for (int t = 4; t < 64; t++) begin
+      mem.write16(page_base(cfg, 100) + 48'(256 * t), 16'h7FC0);
+      mem.write16(page_base(cfg, 100) + 48'(16384 + 256 * t), 16'h7F80);
+    end
+
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 1, "tree LEN = T");
+    expect_tree_pages(e, '{0}, '{1}, '{0}, "tree LEN = T");
+    expect_true(e.tree && e.tree_t == 4 && e.rows[5] == 16'h0008 && e.writes_results,
+                "tree LEN = T: T and row words as read");
+    expect_true(row_is(e, 0, 1.0, 0.0) && row_is(e, 1, 1.5, $ln(2.0)) && row_is(e, 2, 2.0, $ln(2.0)
+                ) && row_is(e, 3, 2.5, $ln(4.0)) && row_is(e, 5, 4.0, 0.0),
+                "tree LEN = T: rows 0 to 3 and 5");
+    expect_true(row_is_empty(e, 4) && e.row_tokens[4] == 0 && e.row_tokens[3] == 4,
+                "tree LEN = T: a zero row word sees no token");
+    begin
+      bit ignored;
+      ignored = 1'b1;
+      for (int r = 6; r < 16; r++) ignored &= row_is(e, r, 1.0, 0.0);
+      expect_true(ignored, "tree LEN = T: row word bits at or above T are ignored");
+    end
+    expect_true(!e.nan_k && flag_count(e.row_nan_k) == 0, "tree LEN = T: no NaN row");
+
+    // The check takes the exact zero row
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "tree LEN = T: check of correct memory");
+    after.write16(OUT_ADDR + 48'(256 * 4 + 2 * 9), 16'h0001);
+    expect_true(!passes(after, cfg, e, worst),
+                "tree LEN = T: check finds a result in the zero row");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write32(OUT_ADDR + 48'(4096 + 4 * 4), 32'h0000_0000);
+    expect_true(!passes(after, cfg, e, worst),
+                "tree LEN = T: check finds a finite log-sum-exp in the zero row");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 4), 16'h7FC0);
+    expect_true(!passes(after, cfg, e, worst), "tree LEN = T: check finds a NaN in the zero row");
+
+    // A NaN K at node 2 reaches rows 2 and 3 alone, a NaN V at node 3 dimension 7
+    // rows 3 and 5 alone
+    mem.write16(page_base(cfg, 100) + 48'(256 * 2 + 2 * 5), 16'h7FC0);
+    mem.write16(page_base(cfg, 100) + 48'(16384 + 256 * 3 + 2 * 7), 16'hFFC1);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 1, "tree NaN");
+    begin
+      int nan_rows[$];
+      int nan_columns;
+      nan_columns = 0;
+      for (int r = 0; r < 16; r++) if (e.row_nan_k[r]) nan_rows.push_back(r);
+      foreach (e.nan_v[d]) nan_columns += e.nan_v[d];
+      expect_true(int_text(nan_rows) == " 2 3" && !e.nan_k, $sformatf(
+                  "tree NaN: NaN K rows%s, expected 2 3", int_text(nan_rows)));
+      expect_true(e.row_nan_v[3][7] && e.row_nan_v[5][7] && cell_count(e.row_nan_v
+                  ) == 2 && nan_columns == 0, "tree NaN: NaN V at rows 3 and 5 dimension 7");
+    end
+    expect_true(row_is(e, 0, 1.0, 0.0) && row_is(e, 1, 1.5, $ln(2.0)) && row_is_empty(e, 4),
+                "tree NaN: other rows keep their values");
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "tree NaN: check of correct memory");
+    put_bf16(after, OUT_ADDR + 48'(256 * 2 + 2 * 100), 2.0);
+    expect_true(!passes(after, cfg, e, worst), "tree NaN: check finds a number in a NaN K row");
+    after = mem.clone();
+    write_outcome(after, e);
+    put_bf16(after, OUT_ADDR + 48'(256 * 5 + 2 * 7), 4.0);
+    expect_true(!passes(after, cfg, e, worst), "tree NaN: check finds a number at a NaN V");
+    after = mem.clone();
+    write_outcome(after, e);
+    after.write16(OUT_ADDR + 48'(256 * 6 + 2 * 7), 16'h7FC0);
+    expect_true(!passes(after, cfg, e, worst),
+                "tree NaN: check finds a NaN in a row that sees none");
+  endtask
+
+  // T = 16 across a page boundary: LEN = 197, so the block is tokens 181 to
+  // 196, tokens 53 to 63 of page 2 (nodes 0 to 10) and 0 to 4 of page 3
+  // (nodes 11 to 15). The mask selects page 3 alone, so page 2 is visited
+  // for the block and its tokens 0 to 52, with a score of 50 and a NaN V in
+  // token 10, are hidden from every row. Node j holds V = j + 1 and K zero.
+  task automatic test_tree_boundary();
+    aw_mem    base;
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    real      worst;
+    base = new();
+    cfg  = make_cfg(0);
+    job  = make_tree_job(197, 1'b0);
+    map_pages(base, 4);
+    for (int r = 0; r < 16; r++) put_bf16(base, Q_ADDR + 48'(256 * r), 1.0);
+    for (int t = 0; t < 53; t++) put_token(base, cfg, 102, t, 100.0, 1000.0);
+    base.write16(page_base(cfg, 102) + 48'(16384 + 256 * 10), 16'h7FC0);
+    for (int t = 53; t < 64; t++) put_token(base, cfg, 102, t, 0.0, real'(t - 53 + 1));
+    for (int t = 0; t < 5; t++) put_token(base, cfg, 103, t, 0.0, real'(t + 12));
+    for (int t = 5; t < 64; t++) begin
+      base.write16(page_base(cfg, 103) + 48'(256 * t), 16'h7FC0);
+      base.write16(page_base(cfg, 103) + 48'(16384 + 256 * t), 16'h7F80);
+    end
+    for (int t = 0; t < 64; t++) put_token(base, cfg, 101, t, 0.0, 100.0);
+    mask = window_mask(0);
+    mask.t = 5'd16;
+    mask.rows = '{
+        16'hF800,
+        16'h0001,
+        16'hFFFF,
+        16'h0000,
+        16'h0C00,
+        16'h0020,
+        16'h0040,
+        16'h0080,
+        16'h0100,
+        16'h0200,
+        16'h0400,
+        16'h0800,
+        16'h1000,
+        16'h2000,
+        16'h4000,
+        16'h8000
+    };
+
+    // Row 0 sees only the query page, and no token of page 2, its first page
+    mem = base.clone();
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 2, "tree block across a page boundary");
+    expect_tree_pages(e, '{2, 3}, '{1, 0}, '{-53, 11}, "tree block across a page boundary");
+    expect_true(row_is(e, 0, 14.0, $ln(5.0)) && row_is(e, 1, 1.0, 0.0) && row_is(
+                e, 2, 8.5, $ln(16.0)) && row_is(e, 4, 11.5, $ln(2.0)),
+                "tree block across a page boundary: rows 0, 1, 2 and 4");
+    begin
+      bit nodes;
+      nodes = 1'b1;
+      for (int r = 5; r < 16; r++) nodes &= row_is(e, r, real'(r + 1), 0.0);
+      expect_true(nodes && row_is_empty(e, 3),
+                  "tree block across a page boundary: rows 3 and 5 to 15");
+    end
+    expect_true(cell_count(e.row_nan_v) == 0 && flag_count(e.row_nan_k) == 0,
+                "tree block across a page boundary: a hidden NaN V reaches no row");
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "tree block across a page boundary: check");
+
+    // A global page 1, seen by every row, ahead of the block
+    mem             = base.clone();
+    mask.g          = 4'd1;
+    mask.globals[0] = 16'd1;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 3, "tree block with a global page");
+    expect_tree_pages(e, '{1, 2, 3}, '{0, 1, 0}, '{-64, -53, 11}, "tree block with a global page");
+    expect_true(row_is(e, 3, 100.0, $ln(64.0)) && row_is(e, 0, 6470.0 / 69.0, $ln(69.0)) && row_is(
+                e, 1, 6401.0 / 65.0, $ln(65.0)) && row_is(e, 2, 6536.0 / 80.0, $ln(80.0)),
+                "tree block with a global page: rows 0 to 3");
+
+    // An invalid entry of the page visited for the block counts in PAGES
+    mem.write32(BT_ADDR + 4 * 2, 32'h0000_0066);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_FAULT, 1, "tree fault on a block page");
+    expect_true(e.fail_op == AW_OP_INVALID && !e.writes_results,
+                "tree fault on a block page: no results");
+
+    // The window reaches page 2, so its tokens before the block are seen by every row
+    mem = base.clone();
+    mask = window_mask(1);
+    mask.t = 5'd16;
+    mask.rows[0] = 16'h0001;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    for (int t = 0; t < 53; t++) put_token(mem, cfg, 102, t, 0.0, 2.0);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_tree_pages(e, '{2, 3}, '{0, 0}, '{-53, 11}, "tree block on selected pages");
+    expect_true(row_is(e, 0, 107.0 / 54.0, $ln(54.0)) && row_is(e, 1, 2.0, $ln(53.0)
+                ) && e.row_tokens[1] == 53, "tree block on selected pages: rows 0 and 1");
+  endtask
+
+  // -I8 with LEN = 197 and T = 16 as above: a NaN V scale on page 2, which
+  // is visited for the block, leaves only the rows that see its nodes
+  // outside the range of the bound
+  task automatic test_tree_scale_range();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    real      worst;
+    mem = new();
+    cfg = make_cfg(1);
+    job = make_tree_job(197, 1'b0);
+    map_pages(mem, 4);
+    mem.write64(SC_ADDR + 8 * (2 * HEADS + HEAD), {32'hFFC0_0000, 32'h3F80_0000});
+    mem.write64(SC_ADDR + 8 * (3 * HEADS + HEAD), {32'h3F80_0000, 32'h3F80_0000});
+    for (int t = 0; t < 5; t++) begin
+      for (int d = 0; d < 128; d++)
+      mem.write8(page_base(cfg, 103) + 48'(8192 + 128 * t + d), 8'(t + 12));
+    end
+    mask = window_mask(0);
+    mask.t = 5'd16;
+    mask.rows[0] = 16'hF800;
+    mask.rows[1] = 16'h0001;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 2, "tree scale range");
+    expect_true(!e.scale_out_of_range && flag_count(e.row_out_of_range
+                ) == 1 && e.row_out_of_range[1],
+                "tree scale range: row 1 alone is outside the range");
+    expect_true(row_is(e, 0, 14.0, $ln(5.0)) && row_is_empty(e, 2),
+                "tree scale range: rows 0 and 2 keep their values");
+    after = mem.clone();
+    write_outcome(after, e);
+    put_bf16(after, OUT_ADDR + 48'(256 * 1), 77.0);
+    expect_true(passes(after, cfg, e, worst), "tree scale range: row 1 is not compared");
+    put_bf16(after, OUT_ADDR + 48'(256 * 0), 77.0);
+    expect_true(!passes(after, cfg, e, worst), "tree scale range: row 0 is compared");
+  endtask
+
+  // Mask checks of T and their rank
+  task automatic test_tree_checks();
+    aw_mem    base;
+    aw_mem    mem;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    int       bad_t[3] = '{0, 17, 31};
+    base = new();
+    cfg  = make_cfg(0);
+    map_pages(base, 2);
+
+    foreach (bad_t[i]) begin
+      mem = base.clone();
+      mask = window_mask(0);
+      mask.t = 5'(bad_t[i]);
+      mask.store(mem, MASK_ADDR, 1'b1);
+      e = model.predict(mem, cfg, make_tree_job(100, 1'b1), 1'b0, 1'b0, 16'd0);
+      expect_outcome(e, AW_ST_BADDESC, 0, $sformatf("tree T = %0d", bad_t[i]));
+      expect_true(
+          e.fail_op == AW_OP_MASK_CHECK && e.mask_check == 6 && e.append_unchanged &&
+                  !e.append_written && e.out_unchanged,
+          $sformatf("tree T = %0d fails mask check 6 and writes nothing", bad_t[i]));
+    end
+
+    // T above LEN fails, T equal to LEN passes
+    mem = base.clone();
+    mask = window_mask(0);
+    mask.t = 5'd4;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, make_tree_job(3, 1'b0), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.mask_check == 6, "tree T = 4 above LEN = 3");
+    e = model.predict(mem, cfg, make_tree_job(4, 1'b0), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 1, "tree T = LEN = 4");
+
+    // Without TREE a nonzero T is a reserved bit, and with TREE bits [63:41] are
+    e = model.predict(mem, cfg, make_job(100, 1'b0), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.mask_check == 1, "T without TREE is reserved");
+    mask.rsvd1 = 28'h20;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, make_tree_job(100, 1'b0), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.mask_check == 1, "tree with bit 41 set");
+    mask.rsvd1 = 28'h0;
+    mask.t     = 5'd16;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, make_tree_job(100, 1'b0), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 1, "tree T = 16");
+
+    // TREE with LEN 0 is descriptor check 3, after check 2
+    e = model.predict(mem, cfg, make_tree_job(0, 1'b0), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.desc_check == 3, "TREE with LEN 0");
+    e = model.predict(mem, cfg, make_tree_job(0, 1'b1), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.desc_check == 2, "TREE with LEN 0 and APPEND");
+
+    // A read error on line 0 or line 1 ranks ahead of every check, and a bad T
+    // ahead of the Q read
+    mem = base.clone();
+    mask = window_mask(0);
+    mask.t = 5'd0;
+    mask.n = 8'd65;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    mem.rd_err[(MASK_ADDR+64)>>6] = 1'b1;
+    e = model.predict(mem, cfg, make_tree_job(100, 1'b1), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "tree line 1 error before a bad header");
+    expect_true(e.fail_op == AW_OP_MASK_READ, "tree line 1 error is the mask header read's");
+    mem.rd_err.delete((MASK_ADDR + 64) >> 6);
+    mem.rd_err[MASK_ADDR>>6] = 1'b1;
+    e = model.predict(mem, cfg, make_tree_job(100, 1'b1), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BUSERR && e.fail_op == AW_OP_MASK_READ, "tree line 0 error");
+    mem.rd_err.delete(MASK_ADDR >> 6);
+    mem.rd_err[(Q_ADDR+64)>>6] = 1'b1;
+    mask.n = 8'd0;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    e = model.predict(mem, cfg, make_tree_job(100, 1'b1), 1'b0, 1'b0, 16'd0);
+    expect_true(e.status == AW_ST_BADDESC && e.mask_check == 6, "tree bad T before a Q error");
+  endtask
+
+  // Extent, bursts, line 1 and the leaf lines of a tree job
+  task automatic test_tree_lines();
+    aw_mem    base;
+    aw_mem    mem;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    int       lines;
+
+    job = make_tree_job(1, 1'b0);
+    expect_true(aw_model::mask_read_lines(job) == 3 && aw_model::mask_header_lines(job
+                ) == 2 && aw_model::mask_leaf_line(job) == 2, "tree qp 0 reads lines 0 to 2");
+    job.len = 512 * 64;
+    expect_true(aw_model::mask_read_lines(job) == 3 && burst_text(job) == " 000000040000+3",
+                $sformatf("tree qp 511:%s", burst_text(job)));
+    job.len = 512 * 64 + 1;
+    expect_true(aw_model::mask_read_lines(job) == 4 && burst_text(job) == " 000000040000+4",
+                $sformatf("tree qp 512:%s", burst_text(job)));
+    job.len = 1048576;
+    expect_true(aw_model::mask_read_lines(job) == 34 && burst_text(job
+                ) == " 000000040000+16 000000040400+16 000000040800+2", $sformatf(
+                "tree qp 16,383:%s", burst_text(job)));
+    job.maskaddr = 64'(MASK_ADDR + 3968);
+    expect_true(burst_text(job) == " 000000040f80+2 000000041000+16 000000041400+16", $sformatf(
+                "tree qp 16,383 at offset 3,968:%s", burst_text(job)));
+    job.len = 512 * 64;
+    expect_true(burst_text(job) == " 000000040f80+2 000000041000+1", $sformatf(
+                "tree qp 511 at offset 3,968:%s", burst_text(job)));
+    job.len = 512 * 64 + 1;
+    expect_true(burst_text(job) == " 000000040f80+2 000000041000+2", $sformatf(
+                "tree qp 512 at offset 3,968:%s", burst_text(job)));
+
+    // Line 1 error with BITMAP clear: bus error, no append, no results
+    base = new();
+    cfg  = make_cfg(0);
+    map_pages(base, 520);
+    for (int b = 0; b < 512; b++) base.write8(AP_ADDR + 48'(b), 8'(b + 3));
+    mem = base.clone();
+    mask = window_mask(0);
+    mask.t = 5'd3;
+    mask.rows = '{default: 16'h0007};
+    mask.store(mem, MASK_ADDR, 1'b1);
+    mem.rd_err[(MASK_ADDR+64)>>6] = 1'b1;
+    e = model.predict(mem, cfg, make_tree_job(100, 1'b1), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "tree line 1 error with append");
+    expect_true(
+        e.fail_op == AW_OP_MASK_READ && !e.append_written && !e.append_optional &&
+                e.append_unchanged && !e.writes_results && e.out_unchanged,
+        "tree line 1 error: nothing written but the record");
+    mask.t = 5'd0;
+    mask.store(mem, MASK_ADDR);
+    e = model.predict(mem, cfg, make_job(100, 1'b1), 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 1, "line 1 error without TREE or BITMAP");
+    expect_true(e.append_written, "line 1 error without TREE: append written");
+
+    // Leaf words from line 2: summary bits 0 to 9 with leaf word i = 1 << i
+    mask = new();
+    mask.bitmap = 1'b1;
+    mask.t = 5'd1;
+    for (int r = 0; r < 16; r++) mask.rows[r] = 16'h1 << r;
+    for (int i = 0; i < 10; i++) begin
+      mask.summary[i] = 1'b1;
+      mask.leaves.push_back(64'h1 << i);
+    end
+    mem = base.clone();
+    mask.store(mem, MASK_ADDR, 1'b1);
+    job = make_tree_job(512 * 64, 1'b0);
+    e   = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 9, "tree bitmap at qp 511");
+    expect_tree_pages(e, '{0, 65, 130, 195, 260, 325, 390, 455, 511}, '{0, 0, 0, 0, 0, 0, 0, 0, 1},
+                      '{-64, -64, -64, -64, -64, -64, -64, -64, -63}, "tree bitmap at qp 511");
+    expect_true(
+        e.row_tokens[0] == 8 * 64 + 1 && e.row_tokens[1] == 8 * 64,
+        "tree bitmap at qp 511: row 0 sees node 0 and the selected pages, row 1 these alone");
+    mem.rd_err[(MASK_ADDR+192)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 9, "tree leaf line 3 not needed at c = 8");
+    mem.rd_err[(MASK_ADDR+128)>>6] = 1'b1;
+    e = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "tree leaf line 2 needed");
+    expect_true(e.fail_op == AW_OP_LEAF_READ, "tree leaf line 2 error is a leaf read");
+    mem.rd_err.delete((MASK_ADDR + 128) >> 6);
+    job = make_tree_job(512 * 64 + 1, 1'b0);
+    e   = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_BUSERR, 0, "tree leaf line 3 needed at c = 9");
+
+    // A dump lists lines 0 to 3 at qp 512
+    model.collect = 1'b1;
+    e = model.predict(base, cfg, job, 1'b0, 1'b0, 16'd0);
+    model.collect = 1'b0;
+    lines = 0;
+    for (int i = 0; i < 40; i++) lines += model.touched.exists((MASK_ADDR >> 6) + i);
+    expect_true(lines == 4, $sformatf("tree qp 512 touches %0d mask lines, expected 4", lines));
+  endtask
+
+  // LEN = 67, T = 5: nodes 0 and 1 are tokens 62 and 63 of page 0, which is
+  // visited for the block, and nodes 2 to 4 tokens 0 to 2 of page 1. The
+  // append writes node 4, whose V of 5 replaces 1,000 in memory. Rows 3 to
+  // 15 have zero row words, and page 1 holds no token before the block.
+  task automatic test_tree_append();
+    aw_mem    mem;
+    aw_mem    after;
+    aw_cfg    cfg;
+    aw_job    job;
+    aw_maskd  mask;
+    aw_expect e;
+    real      worst;
+    bit       empty;
+    mem = new();
+    cfg = make_cfg(0);
+    map_pages(mem, 2);
+    put_token(mem, cfg, 100, 62, 0.0, 1.0);
+    put_token(mem, cfg, 100, 63, 0.0, 2.0);
+    put_token(mem, cfg, 101, 0, 0.0, 3.0);
+    put_token(mem, cfg, 101, 1, 0.0, 4.0);
+    put_token(mem, cfg, 101, 2, 3.0, 1000.0);
+    for (int d = 0; d < 128; d++) put_bf16(mem, AP_ADDR + 48'(256 + 2 * d), 5.0);
+    mask = window_mask(0);
+    mask.t = 5'd5;
+    mask.rows[0] = 16'h0010;
+    mask.rows[1] = 16'h001F;
+    mask.rows[2] = 16'h0003;
+    mask.store(mem, MASK_ADDR, 1'b1);
+    job = make_tree_job(67, 1'b1);
+    e   = model.predict(mem, cfg, job, 1'b0, 1'b0, 16'd0);
+    expect_outcome(e, AW_ST_OK, 2, "tree append");
+    expect_tree_pages(e, '{0, 1}, '{1, 0}, '{-62, 2}, "tree append");
+    expect_true(e.append_written && e.append_k_addr == page_base(cfg, 101
+                ) + 48'(256 * 2) && e.append_v_addr == page_base(cfg, 101) + 48'(16384 + 256 * 2),
+                $sformatf("tree append: slot 2 of page 1, K at %h", e.append_k_addr));
+    expect_true(row_is(e, 0, 5.0, 0.0) && row_is(e, 1, 3.0, $ln(5.0)) && row_is(e, 2, 1.5, $ln(2.0)
+                ), "tree append: rows 0 to 2 see the appended node");
+    empty = 1'b1;
+    for (int r = 3; r < 16; r++) empty &= row_is_empty(e, r);
+    expect_true(empty, "tree append: rows with zero words see no token of a selected page");
+    after = mem.clone();
+    write_outcome(after, e);
+    expect_true(passes(after, cfg, e, worst), "tree append: check of correct memory");
+  endtask
+
+  // Model functions of the token fields
+  task automatic test_tree_fields();
+    aw_job       job;
+    aw_maskd     mask;
+    int          parent    [5] = '{-1, 0, 0, 1, 3};
+    int unsigned pages     [$];
+    bit          block_only[$];
+    int          j0        [$];
+    expect_true(aw_maskd::path_word(parent, 4) == 16'h001B && aw_maskd::path_word(parent, 2
+                ) == 16'h0005 && aw_maskd::path_word(parent, 0) == 16'h0001,
+                "row words of a parent array");
+    mask   = window_mask(0);
+    mask.t = 5'd16;
+    for (int r = 0; r < 16; r++) mask.rows[r] = 16'h1 << r;
+    job = make_tree_job(197, 1'b0);
+    expect_true(aw_model::tree_j0(job, mask, 3) == 11 && aw_model::tree_j0(job, mask, 2
+                ) == -53 && aw_model::tree_j0(job, mask, 1) == -64 && aw_model::tree_j0(
+                make_job(197, 1'b0), mask, 3) == -64, "j0 of pages 1 to 3");
+    expect_true(aw_model::token_rows(job, mask, 2, 1'b1, 52) == 16'h0000 && aw_model::token_rows(
+                job, mask, 2, 1'b1, 53) == 16'h0001 && aw_model::token_rows(job, mask, 2, 1'b0, 10
+                ) == 16'hFFFF && aw_model::token_rows(job, mask, 3, 1'b0, 4
+                ) == 16'h8000 && aw_model::token_rows(job, mask, 3, 1'b0, 5
+                ) == 16'h0000 && aw_model::token_rows(make_job(197, 1'b0), mask, 3, 1'b0, 4
+                ) == 16'hFFFF, "visibility vectors");
+    model.tree_pages(job, mask, pages, block_only, j0);
+    expect_true(
+        list_text(pages
+        ) == " 2 3" && block_only.size() == 2 && block_only[0] && !block_only[1] && int_text(j0
+        ) == " -53 11" && model.page_selected(job, mask, 3) && !model.page_selected(job, mask, 2),
+        "tree pages of LEN 197");
+    job.len = 64 * 3 + 16;
+    model.tree_pages(job, mask, pages, block_only, j0);
+    expect_true(list_text(pages) == " 3" && int_text(j0) == " 0",
+                "block at token 0 of the query page");
+  endtask
+
   // ---- Descriptor packing ----
   task automatic test_packing();
     aw_job         job;
@@ -1769,6 +2361,13 @@ module tb_model_selftest;
     test_merge_bursts();
     test_whole_context();
     test_whole_context_dr18();
+    test_tree_len_t();
+    test_tree_boundary();
+    test_tree_scale_range();
+    test_tree_checks();
+    test_tree_lines();
+    test_tree_append();
+    test_tree_fields();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
