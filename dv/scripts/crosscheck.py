@@ -8,9 +8,11 @@ Each case holds a job, the memory lines the job reads, the lines that fail,
 and the model's prediction. The visited pages, status, page count, record,
 append bytes, NaN elements and scale range must match exactly, the results
 and log-sum-exp within 1e-9 relative of the model's FP64 values, with NaN
-in the same places. A merge job's partial list, read bursts, failing
-operation and special rows and elements must match exactly, its results,
-log-sum-exps and whole-context bounds within 1e-9.
+in the same places. A tree job's T, row words, page fields, rows that see
+no token, NaN rows and elements and rows outside the scale range must match
+exactly as well. A merge job's partial list, read bursts, failing operation
+and special rows and elements must match exactly, its results, log-sum-exps
+and whole-context bounds within 1e-9.
 """
 
 import argparse
@@ -26,6 +28,8 @@ import numpy as np
 LEN_MAX = 1048576
 PAGE_TOKENS = 64
 PAGE_MAX = 16383
+TREE_T_MAX = 16
+J0_NONE = -64
 OUT_BEATS = 65
 MERGE_K_MAX = 64
 MERGE_BUFFERS = 4
@@ -193,7 +197,7 @@ def address_bad(addr, align):
 
 
 def descriptor_bad(job, variant, heads):
-    return (job.len > LEN_MAX or (job.len == 0 and job.append) or job.tree
+    return (job.len > LEN_MAX or (job.len == 0 and job.append) or (job.tree and job.len == 0)
             or job.head >= heads or bits(job.scale, 23, 8) == 0xFF
             or address_bad(job.qaddr, 64) or address_bad(job.btaddr, 64)
             or address_bad(job.maskaddr, 128) or address_bad(job.outaddr, 64)
@@ -203,17 +207,30 @@ def descriptor_bad(job, variant, heads):
 
 # ---- Mask ----
 class Mask:
-    def __init__(self, memory, addr):
+    """Mask header, the row words of a tree job and the leaf words.
+
+    With TREE set, T sits in bits [40:36], only bits [63:41] are reserved,
+    line 1 holds the row words and the leaf words start at line 2.
+    """
+
+    def __init__(self, memory, addr, job):
         header = memory.word(addr, 64)
+        self.tree, self.len = job.tree, job.len
         self.win_en, self.bitmap = bits(header, 0, 1), bits(header, 1, 1)
         self.w, self.n, self.d, self.g = (bits(header, 8, 8), bits(header, 16, 8),
                                           bits(header, 24, 8), bits(header, 32, 4))
+        self.t = bits(header, 36, 5)
         self.globals = [bits(header, 64 + 16 * g, 16) for g in range(8)]
         self.summary = bits(header, 256, 256)
-        self.bad = (bits(header, 2, 6) != 0 or bits(header, 36, 28) != 0
+        reserved = bits(header, 41, 23) if self.tree else bits(header, 36, 28)
+        self.bad = (bits(header, 2, 6) != 0 or reserved != 0
                     or bits(header, 192, 64) != 0 or self.n > 64
                     or (self.n > 0 and not 1 <= self.d <= 64) or self.g > 8
-                    or any(self.globals[g] > PAGE_MAX for g in range(min(self.g, 8))))
+                    or any(self.globals[g] > PAGE_MAX for g in range(min(self.g, 8)))
+                    or (self.tree and not 1 <= self.t <= min(TREE_T_MAX, job.len)))
+        self.first_leaf_line = 2 if self.tree else 1
+        rows = memory.word(addr + 64, 32) if self.tree else 0
+        self.rows = [bits(rows, 16 * r, 16) for r in range(16)]
         self.memory, self.addr = memory, addr
 
     def leaf_words(self, qp):
@@ -222,11 +239,12 @@ class Mask:
         for i in range(256):
             if self.summary >> i & 1:
                 if i <= qp // PAGE_TOKENS:
-                    words[i] = self.memory.word(self.addr + 64 + 8 * k, 8)
+                    words[i] = self.memory.word(self.addr + 64 * self.first_leaf_line + 8 * k, 8)
                 k += 1
         return words
 
-    def visited(self, qp):
+    def selected(self, qp):
+        """Pages that the window, dilated, global and bitmap rules select."""
         pages = np.zeros(qp + 1, dtype=bool)
         if self.win_en:
             pages[max(0, qp - self.w):] = True
@@ -240,7 +258,44 @@ class Mask:
                 for j in range(64):
                     if word >> j & 1 and 64 * i + j <= qp:
                         pages[64 * i + j] = True
+        return pages
+
+    def block_pages(self, qp):
+        """Pages that hold a token of the tree block."""
+        if not self.tree:
+            return set()
+        first = self.len - self.t
+        return set(range(first // PAGE_TOKENS, qp + 1))
+
+    def visited(self, qp):
+        pages = self.selected(qp)
+        for page in self.block_pages(qp):
+            pages[page] = True
         return [int(p) for p in np.flatnonzero(pages)]
+
+    def page_fields(self, qp):
+        """block_only and j0 of every visited page."""
+        selected, block = self.selected(qp), self.block_pages(qp)
+        fields = []
+        for page in self.visited(qp):
+            j0 = PAGE_TOKENS * page - (self.len - self.t) if page in block else J0_NONE
+            fields.append((int(self.tree and not selected[page]), j0))
+        return fields
+
+    def seen(self, qp, page, valid):
+        """Rows by tokens of one page: which row sees which valid token."""
+        seen = np.ones((16, valid), dtype=bool)
+        if not self.tree:
+            return seen
+        selected = self.selected(qp)[page]
+        first = self.len - self.t
+        for t in range(valid):
+            i = PAGE_TOKENS * page + t
+            if i >= first:
+                seen[:, t] = [self.rows[r] >> (i - first) & 1 for r in range(16)]
+            else:
+                seen[:, t] = selected
+        return seen
 
 
 # ---- Recomputation ----
@@ -250,6 +305,7 @@ class Prediction:
         self.saturations, self.append, self.append_optional = 0, None, False
         self.result = self.lse = None
         self.nan_k, self.nan_v, self.scale_out_of_range = False, [], False
+        self.tree, self.tree_t, self.rows, self.block_only, self.j0 = None, 0, [0] * 16, [], []
 
 
 def recompute(case):
@@ -270,18 +326,26 @@ def recompute(case):
     # Mask, append source and Q
     mask = None
     if job.len > 0:
-        if memory.read_fails(job.maskaddr, 1):
+        # The header read is line 0, and line 1 as well in a tree job
+        if memory.read_fails(job.maskaddr, 2 if job.tree else 1):
             return fail(ST_BUSERR)
-        mask = Mask(memory, job.maskaddr)
+        mask = Mask(memory, job.maskaddr, job)
+        if job.tree:
+            out.tree_t, out.rows = mask.t, mask.rows
         if mask.bad:
             return fail(ST_BADDESC)
         out.visited = mask.visited(job.qp)
+        if job.tree:
+            out.tree = mask
+            out.block_only = [block_only for block_only, _ in mask.page_fields(job.qp)]
+            out.j0 = [j0 for _, j0 in mask.page_fields(job.qp)]
         if mask.bitmap:
-            leaves = len(mask.leaf_words(job.qp))
-            if leaves > 0 and memory.read_fails(job.maskaddr + 64, 1):
-                return fail(ST_BUSERR)
-            if leaves > 8 and memory.read_fails(job.maskaddr + 128, (leaves - 1) // 8):
-                return fail(ST_BUSERR)
+            # Leaf line k is needed when c > 8 (k - first leaf line)
+            count, last = len(mask.leaf_words(job.qp)), mask.first_leaf_line + job.qp // 512
+            for k in range(mask.first_leaf_line, last + 1):
+                if count > 8 * (k - mask.first_leaf_line) and memory.read_fails(
+                        job.maskaddr + 64 * k, 1):
+                    return fail(ST_BUSERR)
     if job.append and memory.read_fails(job.apaddr, 8):
         return fail(ST_BUSERR)
     if memory.read_fails(job.qaddr, 64):
@@ -369,13 +433,17 @@ def recompute(case):
 
     # FP64 attention over the valid tokens of the visited pages
     q = bf16_values(memory.read(job.qaddr, 4096)).reshape(16, 128)
-    keys, values, key_nan, value_nan = [], [], [], []
+    keys, values, key_nan, value_nan, seen, token_in_range = [], [], [], [], [], []
     for page, (addr, (kword, vword)) in zip(out.visited, translated):
         valid = job.len - PAGE_TOKENS * job.qp if page == job.qp else PAGE_TOKENS
+        if out.tree:
+            seen.append(out.tree.seen(job.qp, page, valid))
+        token_in_range.append(np.ones(valid, dtype=bool))
         if variant != B16:
             kscale, vscale = scale_value(kword), scale_value(vword)
             if not (scale_in_range(kscale) and scale_in_range(vscale)):
                 out.scale_out_of_range = True
+                token_in_range[-1][:] = False
             k = kv8_values(memory.read(addr, 128 * valid), variant).reshape(valid, 128)
             v = kv8_values(memory.read(addr + 8192, 128 * valid), variant).reshape(valid, 128)
             if job.append and page == job.qp:
@@ -396,6 +464,10 @@ def recompute(case):
         keys.append(k)
         values.append(v)
     keys, values = np.concatenate(keys), np.concatenate(values)
+    if out.tree:
+        return tree_attention(out, q, keys, values, np.concatenate(seen, axis=1),
+                              np.concatenate(key_nan), np.concatenate(value_nan),
+                              np.concatenate(token_in_range), job)
     # NaN elements are counted before the scales, which can be NaN themselves
     out.nan_k = bool(np.concatenate(key_nan).any())
     out.nan_v = [int(d) for d in np.flatnonzero(np.concatenate(value_nan).any(axis=0))]
@@ -408,6 +480,32 @@ def recompute(case):
         sums = weights.sum(axis=1)
         out.result = (weights @ values) / sums[:, None]
         out.lse = peak[:, 0] + np.log(sums)
+    return out
+
+
+def tree_attention(out, q, keys, values, seen, key_nan, value_nan, in_range, job):
+    """FP64 attention of a tree job, each row over the tokens that it sees.
+
+    A hidden token adds nothing, whatever its K and V hold, and a NaN
+    reaches only the rows that see its token. A row that sees no token gets
+    zero results and a log-sum-exp of negative infinity. A row leaves the
+    scale range of the bound only through a page on which it sees a token.
+    """
+    out.scale_out_of_range = False
+    out.row_out_of_range = (seen & ~in_range[None, :]).any(axis=1)
+    out.row_nan_k = (seen & key_nan.any(axis=1)[None, :]).any(axis=1)
+    out.row_nan_v = (seen[:, :, None] & value_nan[None, :, :]).any(axis=1)
+    out.row_empty = ~seen.any(axis=1)
+    with np.errstate(invalid="ignore", over="ignore", divide="ignore"):
+        scores = np.where(seen, fp32_value(job.scale) * (q @ keys.T), -np.inf)
+        peak = scores.max(axis=1, keepdims=True)
+        weights = np.where(seen, np.exp(scores - peak), 0.0)
+        sums = weights.sum(axis=1)
+        terms = np.where(seen[:, :, None], weights[:, :, None] * values[None, :, :], 0.0)
+        out.result = terms.sum(axis=1) / sums[:, None]
+        out.lse = peak[:, 0] + np.log(sums)
+    out.result[out.row_empty] = 0.0
+    out.lse[out.row_empty] = -np.inf
     return out
 
 
@@ -702,6 +800,14 @@ def compare(case):
     if (out.status, out.pages) != (expect["status"], expect["pages"]):
         notes.append(f"status {out.status} pages {out.pages} against "
                      f"{expect['status']} {expect['pages']}")
+    if bool(expect.get("tree", 0)) != bool(job.tree):
+        notes.append(f"tree {expect.get('tree', 0)} against TREE {job.tree}")
+    if job.tree:
+        for name in ("t", "rows", "block_only", "j0"):
+            ours = {"t": out.tree_t, "rows": out.rows, "block_only": out.block_only,
+                    "j0": out.j0}[name]
+            if ours != expect.get(name):
+                notes.append(f"tree {name} {ours} against {expect.get(name)}")
     model_record = int(expect["record"], 16)
     record = record_of(case, job, out)
     if record != model_record:
@@ -730,7 +836,48 @@ def compare(case):
     if zero != bool(expect["zero_results"]):
         notes.append(f"zero results {zero} against {bool(expect['zero_results'])}")
     if writes and expect["writes_results"]:
-        notes += compare_results(out, expect)
+        notes += compare_tree_results(out, expect) if job.tree else compare_results(out, expect)
+    return notes
+
+
+def compare_tree_results(out, expect):
+    """Rows that see no token and NaN rows and cells exactly, then the numbers."""
+    notes = []
+    rows = np.arange(16)
+    empty, nan_k = [int(r) for r in rows[out.row_empty]], [int(r) for r in rows[out.row_nan_k]]
+    nan_v = [[int(r), int(d)] for r, d in np.argwhere(out.row_nan_v & ~out.row_nan_k[:, None])]
+    if (empty, nan_k, nan_v) != (expect["row_empty"], expect["row_nan_k"], expect["row_nan_v"]):
+        notes.append(f"rows without tokens {empty}, NaN K rows {nan_k} and NaN V cells {nan_v} "
+                     f"against {expect['row_empty']}, {expect['row_nan_k']} and "
+                     f"{expect['row_nan_v']}")
+    if expect.get("nan_k") or expect.get("nan_v") or expect.get("scale_out_of_range"):
+        notes.append("a tree job lists NaN elements or the scale range for every row")
+    outside = [int(r) for r in rows[out.row_out_of_range]]
+    if outside != expect["row_out_of_range"]:
+        notes.append(f"rows outside the scale range {outside} against "
+                     f"{expect['row_out_of_range']}")
+    model = np.zeros((16, 128))
+    for row, dim, value in expect["result"]:
+        model[row, dim] = hex_double(value)
+    numbers = (~out.row_nan_k & ~out.row_out_of_range)[:, None] & ~out.row_nan_v
+    if not np.array_equal(np.isnan(out.result) & numbers, np.zeros((16, 128), dtype=bool)):
+        notes.append("a tree result that should be a number is NaN")
+    if not np.array_equal(np.isnan(model) & numbers, np.isnan(out.result) & numbers):
+        notes.append("NaN results differ from the model's")
+    result, model = np.where(numbers, out.result, 0.0), np.where(numbers, model, 0.0)
+    row_scale = np.maximum(np.abs(model).max(axis=1, keepdims=True), np.finfo(float).tiny)
+    error = np.abs(result - model) / np.maximum(np.abs(model), row_scale)
+    if not np.all(error <= RESULT_TOLERANCE):
+        row, dim = np.unravel_index(np.nanargmax(error), error.shape)
+        notes.append(f"result [{row}][{dim}] {result[row, dim]!r} against {model[row, dim]!r}")
+    model_lse = np.array([hex_double(value) for value in expect["lse"]])
+    normal = ~out.row_empty & ~out.row_nan_k & ~out.row_out_of_range
+    lse_error = np.abs(out.lse[normal] - model_lse[normal]) / np.maximum(
+        np.abs(model_lse[normal]), 1.0)
+    special = (np.all(model_lse[out.row_empty] == -np.inf)
+               and np.all(np.isnan(model_lse[out.row_nan_k])))
+    if not special or not np.all(lse_error <= RESULT_TOLERANCE):
+        notes.append(f"log-sum-exps {out.lse!r} against {model_lse!r}")
     return notes
 
 
