@@ -46,7 +46,7 @@ module tb_model_dump;
   localparam bit [47:0] AP_ADDR = 48'h0000_0008_0040;
   localparam bit [47:0] LIST_ADDR = 48'h0000_0009_0000;
   localparam bit [47:0] PART_ADDR = 48'h0000_0010_0000;
-  localparam int CASES = 52;
+  localparam int CASES = 65;
 
   // ---- Case kinds ----
   typedef enum int {
@@ -101,7 +101,20 @@ module tb_model_dump;
     MERGE_LSE_ERR,
     MERGE_PART_ERR,
     MERGE_BAD_DESC,
-    MERGE_RESULT_ERR
+    MERGE_RESULT_ERR,
+    TREE_FOUR_HEADS,
+    TREE_ONE_NODE,
+    TREE_BOUNDARY,
+    TREE_ZERO_ROW,
+    TREE_EMPTY_ROW,
+    TREE_LEN_T,
+    TREE_APPEND,
+    TREE_BITMAP,
+    TREE_F8_NAN,
+    TREE_LINE1_ERR,
+    TREE_BAD_T,
+    TREE_DILATED,
+    TREE_I8_SCALE
   } kind_e;
 
   aw_model model;
@@ -214,7 +227,9 @@ module tb_model_dump;
   endfunction
 
   // Maps every page up to the query page and fills the pages the job reads.
-  // Pages below the tail share a small pool of physical pages.
+  // Pages below the tail share a small pool of physical pages, apart from
+  // the lower block page of a tree job, which has its own so that its
+  // hidden tokens are not seen through another page.
   function automatic void fill_pages();
     int unsigned pages [$];
     int unsigned qp;
@@ -226,7 +241,9 @@ module tb_model_dump;
       int unsigned p;
       int          ppn;
       p   = pages[i];
-      ppn = p == qp ? tail_ppn : ppn_pool[rng.range(0, ppn_pool.size()-1)];
+      if (p == qp) ppn = tail_ppn;
+      else if (job.tree && p + 1 == qp && job.len < 64 * qp + 32'(mask.t)) ppn = tail_ppn + 1;
+      else ppn = ppn_pool[rng.range(0, ppn_pool.size()-1)];
       mem.write32(BT_ADDR + 48'(4 * p), 32'h8000_0000 | 32'(ppn));
       if (cfg.variant != AW_VARIANT_B16) write_scales(p, random_scale(), random_scale());
       if (!filled.exists(ppn)) begin
@@ -411,6 +428,104 @@ module tb_model_dump;
     mem.write16(addr + 48'(256 * r + 2 * d), real_to_bf16(value));
   endfunction
 
+  // ---- Tree cases ----
+  // A random tree of t nodes, parent[0] = -1 and parent[j] below j. The rows
+  // are four heads of four nodes (row 4h + n takes node n of the four), or
+  // 16 heads of one node.
+  function automatic void tree_rows(int t, bit one_node);
+    int parent[];
+    int nodes [4 ];
+    parent    = new[t];
+    parent[0] = -1;
+    for (int j = 1; j < t; j++) parent[j] = rng.range(0, j - 1);
+    foreach (nodes[n]) nodes[n] = rng.range(0, t - 1);
+    mask.t = 5'(t);
+    for (int r = 0; r < 16; r++) begin
+      mask.rows[r] = aw_maskd::path_word(parent, one_node ? nodes[0] : nodes[r%4]);
+    end
+  endfunction
+
+  function automatic void build_tree(kind_e kind);
+    int t;
+    job.tree = 1'b1;
+    t = rng.range(1, 16);
+    case (kind)
+      // Random bits above T in every row word, which must be ignored
+      TREE_ONE_NODE: begin
+        if (job.len < 32'(t)) t = job.len;
+        tree_rows(t, 1'b1);
+        for (int r = 0; r < 16; r++) mask.rows[r] |= 16'(rng.next()) & ~16'((32'd1 << t) - 1);
+      end
+      // T above the query page's count, so the block starts on page qp - 1
+      TREE_BOUNDARY, TREE_EMPTY_ROW, TREE_F8_NAN, TREE_I8_SCALE: begin
+        int qp;
+        if (t < 2 || kind inside {TREE_F8_NAN, TREE_I8_SCALE}) t = rng.range(8, 16);
+        qp      = rng.range(1, 40);
+        job.len = 64 * qp + rng.range(1, t - 1);
+        tree_rows(t, kind == TREE_EMPTY_ROW);
+        if (kind == TREE_EMPTY_ROW) mask.rows[rng.range(0, 15)] = 16'h0;
+
+        // The even rows see only the nodes of the query page
+        if (kind == TREE_I8_SCALE) begin
+          int below;
+          below = t - int'(job.len - 64 * job.query_page());
+          for (int r = 0; r < 16; r += 2) begin
+            mask.rows[r] &= ~16'((32'd1 << below) - 1);
+            if (mask.rows[r] == 0) mask.rows[r] = 16'h1 << (t - 1);
+          end
+        end
+
+        // Row 0 alone sees node T - 1 and row 1 alone node T - 2, which
+        // hold the NaN codes
+        if (kind == TREE_F8_NAN) begin
+          for (int r = 2; r < 16; r++) mask.rows[r] &= ~(16'h3 << (t - 2));
+          mask.rows[0] = (mask.rows[0] | 16'h1 << (t - 1)) & ~(16'h1 << (t - 2));
+          mask.rows[1] = (mask.rows[1] | 16'h1 << (t - 2)) & ~(16'h1 << (t - 1));
+        end
+      end
+      // A window below the block, so the zero row sees only its tokens
+      TREE_ZERO_ROW: begin
+        tree_rows(t, 1'b0);
+        mask.rows[rng.range(0, 15)] = 16'h0;
+        mask.w = 8'(rng.range(1, 3));
+      end
+      TREE_LEN_T: begin
+        job.len = t;
+        tree_rows(t, 1'b0);
+      end
+      TREE_BITMAP: tree_rows(t, 1'b1);
+      TREE_BAD_T: begin
+        job.len = rng.range(1, 15);
+        tree_rows(job.len, 1'b0);
+        mask.t = 5'(job.len + 1);
+      end
+      default: begin
+        if (job.len < 32'(t)) t = job.len;
+        tree_rows(t, 1'b0);
+      end
+    endcase
+  endfunction
+
+  // Byte address of token i of the context in its physical page
+  function automatic bit [47:0] token_base(int unsigned i);
+    int unsigned page;
+    int          ppn;
+    page = i / 64;
+    ppn = page == job.query_page() ? tail_ppn :
+        int'(mem.read32(BT_ADDR + 48'(4 * page)) & 32'h7FFF_FFFF);
+    return page_base(ppn) + 48'((cfg.eight_bit() ? 128 : 256) * (i % 64));
+  endfunction
+
+  // Every token of the block holds data
+  function automatic void fill_block();
+    for (int unsigned i = job.len - 32'(mask.t); i < job.len; i++) begin
+      int unsigned page;
+      page = i / 64;
+      fill_token(page == job.query_page() ? tail_ppn : int'(mem.read32(BT_ADDR + 48'(4 * page)
+                 ) & 32'h7FFF_FFFF), i % 64, key_gain);
+    end
+  endfunction
+
   // ---- One case ----
   function automatic string build(int index, output bit desc_err, output bit urgent,
                                   output bit [15:0] ring_index);
@@ -427,7 +542,8 @@ module tb_model_dump;
     cfg = new();
     cfg.variant  = kind inside {I8_WINDOW, I8_BITMAP, I8_APPEND_SAT, I8_ZERO_VSCALE, I8_HEADS,
                                 I8_SCALE_ERR, I8_SUBNORMAL_SCALES};
-    if (kind >= F8_WINDOW_ONE) cfg.variant = AW_VARIANT_F8;
+    if (kind inside {[F8_WINDOW_ONE : MERGE_RESULT_ERR], TREE_F8_NAN}) cfg.variant = AW_VARIANT_F8;
+    if (kind inside {TREE_APPEND, TREE_I8_SCALE}) cfg.variant = AW_VARIANT_I8;
     cfg.kv_heads = rng.range(1, 8);
     cfg.kv_base = 48'(rng.range(1, 4096)) << 28;
     job = new();
@@ -450,7 +566,7 @@ module tb_model_dump;
     ppn_pool.delete();
     repeat (3) ppn_pool.push_back(rng.range(0, 100000));
     tail_ppn = 100001 + rng.range(0, 1000);
-    if (kind >= MERGE_ONE) begin
+    if (kind inside {[MERGE_ONE : MERGE_RESULT_ERR]}) begin
       build_merge(kind);
       return $sformatf("%02d_%s", index, name.tolower());
     end
@@ -583,9 +699,44 @@ module tb_model_dump;
         mask.win_en  = 1'b1;
         mask.w       = 8'd4;
       end
+      // Tree jobs, their block pages added to the mask's
+      TREE_FOUR_HEADS, TREE_ZERO_ROW, TREE_APPEND, TREE_LINE1_ERR: begin
+        job.len     = rng.range(65, 3000);
+        job.append  = kind inside {TREE_APPEND, TREE_LINE1_ERR};
+        mask.win_en = 1'b1;
+        mask.w      = 8'(rng.range(0, 3));
+      end
+      TREE_ONE_NODE: begin
+        job.len = rng.range(1, 3000);
+        mask.g  = 4'(rng.range(1, 4));
+        for (int g = 0; g < 8; g++) mask.globals[g] = 16'(rng.range(0, job.len / 64));
+      end
+      TREE_BOUNDARY, TREE_F8_NAN: begin
+        mask.win_en = 1'b1;
+        mask.n      = 8'd2;
+        mask.d      = 8'(rng.range(2, 6));
+      end
+      TREE_DILATED: begin
+        job.len = rng.range(2000, 9000);
+        mask.n  = 8'(rng.range(2, 5));
+        mask.d  = 8'(rng.range(1, 24));
+      end
+      // Leaf words from line 2, with line 2 at the start of a 4 KiB page
+      TREE_BITMAP: begin
+        job.len      = rng.range(520, 700) * 64 + rng.range(1, 64);
+        job.maskaddr = 64'(MASK_ADDR) + 64'h0F00;
+        mask.bitmap  = 1'b1;
+        for (int i = 0; i < 12; i++) begin
+          if (rng.range(0, 1) == 0) begin
+            mask.summary[i] = 1'b1;
+            mask.leaves.push_back((64'h1 << rng.range(0, 63)) | (64'h1 << rng.range(0, 63)));
+          end
+        end
+      end
       default:  ;
     endcase
-    mask.store(mem, job.maskaddr[47:0]);
+    if (kind >= TREE_FOUR_HEADS) build_tree(kind);
+    mask.store(mem, job.maskaddr[47:0], job.tree);
 
     // Data
     fill_q();
@@ -621,6 +772,7 @@ module tb_model_dump;
     end else begin
       fill_pages();
     end
+    if (job.tree && kind != TREE_BAD_T) fill_block();
 
     // Kind-specific memory
     case (kind)
@@ -739,6 +891,20 @@ module tb_model_dump;
           end
         end
       end
+      // A NaN K code in node T - 1 and a NaN V code in node T - 2, and both
+      // in a token before the block on the page visited for the block alone
+      TREE_F8_NAN: begin
+        int unsigned first;
+        first = job.len - 32'(mask.t);
+        mem.write8(token_base(job.len - 1) + 48'(q_first + 1), 8'hFF);
+        mem.write8(token_base(job.len - 2) + 48'(8192 + v_first), 8'h7F);
+        mem.write8(token_base(first - 1) + 48'(8192 + v_first + 1), 8'hFF);
+        mem.write8(token_base(first - 1) + 48'(q_first), 8'h7F);
+      end
+      TREE_LINE1_ERR: mem.rd_err[(job.maskaddr[47:0]+48'd64)>>6] = 1'b1;
+      // A NaN V scale on page qp - 1, which only the rows that see its nodes
+      // use
+      TREE_I8_SCALE: write_scales(job.query_page() - 1, random_scale(), 32'hFFC0_0000);
       default: ;
     endcase
     return $sformatf("%02d_%s", index, name.tolower());
@@ -775,7 +941,11 @@ module tb_model_dump;
     int    appends;
     int    results;
     int    merges;
+    int    trees;
+    int    empty_rows;
     errors     = 0;
+    trees      = 0;
+    empty_rows = 0;
     statuses   = '{0, 0, 0, 0};
     appends    = 0;
     results    = 0;
@@ -807,6 +977,8 @@ module tb_model_dump;
       appends += e.append_written;
       results += e.writes_results;
       merges += e.merge && e.writes_results;
+      trees += e.tree && e.writes_results;
+      if (e.tree && e.writes_results) foreach (e.row_empty[r]) empty_rows += e.row_empty[r];
       if (write_mode) begin
         model.dump_case(path, mem, cfg, job, e);
         $display("wrote %s: status %0d, pages %0d, %0d tokens, %0d bytes", path, e.status, e.pages,
@@ -839,6 +1011,11 @@ module tb_model_dump;
       errors++;
       $display("MISMATCH only %0d appends, %0d result sets and %0d merged result sets", appends,
                results, merges);
+    end
+    if (trees < 6 || empty_rows == 0) begin
+      errors++;
+      $display("MISMATCH only %0d tree result sets and %0d tree rows that see no token", trees,
+               empty_rows);
     end
     $display("%0d cases, %0d mismatches", CASES, errors);
     if (errors == 0) $display("TEST PASSED");
