@@ -283,6 +283,16 @@ package aw_tb_pkg;
     longint              end_cycle           = -1;
     bit          [  6:0] row_kinds      [16];
 
+    // Tree job: how its row words were built, and at the doorbell whether
+    // line 1 alone fails and whether a token that no row sees holds a NaN
+    int                  tree_map;
+    bit                  line1_error;
+    bit                  hidden_nan;
+
+    // Tree rows that see an infinite element the test planted, whose values
+    // are then undefined and not compared, like those of results_undefined
+    bit          [ 15:0] rows_undefined;
+
     // Lines 0 to 1 + qp / 512 of the start read, none for LEN 0
     function int unsigned mask_bytes();
       return AW_BEAT_BYTES * aw_model::mask_read_lines(job);
@@ -437,7 +447,7 @@ package aw_tb_pkg;
         bins check[] = {[1 : 8]};
       }
       cp_mask_check: coverpoint mask_check iff (fail_op == AW_OP_MASK_CHECK) {
-        bins check[] = {[1 : 5]};
+        bins check[] = {[1 : 6]};
       }
       cp_error_position: coverpoint error_position iff (status == 1 || status == 2) {
         bins first = {0}; bins middle = {1}; bins last = {2};
@@ -618,8 +628,82 @@ package aw_tb_pkg;
       cp_end_window: coverpoint merge_event {bins met = {MERGE_WINDOW};}
     endgroup
 
+    // ---- Tree jobs ----
+    // Row maps of a tree job, and the row kinds of an ok tree job. A late
+    // row sees no token of the first visited page and some token later.
+    localparam int MAP_WORDS = 0;
+    localparam int MAP_FOUR = 1;
+    localparam int MAP_ONE = 2;
+    localparam int MAP_GIVEN = 3;
+    localparam int TREE_RECORD = 0;
+    localparam int TREE_ROW = 1;
+    localparam int TREE_ZERO_WORD = 0;
+    localparam int TREE_UNSEEN = 1;
+    localparam int TREE_ALL_UNSEEN = 2;
+    localparam int TREE_LATE = 3;
+    localparam int TREE_NAN_HIDDEN = 4;
+    localparam int TREE_NAN_SOME = 5;
+    localparam int TREE_FAIL_LEN_ZERO = 1;
+    localparam int TREE_FAIL_BAD_T = 2;
+    localparam int TREE_FAIL_LINE1 = 3;
+    int                tree_event;
+    bit          [1:0] tree_status;
+    int                tree_fail;
+    bit                tree_ok;
+    int unsigned       tree_t;
+    bit                tree_across;
+    int                tree_block_only;
+    bit                tree_len_eq_t;
+    int unsigned       tree_qp;
+    int                tree_map;
+    bit                tree_append;
+    int unsigned       tree_slot;
+    bit                tree_parked;
+    int                tree_row;
+
+    covergroup cg_tree;
+      cp_status: coverpoint tree_status iff (tree_event == TREE_RECORD);
+      cp_fail: coverpoint tree_fail iff (tree_event == TREE_RECORD) {
+        bins len_zero = {TREE_FAIL_LEN_ZERO};
+        bins bad_t = {TREE_FAIL_BAD_T};
+        bins line1 = {TREE_FAIL_LINE1};
+      }
+      cp_t: coverpoint tree_t iff (tree_event == TREE_RECORD && tree_ok) {
+        bins one = {1}; bins some = {[2 : 15]}; bins top = {16};
+      }
+      cp_across: coverpoint tree_across iff (tree_event == TREE_RECORD && tree_ok);
+      cp_block_only: coverpoint tree_block_only iff (tree_event == TREE_RECORD && tree_ok) {
+        bins none = {0}; bins query = {1}; bins previous = {2}; bins both = {3};
+      }
+      cp_len_eq_t: coverpoint tree_len_eq_t iff (tree_event == TREE_RECORD && tree_ok) {
+        bins equal = {1};
+      }
+      cp_qp: coverpoint tree_qp iff (tree_event == TREE_RECORD && tree_ok) {
+        bins first = {0}; bins low = {[1 : 510]}; bins extent_step = {[511 : 512]};
+        bins high = {[513 : 16382]}; bins last = {16383};
+      }
+      cp_map: coverpoint tree_map iff (tree_event == TREE_RECORD && tree_ok) {
+        bins four_nodes = {MAP_FOUR}; bins one_node = {MAP_ONE};
+      }
+      cp_append_slot: coverpoint tree_slot iff (tree_event == TREE_RECORD && tree_ok && tree_append) {
+        bins new_page = {0}; bins middle = {[1 : 62]}; bins last = {63};
+      }
+      cp_parked: coverpoint tree_parked iff (tree_event == TREE_RECORD && tree_ok) {
+        bins parked = {1};
+      }
+      cp_row: coverpoint tree_row iff (tree_event == TREE_ROW) {
+        bins zero_word = {TREE_ZERO_WORD};
+        bins unseen = {TREE_UNSEEN};
+        bins all_unseen = {TREE_ALL_UNSEEN};
+        bins late = {TREE_LATE};
+        bins nan_hidden = {TREE_NAN_HIDDEN};
+        bins nan_some = {TREE_NAN_SOME};
+      }
+    endgroup
+
     function new(int variant_code);
       variant = variant_code;
+      cg_tree = new();
       cg_merge = new();
       cg_mask = new();
       cg_status = new();
@@ -693,6 +777,66 @@ package aw_tb_pkg;
       cg_append.sample();
       cg_tail.sample();
       if (variant == AW_VARIANT_F8) sample_f8(j);
+      if (j.job.tree) sample_tree(j, record);
+    endfunction
+
+    // Pages visited for the block alone: bit 0 the query page, bit 1 the page before it
+    static function int block_only_pages(aw_tb_job j);
+      int kind = 0;
+      foreach (j.exp.visited[i])
+        if (i < j.exp.block_only.size() && j.exp.block_only[i])
+          kind |= j.exp.visited[i] == j.qp ? 1 : 2;
+      return kind;
+    endfunction
+
+    function void sample_tree(aw_tb_job j, bit [127:0] record);
+      bit [15:0] first_page = '0;
+      bit [15:0] low_bits;
+      bit [ 5:0] kinds = '0;
+      int        unseen = 0;
+      bit        nan_rows = 1'b0;
+      bit        clean_rows = 1'b0;
+      tree_event = TREE_RECORD;
+      tree_status = record[33:32];
+      tree_ok = tree_status == 0;
+      tree_fail = j.exp.fail_op == AW_OP_DESC_CHECK && j.exp.desc_check == 3 ? TREE_FAIL_LEN_ZERO :
+          j.exp.fail_op == AW_OP_MASK_CHECK && j.exp.mask_check == 6 ? TREE_FAIL_BAD_T :
+          j.exp.fail_op == AW_OP_MASK_READ && j.line1_error ? TREE_FAIL_LINE1 : 0;
+      tree_t = j.exp.tree_t;
+      tree_across = j.job.len < tree_t + 64 * j.qp;
+      tree_block_only = block_only_pages(j);
+      tree_len_eq_t = j.job.len == tree_t;
+      tree_qp = j.qp;
+      tree_map = j.tree_map;
+      tree_append = j.job.append;
+      tree_slot = (j.job.len - 1) % 64;
+      tree_parked = j.was_parked;
+      cg_tree.sample();
+      if (!tree_ok) return;
+
+      low_bits = 16'((32'd1 << tree_t) - 1);
+      if (j.exp.visited.size() != 0)
+        for (int t = 0; t < 64; t++)
+          first_page |= aw_model::token_rows(j.job, j.mask, j.exp.visited[0], j.exp.block_only[0], t);
+      for (int r = 0; r < 16; r++) begin
+        bit nan_row = j.exp.row_nan_k[r];
+        for (int d = 0; d < 128; d++) nan_row |= j.exp.row_nan_v[r][d];
+        if ((j.exp.rows[r] & low_bits) == 0) kinds[TREE_ZERO_WORD] = 1'b1;
+        if (j.exp.row_empty[r]) unseen++;
+        if (!j.exp.row_empty[r] && !first_page[r]) kinds[TREE_LATE] = 1'b1;
+        if (nan_row) nan_rows = 1'b1;
+        else clean_rows = 1'b1;
+      end
+      kinds[TREE_UNSEEN] = unseen != 0;
+      kinds[TREE_ALL_UNSEEN] = unseen == 16;
+      kinds[TREE_NAN_HIDDEN] = j.hidden_nan;
+      kinds[TREE_NAN_SOME] = nan_rows && clean_rows;
+      tree_event = TREE_ROW;
+      for (int kind = 0; kind < 6; kind++)
+        if (kinds[kind]) begin
+          tree_row = kind;
+          cg_tree.sample();
+        end
     endfunction
 
     // A partial that is not 4 KiB aligned has its results across a boundary
@@ -838,7 +982,7 @@ package aw_tb_pkg;
           cg_mask.get_coverage(), cg_status.get_coverage(), cg_append.get_coverage(),
           cg_tail.get_coverage(), cg_occupancy.get_coverage(), cg_memory.get_coverage(),
           cg_csr.get_coverage());
-      $display("COVERAGE merge=%0.1f", cg_merge.get_coverage());
+      $display("COVERAGE merge=%0.1f tree=%0.1f", cg_merge.get_coverage(), cg_tree.get_coverage());
       if (variant == AW_VARIANT_F8) $display("COVERAGE f8=%0.1f", cg_f8.get_coverage());
     endfunction
   endclass
@@ -1018,7 +1162,8 @@ package aw_tb_pkg;
     // before the doorbell. Q sits on a 4 KiB boundary unless q_offset gives
     // its distance past one, a multiple of 64 below 4,096.
     function aw_tb_job make_job(aw_tb_seq s, int unsigned len, bit append, aw_maskd mask,
-                                bit urgent = 1'b0, string name = "job", int q_offset = -1);
+                                bit urgent = 1'b0, string name = "job", int q_offset = -1,
+                                bit tree = 1'b0);
       aw_tb_job j = new();
       aw_job    d = new();
       j.name = name;
@@ -1029,6 +1174,7 @@ package aw_tb_pkg;
       d.seq = s.seq;
       d.len = len;
       d.append = append;
+      d.tree = tree;
       d.head = s.head;
       d.scale = to_fp32(1.0 / $sqrt(128.0));
       d.qaddr = q_offset < 0 ? alloc(4096) : alloc(q_offset + 4096) + 48'(q_offset);
@@ -1039,7 +1185,7 @@ package aw_tb_pkg;
       d.apaddr = append ? alloc(512) : 64'h0;
       j.job = d;
       j.qp = len == 0 ? -1 : (len - 1) / 64;
-      mask.store(tb_mem, d.maskaddr[47:0]);
+      mask.store(tb_mem, d.maskaddr[47:0], tree);
       fill_q(j);
       if (append) fill_append_source(j, cfg.variant ? 0.6 : 2.0);
       if (len != 0) begin
@@ -1324,12 +1470,46 @@ package aw_tb_pkg;
       return j.kv_page.exists(page) && inside_range(addr, bytes, page, page_bytes());
     endfunction
 
+    // A NaN element in the K or V row of a token, in the variant's format
+    function bit token_nan(bit [47:0] page, int token);
+      int row_bytes = cfg.variant ? 128 : 256;
+      for (int half = 0; half < 2; half++)
+        for (int offset = 0; offset < row_bytes; offset += 64) begin
+          bit [511:0] line = tb_mem.read_line(page + half * page_bytes() / 2 + row_bytes * token +
+                                              offset);
+          if (cfg.variant == AW_VARIANT_F8) begin
+            for (int b = 0; b < 64; b++) if (line[8*b+:7] == 7'h7F) return 1;
+          end else if (!cfg.variant) begin
+            for (int e = 0; e < 32; e++) if (bf16_is_nan(line[16*e+:16])) return 1;
+          end
+        end
+      return 0;
+    endfunction
+
+    // Hidden tokens lie only on the pages of the tree block
+    function void describe_tree(aw_tb_job j);
+      bit [47:0] mask_line = j.job.maskaddr[47:0] >> 6;
+      j.line1_error = tb_mem.rd_err.exists(mask_line + 1) && !tb_mem.rd_err.exists(mask_line);
+      j.hidden_nan = 1'b0;
+      if (j.mask.t == 0 || j.mask.t > AW_TREE_T_MAX || j.mask.t > j.job.len) return;
+      for (int p = j.qp - 1; p <= j.qp; p++) begin
+        bit block_only;
+        if (p < 0 || 64 * (p + 1) <= j.job.len - j.mask.t) continue;
+        block_only = !model.page_selected(j.job, j.mask, p);
+        for (int t = 0; t < 64 && 64 * p + t < j.job.len; t++)
+          if (aw_model::token_rows(j.job, j.mask, p, block_only, t) == 0 &&
+              token_nan(page_addr(j.seq, p), t))
+            j.hidden_nan = 1'b1;
+      end
+    endfunction
+
     // Coverage facts of a job at its doorbell
     function void describe(aw_tb_job j);
       if (j.merge) begin
         describe_merge(j);
         return;
       end
+      if (j.job.tree) describe_tree(j);
       j.poisoned = poison_tail;
       if (j.job.append)
         for (int d = 0; d < 256; d++) begin
@@ -1392,8 +1572,9 @@ package aw_tb_pkg;
     endfunction
 
     // ---- Mask lines ----
-    // A mask descriptor spans at most 33 lines. A read of any of them past
-    // the job's start read is an error, and so is any read of a LEN 0 job.
+    // A mask descriptor spans at most 34 lines, with TREE set. A read of any
+    // of them past the job's start read is an error, and so is any read of a
+    // LEN 0 job.
     function bit check_mask_read(aw_tb_job j, aw_rd_entry_t r);
       int unsigned allowed = j.mask_bytes() / AW_BEAT_BYTES;
       bit          hit = 0;
@@ -1401,7 +1582,8 @@ package aw_tb_pkg;
       for (int k = 0; k < r.beats; k++) begin
         bit [47:0] line = r.addr + 48'(AW_BEAT_BYTES * k);
         int        index;
-        if (line < j.job.maskaddr[47:0] || line >= j.job.maskaddr[47:0] + 48'(33 * AW_BEAT_BYTES))
+        if (line < j.job.maskaddr[47:0] ||
+            line >= j.job.maskaddr[47:0] + 48'(AW_MASK_TREE_LINES_MAX * AW_BEAT_BYTES))
           continue;
         hit   = 1;
         index = int'((line - j.job.maskaddr[47:0]) / AW_BEAT_BYTES);
@@ -1650,6 +1832,11 @@ package aw_tb_pkg;
       j.exp.record_addr = addr;
       j.record_cycle = record_write_cycle.exists(addr) ? record_write_cycle[addr] : tb_cycle;
       if (j.results_undefined || (j.exp.scale_out_of_range && !j.exp.nan_k)) skip_results(j);
+      if (j.rows_undefined != 0) begin
+        for (int r = 0; r < 16; r++) if (j.rows_undefined[r]) j.exp.row_out_of_range[r] = 1'b1;
+        $display("[%0d] %s: rows %h not compared, undefined for elements outside the FP32 range",
+                 tb_cycle, j.name, j.rows_undefined);
+      end
       if (!model.check(tb_mem, cfg, j.exp, msg, err))
         error($sformatf("%s tag %h: %s", j.name, j.job.tag, msg));
       if (err > worst_err) worst_err = err;
