@@ -1169,6 +1169,7 @@ module tb_aw_attn;
             kv_error(j, j.visited[$urandom_range(0, j.visited.size()-1)], 64 * $urandom_range(
                      0, env.page_bytes() / 64 - 1));
           2: begin
+            j.job.len    = 0;
             j.job.rsvd   = 2'b10;
             j.bad_fields = 1'b1;
           end
@@ -3157,6 +3158,7 @@ module tb_aw_attn;
     expect_reg(AW_REG_INT_STATUS, 32'h1, "INT_STATUS after an ok record");
     begin
       aw_tb_job bad = window_job(64, 0, 1'b0, "registers_failed");
+      bad.job.len    = 0;
       bad.job.rsvd   = 2'b10;
       bad.bad_fields = 1'b1;
       run_manual(bad);

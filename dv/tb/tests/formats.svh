@@ -377,7 +377,8 @@
     j = window_job(0, 0, 1'b1, "check_2_len_zero_append");
     jobs.push_back(j);
     check.push_back(2);
-    j = window_job(64, 0, 1'b0, "check_3_reserved");
+    j = window_job(64, 0, 1'b0, "check_3_tree_len_zero");
+    j.job.len  = 0;
     j.job.tree = 1'b1;
     jobs.push_back(j);
     check.push_back(3);

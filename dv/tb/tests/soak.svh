@@ -70,7 +70,11 @@
         j.job.len    = 0;
         j.job.append = 1'b1;
       end
-      2: j.job.tree = 1'b1;
+      2: begin
+        j.job.len    = 0;
+        j.job.append = 1'b0;
+        j.job.tree   = 1'b1;
+      end
       3: j.job.head = 8'($urandom_range(KV_HEADS, 255));
       4: j.job.scale = $urandom_range(0, 1) ? 32'h7F80_0000 : 32'hFFC0_0001;
       5:
@@ -119,7 +123,7 @@
         j.mask.globals[$urandom_range(0, j.mask.g - 1)] = 16'($urandom_range(AW_PAGE_MAX + 1, 65535));
       end
     endcase
-    j.mask.store(tb_mem, j.job.maskaddr[47:0]);
+    j.mask.store(tb_mem, j.job.maskaddr[47:0], j.job.tree);
   endfunction
 
   // Applies the fault and returns the one applied, SOAK_NONE where the job
