@@ -233,6 +233,26 @@ $(call test, merge_urgent_start_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 179,
 $(call test, merge_accuracy_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 180,  both,      +TEST=merge_accuracy)
 $(call test, merge_end_to_end_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 181,  both,      +TEST=merge_end_to_end)
 
+# ---- Tree jobs ----
+# Every tree test runs in each variant, apart from tree_hidden_nan, whose NaN
+# elements INT8 cannot hold.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, tree_basic,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 200,  both,      +TEST=tree_basic)
+$(call test, tree_block_boundary,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 201,  both,      +TEST=tree_block_boundary)
+$(call test, tree_len_eq_t,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 202,  both,      +TEST=tree_len_eq_t)
+$(call test, tree_full_context,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 203,  both,      +TEST=tree_full_context)
+$(call test, tree_no_block_select,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 204,  both,      +TEST=tree_no_block_select)
+$(call test, tree_basic_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 216,  both,      +TEST=tree_basic)
+$(call test, tree_block_boundary_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 217,  both,      +TEST=tree_block_boundary)
+$(call test, tree_len_eq_t_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 218,  both,      +TEST=tree_len_eq_t)
+$(call test, tree_full_context_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 219,  both,      +TEST=tree_full_context)
+$(call test, tree_no_block_select_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 220,  both,      +TEST=tree_no_block_select)
+$(call test, tree_basic_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 231,  both,      +TEST=tree_basic)
+$(call test, tree_block_boundary_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 232,  both,      +TEST=tree_block_boundary)
+$(call test, tree_len_eq_t_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 233,  both,      +TEST=tree_len_eq_t)
+$(call test, tree_full_context_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 234,  both,      +TEST=tree_full_context)
+$(call test, tree_no_block_select_f8,   dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 235,  both,      +TEST=tree_no_block_select)
+
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.

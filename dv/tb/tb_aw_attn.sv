@@ -3399,6 +3399,7 @@ module tb_aw_attn;
   `include "tests/soak.svh"
   `include "tests/formats.svh"
   `include "tests/merge.svh"
+  `include "tests/tree.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3427,6 +3428,8 @@ module tb_aw_attn;
           "merge_accuracy":
       max_cycles = 150000;
       "merge_end_to_end": max_cycles = 400000;
+      "tree_full_context", "tree_no_block_select":
+      max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
       default: ;
@@ -3557,6 +3560,11 @@ module tb_aw_attn;
       "reset_mid_merge":           test_reset_mid_merge();
       "merge_accuracy":            test_merge_accuracy();
       "merge_end_to_end":          test_merge_end_to_end();
+      "tree_basic":                test_tree_basic();
+      "tree_block_boundary":       test_tree_block_boundary();
+      "tree_len_eq_t":             test_tree_len_eq_t();
+      "tree_full_context":         test_tree_full_context();
+      "tree_no_block_select":      test_tree_no_block_select();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

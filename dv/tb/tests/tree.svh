@@ -1,0 +1,367 @@
+// ============================================================================
+// tree.svh : Tree jobs at the top level
+// ============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  localparam int TREE_MAP_WORDS = aw_tb_cov::MAP_WORDS;
+  localparam int TREE_MAP_FOUR = aw_tb_cov::MAP_FOUR;
+  localparam int TREE_MAP_ONE = aw_tb_cov::MAP_ONE;
+  localparam int TREE_MAP_GIVEN = aw_tb_cov::MAP_GIVEN;
+
+  // Node 0 is the root, and node j hangs below one of nodes 0 to j - 1
+  function automatic void random_parents(output int parent[]);
+    parent = new[AW_TREE_T_MAX];
+    parent[0] = -1;
+    for (int j = 1; j < AW_TREE_T_MAX; j++) parent[j] = $urandom_range(0, j - 1);
+  endfunction
+
+  // Four distinct nodes below t where the tree has four, repeated otherwise
+  function automatic void pick_nodes(int t, output int nodes[4]);
+    int order[16];
+    for (int j = 0; j < 16; j++) order[j] = j;
+    for (int j = t - 1; j > 0; j--) begin
+      int k = $urandom_range(0, j);
+      int keep = order[j];
+      order[j] = order[k];
+      order[k] = keep;
+    end
+    for (int k = 0; k < 4; k++) nodes[k] = order[k % t];
+  endfunction
+
+  // Row r of head r / 4 serves node r mod 4 of the four nodes. With one node,
+  // all 16 rows are heads of it. Free words set bits at and above T too,
+  // which the block must ignore, and one in eight is zero.
+  function automatic void tree_rows(aw_maskd m, int t, int map);
+    int parent[];
+    int nodes [4];
+    random_parents(parent);
+    pick_nodes(t < 1 ? 1 : t > AW_TREE_T_MAX ? AW_TREE_T_MAX : t, nodes);
+    for (int r = 0; r < 16; r++)
+      case (map)
+        TREE_MAP_FOUR: m.rows[r] = aw_maskd::path_word(parent, nodes[r%4]);
+        TREE_MAP_ONE: m.rows[r] = aw_maskd::path_word(parent, nodes[0]);
+        default: m.rows[r] = $urandom_range(0, 7) == 0 ? 16'h0 : 16'($urandom);
+      endcase
+  endfunction
+
+  // A tree job of T nodes on sequence s. TREE_MAP_GIVEN keeps the row words
+  // that the caller put into the mask.
+  function automatic aw_tb_job tree_job(aw_tb_seq s, int unsigned len, int t, bit append,
+                                        aw_maskd m, int map, string name, bit urgent = 1'b0);
+    aw_tb_job j;
+    m.t = 5'(t);
+    if (map != TREE_MAP_GIVEN) tree_rows(m, t, map);
+    j = env.make_job(s, len, append, m, urgent, name, -1, 1'b1);
+    j.tree_map = map;
+    return j;
+  endfunction
+
+  // The same on a sequence of its own, with pages to spare
+  function automatic aw_tb_job tree_job_new(int unsigned len, int t, bit append, aw_maskd m,
+                                            int map, string name, bit urgent = 1'b0);
+    return tree_job(env.new_seq((len + 63) / 64 + 1), len, t, append, m, map, name, urgent);
+  endfunction
+
+  function automatic aw_maskd dilated_mask(int n, int d);
+    aw_maskd m = new();
+    m.n = 8'(n);
+    m.d = 8'(d);
+    return m;
+  endfunction
+
+  function automatic void store_mask(aw_tb_job j);
+    j.mask.store(tb_mem, j.job.maskaddr[47:0], j.job.tree);
+  endfunction
+
+  // A page of the tree block, the query page or the page before it
+  function automatic int block_page(aw_tb_job j);
+    if (j.job.len - j.mask.t < 64 * j.qp && $urandom_range(0, 1)) return j.qp - 1;
+    return j.qp;
+  endfunction
+
+  function automatic void invalid_entry(aw_tb_job j, int page);
+    j.seq.invalid[page] = 1'b1;
+    tb_mem.write32(j.seq.btaddr + 4 * page, {1'b0, j.seq.ppn[page]});
+  endfunction
+
+  // The model must see the job as built: ok, the pages, and which of the
+  // block pages it visits for the block alone (bit 0 the query page, bit 1
+  // the page before it)
+  function automatic void expect_tree(aw_tb_job j, int pages, int block_only);
+    expect_outcome(j, AW_ST_OK, pages);
+    if (!j.predicted) return;
+    if (!j.exp.tree || j.exp.tree_t != j.mask.t)
+      env.error($sformatf("%s: predicted as tree %0d with T %0d, built with T %0d", j.name,
+                          j.exp.tree, j.exp.tree_t, j.mask.t));
+    if (aw_tb_cov::block_only_pages(j) != block_only)
+      env.error($sformatf("%s: pages %p visited for the block alone %p, built for kind %0d",
+                          j.name, j.exp.visited, j.exp.block_only, block_only));
+  endfunction
+
+  // Rows that see no token of the job
+  function automatic void expect_unseen(aw_tb_job j, bit [15:0] rows);
+    bit [15:0] predicted = '0;
+    if (!j.predicted) return;
+    for (int r = 0; r < 16; r++) predicted[r] = j.exp.row_empty[r];
+    if (predicted != rows)
+      env.error($sformatf("%s: rows %h predicted to see no token, built for %h", j.name,
+                          predicted, rows));
+  endfunction
+
+  // A row word as it acts, without the bits at and above T
+  function automatic bit [15:0] acting_word(aw_maskd m, int r);
+    return m.rows[r] & 16'((32'd1 << m.t) - 1);
+  endfunction
+
+  // Nothing but the record may be written by a job that fails at its mask
+  function automatic void expect_record_only(aw_tb_job j);
+    env.drain_log();
+    if (j.append_writes != 0 || j.result_writes != 0 || j.kv_reads != 0)
+      env.error($sformatf("%s: %0d append, %0d result bursts written and %0d KV reads", j.name,
+                          j.append_writes, j.result_writes, j.kv_reads));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Block positions
+  // ---------------------------------------------------------------------------
+
+  // T = 1, 4 and 16 with the block inside the query page, under each row map
+  task automatic test_tree_basic();
+    int       sizes[3] = '{1, 4, 16};
+    int       maps [3] = '{TREE_MAP_FOUR, TREE_MAP_ONE, TREE_MAP_WORDS};
+    aw_tb_job batch[$];
+    aw_tb_job j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    foreach (maps[m])
+      foreach (sizes[i]) begin
+        j = tree_job_new(2 * 64 + 40 + 8 * m, sizes[i], 1'b0, env.window_mask(1), maps[m],
+                         $sformatf("tree_t%0d_map%0d", sizes[i], maps[m]));
+        batch.push_back(j);
+      end
+    batch.push_back(tree_job_new(16 + 30, 16, 1'b0, env.window_mask(0), TREE_MAP_FOUR,
+                                 "tree_t16_page_0"));
+    batch.push_back(tree_job_new(64 + 64, 16, 1'b0, env.window_mask(1), TREE_MAP_ONE,
+                                 "tree_t16_page_end"));
+    foreach (batch[i]) begin
+      submit_one(batch[i], i % 3 == 2);
+      repeat ($urandom_range(0, 300)) @(posedge clk);
+    end
+    wait_idle();
+    foreach (batch[i]) expect_tree(batch[i], batch[i].qp == 0 ? 1 : 2, 0);
+  endtask
+
+  // Blocks that cross into page qp - 1, with that page selected by the mask
+  // or visited for the block alone, and the token fields of DR-23
+  task automatic test_tree_block_boundary();
+    aw_tb_job batch[$];
+    aw_tb_job j;
+    int       kinds[$];
+    int       pages[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    // Nodes 0 to 10 on page 2 (alone), 11 to 15 on page 3. Row 15 sees only
+    // nodes of page 3, so page 2 leaves its maximum and sum untouched.
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_FOUR, "boundary_alone");
+    j.mask.rows[15] = 16'hF800;
+    store_mask(j);
+    batch.push_back(j);
+    kinds.push_back(2);
+    pages.push_back(2);
+
+    // Page 2 selected: a zero row sees its first 53 tokens only
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "boundary_selected");
+    j.mask.rows[14] = 16'h0;
+    store_mask(j);
+    batch.push_back(j);
+    kinds.push_back(0);
+    pages.push_back(2);
+
+    // DR-23: LEN = 64 qp + 5 with T = 5 and with T = 16, and a row of the
+    // root alone, which is token 64 qp in one and token 64 qp - 11 in the other
+    j = tree_job_new(64 + 5, 5, 1'b0, env.window_mask(0), TREE_MAP_WORDS, "dr23_t5");
+    j.mask.rows[0] = 16'h0001;
+    store_mask(j);
+    batch.push_back(j);
+    kinds.push_back(0);
+    pages.push_back(1);
+    j = tree_job_new(64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_WORDS, "dr23_t16");
+    j.mask.rows[0] = 16'h0001;
+    store_mask(j);
+    batch.push_back(j);
+    kinds.push_back(2);
+    pages.push_back(2);
+
+    // Block from token 0 of the query page, and block ending at token 63
+    batch.push_back(tree_job_new(2 * 64 + 16, 16, 1'b0, env.window_mask(0), TREE_MAP_FOUR,
+                                 "block_at_page_start"));
+    kinds.push_back(0);
+    pages.push_back(1);
+    batch.push_back(tree_job_new(3 * 64, 16, 1'b0, env.window_mask(0), TREE_MAP_ONE,
+                                 "block_at_page_end"));
+    kinds.push_back(0);
+    pages.push_back(1);
+
+    // One node on the query page, which only the block brings in
+    batch.push_back(tree_job_new(2 * 64 + 1, 16, 1'b0, dilated_mask(1, 1), TREE_MAP_FOUR,
+                                 "one_node_on_query_page"));
+    kinds.push_back(1);
+    pages.push_back(2);
+
+    // The page before the block selected as a global, far from the query page
+    j = tree_job_new(40 * 64 + 3, 12, 1'b0, env.global_mask('{0, 39}), TREE_MAP_ONE,
+                     "global_page_before");
+    batch.push_back(j);
+    kinds.push_back(1);
+    pages.push_back(3);
+
+    foreach (batch[i]) begin
+      submit_one(batch[i], i % 2 == 1);
+      repeat ($urandom_range(0, 200)) @(posedge clk);
+    end
+    wait_idle();
+    foreach (batch[i]) expect_tree(batch[i], pages[i], kinds[i]);
+    expect_unseen(batch[0], 16'h0);
+    if (batch[0].predicted && batch[0].exp.row_tokens[15] != 5)
+      env.error($sformatf("%s: row 15 predicted to see %0d tokens, built for 5", batch[0].name,
+                          batch[0].exp.row_tokens[15]));
+    if (batch[1].predicted && batch[1].exp.row_tokens[14] != 53)
+      env.error($sformatf("%s: row 14 predicted to see %0d tokens, built for 53", batch[1].name,
+                          batch[1].exp.row_tokens[14]));
+    for (int i = 2; i < 4; i++)
+      if (batch[i].predicted && batch[i].exp.row_tokens[0] != 1)
+        env.error($sformatf("%s: the root row predicted to see %0d tokens, built for 1",
+                            batch[i].name, batch[i].exp.row_tokens[0]));
+  endtask
+
+  // LEN = T: the whole context is the block, on page 0
+  task automatic test_tree_len_eq_t();
+    aw_tb_job batch[$];
+    aw_tb_job j;
+    int       kinds[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+    batch.push_back(tree_job_new(1, 1, 1'b0, env.window_mask(0), TREE_MAP_ONE, "len_t_1"));
+    kinds.push_back(0);
+    batch.push_back(tree_job_new(4, 4, 1'b0, empty_mask(), TREE_MAP_FOUR, "len_t_4_empty_mask"));
+    kinds.push_back(1);
+    batch.push_back(tree_job_new(16, 16, 1'b0, env.window_mask(0), TREE_MAP_WORDS, "len_t_16"));
+    kinds.push_back(0);
+    batch.push_back(tree_job_new(16, 16, 1'b0, env.global_mask('{0}), TREE_MAP_FOUR,
+                                 "len_t_16_global"));
+    kinds.push_back(0);
+
+    // DR-20: a zero row word at LEN = T = 4
+    j = tree_job_new(4, 4, 1'b0, env.window_mask(0), TREE_MAP_FOUR, "dr20_zero_row");
+    j.mask.rows[5] = 16'h0;
+    store_mask(j);
+    batch.push_back(j);
+    kinds.push_back(0);
+
+    foreach (batch[i]) submit_one(batch[i], i % 2 == 0);
+    wait_idle();
+    foreach (batch[i]) begin
+      bit [15:0] unseen = '0;
+      expect_tree(batch[i], 1, kinds[i]);
+      for (int r = 0; r < 16; r++) unseen[r] = acting_word(batch[i].mask, r) == 0;
+      expect_unseen(batch[i], unseen);
+    end
+    if (batch[4].predicted && !batch[4].exp.row_empty[5])
+      env.error("dr20_zero_row: row 5 predicted to see a token");
+  endtask
+
+  // A full summary over a context of 1,048,576 tokens. Every leaf line is
+  // needed, one leaf word in each holds a page, and the query page is left
+  // to the block in the first job and selected in the second, which reads
+  // the node that the first appended.
+  task automatic test_tree_full_context();
+    aw_tb_seq s = env.new_seq(16384);
+    aw_maskd  m = new();
+    aw_tb_job first;
+    aw_tb_job second;
+    tb_mem_cfg.set_random(100, 400, 10);
+    m.bitmap  = 1'b1;
+    m.summary = '1;
+    for (int i = 0; i < 256; i++)
+      m.leaves.push_back(i % 8 == (i / 8) % 8 && i < 255 ? 64'h1 << ((7 * i) % 64) : 64'h0);
+    first = tree_job(s, 1048576, 16, 1'b1, m, TREE_MAP_FOUR, "full_context_block_alone");
+    m = new();
+    m.bitmap  = 1'b1;
+    m.summary = '1;
+    foreach (first.mask.leaves[i]) m.leaves.push_back(first.mask.leaves[i]);
+    m.leaves[255] = 64'h8000_0000_0000_0001;
+    second = tree_job(s, 1048576, 7, 1'b0, m, TREE_MAP_ONE, "full_context_selected");
+    submit_one(first);
+    submit_one(second, 1'b1);
+    wait_idle();
+    expect_tree(first, first.visited.size(), 1);
+    expect_tree(second, second.visited.size(), 0);
+    if (first.visited.size() != 32 || second.visited.size() != 33)
+      env.error($sformatf("the jobs visit %0d and %0d pages, built for 32 and 33",
+                          first.visited.size(), second.visited.size()));
+    expect_start_read(first);
+    expect_start_read(second);
+  endtask
+
+  // Masks that select neither block page, one that selects only the page
+  // before, and faults on pages visited for the block alone
+  task automatic test_tree_no_block_select();
+    aw_tb_job batch[$];
+    aw_tb_job j;
+    aw_tb_job plain;
+    aw_tb_seq s;
+    int       kinds[$];
+    int       pages[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    batch.push_back(tree_job_new(4 * 64 + 5, 16, 1'b0, env.global_mask('{0, 1}), TREE_MAP_FOUR,
+                                 "globals_below_block"));
+    kinds.push_back(3);
+    pages.push_back(4);
+    batch.push_back(tree_job_new(2 * 64 + 3, 8, 1'b0, empty_mask(), TREE_MAP_ONE,
+                                 "empty_mask_across"));
+    kinds.push_back(3);
+    pages.push_back(2);
+    batch.push_back(tree_job_new(2 * 64 + 40, 8, 1'b0, empty_mask(), TREE_MAP_WORDS,
+                                 "empty_mask_inside"));
+    kinds.push_back(1);
+    pages.push_back(1);
+    batch.push_back(tree_job_new(3 * 64 + 4, 10, 1'b0, dilated_mask(2, 1), TREE_MAP_FOUR,
+                                 "dilated_below_query"));
+    kinds.push_back(1);
+    pages.push_back(3);
+    batch.push_back(tree_job_new(6 * 64 + 20, 4, 1'b0, dilated_mask(2, 3), TREE_MAP_FOUR,
+                                 "dilated_skips_block"));
+    kinds.push_back(1);
+    pages.push_back(3);
+    foreach (batch[i]) submit_one(batch[i], i % 2 == 1);
+
+    // The same mask without TREE visits nothing
+    plain = env.make_job(env.new_seq(4), 2 * 64 + 3, 1'b0, empty_mask(), 1'b0,
+                         "empty_mask_without_tree");
+    submit_one(plain);
+    wait_idle();
+    foreach (batch[i]) expect_tree(batch[i], pages[i], kinds[i]);
+    expect_outcome(plain, AW_ST_OK, 0);
+
+    // An invalid entry and a KV read error on the pages of the block alone
+    s = env.new_seq(5);
+    s.invalid[2] = 1'b1;
+    batch.delete();
+    batch.push_back(tree_job(s, 3 * 64 + 5, 16, 1'b1, empty_mask(), TREE_MAP_FOUR,
+                             "fault_page_before_block_append"));
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_WORDS, "kv_error_query_page");
+    kv_error(j, 3, env.page_bytes() / 2 + 64);
+    batch.push_back(j);
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_WORDS,
+                     "fault_query_page");
+    invalid_entry(j, 3);
+    batch.push_back(j);
+    submit(batch, 1'b0);
+    wait_idle();
+    expect_outcome(batch[0], AW_ST_FAULT, 0);
+    expect_outcome(batch[1], AW_ST_BUSERR, 1);
+    expect_outcome(batch[2], AW_ST_FAULT, 1);
+    expect_record_only(batch[0]);
+  endtask
