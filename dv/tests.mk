@@ -242,16 +242,22 @@ $(call test, tree_block_boundary,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 201,
 $(call test, tree_len_eq_t,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 202,  both,      +TEST=tree_len_eq_t)
 $(call test, tree_full_context,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 203,  both,      +TEST=tree_full_context)
 $(call test, tree_no_block_select,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 204,  both,      +TEST=tree_no_block_select)
+$(call test, tree_append,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 205,  both,      +TEST=tree_append)
+$(call test, tree_node_jobs,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 206,  both,      +TEST=tree_node_jobs)
 $(call test, tree_basic_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 216,  both,      +TEST=tree_basic)
 $(call test, tree_block_boundary_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 217,  both,      +TEST=tree_block_boundary)
 $(call test, tree_len_eq_t_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 218,  both,      +TEST=tree_len_eq_t)
 $(call test, tree_full_context_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 219,  both,      +TEST=tree_full_context)
 $(call test, tree_no_block_select_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 220,  both,      +TEST=tree_no_block_select)
+$(call test, tree_append_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 221,  both,      +TEST=tree_append)
+$(call test, tree_node_jobs_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 222,  both,      +TEST=tree_node_jobs)
 $(call test, tree_basic_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 231,  both,      +TEST=tree_basic)
 $(call test, tree_block_boundary_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 232,  both,      +TEST=tree_block_boundary)
 $(call test, tree_len_eq_t_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 233,  both,      +TEST=tree_len_eq_t)
 $(call test, tree_full_context_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 234,  both,      +TEST=tree_full_context)
 $(call test, tree_no_block_select_f8,   dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 235,  both,      +TEST=tree_no_block_select)
+$(call test, tree_append_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 236,  both,      +TEST=tree_append)
+$(call test, tree_node_jobs_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 237,  both,      +TEST=tree_node_jobs)
 
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the

@@ -3428,7 +3428,7 @@ module tb_aw_attn;
           "merge_accuracy":
       max_cycles = 150000;
       "merge_end_to_end": max_cycles = 400000;
-      "tree_full_context", "tree_no_block_select":
+      "tree_full_context", "tree_node_jobs", "tree_no_block_select":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3565,6 +3565,8 @@ module tb_aw_attn;
       "tree_len_eq_t":             test_tree_len_eq_t();
       "tree_full_context":         test_tree_full_context();
       "tree_no_block_select":      test_tree_no_block_select();
+      "tree_append":               test_tree_append();
+      "tree_node_jobs":            test_tree_node_jobs();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

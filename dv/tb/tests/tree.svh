@@ -365,3 +365,95 @@
     expect_outcome(batch[2], AW_ST_FAULT, 1);
     expect_record_only(batch[0]);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Appends
+  // ---------------------------------------------------------------------------
+
+  // Appends of the last node: inside the query page, opening a new page,
+  // at LEN = T = 1, with an empty mask and into slot 63. A read job on the
+  // first pair reads the appended node back.
+  task automatic test_tree_append();
+    aw_tb_job batch[$];
+    aw_tb_job first;
+    aw_tb_job reader;
+    aw_tb_job j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    first = tree_job_new(2 * 64 + 20, 4, 1'b1, env.window_mask(1), TREE_MAP_FOUR,
+                         "append_inside");
+    reader = tree_job(first.seq, 2 * 64 + 20, 4, 1'b0, env.window_mask(1), TREE_MAP_GIVEN,
+                      "append_inside_reader");
+    foreach (first.mask.rows[r]) reader.mask.rows[r] = first.mask.rows[r];
+    store_mask(reader);
+    batch.push_back(first);
+    batch.push_back(reader);
+    batch.push_back(tree_job_new(3 * 64 + 1, 4, 1'b1, env.window_mask(0), TREE_MAP_FOUR,
+                                 "append_new_page"));
+    j = tree_job_new(1, 1, 1'b1, env.window_mask(0), TREE_MAP_GIVEN, "append_len_t_1");
+    for (int r = 0; r < 16; r++) j.mask.rows[r] = 16'(r % 2);
+    store_mask(j);
+    batch.push_back(j);
+    batch.push_back(tree_job_new(5 * 64 + 10, 12, 1'b1, empty_mask(), TREE_MAP_ONE,
+                                 "append_empty_mask"));
+    batch.push_back(tree_job_new(3 * 64, 16, 1'b1, env.window_mask(2), TREE_MAP_WORDS,
+                                 "append_slot_63"));
+    submit(batch, 1'b0);
+    wait_idle();
+    foreach (batch[i]) begin
+      expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+      if (batch[i].predicted && batch[i].job.append && !batch[i].exp.append_written)
+        env.error($sformatf("%s: append not predicted", batch[i].name));
+    end
+    if (reader.record_cycle < first.record_cycle)
+      env.error("append_inside_reader posted before the append it reads");
+    expect_tree(batch[2], 2, 2);
+    expect_tree(batch[4], 2, 3);
+    expect_unseen(batch[3], 16'h5555);
+  endtask
+
+  // One tree appended node by node, each job with its own LEN, T and row
+  // words, on both rings at once. The jobs of a pair run in ring order.
+  task automatic node_chain(int unsigned len0, int nodes, aw_maskd base, bit urgent,
+                            string name, ref aw_tb_job chain[$]);
+    aw_tb_seq s = env.new_seq((len0 + nodes + 63) / 64 + 1);
+    int       parent[];
+    random_parents(parent);
+    for (int n = 1; n <= nodes; n++) begin
+      aw_maskd m = new();
+      m.win_en = base.win_en;
+      m.w = base.w;
+      for (int r = 0; r < 16; r++) begin
+        int node = n - 1 - r % 4;
+        m.rows[r] = node < 0 ? 16'h0 : aw_maskd::path_word(parent, node);
+      end
+      chain.push_back(tree_job(s, len0 + n, n, 1'b1, m, TREE_MAP_GIVEN,
+                               $sformatf("%s_node_%0d", name, n - 1), urgent));
+    end
+  endtask
+
+  task automatic test_tree_node_jobs();
+    aw_tb_job bulk[$];
+    aw_tb_job urgent[$];
+    int       parked = 0;
+    tb_mem_cfg.set_random(100, 400, 20);
+    node_chain(2 * 64 + 50, 16, env.window_mask(1), 1'b0, "bulk_tree", bulk);
+    node_chain(5 * 64 + 61, 5, empty_mask(), 1'b1, "urgent_tree", urgent);
+    submit(bulk, 1'b0);
+    submit(urgent, 1'b1);
+    wait_idle();
+    foreach (bulk[i]) begin
+      expect_outcome(bulk[i], AW_ST_OK, bulk[i].visited.size());
+      if (i > 0 && bulk[i].record_cycle <= bulk[i-1].record_cycle)
+        env.error($sformatf("%s posted before %s", bulk[i].name, bulk[i-1].name));
+      parked += bulk[i].was_parked;
+    end
+    foreach (urgent[i]) begin
+      expect_outcome(urgent[i], AW_ST_OK, urgent[i].visited.size());
+      if (i > 0 && urgent[i].record_cycle <= urgent[i-1].record_cycle)
+        env.error($sformatf("%s posted before %s", urgent[i].name, urgent[i-1].name));
+      parked += urgent[i].was_parked;
+    end
+    $display("TREE_NODE_JOBS %0d and %0d node jobs, %0d predicted after the node before", bulk.size(),
+             urgent.size(), parked);
+    if (parked == 0) env.error("no node job waited for the node before it");
+  endtask
