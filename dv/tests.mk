@@ -244,6 +244,8 @@ $(call test, tree_full_context,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 203,
 $(call test, tree_no_block_select,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 204,  both,      +TEST=tree_no_block_select)
 $(call test, tree_append,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 205,  both,      +TEST=tree_append)
 $(call test, tree_node_jobs,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 206,  both,      +TEST=tree_node_jobs)
+$(call test, tree_zero_row,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 207,  both,      +TEST=tree_zero_row)
+$(call test, tree_hidden_nan,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 208,  both,      +TEST=tree_hidden_nan)
 $(call test, tree_basic_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 216,  both,      +TEST=tree_basic)
 $(call test, tree_block_boundary_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 217,  both,      +TEST=tree_block_boundary)
 $(call test, tree_len_eq_t_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 218,  both,      +TEST=tree_len_eq_t)
@@ -251,6 +253,7 @@ $(call test, tree_full_context_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 219,
 $(call test, tree_no_block_select_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 220,  both,      +TEST=tree_no_block_select)
 $(call test, tree_append_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 221,  both,      +TEST=tree_append)
 $(call test, tree_node_jobs_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 222,  both,      +TEST=tree_node_jobs)
+$(call test, tree_zero_row_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 223,  both,      +TEST=tree_zero_row)
 $(call test, tree_basic_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 231,  both,      +TEST=tree_basic)
 $(call test, tree_block_boundary_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 232,  both,      +TEST=tree_block_boundary)
 $(call test, tree_len_eq_t_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 233,  both,      +TEST=tree_len_eq_t)
@@ -258,6 +261,8 @@ $(call test, tree_full_context_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 234,
 $(call test, tree_no_block_select_f8,   dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 235,  both,      +TEST=tree_no_block_select)
 $(call test, tree_append_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 236,  both,      +TEST=tree_append)
 $(call test, tree_node_jobs_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 237,  both,      +TEST=tree_node_jobs)
+$(call test, tree_zero_row_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 238,  both,      +TEST=tree_zero_row)
+$(call test, tree_hidden_nan_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 239,  both,      +TEST=tree_hidden_nan)
 
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the

@@ -3567,6 +3567,8 @@ module tb_aw_attn;
       "tree_no_block_select":      test_tree_no_block_select();
       "tree_append":               test_tree_append();
       "tree_node_jobs":            test_tree_node_jobs();
+      "tree_zero_row":             test_tree_zero_row();
+      "tree_hidden_nan":           test_tree_hidden_nan();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -457,3 +457,127 @@
              urgent.size(), parked);
     if (parked == 0) env.error("no node job waited for the node before it");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Rows that see nothing, and hidden NaN
+  // ---------------------------------------------------------------------------
+
+  task automatic test_tree_zero_row();
+    aw_tb_job  batch[$];
+    bit [15:0] unseen[$];
+    aw_tb_job  j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    env.poison_tail = 1'b1;
+
+    j = tree_job_new(4, 4, 1'b0, env.window_mask(0), TREE_MAP_FOUR, "zero_row_len_t");
+    j.mask.rows[5] = 16'h0;
+    store_mask(j);
+    batch.push_back(j);
+    unseen.push_back(16'h0020);
+
+    j = tree_job_new(16, 16, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, "all_rows_zero_len_t");
+    batch.push_back(j);
+    unseen.push_back(16'hFFFF);
+
+    j = tree_job_new(2 * 64 + 30, 8, 1'b0, env.window_mask(2), TREE_MAP_WORDS,
+                     "zero_rows_see_context");
+    for (int r = 0; r < 4; r++) j.mask.rows[r] = 16'h0;
+    store_mask(j);
+    batch.push_back(j);
+    unseen.push_back(16'h0);
+
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_GIVEN, "all_rows_zero_two_pages");
+    batch.push_back(j);
+    unseen.push_back(16'hFFFF);
+
+    // Every row sees nothing on page 2 and some node on page 3
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_GIVEN, "nothing_on_first_page");
+    for (int r = 0; r < 16; r++) j.mask.rows[r] = 16'h0800 << (r % 5);
+    store_mask(j);
+    batch.push_back(j);
+    unseen.push_back(16'h0);
+
+    // The page before selected, the query page for the block alone
+    j = tree_job_new(3 * 64 + 40, 8, 1'b0, dilated_mask(1, 1), TREE_MAP_FOUR,
+                     "zero_rows_block_alone_query");
+    for (int r = 8; r < 16; r++) j.mask.rows[r] = 16'h0;
+    store_mask(j);
+    batch.push_back(j);
+    unseen.push_back(16'h0);
+
+    // Every row empty beside a row word with only bits at and above T
+    j = tree_job_new(5, 5, 1'b0, empty_mask(), TREE_MAP_GIVEN, "words_above_t");
+    for (int r = 0; r < 16; r++) j.mask.rows[r] = 16'hFFE0;
+    store_mask(j);
+    batch.push_back(j);
+    unseen.push_back(16'hFFFF);
+
+    foreach (batch[i]) submit_one(batch[i], i % 2 == 1);
+    wait_idle();
+    env.poison_tail = 1'b0;
+    foreach (batch[i]) begin
+      expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+      expect_unseen(batch[i], unseen[i]);
+    end
+  endtask
+
+  // NaN in K and V of tokens that no row sees: a node of the block that no
+  // row word names, and a token before the block on a page visited for the
+  // block alone. Then a NaN V element of a node that rows 0 to 3 see, and a
+  // NaN K element of a node that rows 8 to 11 see. INT8 has no NaN.
+  task automatic test_tree_hidden_nan();
+    aw_tb_job j;
+    aw_tb_job batch[$];
+    if (VARIANT == AW_VARIANT_I8) begin
+      env.error("tree_hidden_nan runs in -B16 and -F8, because INT8 has no NaN");
+      return;
+    end
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    j = tree_job_new(64 + 40, 8, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "nan_unnamed_node");
+    for (int r = 0; r < 16; r++) j.mask.rows[r][3] = 1'b0;
+    store_mask(j);
+    kv_nan(j, 1, 0, 35, 5, 1'b0);
+    kv_nan(j, 1, 1, 35, 7, 1'b1);
+    kv_nan(j, 1, 1, 35, 100, 1'b0);
+    batch.push_back(j);
+
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_FOUR,
+                     "nan_before_block_alone");
+    kv_nan(j, 2, 0, 10, 0, 1'b0);
+    kv_nan(j, 2, 1, 10, 64, 1'b0);
+    kv_nan(j, 2, 1, 52, 127, 1'b1);
+    batch.push_back(j);
+
+    j = tree_job_new(64 + 40, 8, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "nan_v_some_rows");
+    for (int r = 0; r < 16; r++) j.mask.rows[r][5] = r < 4;
+    store_mask(j);
+    kv_nan(j, 1, 1, 37, 9, 1'b0);
+    batch.push_back(j);
+
+    j = tree_job_new(64 + 40, 8, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "nan_k_some_rows");
+    for (int r = 0; r < 16; r++) j.mask.rows[r][6] = r >= 8 && r < 12;
+    store_mask(j);
+    kv_nan(j, 1, 0, 38, 20, 1'b1);
+    batch.push_back(j);
+
+    foreach (batch[i]) submit_one(batch[i], i % 2 == 0);
+    wait_idle();
+    foreach (batch[i]) begin
+      expect_outcome(batch[i], AW_ST_OK, 2);
+      if (!batch[i].predicted) continue;
+      for (int r = 0; r < 16; r++) begin
+        int  dims = 0;
+        bit  want_k = i == 3 && r >= 8 && r < 12;
+        for (int d = 0; d < 128; d++) dims += batch[i].exp.row_nan_v[r][d];
+        if (batch[i].exp.row_nan_k[r] != want_k)
+          env.error($sformatf("%s: row %0d NaN K predicted as %0d", batch[i].name, r,
+                              batch[i].exp.row_nan_k[r]));
+        if (i == 2 ? dims != (r < 4) || (r < 4 && !batch[i].exp.row_nan_v[r][9]) : dims != 0)
+          env.error($sformatf("%s: row %0d has %0d NaN V dimensions predicted", batch[i].name, r,
+                              dims));
+      end
+      if (i < 2 && !batch[i].hidden_nan)
+        env.error($sformatf("%s: no NaN found in a token that no row sees", batch[i].name));
+    end
+  endtask
