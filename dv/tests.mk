@@ -263,6 +263,12 @@ $(call test, tree_append_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 236,
 $(call test, tree_node_jobs_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 237,  both,      +TEST=tree_node_jobs)
 $(call test, tree_zero_row_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 238,  both,      +TEST=tree_zero_row)
 $(call test, tree_hidden_nan_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 239,  both,      +TEST=tree_hidden_nan)
+$(call test, tree_partial_nan,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 247,  both,      +TEST=tree_partial_nan)
+$(call test, tree_partial_nan_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 248,  both,      +TEST=tree_partial_nan)
+$(call test, tree_partial_nan_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 249,  both,      +TEST=tree_partial_nan)
+$(call test, tree_hidden_special,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 250,  both,      +TEST=tree_hidden_special)
+$(call test, tree_hidden_special_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 251,  both,      +TEST=tree_hidden_special)
+$(call test, tree_hidden_special_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 252,  both,      +TEST=tree_hidden_special)
 
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the

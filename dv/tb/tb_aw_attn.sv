@@ -3569,6 +3569,8 @@ module tb_aw_attn;
       "tree_node_jobs":            test_tree_node_jobs();
       "tree_zero_row":             test_tree_zero_row();
       "tree_hidden_nan":           test_tree_hidden_nan();
+      "tree_partial_nan":          test_tree_partial_nan();
+      "tree_hidden_special":       test_tree_hidden_special();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

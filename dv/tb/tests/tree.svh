@@ -581,3 +581,172 @@
         env.error($sformatf("%s: no NaN found in a token that no row sees", batch[i].name));
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Special values in tokens that some rows see
+  // ---------------------------------------------------------------------------
+
+  // Rows that must come out exactly as the model predicts them, and rows
+  // whose values the model leaves undefined
+  function automatic void expect_rows(aw_tb_job j, bit [15:0] nan_k, bit [15:0] nan_v,
+                                      int dim, bit [15:0] undefined);
+    if (!j.predicted) begin
+      env.error($sformatf("%s was never predicted", j.name));
+      return;
+    end
+    for (int r = 0; r < 16; r++) begin
+      int dims = 0;
+      for (int d = 0; d < 128; d++) dims += j.exp.row_nan_v[r][d];
+      if (j.exp.row_nan_k[r] != nan_k[r])
+        env.error($sformatf("%s: row %0d NaN K predicted as %0d, built for %0d", j.name, r,
+                            j.exp.row_nan_k[r], nan_k[r]));
+      if (!nan_k[r] && (dims != nan_v[r] || (nan_v[r] && !j.exp.row_nan_v[r][dim])))
+        env.error($sformatf("%s: row %0d has %0d NaN V dimensions predicted, built for %0d",
+                            j.name, r, dims, nan_v[r]));
+      if (j.exp.row_out_of_range[r] != (undefined[r] | j.rows_undefined[r]))
+        env.error($sformatf("%s: row %0d predicted %s the range, built %s it", j.name, r,
+                            j.exp.row_out_of_range[r] ? "outside" : "inside",
+                            undefined[r] | j.rows_undefined[r] ? "outside" : "inside"));
+    end
+  endfunction
+
+  // Rows 0 to 7 see nodes 0 to 2 on page 2, which is visited for the block
+  // alone, and rows 8 to 15 only nodes of page 3
+  function automatic aw_tb_job split_rows_job(string name);
+    aw_tb_job j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, name);
+    for (int r = 0; r < 16; r++) j.mask.rows[r] = r < 8 ? 16'h0007 : 16'hF800;
+    store_mask(j);
+    return j;
+  endfunction
+
+  // DR-33: a NaN at dimension 7 of node 1, which rows 1 to 15 see and row 0
+  // does not. The same with NaN K, and with a NaN on a page visited for the
+  // block alone that rows 8 to 15 do not see. In -B16, infinities in the V
+  // and K of nodes that some rows see leave those rows undefined (DR-34).
+  // INT8 holds neither, so -I8 puts a NaN V scale and an infinite K scale
+  // on that page instead.
+  task automatic test_tree_partial_nan();
+    aw_tb_job  jobs[$];
+    bit [15:0] nan_k[$];
+    bit [15:0] nan_v[$];
+    int        dims[$];
+    bit [15:0] undefined[$];
+    aw_tb_job  j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    if (VARIANT != AW_VARIANT_I8) begin
+      j = tree_job_new(130, 2, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, "dr33_nan_v");
+      for (int r = 0; r < 16; r++) j.mask.rows[r] = r == 0 ? 16'h0001 : 16'h0003;
+      store_mask(j);
+      kv_nan(j, 2, 1, 1, 7, 1'b0);
+      jobs.push_back(j);
+      nan_k.push_back(16'h0);
+      nan_v.push_back(16'hFFFE);
+      dims.push_back(7);
+      undefined.push_back(16'h0);
+
+      j = tree_job_new(130, 2, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, "dr33_nan_k");
+      for (int r = 0; r < 16; r++) j.mask.rows[r] = r == 0 ? 16'h0001 : 16'h0003;
+      store_mask(j);
+      kv_nan(j, 2, 0, 1, 90, 1'b1);
+      jobs.push_back(j);
+      nan_k.push_back(16'hFFFE);
+      nan_v.push_back(16'h0);
+      dims.push_back(0);
+      undefined.push_back(16'h0);
+
+      j = split_rows_job("nan_v_block_alone_page");
+      kv_nan(j, 2, 1, 54, 30, 1'b0);
+      jobs.push_back(j);
+      nan_k.push_back(16'h0);
+      nan_v.push_back(16'h00FF);
+      dims.push_back(30);
+      undefined.push_back(16'h0);
+    end
+    if (VARIANT == AW_VARIANT_B16) begin
+      j = tree_job_new(130, 2, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, "dr34_inf_v");
+      for (int r = 0; r < 16; r++) j.mask.rows[r] = r == 0 ? 16'h0001 : 16'h0003;
+      store_mask(j);
+      kv_element(j, 2, 1, 1, 5, BF16_POS_INF);
+      j.rows_undefined = 16'hFFFE;
+      jobs.push_back(j);
+      nan_k.push_back(16'h0);
+      nan_v.push_back(16'h0);
+      dims.push_back(0);
+      undefined.push_back(16'h0);
+
+      j = split_rows_job("inf_k_block_alone_page");
+      kv_element(j, 2, 0, 55, 3, BF16_NEG_INF);
+      j.rows_undefined = 16'h00FF;
+      jobs.push_back(j);
+      nan_k.push_back(16'h0);
+      nan_v.push_back(16'h0);
+      dims.push_back(0);
+      undefined.push_back(16'h0);
+    end
+    if (VARIANT != AW_VARIANT_B16) begin
+      j = split_rows_job("nan_v_scale_block_alone_page");
+      scale_bits(j, 2, to_fp32(0.005), FP32_NAN);
+      jobs.push_back(j);
+      nan_k.push_back(16'h0);
+      nan_v.push_back(16'h0);
+      dims.push_back(0);
+      undefined.push_back(16'h00FF);
+
+      j = split_rows_job("inf_k_scale_block_alone_page");
+      scale_bits(j, 2, FP32_POS_INF, to_fp32(0.005));
+      jobs.push_back(j);
+      nan_k.push_back(16'h0);
+      nan_v.push_back(16'h0);
+      dims.push_back(0);
+      undefined.push_back(16'h00FF);
+    end
+    foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      expect_rows(jobs[i], nan_k[i], nan_v[i], dims[i], undefined[i]);
+    end
+  endtask
+
+  // DR-34: special values that no row sees leave every row inside the
+  // range. Infinities in a node that no row word names and before the block
+  // on a page visited for the block alone, and in the 8-bit variants NaN,
+  // infinite and huge scales on a page where no row sees a token.
+  task automatic test_tree_hidden_special();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    if (VARIANT == AW_VARIANT_B16) begin
+      j = tree_job_new(64 + 40, 8, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "inf_unnamed_node");
+      for (int r = 0; r < 16; r++) j.mask.rows[r][3] = 1'b0;
+      store_mask(j);
+      kv_element(j, 1, 0, 35, 5, BF16_POS_INF);
+      kv_element(j, 1, 1, 35, 6, BF16_NEG_INF);
+      jobs.push_back(j);
+      j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_FOUR,
+                       "inf_before_block_alone");
+      kv_element(j, 2, 0, 7, 1, BF16_NEG_INF);
+      kv_element(j, 2, 1, 40, 100, BF16_POS_INF);
+      kv_element(j, 2, 1, 52, 127, BF16_MAX);
+      jobs.push_back(j);
+    end else begin
+      bit [31:0] scales[3][2] = '{'{FP32_NAN, FP32_NAN}, '{FP32_POS_INF, 32'hFF80_0000},
+                                  '{to_fp32(2.0 ** 100), to_fp32(2.0 ** -100)}};
+      foreach (scales[k]) begin
+        j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_GIVEN,
+                         $sformatf("unseen_page_scales_%0d", k));
+        for (int r = 0; r < 16; r++) j.mask.rows[r] = 16'h0800 << (r % 5);
+        store_mask(j);
+        scale_bits(j, 2, scales[k][0], scales[k][1]);
+        jobs.push_back(j);
+      end
+    end
+    foreach (jobs[i]) submit_one(jobs[i], i % 2 == 0);
+    wait_idle();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_OK, 2);
+      expect_rows(jobs[i], 16'h0, 16'h0, 0, 16'h0);
+      if (jobs[i].predicted && jobs[i].exp.scale_out_of_range)
+        env.error($sformatf("%s: predicted outside the scale range", jobs[i].name));
+    end
+  endtask
