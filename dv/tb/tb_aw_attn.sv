@@ -3428,7 +3428,7 @@ module tb_aw_attn;
           "merge_accuracy":
       max_cycles = 150000;
       "merge_end_to_end": max_cycles = 400000;
-      "tree_full_context", "tree_node_jobs", "tree_no_block_select":
+      "tree_full_context", "tree_node_jobs", "tree_mask_reads", "tree_no_block_select":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3569,6 +3569,9 @@ module tb_aw_attn;
       "tree_node_jobs":            test_tree_node_jobs();
       "tree_zero_row":             test_tree_zero_row();
       "tree_hidden_nan":           test_tree_hidden_nan();
+      "tree_bad_t":                test_tree_bad_t();
+      "tree_line1_error":          test_tree_line1_error();
+      "tree_mask_reads":           test_tree_mask_reads();
       "tree_partial_nan":          test_tree_partial_nan();
       "tree_hidden_special":       test_tree_hidden_special();
       default:                     env.error($sformatf("no test named %s", test_name));

@@ -750,3 +750,214 @@
         env.error($sformatf("%s: predicted outside the scale range", jobs[i].name));
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and mask checks, mask line reads
+  // ---------------------------------------------------------------------------
+
+  // T of 0, 17, 31 and above LEN, with and without append, on both rings.
+  // A T with TREE clear and a reserved bit above T with TREE set fail
+  // mask check 1, and TREE with LEN 0 fails descriptor check 3. A header
+  // read error ranks above a bad T.
+  task automatic test_tree_bad_t();
+    aw_tb_job jobs [$];
+    int       check[$];
+    aw_tb_job j;
+    tb_mem_cfg.set_random(100, 400, 20);
+    jobs.push_back(tree_job_new(100, 0, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "t_0"));
+    check.push_back(6);
+    jobs.push_back(tree_job_new(100, 17, 1'b0, env.window_mask(1), TREE_MAP_WORDS, "t_17"));
+    check.push_back(6);
+    jobs.push_back(tree_job_new(100, 31, 1'b1, env.window_mask(1), TREE_MAP_WORDS,
+                                "t_31_append"));
+    check.push_back(6);
+    jobs.push_back(tree_job_new(3, 4, 1'b0, env.window_mask(0), TREE_MAP_WORDS, "t_4_len_3"));
+    check.push_back(6);
+    jobs.push_back(tree_job_new(15, 16, 1'b1, env.window_mask(0), TREE_MAP_WORDS,
+                                "t_16_len_15_append"));
+    check.push_back(6);
+    jobs.push_back(tree_job_new(2 * 64 + 7, 0, 1'b1, empty_mask(), TREE_MAP_WORDS,
+                                "t_0_append"));
+    check.push_back(6);
+
+    j = env.make_job(env.new_seq(3), 2 * 64 + 7, 1'b0, env.window_mask(1), 1'b0,
+                     "t_5_without_tree");
+    j.mask.t = 5'd5;
+    store_mask(j);
+    jobs.push_back(j);
+    check.push_back(1);
+    j = tree_job_new(2 * 64 + 7, 4, 1'b1, env.window_mask(1), TREE_MAP_WORDS,
+                     "reserved_above_t_append");
+    j.mask.rsvd1[5] = 1'b1;
+    store_mask(j);
+    jobs.push_back(j);
+    check.push_back(1);
+
+    j = tree_job_new(64, 4, 1'b0, env.window_mask(0), TREE_MAP_WORDS, "tree_len_0");
+    j.job.len = 0;
+    j.bad_fields = 1'b1;
+    jobs.push_back(j);
+    check.push_back(-3);
+
+    j = tree_job_new(100, 0, 1'b1, env.window_mask(1), TREE_MAP_WORDS, "header_error_t_0");
+    mask_line_error(j, 0);
+    jobs.push_back(j);
+    check.push_back(0);
+    jobs.push_back(tree_job_new(16, 16, 1'b0, env.window_mask(0), TREE_MAP_WORDS, "good_t_16"));
+    check.push_back(0);
+
+    foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
+    wait_idle();
+    foreach (jobs[i]) begin
+      if (check[i] > 0) begin
+        expect_outcome(jobs[i], AW_ST_BADDESC, 0);
+        expect_fail_op(jobs[i], AW_OP_MASK_CHECK);
+        if (jobs[i].predicted && jobs[i].exp.mask_check != check[i])
+          env.error($sformatf("%s fails mask check %0d, built for %0d", jobs[i].name,
+                              jobs[i].exp.mask_check, check[i]));
+        expect_record_only(jobs[i]);
+      end else if (check[i] < 0) begin
+        expect_fail_op(jobs[i], AW_OP_DESC_CHECK);
+        if (jobs[i].predicted && jobs[i].exp.desc_check != -check[i])
+          env.error($sformatf("%s fails descriptor check %0d, built for %0d", jobs[i].name,
+                              jobs[i].exp.desc_check, -check[i]));
+      end
+    end
+    expect_outcome(jobs[9], AW_ST_BUSERR, 0);
+    expect_fail_op(jobs[9], AW_OP_MASK_READ);
+    expect_record_only(jobs[9]);
+    expect_tree(jobs[10], 1, 0);
+  endtask
+
+  // SLVERR on line 1, the row words, of append jobs: bus error at the mask
+  // header read with PAGES 0 and nothing written but the record, whether
+  // BITMAP is set or not, whatever T holds and however late the line
+  // returns. An error on line 2 fails only when it holds a needed leaf word,
+  // and line 1 of a job without TREE is a leaf line.
+  task automatic test_tree_line1_error();
+    aw_tb_job jobs[$];
+    aw_tb_job j;
+    aw_maskd  m;
+    tb_mem_cfg.set_random(100, 400, 20);
+
+    j = tree_job_new(2 * 64 + 20, 4, 1'b1, env.window_mask(1), TREE_MAP_FOUR, "line1_bitmap_clear");
+    mask_line_error(j, 1);
+    jobs.push_back(j);
+    m = env.window_mask(1);
+    set_summary(m, 0, 2);
+    j = tree_job_new(2 * 64 + 20, 8, 1'b1, m, TREE_MAP_FOUR, "line1_bitmap_set");
+    mask_line_error(j, 1);
+    jobs.push_back(j);
+    j = tree_job_new(2 * 64 + 20, 0, 1'b1, env.window_mask(1), TREE_MAP_WORDS, "line1_bad_t");
+    mask_line_error(j, 1);
+    jobs.push_back(j);
+    j = tree_job_new(3 * 64 + 5, 16, 1'b1, empty_mask(), TREE_MAP_ONE, "line1_late");
+    mask_line_error(j, 1);
+    tb_line_delay[(j.job.maskaddr[47:0]>>6)+1] = 1500;
+    jobs.push_back(j);
+    foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
+    wait_idle();
+    tb_line_delay.delete();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], AW_ST_BUSERR, 0);
+      expect_fail_op(jobs[i], AW_OP_MASK_READ);
+      expect_record_only(jobs[i]);
+      if (!jobs[i].line1_error) env.error($sformatf("%s: line 1 error not seen", jobs[i].name));
+    end
+
+    jobs.delete();
+    j = tree_job_new(2 * 64 + 20, 4, 1'b1, env.window_mask(1), TREE_MAP_FOUR,
+                     "line2_unneeded_append");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+    m = env.window_mask(1);
+    set_summary(m, 0, 1);
+    j = tree_job_new(2 * 64 + 20, 4, 1'b1, m, TREE_MAP_FOUR, "line2_needed_append");
+    mask_line_error(j, 2);
+    jobs.push_back(j);
+    j = env.make_job(env.new_seq(4), 2 * 64 + 20, 1'b1, env.window_mask(1), 1'b0,
+                     "line1_without_tree_append");
+    mask_line_error(j, 1);
+    jobs.push_back(j);
+    foreach (jobs[i]) submit_one(jobs[i], i == 1);
+    wait_idle();
+    expect_outcome(jobs[0], AW_ST_OK, 2);
+    expect_outcome(jobs[1], AW_ST_BUSERR, 0);
+    expect_fail_op(jobs[1], AW_OP_LEAF_READ);
+    expect_record_only(jobs[1]);
+    expect_outcome(jobs[2], AW_ST_OK, 2);
+    if (jobs[0].predicted && !jobs[0].exp.append_written)
+      env.error("line2_unneeded_append: append not predicted");
+  endtask
+
+  // Lines 0 to 2 + qp / 512 at qp 511, 512, 8,191 and 16,383, each read
+  // once, in the bursts of the split rule. The bursts at offsets 0 and
+  // 3,968 of a 4 KiB page are also held to the table of the specification.
+  typedef int tree_beats_t[$];
+
+  function automatic tree_beats_t tree_burst_table(int qp, int offset);
+    tree_beats_t none;
+    if (offset == 0) begin
+      if (qp == 511) return '{3};
+      if (qp == 512) return '{4};
+      if (qp == 16383) return '{16, 16, 2};
+    end else if (offset == 3968) begin
+      if (qp == 511) return '{2, 1};
+      if (qp == 512) return '{2, 2};
+      if (qp == 16383) return '{2, 16, 16};
+    end
+    return none;
+  endfunction
+
+  task automatic test_tree_mask_reads();
+    int          qps    [4] = '{511, 512, 8191, 16383};
+    int          offsets[4];
+    aw_tb_seq    seqs   [4];
+    aw_tb_job    jobs   [$];
+    int          job_qp [$];
+    int          job_offset[$];
+    aw_tb_job    j;
+    aw_maskd     m;
+    bit   [47:0] region;
+    tb_mem_cfg.set_random(100, 400, 20);
+    offsets = '{0, 3968, 128 * $urandom_range(1, 15), 128 * $urandom_range(16, 30)};
+    foreach (qps[q]) seqs[q] = env.new_seq(qps[q] + 1);
+    for (int bitmap = 0; bitmap < 2; bitmap++)
+      foreach (offsets[o])
+        foreach (qps[q]) begin
+          m = empty_mask();
+          if (bitmap) begin
+            set_summary(m, 0, qps[q] / 64, 1'b1);
+            m.leaves[0] = 64'h1;
+          end
+          j = tree_job(seqs[q], 64 * qps[q] + 1 + o + 4 * bitmap, 1 + $urandom_range(0, 15), 1'b0,
+                       m, TREE_MAP_WORDS, $sformatf("reads_qp_%0d_offset_%0d_bitmap_%0d", qps[q],
+                                                    offsets[o], bitmap));
+          region = env.alloc(3 * 4096, 4096);
+          j.job.maskaddr = 64'(region + 48'(offsets[o]));
+          store_mask(j);
+          jobs.push_back(j);
+          job_qp.push_back(qps[q]);
+          job_offset.push_back(offsets[o]);
+          submit_one(j, (o + q) % 3 == 0);
+        end
+    wait_idle();
+    foreach (jobs[i]) begin
+      tree_beats_t want = tree_burst_table(job_qp[i], job_offset[i]);
+      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      expect_start_read(jobs[i]);
+      if (aw_model::mask_read_lines(jobs[i].job) != 3 + job_qp[i] / 512)
+        env.error($sformatf("%s: the model reads %0d mask lines", jobs[i].name,
+                            aw_model::mask_read_lines(jobs[i].job)));
+      if (want.size() != 0) begin
+        string seen = "";
+        string listed = "";
+        foreach (jobs[i].mask_bursts[k])
+          seen = {seen, $sformatf(" %0d", jobs[i].mask_bursts[k].beats)};
+        foreach (want[k]) listed = {listed, $sformatf(" %0d", want[k])};
+        if (seen != listed)
+          env.error($sformatf("%s: mask bursts of%s beats, the table gives%s", jobs[i].name, seen,
+                              listed));
+      end
+    end
+  endtask
