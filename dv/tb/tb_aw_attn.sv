@@ -3428,7 +3428,8 @@ module tb_aw_attn;
           "merge_accuracy":
       max_cycles = 150000;
       "merge_end_to_end": max_cycles = 400000;
-      "tree_full_context", "tree_node_jobs", "tree_mask_reads", "tree_no_block_select":
+      "tree_full_context", "tree_node_jobs", "tree_random", "tree_mask_reads",
+          "tree_no_block_select":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3485,7 +3486,7 @@ module tb_aw_attn;
       "urgent_same_pair_readonly": test_urgent_same_pair_readonly();
       "q_error_append":            test_q_error_append();
       "reset_mid_traffic":         test_reset_mid_traffic();
-      "random":                    test_random_with_merges();
+      "random":                    test_random_with_trees();
       "bitmap_last_page":          test_bitmap_last_page();
       "i8_zero_vscale":            test_i8_zero_vscale();
       "mask_field_maxima":         test_mask_field_maxima();
@@ -3572,6 +3573,7 @@ module tb_aw_attn;
       "tree_bad_t":                test_tree_bad_t();
       "tree_line1_error":          test_tree_line1_error();
       "tree_mask_reads":           test_tree_mask_reads();
+      "tree_random":               test_tree_random();
       "tree_partial_nan":          test_tree_partial_nan();
       "tree_hidden_special":       test_tree_hidden_special();
       default:                     env.error($sformatf("no test named %s", test_name));

@@ -42,6 +42,7 @@
   int          soak_kv_writes;
   int          soak_pauses;
   int          soak_resets;
+  int          soak_trees;
   int          soak_record_windows;
   bit          soak_armed;
   aw_line_t    soak_armed_line;
@@ -224,6 +225,10 @@
     bit          append = $urandom_range(0, 2) == 0;
 
     if ($urandom_range(0, 7) == 0) return soak_merge_job(n, urgent);
+    if ($urandom_range(0, 9) == 0) begin
+      soak_trees++;
+      return soak_tree_job(n, urgent);
+    end
     if (draw <= SOAK_APPEND_WRITE - 1) fault = soak_fault_e'(draw + 1);
     if (fault inside {SOAK_APPEND_SOURCE, SOAK_APPEND_WRITE}) append = 1'b1;
     parent = $urandom_range(0, 2) == 0 ? soak_parent() : null;
@@ -396,6 +401,7 @@
     end
     $display("SOAK faults built:%s", line);
     $display("SOAK merge faults built:%s", merge_mix_report());
+    $display("SOAK %0d tree jobs", soak_trees);
     line = "";
     foreach (ops[op]) line = {line, $sformatf(" %0d=%0d", op, ops[op])};
     $display("SOAK failing operations:%s", line);

@@ -961,3 +961,152 @@
       end
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Random trees
+  // ---------------------------------------------------------------------------
+
+  // A tree on a sequence of its own: random T and parents, the block at any
+  // position against a page boundary, a random mask or none, and any row map
+  function automatic aw_tb_job random_tree_job(string name, bit urgent = 1'b0,
+                                               bit allow_append = 1'b1);
+    int          t = $urandom_range(1, AW_TREE_T_MAX);
+    int          qp = $urandom_range(0, 9) == 0 ? $urandom_range(64, AW_PAGE_MAX) :
+        $urandom_range(0, 5);
+    int          v = qp == 0 ? ($urandom_range(0, 7) == 0 ? t : $urandom_range(t, 64)) :
+        $urandom_range(1, 64);
+    int          map = $urandom_range(TREE_MAP_WORDS, TREE_MAP_ONE);
+    bit          append = allow_append && $urandom_range(0, 2) == 0;
+    aw_maskd     m = $urandom_range(0, 4) == 0 ? empty_mask() : env.random_mask(qp, 4);
+    return tree_job_new(64 * qp + v, t, append, m, map, name, urgent);
+  endfunction
+
+  // Faults that belong to tree jobs: line 1, a bad T, and an invalid entry
+  // or a KV read error on a page of the block
+  typedef enum int {
+    TREE_FAULT_NONE,
+    TREE_FAULT_LINE1,
+    TREE_FAULT_BAD_T,
+    TREE_FAULT_INVALID,
+    TREE_FAULT_KV_READ
+  } tree_fault_e;
+
+  function automatic void tree_inject(aw_tb_job j, tree_fault_e fault);
+    int page = block_page(j);
+    case (fault)
+      TREE_FAULT_LINE1: mask_line_error(j, 1);
+      TREE_FAULT_BAD_T: begin
+        j.mask.t = j.job.len < AW_TREE_T_MAX && $urandom_range(0, 1) ? 5'(j.job.len + 1) :
+            $urandom_range(0, 1) ? 5'd0 : 5'($urandom_range(AW_TREE_T_MAX + 1, 31));
+        store_mask(j);
+      end
+      TREE_FAULT_INVALID: invalid_entry(j, page);
+      TREE_FAULT_KV_READ: kv_error(j, page, 64 * $urandom_range(0, env.page_bytes() / 64 - 1));
+      default: ;
+    endcase
+  endfunction
+
+  // A chain appends the nodes of one tree job by job, each job taking the
+  // sequence, LEN and row words one node further
+  class tree_chain;
+    aw_tb_seq    seq;
+    int unsigned len0;
+    int          nodes = AW_TREE_T_MAX;
+    int          parent[];
+    aw_tb_job    last;
+  endclass
+
+  function automatic aw_tb_job chain_job(tree_chain c, string name, bit urgent);
+    aw_maskd m = $urandom_range(0, 1) ? empty_mask() : env.window_mask($urandom_range(0, 2));
+    int      n = ++c.nodes;
+    for (int r = 0; r < 16; r++)
+      m.rows[r] = aw_maskd::path_word(c.parent, r % 4 < n ? n - 1 - r % 4 : n - 1);
+    c.last = tree_job(c.seq, c.len0 + n, n, 1'b1, m, TREE_MAP_FOUR, name, urgent);
+    return c.last;
+  endfunction
+
+  task automatic tree_random_mix(int count, string prefix);
+    tree_chain   chain = new();
+    int          chained = 0;
+    for (int n = 0; n < count; n++) begin
+      aw_tb_job    j;
+      bit          urgent = $urandom_range(0, 3) == 0;
+      tree_fault_e fault = $urandom_range(0, 4) == 0 ? tree_fault_e'($urandom_range(1, 4)) :
+          TREE_FAULT_NONE;
+      if (chain.nodes < AW_TREE_T_MAX && !chain.last.done && $urandom_range(0, 1) == 0) begin
+        j = chain_job(chain, $sformatf("%s_%0d_chain_node_%0d", prefix, n, chain.nodes), urgent);
+        chained++;
+      end else if ($urandom_range(0, 5) == 0) begin
+        chain.len0 = 64 * $urandom_range(0, 4) + $urandom_range(0, 63);
+        chain.seq = env.new_seq((chain.len0 + AW_TREE_T_MAX + 63) / 64 + 1);
+        chain.nodes = 0;
+        random_parents(chain.parent);
+        j = chain_job(chain, $sformatf("%s_%0d_chain_node_0", prefix, n), urgent);
+      end else begin
+        j = random_tree_job($sformatf("%s_%0d_%s", prefix, n, fault.name()), urgent);
+        tree_inject(j, fault);
+      end
+      submit_one(j, urgent);
+      repeat ($urandom_range(0, 1500)) @(posedge clk);
+    end
+    wait_idle();
+    $display("%s %0d of %0d jobs appended a node to a chain", prefix, chained, count);
+  endtask
+
+  task automatic tree_random_report(string tag, aw_tb_job jobs[$]);
+    int statuses[4] = '{0, 0, 0, 0};
+    int maps    [4] = '{0, 0, 0, 0};
+    int pages = 0;
+    foreach (jobs[i])
+      if (jobs[i].predicted) begin
+        statuses[jobs[i].exp.status]++;
+        maps[jobs[i].tree_map]++;
+        pages += jobs[i].exp.pages;
+      end
+    $display("%s %0d tree jobs: ok %0d, page fault %0d, bus error %0d, bad descriptor %0d, %0d pages, maps words %0d four nodes %0d one node %0d given %0d",
+             tag, jobs.size(), statuses[0], statuses[1], statuses[2], statuses[3], pages, maps[0],
+             maps[1], maps[2], maps[3]);
+  endtask
+
+  task automatic test_tree_random();
+    int       first = env.jobs.size();
+    aw_tb_job trees[$];
+    tb_mem_cfg.set_random(100, 400, 20);
+    tree_random_mix(24, "tree_random");
+    for (int i = first; i < env.jobs.size(); i++) trees.push_back(env.jobs[i]);
+    tree_random_report("TREE_RANDOM", trees);
+  endtask
+
+  // The random test, with tree jobs rung beside its attention and merge jobs
+  task automatic test_random_with_trees();
+    bit       running = 1'b1;
+    aw_tb_job trees[$];
+    fork
+      begin
+        test_random_with_merges();
+        running = 1'b0;
+      end
+      for (int n = 0; n < 6 && running; n++) begin
+        aw_tb_job    j;
+        tree_fault_e fault = $urandom_range(0, 2) == 0 ? tree_fault_e'($urandom_range(1, 4)) :
+            TREE_FAULT_NONE;
+        repeat ($urandom_range(1000, 5000)) @(posedge clk);
+        if (!running) break;
+        j = random_tree_job($sformatf("random_tree_%0d_%s", n, fault.name()));
+        tree_inject(j, fault);
+        trees.push_back(j);
+        submit_one(j, $urandom_range(0, 3) == 0);
+      end
+    join
+    wait_idle();
+    tree_random_report("RANDOM_TREES", trees);
+  endtask
+
+  // One soak job in ten is a tree job, with one fault of its own in three
+  function automatic aw_tb_job soak_tree_job(int n, bit urgent);
+    tree_fault_e fault = $urandom_range(0, 2) == 0 ? tree_fault_e'($urandom_range(1, 4)) :
+        TREE_FAULT_NONE;
+    aw_tb_job    j = random_tree_job($sformatf("soak_%0d_tree_%s", n, fault.name()), urgent);
+    tree_inject(j, fault);
+    return j;
+  endfunction
