@@ -3574,6 +3574,7 @@ module tb_aw_attn;
       "tree_line1_error":          test_tree_line1_error();
       "tree_mask_reads":           test_tree_mask_reads();
       "tree_random":               test_tree_random();
+      "tree_reset":                test_tree_reset();
       "tree_partial_nan":          test_tree_partial_nan();
       "tree_hidden_special":       test_tree_hidden_special();
       default:                     env.error($sformatf("no test named %s", test_name));

@@ -1110,3 +1110,69 @@
     tree_inject(j, fault);
     return j;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+
+  // Reset while a six-page tree append job reads its pages beside a job
+  // visited for its block alone and an urgent tree job, then an access in
+  // the first cycle after the release and a fresh append and reader
+  task automatic test_tree_reset();
+    aw_tb_job  batch[$];
+    aw_tb_job  long_job;
+    aw_tb_job  first;
+    aw_tb_job  reader;
+    bit [31:0] id_value;
+    longint    deadline;
+    tb_mem_cfg.set_random(100, 400, 20);
+    long_job = tree_job_new(5 * 64 + 3, 16, 1'b1, env.window_mask(5), TREE_MAP_FOUR,
+                            "abandoned_tree_append");
+    batch.push_back(long_job);
+    batch.push_back(tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_ONE,
+                                 "abandoned_block_alone"));
+    submit(batch, 1'b0);
+    submit_one(tree_job_new(2 * 64 + 9, 12, 1'b0, env.window_mask(2), TREE_MAP_WORDS,
+                            "abandoned_urgent_tree"), 1'b1);
+    deadline = tb_cycle + 20000;
+    while (long_job.kv_reads < 40 && !long_job.done && tb_cycle < deadline) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    $display("TREE_RESET at cycle %0d after %0d KV bursts of %s", tb_cycle, long_job.kv_reads,
+             long_job.name);
+    if (long_job.done || long_job.kv_reads < 40)
+      env.error("the tree append job was not reading its pages at the reset");
+
+    pull_reset();
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    u_axil.abort = 1'b0;
+    u_axil.delay_max = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      u_axil.read32(AW_REG_ID, id_value);
+      u_axil.write32(AW_REG_INT_ENABLE, 32'h5);
+    join
+    u_axil.delay_max = 3;
+    env.cov.sample_special(2);
+    if (id_value !== AW_ID_RST)
+      env.error($sformatf("ID reads %h in the first access after reset", id_value));
+    expect_reg(AW_REG_INT_ENABLE, 32'h5, "INT_ENABLE written in the first cycle after reset");
+    expect_reg(AW_REG_STATUS, 32'h0, "STATUS after reset");
+    expect_reg(AW_REG_CRING_PROD, 32'h0, "CRING_PROD after reset");
+
+    init_block();
+    service_on = 1'b1;
+    first = tree_job_new(3 * 64 + 5, 16, 1'b1, env.window_mask(1), TREE_MAP_FOUR,
+                         "after_reset_tree_append");
+    reader = tree_job(first.seq, 3 * 64 + 5, 16, 1'b0, env.window_mask(1), TREE_MAP_GIVEN,
+                      "after_reset_tree_reader");
+    foreach (first.mask.rows[r]) reader.mask.rows[r] = first.mask.rows[r];
+    store_mask(reader);
+    batch = '{first, reader};
+    submit(batch, 1'b0);
+    wait_idle();
+    expect_tree(first, 2, 0);
+    expect_tree(reader, 2, 0);
+  endtask
