@@ -3428,8 +3428,8 @@ module tb_aw_attn;
           "merge_accuracy":
       max_cycles = 150000;
       "merge_end_to_end": max_cycles = 400000;
-      "tree_full_context", "tree_node_jobs", "tree_random", "tree_mask_reads",
-          "tree_no_block_select":
+      "tree_full_context", "tree_node_jobs", "tree_random", "tree_mask_reads", "tree_latency",
+          "tree_accuracy", "tree_no_block_select":
       max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
@@ -3575,8 +3575,11 @@ module tb_aw_attn;
       "tree_mask_reads":           test_tree_mask_reads();
       "tree_random":               test_tree_random();
       "tree_reset":                test_tree_reset();
+      "tree_latency":              test_tree_latency();
+      "tree_accuracy":             test_tree_accuracy();
       "tree_partial_nan":          test_tree_partial_nan();
       "tree_hidden_special":       test_tree_hidden_special();
+      "tree_latency_offset":       test_tree_latency_offset();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

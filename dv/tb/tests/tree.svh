@@ -1176,3 +1176,116 @@
     expect_tree(first, 2, 0);
     expect_tree(reader, 2, 0);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Figures
+  // ---------------------------------------------------------------------------
+
+  // One-page and two-page tree jobs with and without append in the
+  // measurement mode, the page before the block counted in P. Then the
+  // urgent start of a tree job while three bulk tree jobs stream.
+  task automatic test_tree_latency();
+    int          lens [2] = '{64 + 36, 64 + 5};
+    aw_tb_job    bulk [$];
+    aw_tb_job    urgent;
+    aw_maskd     m;
+    tb_mem_cfg.set_measure();
+    foreach (lens[p])
+      for (int append = 0; append < 2; append++) begin
+        aw_tb_job j = tree_job_new(lens[p] + append, 16, 1'(append), env.window_mask(0),
+                                   TREE_MAP_FOUR, $sformatf("tree_latency_p%0d_append%0d", p + 1,
+                                                            append));
+        submit_one(j);
+        wait_idle();
+        expect_tree(j, p + 1, p == 0 ? 0 : 2);
+        $display("TREE_LATENCY pages=%0d append=%0d cycles=%0d budget=%0d", p + 1, append,
+                 j.record_cycle - j.doorbell_cycle, 520 * (p + 1) + 1500);
+        if (j.record_cycle - j.doorbell_cycle > 520 * (p + 1) + 1500)
+          env.error($sformatf("%s: %0d cycles above the budget of %0d", j.name,
+                              j.record_cycle - j.doorbell_cycle, 520 * (p + 1) + 1500));
+      end
+
+    for (int i = 0; i < 3; i++)
+      bulk.push_back(tree_job_new(6 * 64, 16, 1'b0, env.window_mask(5), TREE_MAP_FOUR,
+                                  $sformatf("tree_bulk_stream_%0d", i)));
+    submit(bulk, 1'b0);
+    foreach (bulk[i])
+      while (bulk[i].first_kv_cycle < 0 && !bulk[i].done) begin
+        repeat (20) @(posedge clk);
+        env.drain_log();
+      end
+    repeat (600) @(posedge clk);
+    m = new();
+    m.bitmap = 1'b1;
+    m.summary[0] = 1'b1;
+    m.leaves.push_back(64'h0000_0100_0000_0003);
+    urgent = tree_job_new(40 * 64 + 5, 16, 1'b0, m, TREE_MAP_ONE, "tree_urgent_bitmap", 1'b1);
+    submit_one(urgent, 1'b1);
+    while (urgent.first_kv_cycle < 0 && !urgent.done) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    if (urgent.first_kv_cycle < 0) env.error("urgent tree job finished without a KV read");
+    else begin
+      $display("TREE_URGENT_START cycles=%0d budget=1000",
+               urgent.first_kv_cycle - urgent.doorbell_cycle);
+      if (urgent.first_kv_cycle - urgent.doorbell_cycle > 1000)
+        env.error("urgent start of a tree job above 1000 cycles");
+    end
+    wait_idle();
+  endtask
+
+  // DR-35: one-page tree append jobs whose mask sits at offsets 0 and 3,968
+  // of a 4 KiB page, so that line 2 is read in a burst of its own at
+  // 3,968, with BITMAP clear and with one leaf that selects the query page
+  task automatic test_tree_latency_offset();
+    int offsets[2] = '{0, 3968};
+    tb_mem_cfg.set_measure();
+    foreach (offsets[o])
+      for (int bitmap = 0; bitmap < 2; bitmap++) begin
+        aw_maskd     m = env.window_mask(0);
+        aw_tb_job    j;
+        bit   [47:0] region = env.alloc(2 * 4096, 4096);
+        if (bitmap) begin
+          m = empty_mask();
+          m.bitmap = 1'b1;
+          m.summary[0] = 1'b1;
+          m.leaves.push_back(64'h1 << 5);
+        end
+        j = tree_job_new(5 * 64 + 40, 16, 1'b1, m, TREE_MAP_FOUR,
+                         $sformatf("tree_offset_%0d_bitmap_%0d", offsets[o], bitmap));
+        j.job.maskaddr = 64'(region + 48'(offsets[o]));
+        store_mask(j);
+        submit_one(j);
+        wait_idle();
+        expect_tree(j, 1, 0);
+        expect_start_read(j);
+        $display("TREE_LATENCY_OFFSET offset=%0d bitmap=%0d cycles=%0d budget=%0d", offsets[o],
+                 bitmap, j.record_cycle - j.doorbell_cycle, 520 + 1500);
+        if (j.record_cycle - j.doorbell_cycle > 520 + 1500)
+          env.error($sformatf("%s: %0d cycles above the budget of %0d", j.name,
+                              j.record_cycle - j.doorbell_cycle, 520 + 1500));
+      end
+  endtask
+
+  // Random trees with Q, K and V uniform in [-2, 2) over three softmax
+  // scales, each row against FP64 within 2^-8
+  task automatic test_tree_accuracy();
+    aw_tb_job batch[$];
+    int       rows = 0;
+    tb_mem_cfg.set_random(100, 400, 20);
+    for (int i = 0; i < 9; i++) begin
+      aw_tb_job j = random_tree_job($sformatf("tree_accuracy_%0d", i), i % 3 == 0, 1'b0);
+      j.job.scale = to_fp32((0.5 + (i % 3) * 0.75) / $sqrt(128.0));
+      batch.push_back(j);
+      if (batch.size() == 3) begin
+        submit(batch, 1'b0);
+        wait_idle();
+        foreach (batch[k])
+          if (batch[k].predicted)
+            for (int r = 0; r < 16; r++) rows += !batch[k].exp.row_empty[r];
+        batch.delete();
+      end
+    end
+    $display("TREE_ACCURACY worst row error %0.3f x 2^-8 over %0d rows", env.worst_err, rows);
+  endtask
