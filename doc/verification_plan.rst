@@ -571,8 +571,9 @@ Both stands for -B16 and -I8.
    * - random
      - Random jobs, masks, block tables, faults, SLVERR and DECERR,
        latencies 100 to 400 and backpressure, over both rings and all four
-       contexts, with ring wrap and a full completion ring. random_seed2
-       repeats it on a second seed in -B16. The soak of section 4.1 runs a
+       contexts, with ring wrap and a full completion ring, and up to six
+       tree jobs (section 4.5). random_seed2 repeats it on a second seed in
+       -B16. The soak of section 4.1 runs a
        wider mix over 40 seeds of 100 jobs.
      - Both
      -
@@ -1085,6 +1086,11 @@ each round after its doorbell. Its mix is given in the following table.
        append source, Q and result area, in a quarter of the jobs. One job
        in four on its own sequence also has an invalid entry on a page that
        it does not use.
+   * - Tree jobs
+     - One job in ten that is not a merge is a random tree job of section
+       4.5 on a sequence of its own, one in three of them with a line 1
+       error, a bad T, or an invalid entry or KV read error on a page of
+       its block.
    * - Record writes
      - One round in 20 marks one line of the completion ring for write
        errors, until a record write has failed or eight records have
@@ -1447,6 +1453,182 @@ listed below.
      - All
      - DR-18, DR-27
 
+4.5 Tree jobs
+-------------
+
+A tree job is built on a sequence of its own with T in its mask header and
+16 row words in line 1 (Awasa-ATTN Interface Specification, sections 6.3
+and 7.1). The testbench draws a random parent array for the T nodes (node
+0 the root, node j below one of nodes 0 to j - 1) and forms each row word
+from the path of a node to the root. It maps the rows in one of three
+ways: four heads of four nodes (row r serves node r mod 4 of four distinct
+nodes), 16 heads of one node, or free words that also set bits at and
+above T, one in eight of them zero. The model predicts the visited pages
+with the pages of the block, the pages visited for the block alone, the
+tokens that each row sees, the rows that see no token and the NaN rules of
+each row. Tests that build a case hold the prediction to it (the pages
+visited for the block alone, the rows that see nothing, the NaN rows and
+the failing check), so a case that the stimulus misses fails the test.
+
+Every tree test runs in the three variants, in both simulators, except
+tree_hidden_nan, whose NaN elements INT8 cannot hold. The random test also
+rings up to six random tree jobs beside its attention and merge jobs, one
+in three with a tree fault (line 1 error, bad T, invalid entry or KV read
+error on a page of the block), and one soak job in ten that is not a merge
+is such a tree job. The tree tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 10 14
+
+   * - Test
+     - Intent
+     - Variant
+     - Covers
+   * - tree_basic
+     - T = 1, 4 and 16 with the block inside the query page under each row
+       map, a block on page 0 and a block that ends at token 63, on both
+       rings.
+     - All
+     - Section 7.1
+   * - tree_block_boundary
+     - LEN = 64 qp + 5 with T = 16, page qp - 1 visited for the block alone
+       and selected, with a row that sees only nodes of the query page and a
+       zero row. LEN = 64 qp + 5 with T = 5 and T = 16 and a row of the
+       root alone. Blocks that start at token 0 or end at token 63 of the
+       query page, one node on the query page, and the page before the block
+       selected as a global.
+     - All
+     - DR-20, DR-23
+   * - tree_len_eq_t
+     - LEN = T for T = 1, 4 and 16, with a window, a global and an empty
+       mask, and a zero row word at LEN = T = 4.
+     - All
+     - DR-20
+   * - tree_full_context
+     - LEN = 1,048,576 with all 256 summary bits set, so that leaf lines 2
+       to 33 are all needed, one leaf word in each line holding a page. An
+       append job whose query page is visited for the block alone, then an
+       urgent job on its pair that selects the query page and reads the
+       appended node.
+     - All
+     - Section 6.3
+   * - tree_no_block_select
+     - Masks that select neither block page (globals below the block, an
+       empty mask with the block across a page boundary and inside the
+       query page), dilated masks that select only the page before the block
+       or skip both, and the empty mask without TREE, which visits nothing.
+       Then an invalid entry on the page before the block of an append job,
+       a KV read error on the query page and an invalid query page entry, all
+       on pages visited for the block alone.
+     - All
+     - Section 7
+   * - tree_append
+     - Appends of the last node inside the query page (with a tree reader on
+       its pair), into slot 0 of a new page, at LEN = T = 1, with an empty
+       mask and into slot 63.
+     - All
+     - Section 9
+   * - tree_node_jobs
+     - Two trees appended node by node, 16 jobs on the bulk ring across a
+       page boundary and 5 on the urgent ring that open a new page, each job
+       with its own LEN, T and row words. The records of each tree must
+       follow its ring order and at least one job must be predicted after
+       the job before it.
+     - All
+     - Section 9, DR-36
+   * - tree_zero_row
+     - A zero row at LEN = T, every row zero at LEN = T and over two pages
+       visited for the block alone, zero rows that see the context before the
+       block, rows that see nothing on the first visited page, and row words
+       with bits only at and above T. Inf and NaN fill the tail slots. The
+       rows that see nothing must be exactly zero with a log-sum-exp of
+       negative infinity.
+     - All
+     - Sections 8.4, DR-20
+   * - tree_hidden_nan
+     - NaN in the K and V of a node that no row word names, and before the
+       block on a page visited for the block alone. Then a NaN V element of
+       a node that rows 0 to 3 see and a NaN K element of a node that rows 8
+       to 11 see.
+     - -B16, -F8
+     - Section 8.5, DR-20
+   * - tree_partial_nan
+     - The case of DR-33 (NaN V of node 1, which row 0 does not see), the
+       same with NaN K, and a NaN on a page visited for the block alone that
+       half the rows do not see. In -B16 infinities in the V and K of nodes
+       that some rows see, and in the 8-bit variants a NaN V scale and an
+       infinite K scale on that page, which leave only those rows undefined.
+     - All
+     - DR-33, DR-34
+   * - tree_hidden_special
+     - Infinities in a node that no row names and before the block on a page
+       visited for the block alone (-B16), and NaN, infinite and huge scales
+       on a page where no row sees a token (8-bit variants). Every row must
+       stay inside the range of the accuracy bound.
+     - All
+     - DR-34
+   * - tree_bad_t
+     - T of 0, 17, 31, 4 at LEN = 3 and 16 at LEN = 15, with and without
+       append, on both rings (mask check 6). A nonzero T with TREE clear and
+       a reserved bit above T with TREE set (mask check 1), TREE with LEN 0
+       (descriptor check 3), and a header read error beside a bad T, which
+       gives bus error. Nothing is written but the record.
+     - All
+     - Sections 6.2, 6.3
+   * - tree_line1_error
+     - SLVERR on line 1 of append jobs with BITMAP clear and set, with a bad
+       T and with the line held 1,500 cycles: bus error, PAGES 0, no KV read
+       and nothing written but the record. Line 2 errors of tree jobs with
+       and without a needed leaf word, and line 1 of a job without TREE.
+     - All
+     - DR-22
+   * - tree_mask_reads
+     - Tree jobs at qp 511, 512, 8,191 and 16,383 with BITMAP clear and with
+       every summary bit up to the query page set, at MASKADDR offsets 0,
+       3,968 and two random ones. Lines 0 to 2 + qp / 512 each read once in
+       the model's bursts, and at offsets 0 and 3,968 the bursts of the
+       table in section 6.3 of the interface specification.
+     - All
+     - DR-21
+   * - tree_random
+     - 24 random tree jobs with random parents, T, block position, mask and
+       row map, one in five with a tree fault, and chains of node jobs that
+       extend a tree while its last job is in flight, under random latency
+       and backpressure on both rings. The log gives the mix on its
+       TREE_RANDOM lines.
+     - All
+     - DR-23
+   * - tree_reset
+     - Reset while a six-page tree append job reads its pages beside a job
+       visited for its block alone and an urgent tree job, then an access in
+       the first cycle after the release and a tree append job with a reader
+       on its pair.
+     - All
+     - Section 3
+   * - tree_latency
+     - Measurement mode. One-page and two-page tree jobs (the page before the
+       block visited for the block alone), each with and without append,
+       within ``520 P + 1,500`` cycles with that page counted in P. Then an
+       urgent tree job with a bitmap mask rung while three bulk tree jobs
+       stream, whose first KV read must follow within 1,000 cycles. The log
+       gives the figures on its TREE_LATENCY and TREE_URGENT_START lines.
+     - All
+     - DR-21, section 12
+   * - tree_latency_offset
+     - Measurement mode. One-page tree append jobs with MASKADDR at offsets
+       0 and 3,968 of a 4 KiB page, BITMAP clear and with one leaf, within
+       ``520 + 1,500`` cycles. The log gives the figures on its
+       TREE_LATENCY_OFFSET lines.
+     - All
+     - DR-35
+   * - tree_accuracy
+     - Nine random tree jobs without faults over three softmax scales, Q, K
+       and V uniform in [-2, 2), every row against FP64 within 2^-8. The log
+       gives the worst row error on its TREE_ACCURACY line.
+     - All
+     - Section 8.3
+
 5. Coverage
 ===========
 
@@ -1479,7 +1661,7 @@ the end of every run. The covergroups are listed below.
        (descriptor read, descriptor check, mask read, mask check, leaf read,
        append source, Q, block-table line, scale line, invalid entry, append
        write, KV read, result write); which of the eight descriptor checks
-       and five mask checks failed; position of a page fault or bus error
+       and six mask checks failed; position of a page fault or bus error
        (before the first page, middle, last visited page); append of a
        failed job written, not written or either
    * - cg_append
@@ -1530,6 +1712,18 @@ the end of every run. The covergroups are listed below.
        read nothing until the bulk merge running at its acceptance had
        issued its last read; a merge and an attention job ending within a
        cycle or two of each other
+   * - cg_tree
+     - Record of a tree job
+     - Status; failing tree check or read (TREE with LEN 0, bad T, line 1
+       error); and for an ok job T (1, 2 to 15, 16), block across a page
+       boundary or not, pages visited for the block alone (none, query page,
+       page before, both), LEN = T, query page (0, 1 to 510, 511 or 512,
+       513 to 16,382, 16,383), row map (four heads of four nodes, 16 heads
+       of one node), append slot (0, 1 to 62, 63), job parked behind a node
+       job, and row kinds (zero row word, a row that sees no token, every row
+       sees no token, a row that first sees a token after the first visited
+       page, a NaN in a token that no row sees, a NaN that reaches some rows
+       only)
 
 A ring index that wraps at 2^16 is no cover point of the top-level runs,
 which would need 65,536 jobs on one ring. The unit test csr_ring_wrap takes
@@ -1550,7 +1744,15 @@ by the merge tests of section 4.4: K = 1 by merge_basic, K = 64 by
 merge_latency, the failing operations by merge_errors and merge_bad_desc,
 the straddling partial by merge_straddle, the row kinds by
 merge_special_values, the urgent wait by merge_urgent_wait and the two ends
-by merge_basic.
+by merge_basic. The points of cg_tree are filled by the tree tests of
+section 4.5: the failing checks and reads by tree_bad_t and
+tree_line1_error, the status of a page fault by tree_no_block_select, the
+pages visited for the block alone by tree_block_boundary and
+tree_no_block_select, LEN = T by tree_len_eq_t, the query pages by
+tree_len_eq_t, tree_basic, tree_mask_reads and tree_full_context, the
+parked node jobs by tree_node_jobs, the row kinds by tree_zero_row,
+tree_block_boundary and tree_hidden_nan, and the append slots by
+tree_append. Mask check 6 of cg_status is filled by tree_bad_t.
 
 5.1 Coverage target
 -------------------
