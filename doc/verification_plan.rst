@@ -1593,7 +1593,7 @@ is such a tree job. The tree tests are listed below.
      - DR-21
    * - tree_random
      - 24 random tree jobs with random parents, T, block position, mask and
-       row map, one in five with a tree fault, and chains of node jobs that
+       row map, one in three of those outside a chain with a tree fault, and chains of node jobs that
        extend a tree while its last job is in flight, under random latency
        and backpressure on both rings. The log gives the mix on its
        TREE_RANDOM lines.

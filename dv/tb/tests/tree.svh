@@ -977,7 +977,7 @@
         $urandom_range(1, 64);
     int          map = $urandom_range(TREE_MAP_WORDS, TREE_MAP_ONE);
     bit          append = allow_append && $urandom_range(0, 2) == 0;
-    aw_maskd     m = $urandom_range(0, 4) == 0 ? empty_mask() : env.random_mask(qp, 4);
+    aw_maskd     m = $urandom_range(0, 7) == 0 ? empty_mask() : env.random_mask(qp, 4);
     return tree_job_new(64 * qp + v, t, append, m, map, name, urgent);
   endfunction
 
@@ -1031,7 +1031,7 @@
     for (int n = 0; n < count; n++) begin
       aw_tb_job    j;
       bit          urgent = $urandom_range(0, 3) == 0;
-      tree_fault_e fault = $urandom_range(0, 4) == 0 ? tree_fault_e'($urandom_range(1, 4)) :
+      tree_fault_e fault = $urandom_range(0, 2) == 0 ? tree_fault_e'($urandom_range(1, 4)) :
           TREE_FAULT_NONE;
       if (chain.nodes < AW_TREE_T_MAX && !chain.last.done && $urandom_range(0, 1) == 0) begin
         j = chain_job(chain, $sformatf("%s_%0d_chain_node_%0d", prefix, n, chain.nodes), urgent);
