@@ -1169,6 +1169,7 @@ module tb_aw_attn;
             kv_error(j, j.visited[$urandom_range(0, j.visited.size()-1)], 64 * $urandom_range(
                      0, env.page_bytes() / 64 - 1));
           2: begin
+            j.job.len    = 0;
             j.job.rsvd   = 2'b10;
             j.bad_fields = 1'b1;
           end
@@ -3157,6 +3158,7 @@ module tb_aw_attn;
     expect_reg(AW_REG_INT_STATUS, 32'h1, "INT_STATUS after an ok record");
     begin
       aw_tb_job bad = window_job(64, 0, 1'b0, "registers_failed");
+      bad.job.len    = 0;
       bad.job.rsvd   = 2'b10;
       bad.bad_fields = 1'b1;
       run_manual(bad);
@@ -3397,6 +3399,7 @@ module tb_aw_attn;
   `include "tests/soak.svh"
   `include "tests/formats.svh"
   `include "tests/merge.svh"
+  `include "tests/tree.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3425,6 +3428,9 @@ module tb_aw_attn;
           "merge_accuracy":
       max_cycles = 150000;
       "merge_end_to_end": max_cycles = 400000;
+      "tree_full_context", "tree_node_jobs", "tree_random", "tree_mask_reads", "tree_latency",
+          "tree_accuracy", "tree_no_block_select":
+      max_cycles = 150000;
       "max_rise_1000": max_cycles = 2000000;
       "two_level_full": max_cycles = 20000000;
       default: ;
@@ -3480,7 +3486,7 @@ module tb_aw_attn;
       "urgent_same_pair_readonly": test_urgent_same_pair_readonly();
       "q_error_append":            test_q_error_append();
       "reset_mid_traffic":         test_reset_mid_traffic();
-      "random":                    test_random_with_merges();
+      "random":                    test_random_with_trees();
       "bitmap_last_page":          test_bitmap_last_page();
       "i8_zero_vscale":            test_i8_zero_vscale();
       "mask_field_maxima":         test_mask_field_maxima();
@@ -3555,6 +3561,25 @@ module tb_aw_attn;
       "reset_mid_merge":           test_reset_mid_merge();
       "merge_accuracy":            test_merge_accuracy();
       "merge_end_to_end":          test_merge_end_to_end();
+      "tree_basic":                test_tree_basic();
+      "tree_block_boundary":       test_tree_block_boundary();
+      "tree_len_eq_t":             test_tree_len_eq_t();
+      "tree_full_context":         test_tree_full_context();
+      "tree_no_block_select":      test_tree_no_block_select();
+      "tree_append":               test_tree_append();
+      "tree_node_jobs":            test_tree_node_jobs();
+      "tree_zero_row":             test_tree_zero_row();
+      "tree_hidden_nan":           test_tree_hidden_nan();
+      "tree_bad_t":                test_tree_bad_t();
+      "tree_line1_error":          test_tree_line1_error();
+      "tree_mask_reads":           test_tree_mask_reads();
+      "tree_random":               test_tree_random();
+      "tree_reset":                test_tree_reset();
+      "tree_latency":              test_tree_latency();
+      "tree_accuracy":             test_tree_accuracy();
+      "tree_partial_nan":          test_tree_partial_nan();
+      "tree_hidden_special":       test_tree_hidden_special();
+      "tree_latency_offset":       test_tree_latency_offset();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 

@@ -42,6 +42,7 @@
   int          soak_kv_writes;
   int          soak_pauses;
   int          soak_resets;
+  int          soak_trees;
   int          soak_record_windows;
   bit          soak_armed;
   aw_line_t    soak_armed_line;
@@ -70,7 +71,11 @@
         j.job.len    = 0;
         j.job.append = 1'b1;
       end
-      2: j.job.tree = 1'b1;
+      2: begin
+        j.job.len    = 0;
+        j.job.append = 1'b0;
+        j.job.tree   = 1'b1;
+      end
       3: j.job.head = 8'($urandom_range(KV_HEADS, 255));
       4: j.job.scale = $urandom_range(0, 1) ? 32'h7F80_0000 : 32'hFFC0_0001;
       5:
@@ -119,7 +124,7 @@
         j.mask.globals[$urandom_range(0, j.mask.g - 1)] = 16'($urandom_range(AW_PAGE_MAX + 1, 65535));
       end
     endcase
-    j.mask.store(tb_mem, j.job.maskaddr[47:0]);
+    j.mask.store(tb_mem, j.job.maskaddr[47:0], j.job.tree);
   endfunction
 
   // Applies the fault and returns the one applied, SOAK_NONE where the job
@@ -220,6 +225,10 @@
     bit          append = $urandom_range(0, 2) == 0;
 
     if ($urandom_range(0, 7) == 0) return soak_merge_job(n, urgent);
+    if ($urandom_range(0, 9) == 0) begin
+      soak_trees++;
+      return soak_tree_job(n, urgent);
+    end
     if (draw <= SOAK_APPEND_WRITE - 1) fault = soak_fault_e'(draw + 1);
     if (fault inside {SOAK_APPEND_SOURCE, SOAK_APPEND_WRITE}) append = 1'b1;
     parent = $urandom_range(0, 2) == 0 ? soak_parent() : null;
@@ -392,6 +401,7 @@
     end
     $display("SOAK faults built:%s", line);
     $display("SOAK merge faults built:%s", merge_mix_report());
+    $display("SOAK %0d tree jobs", soak_trees);
     line = "";
     foreach (ops[op]) line = {line, $sformatf(" %0d=%0d", op, ops[op])};
     $display("SOAK failing operations:%s", line);
