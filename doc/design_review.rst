@@ -668,6 +668,131 @@ Their Verilator runs belong to make test.
        with the hold time of a waiting urgent merge.
      - merge_urgent_start, with this case logged as the stated exception
 
+Tree masks (Awasa-ATTN Interface Specification, sections 6.3, 7.1, 8.4 and
+9, and Awasa-ATTN Microarchitecture, section 13) were reviewed once by one
+reader against the requirements, the plan and the specification, before
+their RTL was written. The review of the plan added DR-20 to DR-23, and the
+review of the specification added DR-33 to DR-37. The findings are listed
+below with the test that must cover each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - A tree job with LEN = T = 4 and a row word of zero, or a row that
+       sees no token of the first visited page. Every score of the row is
+       negative infinity there, so P = exp2(-inf - (-inf)) is NaN, and the
+       row ends NaN instead of zero results with a log-sum-exp of negative
+       infinity. A NaN in the V of a token that no row sees also reached
+       every row.
+     - High
+     - aw_smax gives a hidden or tail token a weight of exactly +0 without
+       using the lane's result, and a page on which a row sees nothing
+       leaves its m and l unchanged. aw_pv forces the products of hidden
+       rows to +0.
+     - tree_zero_row, tree_block_boundary (T = 16 across a page boundary
+       with a row that sees only tokens of the query page), tree_hidden_nan
+   * - DR-21
+     - With TREE as a header bit, the mask reads are issued from LEN before
+       the header returns, so the line of row words could not be planned.
+       Reading it after the header added about 140 cycles to a one-page
+       tree append job (about 2,075 against 2,020) and a fourth mask burst
+       at qp = 16,383.
+     - High
+     - TREE is bit 86 of the job descriptor, so the extent (lines 0 to
+       2 + qp / 512) is known when the reads are issued. T and the row
+       words stay in the mask descriptor.
+     - tree_mask_reads (qp = 511, 512 and 16,383, line addresses and
+       bursts against the model), tree_latency (one-page tree append job
+       in every variant)
+   * - DR-22
+     - TREE set, BITMAP clear and SLVERR on line 1. No line after line 0
+       was needed without BITMAP, so the error was ignored, the append was
+       written and the job ended ok with undefined row words.
+     - High
+     - Line 1 is part of the mask header read of a tree job, its error
+       ranks as the header's, and the append waits for it. Leaf line k is
+       needed when c > 8(k - 2).
+     - tree_line1_error (record bus error, PAGES 0, nothing written but
+       the record)
+   * - DR-23
+     - LEN = 64 x qp + 5 with T = 5 and with T = 16. Both give page qp a
+       block starting at its token 0, yet token 64 x qp is node 0 in one
+       and node 11 in the other, so a row that sees only the root would
+       see node 11.
+     - Medium
+     - Each page token carries j0 = 64 x p - (LEN - T), from -63 to 15, or
+       -64 on a page without a block token. Token t is in the block when
+       t + j0 is 0 or more and uses that bit.
+     - tree_random (T from 1 to 16, blocks across a page boundary, every
+       row word against the model)
+   * - DR-33
+     - LEN = 130, T = 2, row word 0 names node 0 only and the other rows
+       both nodes. The V of node 1 holds NaN at dimension 7. The
+       microarchitecture lets aw_pv force row 0 through the multiplier's
+       zero case, but its weight of +0 times the NaN operand gives the
+       canonical NaN, so result 7 of row 0 is 0x7FC0 although row 0 does
+       not see node 1. The V operand is shared by all 16 rows, so it
+       cannot be forced per row as the tail path does.
+     - Medium
+     - The product of a row whose visibility bit is clear is replaced by
+       +0 after the multiplier, or by a force input that overrides NaN and
+       infinite operands. The zero-case option is removed.
+     - tree_partial_nan (NaN and infinities in the K and V of a token
+       that only some rows see, -B16 and -I8)
+   * - DR-34
+     - The same job with +Inf at dimension 5 of node 1's V. The token is
+       valid, so the range of the interface specification (section 8.3)
+       makes every row of the job undefined, while sections 7.1 and 8.4
+       give row 0 a defined result. A NaN scale on a page visited for the
+       block alone, where no row sees a token, is a used scale by one rule
+       and without effect by the other.
+     - Low
+     - The range conditions are stated per row, over the tokens that the
+       row sees, the scales of the pages on which it sees a token and its
+       own sums.
+     - tree_hidden_special, each row checked by the per-row rule
+   * - DR-35
+     - TREE set, BITMAP clear, qp = 100, append, MASKADDR at offset 3,968
+       of a 4 KiB page. Line 2 is then a burst of its own, granted only
+       after Q, and returns after Q's last beat. The scan of aw_mask waits
+       for line 2 although it is not needed, so setup, the first
+       translation and the append come about 15 cycles after Q, where the
+       latency chain of the microarchitecture (section 13.8) allows one
+       cycle. The one-page job stays near 1,960 cycles against 2,020.
+     - Low
+     - A tree job with BITMAP clear, or with no set summary bit up to the
+       query page, ends its scan without line 2. The latency chain states
+       the later setup of a bitmap tree job whose line 2 starts a burst.
+     - tree_latency_offset (MASKADDR offsets 0 and 3,968, BITMAP clear and
+       with one leaf, every variant)
+   * - DR-36
+     - Node job 1 (LEN 641, T 1) on the bulk ring and node job 2 (LEN 642,
+       T 2) on the urgent ring, rung together. The urgent ring is read
+       first, so job 2 is accepted first, job 1 is parked behind it, and
+       job 2 reads node 0 before job 1 has appended it. The interface
+       specification (section 9) says that such jobs run in ring order.
+     - Low
+     - The node jobs of one tree are placed on one ring, and dependent
+       jobs are stated to run in acceptance order.
+     - tree_node_jobs (chains of node jobs on one ring, -B16 and -I8)
+   * - DR-37
+     - An attention job with TREE set and LEN above 0. The transaction-level
+       model still fails it as check 3 and predicts bad descriptor, and
+       model_selftest asserts that rule, so every tree test disagrees with
+       a design that follows version 1.4.
+     - Low
+     - The model fails check 3 only for TREE with LEN 0 and checks T with
+       the mask header, and its selftest follows, together with aw_csr.
+     - model_selftest, csr_ring_wrap (a TREE job with LEN 0 and one with
+       LEN above 0)
+
 2. Runs
 =======
 
@@ -679,6 +804,10 @@ whole, with every test above passing except latency_append (-B16), which
 the known issues list with its figure. make long was run as one command
 on the current design, and every long run passed. The figures that these tests measure are given once, in the README,
 section Measured results.
+
+The tests named for tree masks, from tree_zero_row to tree_node_jobs,
+are not yet lines of the test list, and none of them had been run when the
+change was reviewed.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.
