@@ -101,6 +101,8 @@ synth_run = $(GATESYN) --run-record $(4)/run.json tools/synth.tcl \
 # (SDC-002) fails the run, because either one leaves the timing unchecked.
 SYN_FAIL_PATTERN := FLOW-042|SDC-002
 SYN_SUMMARY      := FLOW-040
+# Each failing endpoint is one line of failing.txt
+SYN_ENDPOINT     := ^Endpoint
 
 # ---- Unit synthesis ----
 # The same libraries and settings as synth_run, with the unit's parameter
