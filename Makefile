@@ -372,7 +372,7 @@ synth-%: FORCE
 	$(call synth_run,$(BUILD)/synth/$*/sources.f,$*,$(SDC),$(BUILD)/synth/$*) \
 	    2>&1 | tee $(BUILD)/synth/$*/log
 	@grep '$(SYN_SUMMARY)' $(BUILD)/synth/$*/log
-	@echo "$$(wc -l < $(BUILD)/synth/$*/failing.txt) endpoints with negative slack, the worst below"
+	@echo "$$(grep -c '$(SYN_ENDPOINT)' $(BUILD)/synth/$*/failing.txt) endpoints with negative slack, the worst below"
 	@cat $(BUILD)/synth/$*/endpoints.txt
 	@! grep -E '$(SYN_FAIL_PATTERN)' $(BUILD)/synth/$*/log
 
