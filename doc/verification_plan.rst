@@ -1954,7 +1954,7 @@ the label of every property are listed below.
        allocation, no empty release mask
      - a_k_release_computing, a_v_release_computing,
        a_drop_release_owned, a_release_once,
-       a_release_before_alloc, a_release_mask
+       a_release_before_alloc, a_release_mask_k, a_release_mask_v
    * -
      - One defined state per quarter, no allocation meeting a close
        or release, writer and array never on one quarter

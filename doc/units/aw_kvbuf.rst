@@ -109,7 +109,7 @@ Its properties are listed below.
      - A drop release names only FILLING or COMPUTING quarters.
    * - ``a_release_once``, ``a_release_before_alloc``
      - Every quarter is released exactly once between two allocations.
-   * - ``a_release_mask``
+   * - ``a_release_mask_k``, ``a_release_mask_v``
      - A release names at least one part.
    * - ``a_one_owner_state``, ``a_one_owner_event``, ``a_one_owner_port``
      - Every quarter is in one defined state, no allocation meets a close or

@@ -200,10 +200,17 @@ module aw_kvbuf_sva #(
     else $error("aw_kvbuf: quarter %0d allocated again without its release", qtr);
   end
 
-  a_release_mask :
+  // One implication each, because Verilator ignores disable iff on a
+  // conjunction of implications.
+  a_release_mask_k :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (qk_k_release |-> qk_k_release_part != 2'b00) and (pv_v_release |-> pv_v_release_part != 2'b00))
-  else $error("aw_kvbuf: release with an empty part mask");
+      qk_k_release |-> qk_k_release_part != 2'b00)
+  else $error("aw_kvbuf: K release with an empty part mask");
+
+  a_release_mask_v :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pv_v_release |-> pv_v_release_part != 2'b00)
+  else $error("aw_kvbuf: V release with an empty part mask");
 
   // ---- One owner per quarter ----
   // Every quarter is in exactly one of the three states, and the writer
