@@ -1047,9 +1047,10 @@ random_seed2_f8 (section 4.3) also run with make long.
        checked against the model.
      - Sections 3, 4.4, 5.3 and 10 of the interface specification
 
-The soak runs in the simulator only. Verilator, built at -O0, runs the top
-level about twelve times slower, and would need about seven hours of CPU
-time for the 8.3 million cycles of the 80 runs. The soak rings one batch of
+The soak runs in the simulator only. Verilator runs the top level at about
+half the simulator's speed (max_rise_1000 in 193 s against 100 s in make
+long), so the 8.5 million cycles of the 80 runs would add about an hour of
+CPU time to make long, and they have not been run there. The soak rings one batch of
 jobs per round, with a gap of 0 to 1,500 cycles, and draws the events of
 each round after its doorbell. Its mix is given in the following table.
 
@@ -1559,9 +1560,7 @@ by merge_basic.
 line and user coverage, runs it with the seed and arguments of its test and
 merges the coverage files of the runs that pass. A failed run fails the
 target unless it is on the known failing list. The coverage builds are
-compiled without C++ optimization. At the default level the counters make
-each top-level build compile for more than an hour, while the runs are no
-slower at -O0.
+compiled at the optimization levels of the test builds (tools/tools.mk).
 
 Verilator places line and branch points only in procedural blocks and
 functions, so a continuous assignment is measured only through its ``?:``

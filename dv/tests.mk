@@ -243,8 +243,9 @@ $(call test, soak_seed10_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 10, 
 
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
-# runs in the simulator only, because in Verilator it would outlast the limit
-# of a long run (Awasa-ATTN Known Issues, section 3).
+# runs in the simulator only. Verilator takes about twice the simulator's time
+# on the top level, so it would add about an hour of CPU time to make long
+# (Awasa-ATTN Known Issues, section 3).
 #            name                  file list                  top         seed  simulator  plusargs
 $(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   sim,       +TEST=two_level_full)
 $(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
@@ -253,9 +254,9 @@ $(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   
 $(call long_test, multi_page_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 136,  sim,       +TEST=multi_page)
 $(call long_test, random_seed2_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 137,  sim,       +TEST=random)
 
-# Random soak, one run a seed and variant, in the simulator only because
-# Verilator would need about twelve times as long (Awasa-ATTN Verification
-# Plan, section 4.1). make long LONG_ONLY=soak runs them alone.
+# Random soak, one run a seed and variant, in the simulator only, like
+# two_level_full (Awasa-ATTN Verification Plan, section 4.1). make long
+# LONG_ONLY=soak runs them alone.
 SOAK_SEEDS ?= $(shell seq 1 40)
 SOAK_JOBS  ?= 100
 $(foreach seed,$(SOAK_SEEDS), \
