@@ -514,21 +514,19 @@ Merge jobs (Awasa-ATTN Interface Specification, sections 6.8, 8.6, 8.7 and
 reader against the requirements, the plan and the specification, before
 their RTL was written. The review of the plan added DR-16 to DR-19, and the
 review of the specification added DR-24 to DR-32. The findings are listed
-below with the test that covers each one. Every one of these tests passed
-in the simulator on the RTL of this release before the last pipeline
-change of aw_merge_acc, and merge_latency, merge_accuracy,
-merge_urgent_start and merge_end_to_end passed again on the final RTL.
-Their Verilator runs belong to make test.
+below with the tests that cover each one and their result in make test,
+in both simulators, on the final RTL of version 1.3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 32 7 30 25
+   :widths: 6 29 7 28 22 8
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Test or run
+     - Result
    * - DR-16
      - An urgent merge is rung while a bulk merge of 64 partials runs beside
        two bulk attention jobs. The bulk pause lasts until the urgent job's
@@ -541,6 +539,7 @@ Their Verilator runs belong to make test.
        finishes, and the interface specification states the wait (section
        12).
      - merge_urgent_wait, merge_urgent_start
+     - Passed
    * - DR-17
      - K = 64 with every log-sum-exp line counted against KV_INFLIGHT and
        needed before any merge. The lines return in four waves and whole
@@ -551,6 +550,7 @@ Their Verilator runs belong to make test.
        one-beat control read into its partial's buffer, and only result
        bursts count against KV_INFLIGHT.
      - merge_latency
+     - Passed
    * - DR-18
      - 64 one-page partials with equal log-sum-exps whose exact results lie
        just off BF16 along orthogonal sign patterns. Their rounding errors
@@ -561,6 +561,7 @@ Their Verilator runs belong to make test.
        and the whole-context comparison is made relative to the weighted
        magnitudes of the partials (Interface, section 8.7).
      - merge_accuracy, merge_end_to_end
+     - Passed
    * - DR-19
      - K = 8 on a 100 to 400-cycle memory with SLVERR on the log-sum-exp line
        of partial 6. With PAGES read as the partials whose reads returned
@@ -571,6 +572,7 @@ Their Verilator runs belong to make test.
        PAGES is e for a failure of partial e, 0 for a failed list and K on
        success.
      - merge_errors
+     - Passed
    * - DR-24
      - A failed merge takes its end command once beat 0 of its last handed
        partial is issued, and its row state is reset then. The rows of that
@@ -583,6 +585,7 @@ Their Verilator runs belong to make test.
        asserts that no row-state or accumulator write of a job follows its
        reset.
      - merge_fail_then_merge
+     - Passed
    * - DR-25
      - K = 4. Partial 3's log-sum-exp line fails after 100 cycles and the
        last beat of partial 1 fails after 400. That error is reported one
@@ -594,6 +597,7 @@ Their Verilator runs belong to make test.
      - A merge context ends only when no error of it is on its way to the
        ranking, as an attention context does.
      - merge_error_order
+     - Passed
    * - DR-26
      - K = 64 with the microarchitecture's own figures. The row pipeline
        (about 20 cycles) and the read issue lie inside a buffer's hold time,
@@ -606,6 +610,7 @@ Their Verilator runs belong to make test.
        about 5,570. The budget chain is corrected.
      - merge_latency at K = 1, 2, 16 and 64 in every variant, with aligned
        and straddling partials
+     - Passed
    * - DR-27
      - 64 one-page partials over disjoint pages, each with 32 tokens of V
        +1 and 32 tokens of V -1 at dimension 0 at a weight just past a BF16
@@ -618,6 +623,7 @@ Their Verilator runs belong to make test.
        the partials' own norms, with the merge's own error and the weight
        error from the partials' log-sum-exps, and derived in the text.
      - merge_end_to_end, with this case among its directed inputs
+     - Passed
    * - DR-28
      - K = 2, L = 0 and O[0] = 0x7F7F in both partials, so A[0] overflows to
        infinity and the result is 0x7F80 against 0x7F7F. Also a zero partial
@@ -629,6 +635,7 @@ Their Verilator runs belong to make test.
        (every product, A and l within the FP32 normal range or zero), with
        the inputs that meet it.
      - merge_range_edges
+     - Passed
    * - DR-29
      - K = 8 with SLVERR on partial 0's log-sum-exp line after 400 cycles.
        Partials 1 to 3 have been read by then, which the rule that a failed
@@ -639,6 +646,7 @@ Their Verilator runs belong to make test.
        is free. It never reads partial e + 4, and after a failed list it
        reads no partial.
      - merge_error_reads
+     - Passed
    * - DR-30
      - K = 2, an infinite result element in partial 0 and partial 1 whose y
        is 126.00005 above it. exp2 is defined only over [-126, 0] and as
@@ -648,6 +656,7 @@ Their Verilator runs belong to make test.
      - exp2 gives +0 for every argument below -126, and the outcome of an
        infinite element is stated in those terms.
      - merge_special_values
+     - Passed
    * - DR-31
      - A reset during a merge leaves a finite M in a row, because the text
        resets the row state only at the end of a stream or of a failed
@@ -658,6 +667,7 @@ Their Verilator runs belong to make test.
        and parameter-set flags, the job queue and the buffer owners, and
        restarts the buffer rotation.
      - reset_mid_merge
+     - Passed
    * - DR-32
      - An urgent merge waiting behind a bulk merge of 64 partials holds the
        fourth context while three bulk jobs stream, so an urgent attention
@@ -667,6 +677,7 @@ Their Verilator runs belong to make test.
      - The urgent-start figure is stated for no other urgent job in flight,
        with the hold time of a waiting urgent merge.
      - merge_urgent_start, with this case logged as the stated exception
+     - Passed
 
 2. Runs
 =======

@@ -9,17 +9,11 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt holds no test. Every merge test of make test
-passed in the simulator on the RTL of this release before the last
-pipeline change of aw_merge_acc, four of them again on the final RTL, and
-every test of version
-1.2 passed with the present Verilator settings on the RTL of version 1.2.
-The whole make test of this release, with its Verilator runs, had not been
-run to its end when this list was written (section 3). Tree masks, a
-later feature of the requirements, are not built, and TREE (bit 86 of the
-job descriptor) is reserved. make synth misses 2.5 ns in the unbuffered
-netlist of -F8 by 31.1 ps (section 3). The CI run time, which the
-requirements aim at half an hour, is longer (section 3).
+dv/tests/known_failing.txt holds no test, and every test of make test and
+make long passed on the final RTL of this release. Tree masks, a later
+feature of the requirements, are not built, and TREE (bit 86 of the job
+descriptor) is reserved. The CI run time, which the requirements aim at
+half an hour, is longer on an eight-core host (section 3).
 
 2. Limits of the design
 =======================
@@ -69,11 +63,15 @@ The points below are known weaknesses that no failing test shows.
        to 2.7 x 2^-8. The tests draw V so that columns do not cancel.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
-       of every variant, by +24.1 ps in -B16, +42.5 ps in -I8 and +47.0 ps
+       of every variant, by +78.4 ps in -B16, +97.5 ps in -I8 and +24.1 ps
        in -F8. Synthesis builds every unit anew when any source changes and
        trades spare time for area against its own estimate, so paths of
-       unchanged units moved by up to 250 ps between runs of this release
-       (aw_csr's record address, aw_ptw's entry lines, aw_qk's row maxima).
+       unchanged units move between runs. On this release -F8 first missed
+       by 31.1 ps on aw_csr_ring's 48-bit ring slot address add, logic
+       that had not changed, and -B16 and -I8 moved from +21.6 and +34.4 ps
+       to the figures above when only that add was rebuilt as a 16-bit add
+       with carry-selected high bits. The worst paths are now in aw_ptw
+       (-B16, -F8) and aw_merge_acc (-I8).
        Six rounds of pipelining were made, the last of which advanced
        aw_sched_q's Q read address from its request register, kept aw_qk's
        row maxima as keys in a running register, split the products of the
@@ -125,42 +123,18 @@ only in part.
        to its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout
        of the README). Every layout routes with no DRC violation and meets
        setup and hold at both corners. Every module whose logic changed for
-       this release was laid out again from it. aw_pv_array at its full 512
-       lanes (about 700,000 cells) was not laid out. Only -B16 was laid
-       out, except aw_append, aw_ptw and aw_kvbuf, which were also laid out
-       in -I8, and aw_append, aw_qk and aw_pv, which were also laid out in
-       -F8. aw_fetch, aw_kvbuf, aw_ptw and aw_smax keep the layouts of
-       version 1.1 (README, section Layout).
-   * - Sign-off of merge jobs
-     - make synth on this release meets 2.5 ns in the unbuffered netlist
-       of -B16 (+21.6 ps) and -I8 (+34.4 ps) but misses it in -F8 by
-       31.1 ps at two endpoints, on the 48-bit ring address add of
-       aw_csr_ring (uring_size_q to uring_addr_q[47]), logic that this
-       release did not change. The path moved there from other unchanged
-       units between runs (section 2, Timing margin), and no fix was made.
-       The layout estimates are +4, +10 and +8 ps. make gls passed in all
-       three variants, with every control output known after reset.
-       make long was not run on this release, so its figures in the README
-       are those of earlier versions. Unit synthesis of aw_merge_acc, aw_merge,
-       aw_merge_ctl, aw_csr, aw_fetch and aw_out met 2.5 ns with no
-       negative slack in the unbuffered netlist (aw_merge_acc after two
-       pipeline changes), and aw_sched showed -27 ps in its unbuffered
-       netlist against +4 ps in an earlier run of the same unit, on a path
-       of logic that this release did not change. make pnr laid out
-       aw_csr, aw_sched, aw_fetch and aw_out (-B16) on their final RTL, and
-       aw_merge at full size on its final RTL (266,159 cells, WC setup
-       +512.5 ps, proved with an equivalence budget of 3,600 s), each with
-       no DRC violation, no unrouted net, no negative setup or hold slack
-       at WC and BC, and its routed netlist proved equal to its RTL
-       (README, section Layout). aw_fetch now needs
-       ``PNR_FLOW_VARS=CORE_UTILIZATION=20`` for its 2,732 ports. The
-       8-bit variants of the changed units were not laid out.
+       this release was laid out again from its final RTL (aw_merge at full
+       size, aw_csr in all three variants, aw_fetch in -B16 and -I8,
+       aw_sched and aw_out). aw_pv_array at its full 512 lanes (about
+       700,000 cells) was not laid out. The other units keep the layouts of
+       versions 1.1 and 1.2, in -B16 and in the 8-bit variants whose logic
+       differs from it (README, section Layout).
    * - Mutants of merge jobs
-     - No mutant rows were drawn on aw_merge or on the lines that this
-       release changed in other units, so no mutant shows that the merge
-       tests catch a fault there. Each assertion of
-       the aw_merge checker was shown to fire on a deliberate fault in a
-       copy of the RTL (Awasa-ATTN Verification Plan).
+     - Rows m35 to m42 were drawn on aw_merge and on the lines that this
+       release changed in aw_csr, aw_sched, aw_fetch and aw_out, and all
+       eight are killed (Awasa-ATTN Verification Plan, section 7.2). Two of
+       them survived their drawn test and are killed by existing tests of
+       failed jobs, m35 by the testbench watchdog of merge_errors.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
@@ -210,29 +184,27 @@ only in part.
        starts chosen modules from random two-state values, which every
        Verilator run does for the whole design. Of the long runs,
        max_rise_1000 and single_bit_full run in both simulators, and
-       two_level_full and the soak in the simulator only. Verilator, built at -O0,
-       needed 1,559 s of CPU time for the 513,612 cycles of max_rise_1000
-       (-B16), so the 8.4 million cycles of two_level_full would take about
-       7 hours, beyond the four-hour limit of a long run. Of the -F8 lines, those
-       that reach only paths shared with -I8 (append_new_page_f8,
-       latency_append_f8, error_ops_f8, latency_f8, random_f8 and the long
-       runs multi_page_f8 and random_seed2_f8) run in the simulator only, to
-       keep the one -F8 Verilator build to the runs that need it.
+       two_level_full and the soak in the simulator only. Verilator runs the
+       top level at about half the simulator's speed (max_rise_1000 in
+       193 s against 100 s), so those runs would add about two hours and a
+       quarter of CPU time to make long, and they have not been run there.
+       Of the -F8 lines, those that reach only paths shared with -I8
+       (append_new_page_f8, latency_append_f8, error_ops_f8, latency_f8,
+       random_f8 and the long runs multi_page_f8 and random_seed2_f8) run in
+       the simulator only, to keep the one -F8 Verilator build to the runs
+       that need it.
    * - CI run time
-     - The requirements aim at about 30 minutes for CI. On version 1.2,
-       ``.ci/run`` on a clean clone with an empty HOME took 2,598 s (43
-       minutes) on an eight-core host that was also running synthesis and
-       layout, and one of its Verilator runs (mask_field_maxima) later
-       passed the 1,200 s limit of a run on a busier host. With Verilator
-       at -O1, make test of version 1.2 took 2,517 s with coverage on, at a
-       load average of 26 to 83, and its slowest Verilator run 196 s
-       (registers_f8). A .ci/run on a clean clone of this release was
-       started on a host with a load average of 30 to 60 and had not ended
-       when this list was written. Its three top-level Verilator builds
-       took more than 35 minutes each there, because they shared the
-       cores with the simulator runs. Its time on an unloaded host was not
-       measured. No test line
-       only repeats another in the same simulator, and the mutants and
-       coverage already take the runs of make test instead of repeating
-       them, so no check was cut. The -F8 lines that reach only paths
-       shared with -I8 run in the simulator alone or in make long.
+     - The requirements aim at about 30 minutes for CI. A .ci/run on a
+       clean clone of the final RTL of this release, with an empty HOME,
+       passed in 2,175 s (36 minutes) on an eight-core host, and CI's own
+       run of the merge-job RTL before its last timing fix passed in
+       1,669 s. About 22 minutes of the local run went to the three
+       top-level Verilator builds with coverage, which share the cores with
+       the simulator runs. Every Verilator run ended below 150 s (the
+       slowest, mask_field_maxima, in 140 s) and every simulator run below
+       160 s, against the limit of 1,200 s a run, so a run is no longer
+       near the limit on a host of this size. No test line only repeats
+       another in the same simulator, and the mutants and coverage take the
+       runs of make test instead of repeating them, so no check was cut.
+       The -F8 lines that reach only paths shared with -I8 run in the
+       simulator alone or in make long.

@@ -1611,96 +1611,71 @@ miss it. The exclusions are listed below.
 --------------------
 
 The latest run of ``make coverage``, in the ``.ci/run`` call on the final
-RTL of version 1.2, merged every Verilator run of the test list, all of
-which passed, and hit 1,991 of 1,991 lines (100.0%), 1,765 of 1,773
-branches (99.5%) and every bin of all 60 cover points, the points of
-cg_f8 included. The simulator-only runs and the long runs do not count,
-because the simulator writes no file that Verilator can merge.
-
-The figures of each unit below come from an earlier run over the 66
-Verilator runs that the test list then held, with totals of 99.4% and
-98.7%. The figures of each unit in the latest run are not recorded here.
-That earlier run of the whole target, with ``JOBS=6`` and
-``VL_BUILD_JOBS=2`` on a shared 8-core machine, took 13 minutes 46 seconds.
+RTL of version 1.3, merged all 193 Verilator runs of the test list, every
+one of which passed, and hit 2,218 of 2,219 lines (100.0%), 2,033 of
+2,042 branches (99.6%) and every bin of all 66 cover points, the points of
+cg_merge included. The simulator-only runs and the long runs do not count,
+because the simulator writes no file that Verilator can merge. The figures
+of each group of files in that run are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 28 36 36
 
-   * - Unit
+   * - Files
      - Lines
      - Branches
-     - Uncovered
    * - aw_append
-     - 185 / 195 (94.9%)
-     - 190 / 206 (92.2%)
-     - See below
+     - 291 / 291 (100%)
+     - 249 / 249 (100%)
    * - aw_csr
-     - 168 / 168 (100%)
-     - 171 / 171 (100%)
-     -
+     - 184 / 184 (100%)
+     - 178 / 178 (100%)
    * - aw_fetch
-     - 99 / 99 (100%)
-     - 83 / 83 (100%)
-     -
+     - 132 / 132 (100%)
+     - 97 / 97 (100%)
+   * - aw_fp_*
+     - 314 / 314 (100%)
+     - 116 / 119 (97.5%)
    * - aw_kvbuf
-     - 11 / 11 (100%)
-     - 20 / 20 (100%)
-     -
+     - 9 / 9 (100%)
+     - 32 / 32 (100%)
+   * - aw_lib_*
+     - 5 / 5 (100%)
+     - 18 / 18 (100%)
    * - aw_mask
-     - 273 / 273 (100%)
-     - 255 / 256 (99.6%)
-     - 1 arm
+     - 318 / 318 (100%)
+     - 249 / 250 (99.6%)
+   * - aw_merge
+     - 193 / 194 (99.5%)
+     - 235 / 237 (99.2%)
    * - aw_out
-     - 80 / 80 (100%)
-     - 115 / 116 (99.1%)
-     - 1 arm
+     - 88 / 88 (100%)
+     - 134 / 134 (100%)
    * - aw_ptw
-     - 135 / 135 (100%)
-     - 118 / 120 (98.3%)
-     - 2 arms
+     - 173 / 173 (100%)
+     - 127 / 129 (98.4%)
    * - aw_pv
-     - 74 / 74 (100%)
-     - 90 / 90 (100%)
-     -
+     - 70 / 70 (100%)
+     - 113 / 113 (100%)
    * - aw_qk
-     - 53 / 53 (100%)
-     - 61 / 61 (100%)
-     -
+     - 67 / 67 (100%)
+     - 92 / 92 (100%)
    * - aw_sched
-     - 109 / 109 (100%)
-     - 112 / 113 (99.1%)
-     - 1 arm
+     - 120 / 120 (100%)
+     - 128 / 129 (99.2%)
    * - aw_smax
-     - 43 / 43 (100%)
-     - 57 / 57 (100%)
-     -
-   * - aw_fp_*, aw_lib_*
-     - 233 / 233 (100%)
-     - 105 / 105 (100%)
-     -
+     - 53 / 53 (100%)
+     - 73 / 73 (100%)
    * - Constant tables
      - 201 / 201 (100%)
      - 192 / 192 (100%)
-     -
    * - Total
-     - 1,664 / 1,674 (99.4%)
-     - 1,573 / 1,594 (98.7%)
-     -
+     - 2,218 / 2,219 (100.0%)
+     - 2,033 / 2,042 (99.6%)
 
-Lines and branches meet the target. In that run 52 of the 54 cover points
-had every bin hit. The two others, cg_tail.cp_kscale and cg_tail.cp_vscale,
-missed their subnormal bins. i8_subnormal_scales was added after that run.
-Its own Verilator run with coverage, read by the report script of the
-coverage target, hits every bin of both points. A later run of ``make
-coverage`` hit those bins, with 99.7% of lines and 98.8% of branches, but
-left two bins empty that no test aimed at: slot 63 with the query page not
-visited (cg_append.cp_new_page_visited) and two or more parked contexts
-(cg_occupancy.cp_parked). append_last_slot_unvisited and two_parked were
-added for them. Their Verilator runs with coverage in both variants,
-merged and read by the report script, hit both bins. ``make coverage`` has
-not been run with them. The uncovered code and the stimulus that reaches
-it are listed below.
+The code that no run reached and the stimulus that would reach it are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1708,33 +1683,22 @@ it are listed below.
 
    * - Uncovered code
      - Stimulus
-   * - aw_append_quant: special, subnormal, very large and very small
-       scales (NaN, Inf and zero path, normalization, subnormal and
-       overflowing reciprocal)
-     - -I8 appends with K and V page scales of zero, Inf, NaN, 2^-130 and
-       2^120. i8_subnormal_scales appends with subnormal scales, and its
-       effect on these lines has not been recorded for the unit.
-   * - aw_append_quant: divider abort
-     - A new tail translation or start on a context while its scale
-       division runs (back-to-back -I8 appends on one context)
-   * - aw_append: append error report and write response error
-     - SLVERR on the write to the tail page, in both variants
-       (append_write_error, whose Verilator runs pass and are merged).
-   * - aw_append: abort while queued for the write engine
-     - Two append jobs whose writes queue, the second faulting on a
-       block-table entry
-   * - aw_append: split source
-     - An append source in the last 448 bytes of a 4 KiB page
-   * - aw_ptw, aw_ptw_xlate: translation output held
-     - Four jobs with every page slot held (long R latency and R
-       backpressure) while translations wait
+   * - aw_fp_mul: rounding carry into the exponent of the upper
+       candidate (three arms)
+     - Products whose upper rounding candidate carries out of the
+       mantissa. No test aims at them.
+   * - aw_merge_acc: default arm of its state register (one line)
+     - None. The unused encoding is never entered after reset.
+   * - aw_merge_ctl: drain of a failed merge waiting for its outstanding
+       reads
+     - A read error on a result burst while later bursts of the same
+       merge are still outstanding, on a slow memory
    * - aw_mask_setup: leaf words after the summary scan
      - A bitmap job whose leaf line returns after 400 cycles while its
        summary holds one set bit
-   * - aw_out: row sum with a zero exponent in a job with visited tokens
-     - Scores that are all negative infinity, or -I8 weights that flush to
-       zero. Section 8.2 must first settle whether any input gives l = 0
-       here. If none does, the arm is excluded.
+   * - aw_ptw, aw_ptw_xlate: translation output held
+     - Four jobs with every page slot held (long R latency and R
+       backpressure) while translations wait
    * - aw_sched_ctx: end event held by the completion writer
      - Completion ring full while a job ends. cring_full fills the ring
        and hits cp_cring_full, yet no run reaches this arm.
@@ -2309,9 +2273,9 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 42 one-line faults. Rows
-m01 to m30 were drawn once across the eleven units, half of them in control
-logic. Each row gives the line, the old and new text, the operator and the
+The mutant table (dv/mutants/mutants.tsv) holds 42 deliberate one-line
+test bugs. Rows m01 to m30 were drawn once across the eleven units, half of
+them in control logic. Each row gives the line, the old and new text, the operator and the
 test that must catch it. ``make mutants`` applies every row of the units
 listed in dv/mutants/enabled.txt to a copy of rtl/ in the build folder and
 runs that test on it. A row counts as killed only when the test fails by
