@@ -685,11 +685,12 @@ in both simulators, on the final RTL of version 1.3.
 Every test named above is a line of the test list and runs in make test,
 except single_bit_full, two_level_full and max_rise_1000 and their -I8
 lines, which run in make long. The two Murphi models, aw_slots and
-aw_sched_tables, run in make model. On the current design make test was run
-whole, with every test above passing except latency_append (-B16), which
-the known issues list with its figure. make long was run as one command
-on the current design, and every long run passed. The figures that these tests measure are given once, in the README,
-section Measured results.
+aw_sched_tables, run in make model. On the final RTL of version 1.3 make
+test was run whole in one .ci/run call, and every test passed in each
+simulator that its line names. make long was run as one command on the
+same RTL, and every long run passed, as did make model. The figures that
+these tests measure are given once, in the README, section Measured
+results.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.
