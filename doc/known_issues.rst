@@ -71,7 +71,10 @@ The points below are known weaknesses that no failing test shows.
        that had not changed, and -B16 and -I8 moved from +21.6 and +34.4 ps
        to the figures above when only that add was rebuilt as a 16-bit add
        with carry-selected high bits. The worst paths are now in aw_ptw
-       (-B16, -F8) and aw_merge_acc (-I8).
+       (-B16, -F8) and aw_merge_acc (-I8). Unit synthesis of aw_sched
+       showed -27 ps in its unbuffered netlist on the path to
+       sched_kv_urgent, logic that this release did not change, and its
+       layout meets 2.5 ns at both corners (+60.8 ps WC setup).
        Six rounds of pipelining were made, the last of which advanced
        aw_sched_q's Q read address from its request register, kept aw_qk's
        row maxima as keys in a running register, split the products of the
