@@ -35,6 +35,7 @@ module aw_mask_bits (
   localparam SLOT_W = AW_MASK_SLOT_W;
   localparam LINE_LEAVES = AW_MASK_LINE_LEAVES;
   localparam COUNT_W = AW_MASK_BYTE_COUNT_W;
+  localparam SEL_W = AW_MASK_BIT_SEL_W;
 
   // ---- Ports ----
   input wire clk;
@@ -77,9 +78,13 @@ module aw_mask_bits (
   reg [LEAVES_W-1:0] scan_rank;
   reg [SLOT_W-1:0] scan_last_line;
 
-  // ---- Bit count of each summary group ----
+  // ---- Bit count of each summary group and rank of each bit in it ----
+  // The rank of a bit among the set bits below it in its group comes from
+  // the static summary too. A running count behind the group pick missed
+  // the cycle in the full design.
   reg [GROUPS-1:0] group_any;
   reg [COUNT_W-1:0] group_size[0:GROUPS-1];
+  reg [GROUPS*BYTE_BITS*SEL_W-1:0] bit_rank;
   integer group;
   integer size_bit;
 
@@ -88,6 +93,7 @@ module aw_mask_bits (
       group_any[group]  = |summary[group*BYTE_BITS+:BYTE_BITS];
       group_size[group] = {COUNT_W{1'b0}};
       for (size_bit = 0; size_bit < BYTE_BITS; size_bit = size_bit + 1) begin
+        bit_rank[(group*BYTE_BITS+size_bit)*SEL_W+:SEL_W] = group_size[group][SEL_W-1:0];
         group_size[group] = group_size[group] + {{(COUNT_W - 1) {1'b0}},
             summary[group*BYTE_BITS+size_bit]};
       end
@@ -111,15 +117,19 @@ module aw_mask_bits (
 
   // ---- Picked group's bits and count ----
   reg [BYTE_BITS-1:0] group_bits;
-  reg [  COUNT_W-1:0] group_count;
+  reg [COUNT_W-1:0] group_count;
+  reg [BYTE_BITS*SEL_W-1:0] group_ranks;
 
   always @(*) begin
     group_bits  = {BYTE_BITS{1'b0}};
     group_count = {COUNT_W{1'b0}};
+    group_ranks = {(BYTE_BITS * SEL_W) {1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_bits  = group_bits | ({BYTE_BITS{group_pick[group]}} &
           summary[group*BYTE_BITS+:BYTE_BITS]);
       group_count = group_count | ({COUNT_W{group_pick[group]}} & group_size[group]);
+      group_ranks = group_ranks | ({(BYTE_BITS * SEL_W) {group_pick[group]}} &
+          bit_rank[group*BYTE_BITS*SEL_W+:BYTE_BITS*SEL_W]);
     end
   end
 
@@ -128,17 +138,12 @@ module aw_mask_bits (
   wire [BYTE_BITS-1:0] flags_window = scan_rank[RANK_W] ? {BYTE_BITS{1'b0}} :
       flags_padded[{1'b0, scan_rank[RANK_W-1:0]}+:BYTE_BITS];
   reg [BYTE_BITS-1:0] group_effective;
-  reg [COUNT_W-1:0] bits_before;
   integer bit_pos;
 
   always @(*) begin
-    bits_before = {COUNT_W{1'b0}};
-    group_effective = {BYTE_BITS{1'b0}};
     for (bit_pos = 0; bit_pos < BYTE_BITS; bit_pos = bit_pos + 1) begin
-      if (group_bits[bit_pos]) begin
-        group_effective[bit_pos] = flags_window[bits_before[AW_MASK_BIT_SEL_W-1:0]];
-        bits_before = bits_before + 1'b1;
-      end
+      group_effective[bit_pos] = group_bits[bit_pos] &
+          flags_window[group_ranks[bit_pos*SEL_W+:SEL_W]];
     end
   end
 
