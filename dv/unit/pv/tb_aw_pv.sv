@@ -187,9 +187,11 @@ module tb_aw_pv #(
 
   function automatic real code_real(logic [7:0] code);
     real magnitude;
+    int exponent;
+    exponent = code[6:3];
     if (!F8) return real'($signed(code));
-    if (code[6:3] == 0) magnitude = real'(code[2:0]) * 2.0 ** -9;
-    else magnitude = (1.0 + real'(code[2:0]) / 8.0) * 2.0 ** (int'(code[6:3]) - 7);
+    if (exponent == 0) magnitude = real'(code[2:0]) * 2.0 ** -9;
+    else magnitude = (1.0 + real'(code[2:0]) / 8.0) * 2.0 ** (exponent - 7);
     return code[7] ? -magnitude : magnitude;
   endfunction
 
