@@ -514,21 +514,19 @@ Merge jobs (Awasa-ATTN Interface Specification, sections 6.8, 8.6, 8.7 and
 reader against the requirements, the plan and the specification, before
 their RTL was written. The review of the plan added DR-16 to DR-19, and the
 review of the specification added DR-24 to DR-32. The findings are listed
-below with the test that covers each one. Every one of these tests passed
-in the simulator on the RTL of this release before the last pipeline
-change of aw_merge_acc, and merge_latency, merge_accuracy,
-merge_urgent_start and merge_end_to_end passed again on the final RTL.
-Their Verilator runs belong to make test.
+below with the tests that cover each one and their result in make test,
+in both simulators, on the final RTL of version 1.3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 32 7 30 25
+   :widths: 6 29 7 28 22 8
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Test or run
+     - Result
    * - DR-16
      - An urgent merge is rung while a bulk merge of 64 partials runs beside
        two bulk attention jobs. The bulk pause lasts until the urgent job's
@@ -541,6 +539,7 @@ Their Verilator runs belong to make test.
        finishes, and the interface specification states the wait (section
        12).
      - merge_urgent_wait, merge_urgent_start
+     - Passed
    * - DR-17
      - K = 64 with every log-sum-exp line counted against KV_INFLIGHT and
        needed before any merge. The lines return in four waves and whole
@@ -551,6 +550,7 @@ Their Verilator runs belong to make test.
        one-beat control read into its partial's buffer, and only result
        bursts count against KV_INFLIGHT.
      - merge_latency
+     - Passed
    * - DR-18
      - 64 one-page partials with equal log-sum-exps whose exact results lie
        just off BF16 along orthogonal sign patterns. Their rounding errors
@@ -561,6 +561,7 @@ Their Verilator runs belong to make test.
        and the whole-context comparison is made relative to the weighted
        magnitudes of the partials (Interface, section 8.7).
      - merge_accuracy, merge_end_to_end
+     - Passed
    * - DR-19
      - K = 8 on a 100 to 400-cycle memory with SLVERR on the log-sum-exp line
        of partial 6. With PAGES read as the partials whose reads returned
@@ -571,6 +572,7 @@ Their Verilator runs belong to make test.
        PAGES is e for a failure of partial e, 0 for a failed list and K on
        success.
      - merge_errors
+     - Passed
    * - DR-24
      - A failed merge takes its end command once beat 0 of its last handed
        partial is issued, and its row state is reset then. The rows of that
@@ -583,6 +585,7 @@ Their Verilator runs belong to make test.
        asserts that no row-state or accumulator write of a job follows its
        reset.
      - merge_fail_then_merge
+     - Passed
    * - DR-25
      - K = 4. Partial 3's log-sum-exp line fails after 100 cycles and the
        last beat of partial 1 fails after 400. That error is reported one
@@ -594,6 +597,7 @@ Their Verilator runs belong to make test.
      - A merge context ends only when no error of it is on its way to the
        ranking, as an attention context does.
      - merge_error_order
+     - Passed
    * - DR-26
      - K = 64 with the microarchitecture's own figures. The row pipeline
        (about 20 cycles) and the read issue lie inside a buffer's hold time,
@@ -606,6 +610,7 @@ Their Verilator runs belong to make test.
        about 5,570. The budget chain is corrected.
      - merge_latency at K = 1, 2, 16 and 64 in every variant, with aligned
        and straddling partials
+     - Passed
    * - DR-27
      - 64 one-page partials over disjoint pages, each with 32 tokens of V
        +1 and 32 tokens of V -1 at dimension 0 at a weight just past a BF16
@@ -618,6 +623,7 @@ Their Verilator runs belong to make test.
        the partials' own norms, with the merge's own error and the weight
        error from the partials' log-sum-exps, and derived in the text.
      - merge_end_to_end, with this case among its directed inputs
+     - Passed
    * - DR-28
      - K = 2, L = 0 and O[0] = 0x7F7F in both partials, so A[0] overflows to
        infinity and the result is 0x7F80 against 0x7F7F. Also a zero partial
@@ -629,6 +635,7 @@ Their Verilator runs belong to make test.
        (every product, A and l within the FP32 normal range or zero), with
        the inputs that meet it.
      - merge_range_edges
+     - Passed
    * - DR-29
      - K = 8 with SLVERR on partial 0's log-sum-exp line after 400 cycles.
        Partials 1 to 3 have been read by then, which the rule that a failed
@@ -639,6 +646,7 @@ Their Verilator runs belong to make test.
        is free. It never reads partial e + 4, and after a failed list it
        reads no partial.
      - merge_error_reads
+     - Passed
    * - DR-30
      - K = 2, an infinite result element in partial 0 and partial 1 whose y
        is 126.00005 above it. exp2 is defined only over [-126, 0] and as
@@ -648,6 +656,7 @@ Their Verilator runs belong to make test.
      - exp2 gives +0 for every argument below -126, and the outcome of an
        infinite element is stated in those terms.
      - merge_special_values
+     - Passed
    * - DR-31
      - A reset during a merge leaves a finite M in a row, because the text
        resets the row state only at the end of a stream or of a failed
@@ -658,6 +667,7 @@ Their Verilator runs belong to make test.
        and parameter-set flags, the job queue and the buffer owners, and
        restarts the buffer rotation.
      - reset_mid_merge
+     - Passed
    * - DR-32
      - An urgent merge waiting behind a bulk merge of 64 partials holds the
        fourth context while three bulk jobs stream, so an urgent attention
@@ -667,6 +677,132 @@ Their Verilator runs belong to make test.
      - The urgent-start figure is stated for no other urgent job in flight,
        with the hold time of a waiting urgent merge.
      - merge_urgent_start, with this case logged as the stated exception
+     - Passed
+
+Tree masks (Awasa-ATTN Interface Specification, sections 6.3, 7.1, 8.4 and
+9, and Awasa-ATTN Microarchitecture, section 13) were reviewed once by one
+reader against the requirements, the plan and the specification, before
+their RTL was written. The review of the plan added DR-20 to DR-23, and the
+review of the specification added DR-33 to DR-37. The findings are listed
+below with the test that must cover each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - A tree job with LEN = T = 4 and a row word of zero, or a row that
+       sees no token of the first visited page. Every score of the row is
+       negative infinity there, so P = exp2(-inf - (-inf)) is NaN, and the
+       row ends NaN instead of zero results with a log-sum-exp of negative
+       infinity. A NaN in the V of a token that no row sees also reached
+       every row.
+     - High
+     - aw_smax gives a hidden or tail token a weight of exactly +0 without
+       using the lane's result, and a page on which a row sees nothing
+       leaves its m and l unchanged. aw_pv forces the products of hidden
+       rows to +0.
+     - tree_zero_row, tree_block_boundary (T = 16 across a page boundary
+       with a row that sees only tokens of the query page), tree_hidden_nan
+   * - DR-21
+     - With TREE as a header bit, the mask reads are issued from LEN before
+       the header returns, so the line of row words could not be planned.
+       Reading it after the header added about 140 cycles to a one-page
+       tree append job (about 2,075 against 2,020) and a fourth mask burst
+       at qp = 16,383.
+     - High
+     - TREE is bit 86 of the job descriptor, so the extent (lines 0 to
+       2 + qp / 512) is known when the reads are issued. T and the row
+       words stay in the mask descriptor.
+     - tree_mask_reads (qp = 511, 512 and 16,383, line addresses and
+       bursts against the model), tree_latency (one-page tree append job
+       in every variant)
+   * - DR-22
+     - TREE set, BITMAP clear and SLVERR on line 1. No line after line 0
+       was needed without BITMAP, so the error was ignored, the append was
+       written and the job ended ok with undefined row words.
+     - High
+     - Line 1 is part of the mask header read of a tree job, its error
+       ranks as the header's, and the append waits for it. Leaf line k is
+       needed when c > 8(k - 2).
+     - tree_line1_error (record bus error, PAGES 0, nothing written but
+       the record)
+   * - DR-23
+     - LEN = 64 x qp + 5 with T = 5 and with T = 16. Both give page qp a
+       block starting at its token 0, yet token 64 x qp is node 0 in one
+       and node 11 in the other, so a row that sees only the root would
+       see node 11.
+     - Medium
+     - Each page token carries j0 = 64 x p - (LEN - T), from -63 to 15, or
+       -64 on a page without a block token. Token t is in the block when
+       t + j0 is 0 or more and uses that bit.
+     - tree_random (T from 1 to 16, blocks across a page boundary, every
+       row word against the model)
+   * - DR-33
+     - LEN = 130, T = 2, row word 0 names node 0 only and the other rows
+       both nodes. The V of node 1 holds NaN at dimension 7. The
+       microarchitecture lets aw_pv force row 0 through the multiplier's
+       zero case, but its weight of +0 times the NaN operand gives the
+       canonical NaN, so result 7 of row 0 is 0x7FC0 although row 0 does
+       not see node 1. The V operand is shared by all 16 rows, so it
+       cannot be forced per row as the tail path does.
+     - Medium
+     - The product of a row whose visibility bit is clear is replaced by
+       +0 after the multiplier, or by a force input that overrides NaN and
+       infinite operands. The zero-case option is removed.
+     - tree_partial_nan (NaN and infinities in the K and V of a token
+       that only some rows see, -B16 and -I8)
+   * - DR-34
+     - The same job with +Inf at dimension 5 of node 1's V. The token is
+       valid, so the range of the interface specification (section 8.3)
+       makes every row of the job undefined, while sections 7.1 and 8.4
+       give row 0 a defined result. A NaN scale on a page visited for the
+       block alone, where no row sees a token, is a used scale by one rule
+       and without effect by the other.
+     - Low
+     - The range conditions are stated per row, over the tokens that the
+       row sees, the scales of the pages on which it sees a token and its
+       own sums.
+     - tree_hidden_special, each row checked by the per-row rule
+   * - DR-35
+     - TREE set, BITMAP clear, qp = 100, append, MASKADDR at offset 3,968
+       of a 4 KiB page. Line 2 is then a burst of its own, granted only
+       after Q, and returns after Q's last beat. The scan of aw_mask waits
+       for line 2 although it is not needed, so setup, the first
+       translation and the append come about 15 cycles after Q, where the
+       latency chain of the microarchitecture (section 13.8) allows one
+       cycle. The one-page job stays near 1,960 cycles against 2,020.
+     - Low
+     - A tree job with BITMAP clear, or with no set summary bit up to the
+       query page, ends its scan without line 2. The latency chain states
+       the later setup of a bitmap tree job whose line 2 starts a burst.
+     - tree_latency_offset (MASKADDR offsets 0 and 3,968, BITMAP clear and
+       with one leaf, every variant)
+   * - DR-36
+     - Node job 1 (LEN 641, T 1) on the bulk ring and node job 2 (LEN 642,
+       T 2) on the urgent ring, rung together. The urgent ring is read
+       first, so job 2 is accepted first, job 1 is parked behind it, and
+       job 2 reads node 0 before job 1 has appended it. The interface
+       specification (section 9) says that such jobs run in ring order.
+     - Low
+     - The node jobs of one tree are placed on one ring, and dependent
+       jobs are stated to run in acceptance order.
+     - tree_node_jobs (chains of node jobs on one ring, -B16 and -I8)
+   * - DR-37
+     - An attention job with TREE set and LEN above 0. The transaction-level
+       model still fails it as check 3 and predicts bad descriptor, and
+       model_selftest asserts that rule, so every tree test disagrees with
+       a design that follows version 1.4.
+     - Low
+     - The model fails check 3 only for TREE with LEN 0 and checks T with
+       the mask header, and its selftest follows, together with aw_csr.
+     - model_selftest, csr_ring_wrap (a TREE job with LEN 0 and one with
+       LEN above 0)
 
 2. Runs
 =======
@@ -674,11 +810,16 @@ Their Verilator runs belong to make test.
 Every test named above is a line of the test list and runs in make test,
 except single_bit_full, two_level_full and max_rise_1000 and their -I8
 lines, which run in make long. The two Murphi models, aw_slots and
-aw_sched_tables, run in make model. On the current design make test was run
-whole, with every test above passing except latency_append (-B16), which
-the known issues list with its figure. make long was run as one command
-on the current design, and every long run passed. The figures that these tests measure are given once, in the README,
-section Measured results.
+aw_sched_tables, run in make model. On the final RTL of version 1.3 make
+test was run whole in one .ci/run call, and every test passed in each
+simulator that its line names. make long was run as one command on the
+same RTL, and every long run passed, as did make model. The figures that
+these tests measure are given once, in the README, section Measured
+results.
+
+The tests named for tree masks, from tree_zero_row to tree_node_jobs,
+are not yet lines of the test list, and none of them had been run when the
+change was reviewed.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.

@@ -571,8 +571,9 @@ Both stands for -B16 and -I8.
    * - random
      - Random jobs, masks, block tables, faults, SLVERR and DECERR,
        latencies 100 to 400 and backpressure, over both rings and all four
-       contexts, with ring wrap and a full completion ring. random_seed2
-       repeats it on a second seed in -B16. The soak of section 4.1 runs a
+       contexts, with ring wrap and a full completion ring, and up to six
+       tree jobs (section 4.5). random_seed2 repeats it on a second seed in
+       -B16. The soak of section 4.1 runs a
        wider mix over 40 seeds of 100 jobs.
      - Both
      -
@@ -1047,9 +1048,10 @@ random_seed2_f8 (section 4.3) also run with make long.
        checked against the model.
      - Sections 3, 4.4, 5.3 and 10 of the interface specification
 
-The soak runs in the simulator only. Verilator, built at -O0, runs the top
-level about twelve times slower, and would need about seven hours of CPU
-time for the 8.3 million cycles of the 80 runs. The soak rings one batch of
+The soak runs in the simulator only. Verilator runs the top level at about
+half the simulator's speed (max_rise_1000 in 193 s against 100 s in make
+long), so the 8.5 million cycles of the 80 runs would add about an hour of
+CPU time to make long, and they have not been run there. The soak rings one batch of
 jobs per round, with a gap of 0 to 1,500 cycles, and draws the events of
 each round after its doorbell. Its mix is given in the following table.
 
@@ -1085,6 +1087,11 @@ each round after its doorbell. Its mix is given in the following table.
        append source, Q and result area, in a quarter of the jobs. One job
        in four on its own sequence also has an invalid entry on a page that
        it does not use.
+   * - Tree jobs
+     - One job in ten that is not a merge is a random tree job of section
+       4.5 on a sequence of its own, one in three of them with a line 1
+       error, a bad T, or an invalid entry or KV read error on a page of
+       its block.
    * - Record writes
      - One round in 20 marks one line of the completion ring for write
        errors, until a record write has failed or eight records have
@@ -1447,6 +1454,182 @@ listed below.
      - All
      - DR-18, DR-27
 
+4.5 Tree jobs
+-------------
+
+A tree job is built on a sequence of its own with T in its mask header and
+16 row words in line 1 (Awasa-ATTN Interface Specification, sections 6.3
+and 7.1). The testbench draws a random parent array for the T nodes (node
+0 the root, node j below one of nodes 0 to j - 1) and forms each row word
+from the path of a node to the root. It maps the rows in one of three
+ways: four heads of four nodes (row r serves node r mod 4 of four distinct
+nodes), 16 heads of one node, or free words that also set bits at and
+above T, one in eight of them zero. The model predicts the visited pages
+with the pages of the block, the pages visited for the block alone, the
+tokens that each row sees, the rows that see no token and the NaN rules of
+each row. Tests that build a case hold the prediction to it (the pages
+visited for the block alone, the rows that see nothing, the NaN rows and
+the failing check), so a case that the stimulus misses fails the test.
+
+Every tree test runs in the three variants, in both simulators, except
+tree_hidden_nan, whose NaN elements INT8 cannot hold. The random test also
+rings up to six random tree jobs beside its attention and merge jobs, one
+in three with a tree fault (line 1 error, bad T, invalid entry or KV read
+error on a page of the block), and one soak job in ten that is not a merge
+is such a tree job. The tree tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 10 14
+
+   * - Test
+     - Intent
+     - Variant
+     - Covers
+   * - tree_basic
+     - T = 1, 4 and 16 with the block inside the query page under each row
+       map, a block on page 0 and a block that ends at token 63, on both
+       rings.
+     - All
+     - Section 7.1
+   * - tree_block_boundary
+     - LEN = 64 qp + 5 with T = 16, page qp - 1 visited for the block alone
+       and selected, with a row that sees only nodes of the query page and a
+       zero row. LEN = 64 qp + 5 with T = 5 and T = 16 and a row of the
+       root alone. Blocks that start at token 0 or end at token 63 of the
+       query page, one node on the query page, and the page before the block
+       selected as a global.
+     - All
+     - DR-20, DR-23
+   * - tree_len_eq_t
+     - LEN = T for T = 1, 4 and 16, with a window, a global and an empty
+       mask, and a zero row word at LEN = T = 4.
+     - All
+     - DR-20
+   * - tree_full_context
+     - LEN = 1,048,576 with all 256 summary bits set, so that leaf lines 2
+       to 33 are all needed, one leaf word in each line holding a page. An
+       append job whose query page is visited for the block alone, then an
+       urgent job on its pair that selects the query page and reads the
+       appended node.
+     - All
+     - Section 6.3
+   * - tree_no_block_select
+     - Masks that select neither block page (globals below the block, an
+       empty mask with the block across a page boundary and inside the
+       query page), dilated masks that select only the page before the block
+       or skip both, and the empty mask without TREE, which visits nothing.
+       Then an invalid entry on the page before the block of an append job,
+       a KV read error on the query page and an invalid query page entry, all
+       on pages visited for the block alone.
+     - All
+     - Section 7
+   * - tree_append
+     - Appends of the last node inside the query page (with a tree reader on
+       its pair), into slot 0 of a new page, at LEN = T = 1, with an empty
+       mask and into slot 63.
+     - All
+     - Section 9
+   * - tree_node_jobs
+     - Two trees appended node by node, 16 jobs on the bulk ring across a
+       page boundary and 5 on the urgent ring that open a new page, each job
+       with its own LEN, T and row words. The records of each tree must
+       follow its ring order and at least one job must be predicted after
+       the job before it.
+     - All
+     - Section 9, DR-36
+   * - tree_zero_row
+     - A zero row at LEN = T, every row zero at LEN = T and over two pages
+       visited for the block alone, zero rows that see the context before the
+       block, rows that see nothing on the first visited page, and row words
+       with bits only at and above T. Inf and NaN fill the tail slots. The
+       rows that see nothing must be exactly zero with a log-sum-exp of
+       negative infinity.
+     - All
+     - Sections 8.4, DR-20
+   * - tree_hidden_nan
+     - NaN in the K and V of a node that no row word names, and before the
+       block on a page visited for the block alone. Then a NaN V element of
+       a node that rows 0 to 3 see and a NaN K element of a node that rows 8
+       to 11 see.
+     - -B16, -F8
+     - Section 8.5, DR-20
+   * - tree_partial_nan
+     - The case of DR-33 (NaN V of node 1, which row 0 does not see), the
+       same with NaN K, and a NaN on a page visited for the block alone that
+       half the rows do not see. In -B16 infinities in the V and K of nodes
+       that some rows see, and in the 8-bit variants a NaN V scale and an
+       infinite K scale on that page, which leave only those rows undefined.
+     - All
+     - DR-33, DR-34
+   * - tree_hidden_special
+     - Infinities in a node that no row names and before the block on a page
+       visited for the block alone (-B16), and NaN, infinite and huge scales
+       on a page where no row sees a token (8-bit variants). Every row must
+       stay inside the range of the accuracy bound.
+     - All
+     - DR-34
+   * - tree_bad_t
+     - T of 0, 17, 31, 4 at LEN = 3 and 16 at LEN = 15, with and without
+       append, on both rings (mask check 6). A nonzero T with TREE clear and
+       a reserved bit above T with TREE set (mask check 1), TREE with LEN 0
+       (descriptor check 3), and a header read error beside a bad T, which
+       gives bus error. Nothing is written but the record.
+     - All
+     - Sections 6.2, 6.3
+   * - tree_line1_error
+     - SLVERR on line 1 of append jobs with BITMAP clear and set, with a bad
+       T and with the line held 1,500 cycles: bus error, PAGES 0, no KV read
+       and nothing written but the record. Line 2 errors of tree jobs with
+       and without a needed leaf word, and line 1 of a job without TREE.
+     - All
+     - DR-22
+   * - tree_mask_reads
+     - Tree jobs at qp 511, 512, 8,191 and 16,383 with BITMAP clear and with
+       every summary bit up to the query page set, at MASKADDR offsets 0,
+       3,968 and two random ones. Lines 0 to 2 + qp / 512 each read once in
+       the model's bursts, and at offsets 0 and 3,968 the bursts of the
+       table in section 6.3 of the interface specification.
+     - All
+     - DR-21
+   * - tree_random
+     - 24 random tree jobs with random parents, T, block position, mask and
+       row map, one in three of those outside a chain with a tree fault, and chains of node jobs that
+       extend a tree while its last job is in flight, under random latency
+       and backpressure on both rings. The log gives the mix on its
+       TREE_RANDOM lines.
+     - All
+     - DR-23
+   * - tree_reset
+     - Reset while a six-page tree append job reads its pages beside a job
+       visited for its block alone and an urgent tree job, then an access in
+       the first cycle after the release and a tree append job with a reader
+       on its pair.
+     - All
+     - Section 3
+   * - tree_latency
+     - Measurement mode. One-page and two-page tree jobs (the page before the
+       block visited for the block alone), each with and without append,
+       within ``520 P + 1,500`` cycles with that page counted in P. Then an
+       urgent tree job with a bitmap mask rung while three bulk tree jobs
+       stream, whose first KV read must follow within 1,000 cycles. The log
+       gives the figures on its TREE_LATENCY and TREE_URGENT_START lines.
+     - All
+     - DR-21, section 12
+   * - tree_latency_offset
+     - Measurement mode. One-page tree append jobs with MASKADDR at offsets
+       0 and 3,968 of a 4 KiB page, BITMAP clear and with one leaf, within
+       ``520 + 1,500`` cycles. The log gives the figures on its
+       TREE_LATENCY_OFFSET lines.
+     - All
+     - DR-35
+   * - tree_accuracy
+     - Nine random tree jobs without faults over three softmax scales, Q, K
+       and V uniform in [-2, 2), every row against FP64 within 2^-8. The log
+       gives the worst row error on its TREE_ACCURACY line.
+     - All
+     - Section 8.3
+
 5. Coverage
 ===========
 
@@ -1479,7 +1662,7 @@ the end of every run. The covergroups are listed below.
        (descriptor read, descriptor check, mask read, mask check, leaf read,
        append source, Q, block-table line, scale line, invalid entry, append
        write, KV read, result write); which of the eight descriptor checks
-       and five mask checks failed; position of a page fault or bus error
+       and six mask checks failed; position of a page fault or bus error
        (before the first page, middle, last visited page); append of a
        failed job written, not written or either
    * - cg_append
@@ -1530,6 +1713,18 @@ the end of every run. The covergroups are listed below.
        read nothing until the bulk merge running at its acceptance had
        issued its last read; a merge and an attention job ending within a
        cycle or two of each other
+   * - cg_tree
+     - Record of a tree job
+     - Status; failing tree check or read (TREE with LEN 0, bad T, line 1
+       error); and for an ok job T (1, 2 to 15, 16), block across a page
+       boundary or not, pages visited for the block alone (none, query page,
+       page before, both), LEN = T, query page (0, 1 to 510, 511 or 512,
+       513 to 16,382, 16,383), row map (four heads of four nodes, 16 heads
+       of one node), append slot (0, 1 to 62, 63), job parked behind a node
+       job, and row kinds (zero row word, a row that sees no token, every row
+       sees no token, a row that first sees a token after the first visited
+       page, a NaN in a token that no row sees, a NaN that reaches some rows
+       only)
 
 A ring index that wraps at 2^16 is no cover point of the top-level runs,
 which would need 65,536 jobs on one ring. The unit test csr_ring_wrap takes
@@ -1550,7 +1745,15 @@ by the merge tests of section 4.4: K = 1 by merge_basic, K = 64 by
 merge_latency, the failing operations by merge_errors and merge_bad_desc,
 the straddling partial by merge_straddle, the row kinds by
 merge_special_values, the urgent wait by merge_urgent_wait and the two ends
-by merge_basic.
+by merge_basic. The points of cg_tree are filled by the tree tests of
+section 4.5: the failing checks and reads by tree_bad_t and
+tree_line1_error, the status of a page fault by tree_no_block_select, the
+pages visited for the block alone by tree_block_boundary and
+tree_no_block_select, LEN = T by tree_len_eq_t, the query pages by
+tree_len_eq_t, tree_basic, tree_mask_reads and tree_full_context, the
+parked node jobs by tree_node_jobs, the row kinds by tree_zero_row,
+tree_block_boundary and tree_hidden_nan, and the append slots by
+tree_append. Mask check 6 of cg_status is filled by tree_bad_t.
 
 5.1 Coverage target
 -------------------
@@ -1559,9 +1762,7 @@ by merge_basic.
 line and user coverage, runs it with the seed and arguments of its test and
 merges the coverage files of the runs that pass. A failed run fails the
 target unless it is on the known failing list. The coverage builds are
-compiled without C++ optimization. At the default level the counters make
-each top-level build compile for more than an hour, while the runs are no
-slower at -O0.
+compiled at the optimization levels of the test builds (tools/tools.mk).
 
 Verilator places line and branch points only in procedural blocks and
 functions, so a continuous assignment is measured only through its ``?:``
@@ -1612,96 +1813,71 @@ miss it. The exclusions are listed below.
 --------------------
 
 The latest run of ``make coverage``, in the ``.ci/run`` call on the final
-RTL of version 1.2, merged every Verilator run of the test list, all of
-which passed, and hit 1,991 of 1,991 lines (100.0%), 1,765 of 1,773
-branches (99.5%) and every bin of all 60 cover points, the points of
-cg_f8 included. The simulator-only runs and the long runs do not count,
-because the simulator writes no file that Verilator can merge.
-
-The figures of each unit below come from an earlier run over the 66
-Verilator runs that the test list then held, with totals of 99.4% and
-98.7%. The figures of each unit in the latest run are not recorded here.
-That earlier run of the whole target, with ``JOBS=6`` and
-``VL_BUILD_JOBS=2`` on a shared 8-core machine, took 13 minutes 46 seconds.
+RTL of version 1.3, merged all 193 Verilator runs of the test list, every
+one of which passed, and hit 2,218 of 2,219 lines (100.0%), 2,033 of
+2,042 branches (99.6%) and every bin of all 66 cover points, the points of
+cg_merge included. The simulator-only runs and the long runs do not count,
+because the simulator writes no file that Verilator can merge. The figures
+of each group of files in that run are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 28 36 36
 
-   * - Unit
+   * - Files
      - Lines
      - Branches
-     - Uncovered
    * - aw_append
-     - 185 / 195 (94.9%)
-     - 190 / 206 (92.2%)
-     - See below
+     - 291 / 291 (100%)
+     - 249 / 249 (100%)
    * - aw_csr
-     - 168 / 168 (100%)
-     - 171 / 171 (100%)
-     -
+     - 184 / 184 (100%)
+     - 178 / 178 (100%)
    * - aw_fetch
-     - 99 / 99 (100%)
-     - 83 / 83 (100%)
-     -
+     - 132 / 132 (100%)
+     - 97 / 97 (100%)
+   * - aw_fp_*
+     - 314 / 314 (100%)
+     - 116 / 119 (97.5%)
    * - aw_kvbuf
-     - 11 / 11 (100%)
-     - 20 / 20 (100%)
-     -
+     - 9 / 9 (100%)
+     - 32 / 32 (100%)
+   * - aw_lib_*
+     - 5 / 5 (100%)
+     - 18 / 18 (100%)
    * - aw_mask
-     - 273 / 273 (100%)
-     - 255 / 256 (99.6%)
-     - 1 arm
+     - 318 / 318 (100%)
+     - 249 / 250 (99.6%)
+   * - aw_merge
+     - 193 / 194 (99.5%)
+     - 235 / 237 (99.2%)
    * - aw_out
-     - 80 / 80 (100%)
-     - 115 / 116 (99.1%)
-     - 1 arm
+     - 88 / 88 (100%)
+     - 134 / 134 (100%)
    * - aw_ptw
-     - 135 / 135 (100%)
-     - 118 / 120 (98.3%)
-     - 2 arms
+     - 173 / 173 (100%)
+     - 127 / 129 (98.4%)
    * - aw_pv
-     - 74 / 74 (100%)
-     - 90 / 90 (100%)
-     -
+     - 70 / 70 (100%)
+     - 113 / 113 (100%)
    * - aw_qk
-     - 53 / 53 (100%)
-     - 61 / 61 (100%)
-     -
+     - 67 / 67 (100%)
+     - 92 / 92 (100%)
    * - aw_sched
-     - 109 / 109 (100%)
-     - 112 / 113 (99.1%)
-     - 1 arm
+     - 120 / 120 (100%)
+     - 128 / 129 (99.2%)
    * - aw_smax
-     - 43 / 43 (100%)
-     - 57 / 57 (100%)
-     -
-   * - aw_fp_*, aw_lib_*
-     - 233 / 233 (100%)
-     - 105 / 105 (100%)
-     -
+     - 53 / 53 (100%)
+     - 73 / 73 (100%)
    * - Constant tables
      - 201 / 201 (100%)
      - 192 / 192 (100%)
-     -
    * - Total
-     - 1,664 / 1,674 (99.4%)
-     - 1,573 / 1,594 (98.7%)
-     -
+     - 2,218 / 2,219 (100.0%)
+     - 2,033 / 2,042 (99.6%)
 
-Lines and branches meet the target. In that run 52 of the 54 cover points
-had every bin hit. The two others, cg_tail.cp_kscale and cg_tail.cp_vscale,
-missed their subnormal bins. i8_subnormal_scales was added after that run.
-Its own Verilator run with coverage, read by the report script of the
-coverage target, hits every bin of both points. A later run of ``make
-coverage`` hit those bins, with 99.7% of lines and 98.8% of branches, but
-left two bins empty that no test aimed at: slot 63 with the query page not
-visited (cg_append.cp_new_page_visited) and two or more parked contexts
-(cg_occupancy.cp_parked). append_last_slot_unvisited and two_parked were
-added for them. Their Verilator runs with coverage in both variants,
-merged and read by the report script, hit both bins. ``make coverage`` has
-not been run with them. The uncovered code and the stimulus that reaches
-it are listed below.
+The code that no run reached and the stimulus that would reach it are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1709,33 +1885,22 @@ it are listed below.
 
    * - Uncovered code
      - Stimulus
-   * - aw_append_quant: special, subnormal, very large and very small
-       scales (NaN, Inf and zero path, normalization, subnormal and
-       overflowing reciprocal)
-     - -I8 appends with K and V page scales of zero, Inf, NaN, 2^-130 and
-       2^120. i8_subnormal_scales appends with subnormal scales, and its
-       effect on these lines has not been recorded for the unit.
-   * - aw_append_quant: divider abort
-     - A new tail translation or start on a context while its scale
-       division runs (back-to-back -I8 appends on one context)
-   * - aw_append: append error report and write response error
-     - SLVERR on the write to the tail page, in both variants
-       (append_write_error, whose Verilator runs pass and are merged).
-   * - aw_append: abort while queued for the write engine
-     - Two append jobs whose writes queue, the second faulting on a
-       block-table entry
-   * - aw_append: split source
-     - An append source in the last 448 bytes of a 4 KiB page
-   * - aw_ptw, aw_ptw_xlate: translation output held
-     - Four jobs with every page slot held (long R latency and R
-       backpressure) while translations wait
+   * - aw_fp_mul: rounding carry into the exponent of the upper
+       candidate (three arms)
+     - Products whose upper rounding candidate carries out of the
+       mantissa. No test aims at them.
+   * - aw_merge_acc: default arm of its state register (one line)
+     - None. The unused encoding is never entered after reset.
+   * - aw_merge_ctl: drain of a failed merge waiting for its outstanding
+       reads
+     - A read error on a result burst while later bursts of the same
+       merge are still outstanding, on a slow memory
    * - aw_mask_setup: leaf words after the summary scan
      - A bitmap job whose leaf line returns after 400 cycles while its
        summary holds one set bit
-   * - aw_out: row sum with a zero exponent in a job with visited tokens
-     - Scores that are all negative infinity, or -I8 weights that flush to
-       zero. Section 8.2 must first settle whether any input gives l = 0
-       here. If none does, the arm is excluded.
+   * - aw_ptw, aw_ptw_xlate: translation output held
+     - Four jobs with every page slot held (long R latency and R
+       backpressure) while translations wait
    * - aw_sched_ctx: end event held by the completion writer
      - Completion ring full while a job ends. cring_full fills the ring
        and hits cp_cring_full, yet no run reaches this arm.
@@ -1954,7 +2119,7 @@ the label of every property are listed below.
        allocation, no empty release mask
      - a_k_release_computing, a_v_release_computing,
        a_drop_release_owned, a_release_once,
-       a_release_before_alloc, a_release_mask
+       a_release_before_alloc, a_release_mask_k, a_release_mask_v
    * -
      - One defined state per quarter, no allocation meeting a close
        or release, writer and array never on one quarter
@@ -2310,9 +2475,9 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 42 one-line faults. Rows
-m01 to m30 were drawn once across the eleven units, half of them in control
-logic. Each row gives the line, the old and new text, the operator and the
+The mutant table (dv/mutants/mutants.tsv) holds 42 deliberate one-line
+test bugs. Rows m01 to m30 were drawn once across the eleven units, half of
+them in control logic. Each row gives the line, the old and new text, the operator and the
 test that must catch it. ``make mutants`` applies every row of the units
 listed in dv/mutants/enabled.txt to a copy of rtl/ in the build folder and
 runs that test on it. A row counts as killed only when the test fails by

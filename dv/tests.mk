@@ -238,6 +238,67 @@ $(call test, merge_urgent_start_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 179,
 $(call test, merge_accuracy_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 180,  both,      +TEST=merge_accuracy)
 $(call test, merge_end_to_end_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 181,  both,      +TEST=merge_end_to_end)
 
+# ---- Tree jobs ----
+# Every tree test runs in each variant, apart from tree_hidden_nan, whose NaN
+# elements INT8 cannot hold.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, tree_basic,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 200,  both,      +TEST=tree_basic)
+$(call test, tree_block_boundary,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 201,  both,      +TEST=tree_block_boundary)
+$(call test, tree_len_eq_t,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 202,  both,      +TEST=tree_len_eq_t)
+$(call test, tree_full_context,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 203,  both,      +TEST=tree_full_context)
+$(call test, tree_no_block_select,      dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 204,  both,      +TEST=tree_no_block_select)
+$(call test, tree_append,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 205,  both,      +TEST=tree_append)
+$(call test, tree_node_jobs,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 206,  both,      +TEST=tree_node_jobs)
+$(call test, tree_zero_row,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 207,  both,      +TEST=tree_zero_row)
+$(call test, tree_hidden_nan,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 208,  both,      +TEST=tree_hidden_nan)
+$(call test, tree_bad_t,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 209,  both,      +TEST=tree_bad_t)
+$(call test, tree_line1_error,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 210,  both,      +TEST=tree_line1_error)
+$(call test, tree_mask_reads,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 211,  both,      +TEST=tree_mask_reads)
+$(call test, tree_random,               dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 212,  both,      +TEST=tree_random)
+$(call test, tree_reset,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 213,  both,      +TEST=tree_reset)
+$(call test, tree_latency,              dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 214,  both,      +TEST=tree_latency)
+$(call test, tree_accuracy,             dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 215,  both,      +TEST=tree_accuracy)
+$(call test, tree_basic_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 216,  both,      +TEST=tree_basic)
+$(call test, tree_block_boundary_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 217,  both,      +TEST=tree_block_boundary)
+$(call test, tree_len_eq_t_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 218,  both,      +TEST=tree_len_eq_t)
+$(call test, tree_full_context_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 219,  both,      +TEST=tree_full_context)
+$(call test, tree_no_block_select_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 220,  both,      +TEST=tree_no_block_select)
+$(call test, tree_append_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 221,  both,      +TEST=tree_append)
+$(call test, tree_node_jobs_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 222,  both,      +TEST=tree_node_jobs)
+$(call test, tree_zero_row_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 223,  both,      +TEST=tree_zero_row)
+$(call test, tree_bad_t_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 224,  both,      +TEST=tree_bad_t)
+$(call test, tree_line1_error_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 225,  both,      +TEST=tree_line1_error)
+$(call test, tree_mask_reads_i8,        dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 226,  both,      +TEST=tree_mask_reads)
+$(call test, tree_random_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 227,  both,      +TEST=tree_random)
+$(call test, tree_reset_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 228,  both,      +TEST=tree_reset)
+$(call test, tree_latency_i8,           dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 229,  both,      +TEST=tree_latency)
+$(call test, tree_accuracy_i8,          dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 230,  both,      +TEST=tree_accuracy)
+$(call test, tree_basic_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 231,  both,      +TEST=tree_basic)
+$(call test, tree_block_boundary_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 232,  both,      +TEST=tree_block_boundary)
+$(call test, tree_len_eq_t_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 233,  both,      +TEST=tree_len_eq_t)
+$(call test, tree_full_context_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 234,  both,      +TEST=tree_full_context)
+$(call test, tree_no_block_select_f8,   dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 235,  both,      +TEST=tree_no_block_select)
+$(call test, tree_append_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 236,  both,      +TEST=tree_append)
+$(call test, tree_node_jobs_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 237,  both,      +TEST=tree_node_jobs)
+$(call test, tree_zero_row_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 238,  both,      +TEST=tree_zero_row)
+$(call test, tree_hidden_nan_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 239,  both,      +TEST=tree_hidden_nan)
+$(call test, tree_bad_t_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 240,  both,      +TEST=tree_bad_t)
+$(call test, tree_line1_error_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 241,  both,      +TEST=tree_line1_error)
+$(call test, tree_mask_reads_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 242,  both,      +TEST=tree_mask_reads)
+$(call test, tree_random_f8,            dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 243,  both,      +TEST=tree_random)
+$(call test, tree_reset_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 244,  both,      +TEST=tree_reset)
+$(call test, tree_latency_f8,           dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 245,  both,      +TEST=tree_latency)
+$(call test, tree_accuracy_f8,          dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 246,  both,      +TEST=tree_accuracy)
+$(call test, tree_partial_nan,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 247,  both,      +TEST=tree_partial_nan)
+$(call test, tree_partial_nan_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 248,  both,      +TEST=tree_partial_nan)
+$(call test, tree_partial_nan_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 249,  both,      +TEST=tree_partial_nan)
+$(call test, tree_hidden_special,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 250,  both,      +TEST=tree_hidden_special)
+$(call test, tree_hidden_special_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 251,  both,      +TEST=tree_hidden_special)
+$(call test, tree_hidden_special_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 252,  both,      +TEST=tree_hidden_special)
+$(call test, tree_latency_offset,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 253,  both,      +TEST=tree_latency_offset)
+$(call test, tree_latency_offset_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 254,  both,      +TEST=tree_latency_offset)
+$(call test, tree_latency_offset_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 255,  both,      +TEST=tree_latency_offset)
+
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.
@@ -248,8 +309,9 @@ $(call test, soak_seed10_i8,            dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 10, 
 
 # ---- Long runs, make long only ----
 # Longest first, because make long starts them in this order. two_level_full
-# runs in the simulator only, because in Verilator it would outlast the limit
-# of a long run (Awasa-ATTN Known Issues, section 3).
+# runs in the simulator only. Verilator takes about twice the simulator's time
+# on the top level, so it would add about an hour of CPU time to make long
+# (Awasa-ATTN Known Issues, section 3).
 #            name                  file list                  top         seed  simulator  plusargs
 $(call long_test, two_level_full,     dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 42,   sim,       +TEST=two_level_full)
 $(call long_test, two_level_full_i8,  dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 45,   sim,       +TEST=two_level_full)
@@ -258,9 +320,9 @@ $(call long_test, max_rise_1000_i8,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 44,   
 $(call long_test, multi_page_f8,      dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 136,  sim,       +TEST=multi_page)
 $(call long_test, random_seed2_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 137,  sim,       +TEST=random)
 
-# Random soak, one run a seed and variant, in the simulator only because
-# Verilator would need about twelve times as long (Awasa-ATTN Verification
-# Plan, section 4.1). make long LONG_ONLY=soak runs them alone.
+# Random soak, one run a seed and variant, in the simulator only, like
+# two_level_full (Awasa-ATTN Verification Plan, section 4.1). make long
+# LONG_ONLY=soak runs them alone.
 SOAK_SEEDS ?= $(shell seq 1 40)
 SOAK_JOBS  ?= 100
 $(foreach seed,$(SOAK_SEEDS), \
