@@ -193,6 +193,7 @@ module aw_smax_sva #(
   logic [255:0] page_rows[BANKS];
   logic [6:0] page_j0[BANKS];
   logic page_block_only[BANKS];
+  logic [15:0] page_rows_seen[BANKS];
   logic [15:0] good[BANKS];
   logic [15:0] ctx_good[4];
   logic [511:0] m_seen[4];
@@ -243,6 +244,7 @@ module aw_smax_sva #(
         page_rows[qk_page_bank]       <= qk_page_tree_rows;
         page_j0[qk_page_bank]         <= qk_page_j0;
         page_block_only[qk_page_bank] <= qk_page_block_only;
+        page_rows_seen[qk_page_bank]  <= page_seen;
         good[qk_page_bank]            <= page_good;
         if (!take_skip) ctx_good[qk_page_ctx] <= page_good;
       end
@@ -383,17 +385,19 @@ module aw_smax_sva #(
 
   // ---- Rows that see nothing of a page ----
   // m and l leave the page as they came, or at the start values on a first
-  // page, also where all the row's scores are negative infinity.
+  // page. A row is judged by its visibility, not by a page maximum of
+  // negative infinity, which a row that sees only negative infinite scores
+  // also has.
   for (genvar row = 0; row < ROWS; row++) begin : g_empty_row
     a_empty_row_m :
     assert property (@(posedge clk) disable iff (!rst_n)
-        smax_pg_valid && !smax_pg_skip && (page_max[header_bank][32*row+:32] == NEG_INF) |->
+        smax_pg_valid && !smax_pg_skip && !page_rows_seen[header_bank][row] |->
         smax_pg_m[32*row+:32] == (smax_pg_first ? NEG_INF : m_seen[smax_pg_ctx][32*row+:32]))
     else $error("aw_smax: m of row %0d changed by a page it sees nothing of", row);
 
     a_empty_row_alpha :
     assert property (@(posedge clk) disable iff (!rst_n)
-        smax_pg_valid && !smax_pg_skip && (page_max[header_bank][32*row+:32] == NEG_INF) |->
+        smax_pg_valid && !smax_pg_skip && !page_rows_seen[header_bank][row] |->
         smax_pg_alpha[32*row+:32] == ONE)
     else $error("aw_smax: alpha of row %0d is not 1 on a page it sees nothing of", row);
 
@@ -401,7 +405,7 @@ module aw_smax_sva #(
     // outside the range.
     a_empty_row_l :
     assert property (@(posedge clk) disable iff (!rst_n)
-        smax_p_valid && (&smax_p_token) && (page_max[stream_bank][32*row+:32] == NEG_INF) &&
+        smax_p_valid && (&smax_p_token) && !page_rows_seen[stream_bank][row] &&
         (stream_first || !fp32_nan(l_seen[stream_ctx][32*row+:32])) |->
         smax_p_l[32*row+:32] == (stream_first ? POS_ZERO : l_seen[stream_ctx][32*row+:32]))
     else $error("aw_smax: l of row %0d changed by a page it sees nothing of", row);
