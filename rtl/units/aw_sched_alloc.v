@@ -235,6 +235,7 @@ module aw_sched_alloc (
   reg [AW_SLOTS-1:0] bulk_q;
   reg [AW_SLOTS*AW_CTX_W-1:0] slot_ctx_q;
   reg [AW_SLOTS*AW_IDX_W-1:0] slot_idx_q;
+  reg [AW_CTX_NUM-1:0] first_q;
 
   wire [AW_SLOTS-1:0] avail = kvbuf_slot_free & ~held_q;
   wire [AW_SLOTS-1:0] bulk_held = held_q & bulk_q;
@@ -270,8 +271,26 @@ module aw_sched_alloc (
     end
   end
 
+  // ---- Oldest candidate ----
+  reg [AW_CTX_W-1:0] alloc_ctx;
+  integer alloc_index;
+  always @* begin
+    alloc_ctx = {AW_CTX_W{1'b0}};
+    for (alloc_index = 0; alloc_index < AW_CTX_NUM; alloc_index = alloc_index + 1) begin
+      if (oldest[alloc_index]) begin
+        alloc_ctx = alloc_index[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  wire [      TK_W-1:0] alloc_token = head_token[alloc_ctx*TK_W+:TK_W];
+
+  // The enable is the OR of the candidates behind go, so the oldest pick
+  // stays off the path to the KV command enable in aw_fetch. Every started
+  // context is ordered against every other, so a nonempty candidate set has
+  // exactly one oldest, whose token gives the command fields.
   wire [AW_CTX_NUM-1:0] alloc_hit = oldest & {AW_CTX_NUM{go}};
-  wire                  alloc_any = |alloc_hit;
+  wire                  alloc_any = go && (|candidate);
 
   // ---- Pop without a slot ----
   // Tokens that need no slot leave in cycles without an allocation.
@@ -311,7 +330,6 @@ module aw_sched_alloc (
   end
 
   // ---- First page per job ----
-  reg [AW_CTX_NUM-1:0] first_q;
   integer first_index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -344,7 +362,7 @@ module aw_sched_alloc (
         fresh_q[table_index] <= alloc_any && slot_hit[table_index];
         if (alloc_any && slot_hit[table_index]) begin
           held_q[table_index] <= 1'b1;
-          bulk_q[table_index] <= !ctx_urgent[pop_ctx];
+          bulk_q[table_index] <= !ctx_urgent[alloc_ctx];
         end else if (held_q[table_index] && !fresh_q[table_index] && kvbuf_slot_free[table_index]) begin
           held_q[table_index] <= 1'b0;
         end
@@ -354,8 +372,8 @@ module aw_sched_alloc (
 
   always @(posedge clk) begin
     if (alloc_any) begin
-      slot_ctx_q[slot*AW_CTX_W+:AW_CTX_W] <= pop_ctx;
-      slot_idx_q[slot*AW_IDX_W+:AW_IDX_W] <= pop_token[TK_IDX_LSB+:AW_IDX_W];
+      slot_ctx_q[slot*AW_CTX_W+:AW_CTX_W] <= alloc_ctx;
+      slot_idx_q[slot*AW_IDX_W+:AW_IDX_W] <= alloc_token[TK_IDX_LSB+:AW_IDX_W];
     end
   end
 
@@ -382,13 +400,13 @@ module aw_sched_alloc (
   // ---- KV command ----
   assign sched_alloc      = alloc_any;
   assign sched_alloc_slot = slot;
-  assign alloc_last       = pop_token[TK_LAST_BIT];
+  assign alloc_last       = alloc_token[TK_LAST_BIT];
   assign sched_kv_valid   = alloc_any;
   assign sched_kv_slot    = slot;
-  assign sched_kv_ctx     = pop_ctx;
-  assign sched_kv_addr    = pop_token[TK_ADDR_LSB+:AW_ADDR_W];
-  assign sched_kv_urgent  = ctx_urgent[pop_ctx];
-  assign sched_kv_hold    = pop_token[TK_TAIL_BIT];
+  assign sched_kv_ctx     = alloc_ctx;
+  assign sched_kv_addr    = alloc_token[TK_ADDR_LSB+:AW_ADDR_W];
+  assign sched_kv_urgent  = ctx_urgent[alloc_ctx];
+  assign sched_kv_hold    = alloc_token[TK_TAIL_BIT];
 
   // ---- Slot queue ----
   wire [SQ_W-1:0] slotq_push;
@@ -396,14 +414,14 @@ module aw_sched_alloc (
   wire [SQ_ADDR_W:0] slotq_count;
 
   assign slotq_push[SQ_SLOT_LSB+:AW_SLOT_W]       = slot;
-  assign slotq_push[SQ_CTX_LSB+:AW_CTX_W]         = pop_ctx;
-  assign slotq_push[SQ_FIRST_BIT]                 = first_q[pop_ctx];
-  assign slotq_push[SQ_LAST_BIT]                  = pop_token[TK_LAST_BIT];
-  assign slotq_push[SQ_COUNT_LSB+:AW_COUNT_W]     = pop_token[TK_COUNT_LSB+:AW_COUNT_W];
-  assign slotq_push[SQ_SCALE_LSB+:AW_FP_W]        = ctx_scale[pop_ctx*AW_FP_W+:AW_FP_W];
-  assign slotq_push[SQ_KSCALE_LSB+:AW_FP_W]       = pop_token[TK_KSCALE_LSB+:AW_FP_W];
-  assign slotq_push[SQ_VSCALE_LSB+:AW_FP_W]       = pop_token[TK_VSCALE_LSB+:AW_FP_W];
-  assign slotq_push[SQ_TREE_LSB+:AW_TOKEN_TREE_W] = pop_token[TK_TREE_LSB+:AW_TOKEN_TREE_W];
+  assign slotq_push[SQ_CTX_LSB+:AW_CTX_W]         = alloc_ctx;
+  assign slotq_push[SQ_FIRST_BIT]                 = first_q[alloc_ctx];
+  assign slotq_push[SQ_LAST_BIT]                  = alloc_token[TK_LAST_BIT];
+  assign slotq_push[SQ_COUNT_LSB+:AW_COUNT_W]     = alloc_token[TK_COUNT_LSB+:AW_COUNT_W];
+  assign slotq_push[SQ_SCALE_LSB+:AW_FP_W]        = ctx_scale[alloc_ctx*AW_FP_W+:AW_FP_W];
+  assign slotq_push[SQ_KSCALE_LSB+:AW_FP_W]       = alloc_token[TK_KSCALE_LSB+:AW_FP_W];
+  assign slotq_push[SQ_VSCALE_LSB+:AW_FP_W]       = alloc_token[TK_VSCALE_LSB+:AW_FP_W];
+  assign slotq_push[SQ_TREE_LSB+:AW_TOKEN_TREE_W] = alloc_token[TK_TREE_LSB+:AW_TOKEN_TREE_W];
 
   aw_lib_fifo #(
       .WIDTH(SQ_W),
