@@ -18,6 +18,9 @@ LIBRARY_OWNERS = {"aw_fp_kv8_to_bf16": "aw_pv"}
 # Modules that only merge jobs run
 MERGE_ONLY = ("aw_merge", "aw_sched_merge")
 
+# Names that belong to tree masks
+TREE_NAMES = re.compile(r"tree|j0|jq|block_only|block_low|qp_prev")
+
 OPERATORS = ["eq_flip", "rel_bound", "and_or", "logic_and_or", "add_sub",
              "const_bit", "negate", "index_shift", "reset_flip", "swap"]
 
@@ -360,9 +363,10 @@ def read_source(path, commit):
                           check=True).stdout
 
 
-def changed_lines(path, since, commit):
+def changed_lines(path, since, commit, blank=False):
     """Line numbers that git diff -U0 shows as added or changed since a commit."""
-    command = ["git", "diff", "-U0", since] + ([commit] if commit else []) + ["--", path]
+    command = ["git", "diff", "-U0"] + (["-w"] if blank else []) + [since] + \
+        ([commit] if commit else []) + ["--", path]
     diff = subprocess.run(command, capture_output=True, text=True, check=True).stdout
     numbers = set()
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
@@ -397,10 +401,29 @@ def merge_test(text):
     return "merge_basic"
 
 
+def tree_test(text):
+    low = text.lower()
+    if re.search(r"bad|_t\b|limit", low):
+        return "tree_bad_t"
+    if re.search(r"err|fail|rank", low):
+        return "tree_line1_error"
+    if re.search(r"nan|_inf|inf_", low):
+        return "tree_hidden_special"
+    if "append" in low:
+        return "tree_append"
+    if re.search(r"zero|hide|visible", low):
+        return "tree_zero_row"
+    if re.search(r"block_only|block_low|prev", low):
+        return "tree_block_boundary"
+    return "tree_random"
+
+
 def top_test(unit, text, path=""):
     low = text.lower()
     if os.path.basename(path)[:-2].startswith(MERGE_ONLY) or "merge" in low:
         return merge_test(text)
+    if TREE_NAMES.search(low):
+        return tree_test(text)
     if "append" in low or unit == "aw_append":
         return "append"
     if "urgent" in low:
@@ -436,12 +459,16 @@ def shares(total, counts):
     return share
 
 
-def split(need, control_target):
-    """Control and datapath rows for each unit, overall half and half."""
-    control = {u: need[u] // 2 for u in need}
+def split(need, control_target, lines_of):
+    """Control and datapath rows for each unit, overall half and half.
+
+    A unit gets no more rows of a class than it has candidate lines of it,
+    and the odd control row then passes to the next unit that can take it.
+    """
+    control = {u: min(max(need[u] // 2, need[u] - lines_of[u][1]), lines_of[u][0]) for u in need}
     extra = control_target - sum(control.values())
     for unit in [u for u in UNITS if u in need and need[u] % 2]:
-        if extra > 0:
+        if extra > 0 and control[unit] < min(need[unit], lines_of[unit][0]):
             control[unit] += 1
             extra -= 1
     return {u: (control[u], need[u] - control[u]) for u in need}
@@ -468,6 +495,8 @@ def main():
     parser.add_argument("--total", type=int, default=30)
     parser.add_argument("--changed-since", metavar="COMMIT",
                         help="draw only on lines added or changed since this commit")
+    parser.add_argument("--ignore-space", action="store_true",
+                        help="with --changed-since, leave out lines whose change is only spacing")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
@@ -479,7 +508,8 @@ def main():
         if unit is None:
             continue
         texts[path] = read_source(path, args.commit).split("\n")
-        changed = changed_lines(path, args.changed_since, args.commit) if args.changed_since else None
+        changed = (changed_lines(path, args.changed_since, args.commit, args.ignore_space)
+                   if args.changed_since else None)
         for number, klass, found in candidates("\n".join(texts[path])):
             if changed is None or number in changed:
                 lines[(path, number)] = (unit, klass, found)
@@ -510,7 +540,9 @@ def main():
     need = {u: max(0, share[u] - have[u]) for u in counts}
     have_control = sum(1 for r in earlier if r["class"] == "control")
     control_target = max(0, args.total // 2 - have_control)
-    quota = split(need, control_target)
+    lines_of = {u: tuple(sum(1 for v in lines.values() if v[0] == u and v[1] == k)
+                         for k in ("control", "data")) for u in counts}
+    quota = split(need, control_target, lines_of)
 
     # one shuf over every candidate
     keys = [f"{path}:{number}" for path, number in sorted(lines)]
