@@ -98,6 +98,11 @@ def make_copy(root, folder):
     return copy
 
 
+def spaced(text):
+    """Text with its runs of blanks made single, so a realigned line still matches."""
+    return " ".join(text.split())
+
+
 def mutate(copy, row):
     """Apply the row's change; return a note, or None when it cannot apply."""
     path = os.path.join(copy, row["file"])
@@ -107,8 +112,9 @@ def mutate(copy, row):
         lines = handle.read().split("\n")
     number = int(row["line"])
     note = f"line {number}"
-    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
-        matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    old = spaced(row["old"])
+    if not (0 < number <= len(lines) and spaced(lines[number - 1]) == old):
+        matches = [n for n, text in enumerate(lines, 1) if spaced(text) == old]
         if len(matches) != 1:
             return None, "line is gone" if not matches else "old text is on several lines"
         number = matches[0]
