@@ -2475,18 +2475,21 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 42 deliberate one-line
+The mutant table (dv/mutants/mutants.tsv) holds 49 deliberate one-line
 test bugs. Rows m01 to m30 were drawn once across the eleven units, half of
-them in control logic. Each row gives the line, the old and new text, the operator and the
-test that must catch it. ``make mutants`` applies every row of the units
-listed in dv/mutants/enabled.txt to a copy of rtl/ in the build folder and
-runs that test on it. A row counts as killed only when the test fails by
-its own checks, its cycle watchdog included, never by a build error or a
-time-out. A row whose old text has moved is found by that text, and a row
-whose text is gone from its file is not applied. Rows m12 and m13 are
+them in control logic, and m10 has since left the table (section 7.3).
+Each row gives the line, the old and new text, the operator and the test
+that must catch it. ``make mutants`` applies every row of the units listed
+in dv/mutants/enabled.txt to a copy of rtl/ in the build folder and runs
+that test on it. A row counts as killed only when the test fails by its
+own checks, its cycle watchdog included, never by a build error or a
+time-out. A row whose old text has moved is found by that text, in which
+a run of blanks counts as one, and a row whose text is gone from its file
+or stands on several of its lines is not applied. Rows m12 and m13 are
 waived as equivalent, and the reason column of the table gives the
-argument for each. Neither was proved equivalent by a tool. The result of
-the last run is given in the README, section Measured results.
+argument for each. Neither was proved equivalent by a tool. The other 47
+rows are killed. The result of the last run is given in the README,
+section Measured results.
 
 Row m26 was drawn in aw_pv and moved with its line into
 aw_fp_kv8_to_bf16.v when the INT8 conversion of aw_pv became that shared
@@ -2603,10 +2606,107 @@ below.
      - fetch_random
      - Killed
 
-Every new row is killed, so the table holds 40 killed rows and the two
-waived rows m12 and m13, with no row equivalent or surviving. Nine earlier
-rows have moved with edits to their files (m02, m04, m05, m09, m15, m16,
-m18, m22 and m27) and are found by their text. No row has lost its line.
+Every merge row was killed, which left 40 killed rows and the two waived
+rows m12 and m13 on the RTL of release 1.3. Nine earlier rows had moved
+with edits to their files (m02, m04, m05, m09, m15, m16, m18, m22 and m27)
+and were found by their text.
+
+7.3 Tree rows
+-------------
+
+Rows m43 to m50 cover tree masks. They were drawn on the tree-mask RTL
+(commit 0cc67b3) over the lines of rtl/units that were added or changed
+since release 1.3 (commit 25548b6), by the command below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --commit 0cc67b3 --changed-since 25548b6 \
+       --ignore-space --total 8 rtl/units
+
+With ``--ignore-space`` the script leaves out lines whose change is only
+spacing, such as the field assignments that were realigned around the new
+tree fields. That leaves 146 candidate lines in seven units, of which
+aw_mask holds 85 and gets two rows, and aw_csr, aw_sched, aw_ptw, aw_qk,
+aw_smax and aw_pv get one each. A unit gets no more rows of a class than
+it has candidate lines of that class. aw_ptw has datapath lines only, so
+the control row that it would get passes to aw_qk, and four rows are in
+control logic. The draw was made while m10 was still in the table, and
+the choice of operator depends on the rows already there.
+
+A line of a unit with a testbench of its own runs that testbench's test,
+as for merge rows, because the testbenches of aw_mask, aw_csr, aw_qk,
+aw_smax and aw_pv all drive tree jobs. A line of another unit that names a
+tree field (tree, j0, jq, block_only, block_low or qp_prev) picks a tree
+test by its names, in this order:
+
+* tree_bad_t for a bad value, T or a limit,
+* tree_line1_error for an error, a failure or a rank,
+* tree_hidden_special for a NaN or an infinity,
+* tree_append for an append,
+* tree_zero_row for a zero, hidden or visible row,
+* tree_block_boundary for block_only or the page before the block,
+* tree_random otherwise.
+
+The rows are listed below. Every one is killed by its drawn test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 22 34
+
+   * - Row
+     - Fault
+     - Test
+     - Outcome
+   * - m43
+     - T limit of a tree job taken from the low bits of LEN unless every
+       high bit is set
+     - mask_random
+     - Killed
+   * - m44
+     - Row words of every context reset to all ones
+     - qk_random
+     - Killed
+   * - m45
+     - Hidden-row flags of the value multipliers held in place instead of
+       shifted
+     - pv_random
+     - Killed
+   * - m46
+     - Every page of a tree job marked as visited for the block alone
+     - mask_random
+     - Killed
+   * - m47
+     - Block-only flag of a softmax bank taken from the bank release
+     - smax_random
+     - Killed
+   * - m48
+     - j0 of a score slot taken from the entry being pushed, not the head
+     - tree_random
+     - Killed
+   * - m49
+     - Every tree job and every job of LEN 0 rejected as an empty tree
+     - csr_ring_wrap
+     - Killed
+   * - m50
+     - Tree fields of a queued translation taken from the token that leaves
+       the queue
+     - tree_random
+     - Killed
+
+On the tree-mask RTL 19 earlier rows are off their recorded lines. Rows
+m01 and m13 stand on text that occurs on two lines of its file, so they
+cannot be found by text once they move, and their line numbers were set
+to the matching line, whose surrounding lines are unchanged. Row m08 was realigned and is found
+with its blanks collapsed. The line of m10 now compares with
+AW_MD_HEADER_LINE instead of a literal zero, so its text is gone and the
+row has left the table. The induction proof behind the waiver of m13
+(dv/mutants/m13_idle.sby) still passes, and the block-only flag that tree
+masks added reads glb_pend only in a step, so the argument for m13 holds.
+
+The last ``make mutants`` run was on commit 0cc67b3. It killed 47 rows and
+left m12 and m13 waived, and each of the 23 tests passed on an unchanged
+copy.
+
 
 8. Running
 ==========
