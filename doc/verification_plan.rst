@@ -2693,19 +2693,21 @@ The rows are listed below. Every one is killed by its drawn test.
      - tree_random
      - Killed
 
-On the tree-mask RTL 19 earlier rows are off their recorded lines. Rows
-m01 and m13 stand on text that occurs on two lines of its file, so they
-cannot be found by text once they move, and their line numbers were set
-to the matching line, whose surrounding lines are unchanged. Row m08 was realigned and is found
+On the tree-mask RTL, 18 earlier rows and m48 are found by their text
+away from their recorded lines. Rows m01 and m13 stand on text that
+occurs on two lines of its file, so they cannot be found by text once they
+move, and their line numbers were set to the matching line, whose
+surrounding lines are unchanged. Row m08 was realigned and is found
 with its blanks collapsed. The line of m10 now compares with
 AW_MD_HEADER_LINE instead of a literal zero, so its text is gone and the
 row has left the table. The induction proof behind the waiver of m13
 (dv/mutants/m13_idle.sby) still passes, and the block-only flag that tree
 masks added reads glb_pend only in a step, so the argument for m13 holds.
 
-The last ``make mutants`` run was on commit 0cc67b3. It killed 47 rows and
-left m12 and m13 waived, and each of the 23 tests passed on an unchanged
-copy.
+``make mutants`` was run on commit 0cc67b3 and again on commit 6ce986d,
+whose edits to aw_mask_bits.v and aw_sched_alloc.v moved m20 and m48. Both
+runs killed 47 rows and left m12 and m13 waived, and each of the 23 tests
+passed on an unchanged copy.
 
 
 8. Running
