@@ -1572,18 +1572,20 @@ package aw_tb_pkg;
     endfunction
 
     // ---- Mask lines ----
-    // A mask descriptor spans at most 34 lines, with TREE set. A read of any
-    // of them past the job's start read is an error, and so is any read of a
-    // LEN 0 job.
+    // A mask descriptor spans at most 33 lines, or 34 with TREE set (its
+    // header then takes two). A read of any of them past the job's start
+    // read is an error, and so is any read of a LEN 0 job.
     function bit check_mask_read(aw_tb_job j, aw_rd_entry_t r);
       int unsigned allowed = j.mask_bytes() / AW_BEAT_BYTES;
+      int unsigned span = aw_model::mask_header_lines(j.job) == 2 ?
+                          AW_MASK_TREE_LINES_MAX : AW_MASK_LINES_MAX;
       bit          hit = 0;
       if (j.desc_err || j.merge) return 0;
       for (int k = 0; k < r.beats; k++) begin
         bit [47:0] line = r.addr + 48'(AW_BEAT_BYTES * k);
         int        index;
         if (line < j.job.maskaddr[47:0] ||
-            line >= j.job.maskaddr[47:0] + 48'(AW_MASK_TREE_LINES_MAX * AW_BEAT_BYTES))
+            line >= j.job.maskaddr[47:0] + 48'(span * AW_BEAT_BYTES))
           continue;
         hit   = 1;
         index = int'((line - j.job.maskaddr[47:0]) / AW_BEAT_BYTES);
