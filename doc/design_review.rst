@@ -684,17 +684,19 @@ Tree masks (Awasa-ATTN Interface Specification, sections 6.3, 7.1, 8.4 and
 reader against the requirements, the plan and the specification, before
 their RTL was written. The review of the plan added DR-20 to DR-23, and the
 review of the specification added DR-33 to DR-37. The findings are listed
-below with the test that must cover each one.
+below with the tests that cover each one and their results on the final
+RTL of version 1.4.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 32 7 30 25
+   :widths: 6 27 7 24 26 10
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Test or run
+     - Result
    * - DR-20
      - A tree job with LEN = T = 4 and a row word of zero, or a row that
        sees no token of the first visited page. Every score of the row is
@@ -709,6 +711,7 @@ below with the test that must cover each one.
        rows to +0.
      - tree_zero_row, tree_block_boundary (T = 16 across a page boundary
        with a row that sees only tokens of the query page), tree_hidden_nan
+     - @@RES-DR-20@@
    * - DR-21
      - With TREE as a header bit, the mask reads are issued from LEN before
        the header returns, so the line of row words could not be planned.
@@ -722,6 +725,7 @@ below with the test that must cover each one.
      - tree_mask_reads (qp = 511, 512 and 16,383, line addresses and
        bursts against the model), tree_latency (one-page tree append job
        in every variant)
+     - @@RES-DR-21@@
    * - DR-22
      - TREE set, BITMAP clear and SLVERR on line 1. No line after line 0
        was needed without BITMAP, so the error was ignored, the append was
@@ -732,6 +736,7 @@ below with the test that must cover each one.
        needed when c > 8(k - 2).
      - tree_line1_error (record bus error, PAGES 0, nothing written but
        the record)
+     - @@RES-DR-22@@
    * - DR-23
      - LEN = 64 x qp + 5 with T = 5 and with T = 16. Both give page qp a
        block starting at its token 0, yet token 64 x qp is node 0 in one
@@ -743,6 +748,7 @@ below with the test that must cover each one.
        t + j0 is 0 or more and uses that bit.
      - tree_random (T from 1 to 16, blocks across a page boundary, every
        row word against the model)
+     - @@RES-DR-23@@
    * - DR-33
      - LEN = 130, T = 2, row word 0 names node 0 only and the other rows
        both nodes. The V of node 1 holds NaN at dimension 7. The
@@ -756,7 +762,8 @@ below with the test that must cover each one.
        +0 after the multiplier, or by a force input that overrides NaN and
        infinite operands. The zero-case option is removed.
      - tree_partial_nan (NaN and infinities in the K and V of a token
-       that only some rows see, -B16 and -I8)
+       that only some rows see, every variant)
+     - @@RES-DR-33@@
    * - DR-34
      - The same job with +Inf at dimension 5 of node 1's V. The token is
        valid, so the range of the interface specification (section 8.3)
@@ -769,6 +776,7 @@ below with the test that must cover each one.
        row sees, the scales of the pages on which it sees a token and its
        own sums.
      - tree_hidden_special, each row checked by the per-row rule
+     - @@RES-DR-34@@
    * - DR-35
      - TREE set, BITMAP clear, qp = 100, append, MASKADDR at offset 3,968
        of a 4 KiB page. Line 2 is then a burst of its own, granted only
@@ -783,6 +791,7 @@ below with the test that must cover each one.
        the later setup of a bitmap tree job whose line 2 starts a burst.
      - tree_latency_offset (MASKADDR offsets 0 and 3,968, BITMAP clear and
        with one leaf, every variant)
+     - @@RES-DR-35@@
    * - DR-36
      - Node job 1 (LEN 641, T 1) on the bulk ring and node job 2 (LEN 642,
        T 2) on the urgent ring, rung together. The urgent ring is read
@@ -792,7 +801,8 @@ below with the test that must cover each one.
      - Low
      - The node jobs of one tree are placed on one ring, and dependent
        jobs are stated to run in acceptance order.
-     - tree_node_jobs (chains of node jobs on one ring, -B16 and -I8)
+     - tree_node_jobs (chains of node jobs on one ring, every variant)
+     - @@RES-DR-36@@
    * - DR-37
      - An attention job with TREE set and LEN above 0. The transaction-level
        model still fails it as check 3 and predicts bad descriptor, and
@@ -803,6 +813,7 @@ below with the test that must cover each one.
        the mask header, and its selftest follows, together with aw_csr.
      - model_selftest, csr_ring_wrap (a TREE job with LEN 0 and one with
        LEN above 0)
+     - @@RES-DR-37@@
 
 2. Runs
 =======
@@ -817,9 +828,9 @@ same RTL, and every long run passed, as did make model. The figures that
 these tests measure are given once, in the README, section Measured
 results.
 
-The tests named for tree masks, from tree_zero_row to tree_node_jobs,
-are not yet lines of the test list, and none of them had been run when the
-change was reviewed.
+The tests named for tree masks, from tree_zero_row to tree_node_jobs, are
+lines of the test list and run in make test in every variant and in both
+simulators, except tree_hidden_nan, which has no -I8 line. @@RES-RUNS@@
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.

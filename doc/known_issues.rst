@@ -9,11 +9,12 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt holds no test, and every test of make test and
-make long passed on the final RTL of this release. Tree masks, a later
-feature of the requirements, are not built, and TREE (bit 86 of the job
-descriptor) is reserved. The CI run time, which the requirements aim at
-half an hour, is longer on an eight-core host (section 3).
+dv/tests/known_failing.txt lists one run, tree_partial_nan_f8 in
+Verilator. One of its tree rows comes to 1.006 x 2^-8, which is the
+accuracy limit where V cancels (section 2), and the test stays in the
+suite unchanged. @@RES-MAKETEST@@ @@RES-MAKELONG@@ The CI run time, which
+the requirements aim at half an hour, is longer on an eight-core host
+(section 3).
 
 2. Limits of the design
 =======================
@@ -61,27 +62,51 @@ The points below are known weaknesses that no failing test shows.
        grows without limit. With V elements of 1 and -1 alternating over
        the tokens of every column and a V scale of 2^-64, an -I8 row came
        to 2.7 x 2^-8. The tests draw V so that columns do not cancel.
+
+       A row of a tree job that sees only a few tokens meets this limit far
+       more often, because a handful of V rows cancel by chance. A job
+       without TREE meets it in the same way at a small LEN. In the
+       Verilator run of tree_partial_nan_f8 (seed 249), the job
+       inf_k_scale_block_alone_page (LEN 197, T 16) has a row word of
+       0xF800 in row 14, so that row sees only nodes 11 to 15, tokens 0 to
+       4 of page 3, which hold ordinary E4M3 codes with V scales near
+       0.005. The V rows of these tokens have norms of 5.8 to 9.8 and the
+       result row a norm of 4.66, and the row came to 1.006 x 2^-8.
+       An emulation of the arithmetic of the Awasa-ATTN Interface
+       Specification, section 8.2, without the RTL, gives the same
+       1.006 x 2^-8 for these inputs. The rounding of the weights to BF16
+       alone gives 0.82 x 2^-8 and the rounding of the results alone
+       0.47 x 2^-8. The block therefore computes what the specification
+       defines, and the bound of section 8.3 is not met by that arithmetic
+       for such a row. The simulator run of the same line draws other data
+       and passes. The run is listed in dv/tests/known_failing.txt, and the
+       test stays in the suite unchanged.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
-       of every variant, by +78.4 ps in -B16, +97.5 ps in -I8 and +24.1 ps
-       in -F8. Synthesis builds every unit anew when any source changes and
-       trades spare time for area against its own estimate, so paths of
-       unchanged units move between runs. On this release -F8 first missed
-       by 31.1 ps on aw_csr_ring's 48-bit ring slot address add, logic
-       that had not changed, and -B16 and -I8 moved from +21.6 and +34.4 ps
-       to the figures above when only that add was rebuilt as a 16-bit add
-       with carry-selected high bits. The worst paths are now in aw_ptw
-       (-B16, -F8) and aw_merge_acc (-I8). Unit synthesis of aw_sched
-       showed -27 ps in its unbuffered netlist on the path to
-       sched_kv_urgent, logic that this release did not change, and its
-       layout meets 2.5 ns at both corners (+60.8 ps WC setup).
-       Six rounds of pipelining were made, the last of which advanced
-       aw_sched_q's Q read address from its request register, kept aw_qk's
-       row maxima as keys in a running register, split the products of the
-       log2 and the step product of the reciprocal, chose the upper bits of
-       aw_csr's record address by a carry, and formed the three differences
-       of the append divider side by side. Every module laid out by make
-       pnr meets 2.5 ns at both corners after place and route.
+       of every variant, by +105.4 ps in -B16, +78.9 ps in -I8 and
+       +36.4 ps in -F8, with no failing endpoint. Synthesis' own layout
+       estimate leaves +3 ps in -B16, +15 ps in -I8 and +11 ps in -F8.
+       Synthesis builds every unit anew when any source changes and trades
+       spare time for area against its own estimate, so paths of unchanged
+       units move between runs. The first run on the tree-mask RTL missed
+       in -B16 by 3.0 ps at one endpoint, from the bitmap summary to the
+       effective bits in aw_mask_bits, and in -F8 by 66.8 ps at 19
+       endpoints, from the queue read pointer of aw_sched_alloc to the slot
+       address registers of aw_fetch. aw_mask_bits now takes the rank of
+       each summary bit in its group from a table of the static summary,
+       off the scan step's path, and aw_sched_alloc takes its allocation
+       enable from the candidates alone and the KV command from the oldest
+       one. The worst unbuffered paths are now in aw_pv_array's adders
+       (-B16) and in aw_ptw (-I8, -F8). Unit synthesis of aw_sched gives
+       +10 ps by synthesis' layout estimate, and its layout meets 2.5 ns at
+       both corners (+90.0 ps WC setup). For earlier releases six rounds of
+       pipelining were made, the last of which advanced aw_sched_q's Q read
+       address from its request register, kept aw_qk's row maxima as keys
+       in a running register, split the products of the log2 and the step
+       product of the reciprocal, chose the upper bits of aw_csr's record
+       address by a carry, and formed the three differences of the append
+       divider side by side. Every module laid out by make pnr meets 2.5 ns
+       at both corners after place and route.
    * - Urgent merge beside attention jobs
      - An urgent merge waits for at most the one bulk merge that runs when
        it arrives. The bound on that wait in the Awasa-ATTN Interface
@@ -126,12 +151,30 @@ only in part.
        to its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout
        of the README). Every layout routes with no DRC violation and meets
        setup and hold at both corners. Every module whose logic changed for
-       this release was laid out again from its final RTL (aw_merge at full
-       size, aw_csr in all three variants, aw_fetch in -B16 and -I8,
-       aw_sched and aw_out). aw_pv_array at its full 512 lanes (about
-       700,000 cells) was not laid out. The other units keep the layouts of
-       versions 1.1 and 1.2, in -B16 and in the 8-bit variants whose logic
+       this release was laid out again: aw_csr in all three variants,
+       aw_mask, aw_sched, aw_ptw and aw_smax in -B16 and -I8, aw_qk and
+       aw_pv at two rows in -B16 and -F8, and aw_pv_array at two rows.
+       aw_mask and aw_sched were laid out from the final RTL, and the
+       others from the RTL before the two timing fixes of section 2, which
+       changed aw_mask_bits and aw_sched_alloc alone. On that earlier RTL
+       aw_sched did not route at the utilization of 35% that the README
+       gives (global routing stopped on congestion at the left die edge),
+       and it passed at 30%. On the final RTL it passes at 35%. aw_qk_row
+       and aw_qk_qregs, which did not change, were not laid out again, and
+       neither were the -I8 forms of aw_qk and aw_pv, whose 8-bit paths the
+       -F8 layouts cover. aw_pv_array at its full 512 lanes (about 700,000
+       cells) was not laid out. The other units keep the layouts of
+       versions 1.1 to 1.3, in -B16 and in the 8-bit variants whose logic
        differs from it (README, section Layout).
+   * - Mutants of tree masks
+     - Rows m43 to m50 were drawn on the lines that tree masks added or
+       changed, and all eight are killed (Awasa-ATTN Verification Plan,
+       section 7.3). Row m10, on the line of aw_mask_setup that tells the
+       header from the other returned mask lines, left the table, because
+       that line now compares with the header line number instead of a
+       literal zero. No mutant row falls on the handling of the mask
+       header any more. Every job reads a header, but no mutant shows that
+       the tests catch a fault in that step.
    * - Mutants of merge jobs
      - Rows m35 to m42 were drawn on aw_merge and on the lines that this
        release changed in aw_csr, aw_sched, aw_fetch and aw_out, and all
@@ -141,11 +184,13 @@ only in part.
    * - Gate-level runs
      - The gate-level runs of make gls have no delays, and the bound
        checkers are left out of them, so only the scoreboard and the check
-       of the control outputs decide. The routed netlists of make pnr are
-       not simulated.
+       of the control outputs decide. Their one-page tests ring no tree
+       job, so no scoreboard checks a tree path of the netlists. The routed
+       netlists of make pnr are not simulated.
    * - Formal proofs
-     - The mask order proofs are bounded (depth 25, and depth 22 across
-       three bitmap groups). The buffer ownership and mask credit proofs
+     - The mask order proofs, which take tree jobs with their block pages,
+       are bounded (depth 25, and depth 22 across three bitmap groups). The
+       buffer ownership and mask credit proofs
        are unbounded. No proof covers the scheduler's ordering of jobs or
        the completion ring.
    * - Redundant scheduler cycle
