@@ -2316,6 +2316,189 @@ module tb_model_selftest;
                 "block at token 0 of the query page");
   endtask
 
+  // ---- Tree rules written out a second time ----
+  function automatic bit [31:0] sweep_next(ref bit [63:0] state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state[63:32];
+  endfunction
+
+  // Random tree jobs: the visited pages, their fields, the pages that the
+  // mask selects and the rows that see each token, each against the rules
+  // of the interface taken one by one. A tenth of the jobs also go through
+  // predict, whose count of tokens seen per row must match.
+  task automatic test_tree_sweep();
+    bit [63:0] state;
+    aw_mem     mem;
+    aw_cfg     cfg;
+    int        wrong;
+    int        predicted;
+    state     = 64'h7A5E_1234_9876_0001;
+    wrong     = 0;
+    predicted = 0;
+    cfg       = make_cfg(0);
+    mem       = new();
+    map_pages(mem, 48);
+    for (int n = 0; n < 400; n++) begin
+      aw_job       job;
+      aw_maskd     mask;
+      aw_expect    e;
+      int unsigned len;
+      int unsigned qp;
+      int unsigned t;
+      int unsigned first;
+      int unsigned limit;
+      bit          selected   [];
+      int unsigned want       [$];
+      int unsigned got        [$];
+      bit          block_only [$];
+      int          j0         [$];
+      int unsigned seen_count [16];
+
+      // Length at the page ends, LEN = T, or anywhere
+      case (sweep_next(state) % 4)
+        0: len = 64 * (1 + sweep_next(state) % 40) + 1 + sweep_next(state) % 16;
+        1: len = 1 + sweep_next(state) % 16;
+        2: len = 64 * (1 + sweep_next(state) % 40) - sweep_next(state) % 3;
+        default: len = 1 + sweep_next(state) % 2900;
+      endcase
+      limit = len < 16 ? len : 16;
+      t     = sweep_next(state) % 3 == 0 ? limit : 1 + sweep_next(state) % limit;
+      qp    = (len - 1) / 64;
+      first = len - t;
+
+      mask        = new();
+      mask.t      = 5'(t);
+      mask.win_en = sweep_next(state) % 2 == 1;
+      mask.w      = 8'(sweep_next(state) % 4);
+      mask.n      = 8'(sweep_next(state) % 3);
+      mask.d      = 8'(1 + sweep_next(state) % 8);
+      mask.g      = 4'(sweep_next(state) % 3);
+      for (int g = 0; g < 8; g++) mask.globals[g] = 16'(sweep_next(state) % (qp + 3));
+      for (int r = 0; r < 16; r++) begin
+        mask.rows[r] = sweep_next(state) % 5 == 0 ? 16'h0 : 16'(sweep_next(state));
+      end
+      job = make_tree_job(len, 1'b0);
+
+      // Rules 1 to 3 select, rule 5 adds the pages from LEN - T to LEN - 1
+      selected = new[qp + 1];
+      for (int unsigned p = 0; p <= qp; p++) begin
+        selected[p] = mask.win_en && int'(qp) - int'(mask.w) <= int'(p);
+        for (int k = 1; k <= mask.n; k++) begin
+          if (int'(p) == int'(qp) - k * int'(mask.d)) selected[p] = 1'b1;
+        end
+        for (int g = 0; g < mask.g; g++) if (p == 32'(mask.globals[g])) selected[p] = 1'b1;
+        if (selected[p] || p >= first / 64) want.push_back(p);
+        if (model.page_selected(job, mask, p) != selected[p]) wrong++;
+      end
+      model.tree_pages(job, mask, got, block_only, j0);
+      if (got != want) begin
+        wrong++;
+        $display("MISMATCH sweep LEN %0d T %0d: visited%s, expected%s", len, t, list_text(got),
+                 list_text(want));
+        continue;
+      end
+
+      // Node j = 64p + t - (LEN - T) on a page of the block, row bit j for
+      // tokens of the block, the page's selection for the tokens before it
+      seen_count = '{default: 0};
+      foreach (got[i]) begin
+        int unsigned p;
+        int          want_j0;
+        p       = got[i];
+        want_j0 = p >= first / 64 ? int'(64 * p) - int'(first) : -64;
+        if (block_only[i] != !selected[p] || j0[i] != want_j0) begin
+          wrong++;
+          $display("MISMATCH sweep LEN %0d T %0d page %0d: block_only %0d j0 %0d, expected %0d %0d",
+                   len, t, p, block_only[i], j0[i], !selected[p], want_j0);
+        end
+        for (int token = 0; token < 64; token++) begin
+          int unsigned index;
+          bit   [15:0] rows;
+          index = 64 * p + 32'(token);
+          for (int r = 0; r < 16; r++) begin
+            if (index >= len) rows[r] = 1'b0;
+            else if (index >= first) rows[r] = mask.rows[r][index-first];
+            else rows[r] = selected[p];
+            seen_count[r] += rows[r];
+          end
+          if (aw_model::token_rows(job, mask, p, !selected[p], token) != rows) begin
+            wrong++;
+            $display("MISMATCH sweep LEN %0d T %0d page %0d token %0d: rows %04h, expected %04h",
+                     len, t, p, token, aw_model::token_rows(job, mask, p, !selected[p], token),
+                     rows);
+          end
+        end
+      end
+
+      // The prediction sees the same tokens
+      if (n % 10 == 0) begin
+        aw_mem job_mem;
+        job_mem = mem.clone();
+        mask.store(job_mem, MASK_ADDR, 1'b1);
+        e = model.predict(job_mem, cfg, job, 1'b0, 1'b0, 16'd0);
+        predicted++;
+        for (int r = 0; r < 16; r++) begin
+          if (e.row_tokens[r] != seen_count[r] || e.row_empty[r] != (seen_count[r] == 0)) begin
+            wrong++;
+            $display("MISMATCH sweep LEN %0d T %0d row %0d: %0d tokens seen, expected %0d", len, t,
+                     r, e.row_tokens[r], seen_count[r]);
+          end
+        end
+        if (e.status != AW_ST_OK || e.pages != want.size()) begin
+          wrong++;
+          $display("MISMATCH sweep LEN %0d T %0d: status %0d pages %0d, expected 0 and %0d", len, t,
+                   e.status, e.pages, want.size());
+        end
+      end
+    end
+    expect_true(wrong == 0 && predicted == 40, $sformatf(
+                "400 random tree jobs against the page and row rules: %0d differences", wrong));
+  endtask
+
+  // Start-read bursts at every 128-byte offset in a 4 KiB page, with and
+  // without TREE, built line by line: a burst starts at line 0, after 16
+  // lines and at a 4 KiB boundary
+  task automatic test_mask_burst_sweep();
+    int unsigned qps[6] = '{0, 511, 512, 1023, 8191, 16383};
+    int          wrong;
+    wrong = 0;
+    for (int tree = 0; tree < 2; tree++) begin
+      foreach (qps[q]) begin
+        for (int offset = 0; offset < 32; offset++) begin
+          aw_job        job;
+          bit    [47:0] addrs       [$];
+          int           beats       [$];
+          bit    [47:0] want_addrs  [$];
+          int           want_beats  [$];
+          int unsigned  last;
+          job          = make_job(64 * qps[q] + 1, 1'b0);
+          job.tree     = tree == 1;
+          job.maskaddr = 64'(MASK_ADDR) + 64'(128 * offset);
+          last         = 32'(1 + tree) + qps[q] / 512;
+          for (int unsigned line = 0; line <= last; line++) begin
+            bit [47:0] addr;
+            addr = job.maskaddr[47:0] + 48'(64 * line);
+            if (line == 0 || want_beats[$] == 16 || addr[11:0] == 0) begin
+              want_addrs.push_back(addr);
+              want_beats.push_back(0);
+            end
+            want_beats[$]++;
+          end
+          aw_model::mask_read_bursts(job, addrs, beats);
+          if (addrs != want_addrs || beats != want_beats || beats.size() > 3 || beats[0] < 2 ||
+              aw_model::mask_read_lines(job) != last + 1) begin
+            wrong++;
+            $display("MISMATCH bursts TREE %0d qp %0d offset %0d:%s", tree, qps[q], 128 * offset,
+                     burst_text(job));
+          end
+        end
+      end
+    end
+    expect_true(wrong == 0, $sformatf("mask start bursts at 32 offsets: %0d differences", wrong));
+  endtask
+
   // ---- Descriptor packing ----
   task automatic test_packing();
     aw_job         job;
@@ -2368,6 +2551,8 @@ module tb_model_selftest;
     test_tree_lines();
     test_tree_append();
     test_tree_fields();
+    test_tree_sweep();
+    test_mask_burst_sweep();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
