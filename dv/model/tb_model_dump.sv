@@ -46,7 +46,7 @@ module tb_model_dump;
   localparam bit [47:0] AP_ADDR = 48'h0000_0008_0040;
   localparam bit [47:0] LIST_ADDR = 48'h0000_0009_0000;
   localparam bit [47:0] PART_ADDR = 48'h0000_0010_0000;
-  localparam int CASES = 65;
+  localparam int CASES = 85;
 
   // ---- Case kinds ----
   typedef enum int {
@@ -114,7 +114,27 @@ module tb_model_dump;
     TREE_LINE1_ERR,
     TREE_BAD_T,
     TREE_DILATED,
-    TREE_I8_SCALE
+    TREE_I8_SCALE,
+    TREE_T1_TOKEN0,
+    TREE_T16_TOKEN0,
+    TREE_T16_PLUS5,
+    TREE_T16_PLUS5_DILATED,
+    TREE_LEN_T16,
+    TREE_LEN_T1,
+    TREE_QP511,
+    TREE_QP512_C8,
+    TREE_QP512_C9,
+    TREE_QP16383,
+    TREE_QP16383_LINE33,
+    TREE_ROWS_ABOVE_T,
+    TREE_ALL_EMPTY,
+    TREE_NAN_SELECTED,
+    TREE_APPEND_SLOT0,
+    TREE_KV_ERR_BLOCK,
+    TREE_LINE1_ERR_BAD_T,
+    TREE_BAD_T_LEAF_ERR,
+    TREE_T_WITHOUT_TREE,
+    TREE_LINE2_ERR_UNNEEDED
   } kind_e;
 
   aw_model model;
@@ -506,6 +526,174 @@ module tb_model_dump;
     endcase
   endfunction
 
+  // ---- Tree edge cases ----
+  // Blocks at the ends of T, of a page and of the context, the mask extents
+  // at qp 511, 512 and 16,383, row words with bits at and above T, and the
+  // rank of a bad T among the header and leaf reads
+  function automatic void build_edge(kind_e kind);
+    int          qp;
+    bit   [15:0] above;
+    job.tree = 1'b1;
+    qp       = rng.range(2, 40);
+    case (kind)
+      // Node 0 alone in slot 0 of a new page, the page below selected
+      TREE_T1_TOKEN0: begin
+        job.len     = 64 * qp + 1;
+        job.append  = 1'b1;
+        mask.win_en = 1'b1;
+        mask.w      = 8'd1;
+        mask.t      = 5'd1;
+        for (int r = 0; r < 16; r++) begin
+          mask.rows[r] = r % 2 == 0 ? 16'(rng.next()) | 16'h0001 : 16'(rng.next()) & 16'hFFFE;
+        end
+      end
+      // Block in tokens 0 to 15 of the query page, which no rule selects
+      TREE_T16_TOKEN0: begin
+        job.len = 64 * qp + 16;
+        tree_rows(16, 1'b0);
+      end
+      // Nodes 0 to 10 on page qp - 1 and 11 to 15 on the query page, both
+      // visited for the block alone, with a global page 0 below them
+      TREE_T16_PLUS5: begin
+        job.len         = 64 * qp + 5;
+        mask.g          = 4'd1;
+        mask.globals[0] = 16'd0;
+        tree_rows(16, 1'b0);
+        mask.rows[5] = 16'h0000;
+        mask.rows[6] = 16'h07FF;
+        mask.rows[7] = 16'hF800;
+      end
+      // The same block with page qp - 1 selected by the dilated rule
+      TREE_T16_PLUS5_DILATED: begin
+        job.len = 64 * qp + 5;
+        mask.n  = 8'd1;
+        mask.d  = 8'd1;
+        tree_rows(16, 1'b0);
+        mask.rows[2] = 16'h0000;
+        mask.rows[3] = 16'hF800;
+      end
+      TREE_LEN_T16: begin
+        job.len         = 16;
+        mask.g          = 4'd1;
+        mask.globals[0] = 16'd0;
+        tree_rows(16, 1'b0);
+        mask.rows[9]  = 16'h0000;
+        mask.rows[10] = 16'hFFFF;
+      end
+      TREE_LEN_T1: begin
+        job.len = 1;
+        mask.t  = 5'd1;
+        for (int r = 0; r < 16; r++) mask.rows[r] = r % 2 == 0 ? 16'hFFFF : 16'hFFFE;
+      end
+      // Summary bits 0 to 12, bit 8 clear in TREE_QP512_C8, so c is 8 at
+      // qp 511 and at qp 512 without bit 8, and 9 with it
+      TREE_QP511, TREE_QP512_C8, TREE_QP512_C9: begin
+        job.len     = 64 * (kind == TREE_QP511 ? 511 : 512) + rng.range(1, 64);
+        job.append  = kind == TREE_QP512_C9;
+        mask.bitmap = 1'b1;
+        if (kind == TREE_QP511) job.maskaddr = 64'(MASK_ADDR) + 64'h0F00;
+        for (int i = 0; i < 13; i++) begin
+          if (i != 8 || kind != TREE_QP512_C8) begin
+            mask.summary[i] = 1'b1;
+            mask.leaves.push_back(64'h1 << rng.range(0, 63));
+          end
+        end
+        tree_rows(rng.range(1, 16), 1'b0);
+      end
+      // One summary bit, for the query page, so only line 2 is needed
+      TREE_QP16383: begin
+        job.len           = 1048576;
+        job.maskaddr      = 64'(MASK_ADDR) + 64'h0F00;
+        mask.bitmap       = 1'b1;
+        mask.summary[255] = 1'b1;
+        mask.leaves.push_back(64'h8000_0000_0000_0000);
+        mask.g            = 4'd1;
+        mask.globals[0]   = 16'd0;
+        tree_rows(16, 1'b0);
+      end
+      // Every summary bit set, so line 33 holds needed leaf words
+      TREE_QP16383_LINE33: begin
+        job.len     = 1048576;
+        job.append  = 1'b1;
+        mask.bitmap = 1'b1;
+        mask.summary = '1;
+        for (int i = 0; i < 256; i++) begin
+          mask.leaves.push_back(i == 0 ? 64'h1 : i == 255 ? 64'h8000_0000_0000_0000 : 64'h0);
+        end
+        tree_rows(rng.range(1, 16), 1'b0);
+      end
+      TREE_ROWS_ABOVE_T: begin
+        int t;
+        t       = rng.range(2, 15);
+        job.len = 64 * qp + rng.range(1, t - 1);
+        mask.t  = 5'(t);
+        above   = ~16'((32'd1 << t) - 1);
+        for (int r = 0; r < 16; r++) mask.rows[r] = 16'(rng.next()) | above;
+        mask.rows[0] = above;
+        mask.rows[1] = 16'hFFFF;
+      end
+      TREE_ALL_EMPTY: begin
+        job.len   = 64 * qp + 3;
+        mask.t    = 5'd8;
+        mask.rows = '{default: 16'hFF00};
+      end
+      // Block in tokens 12 to 19 of the query page, which the window selects
+      TREE_NAN_SELECTED: begin
+        job.len     = 64 * qp + 20;
+        mask.win_en = 1'b1;
+        mask.w      = 8'd1;
+        tree_rows(8, 1'b0);
+      end
+      // Nodes 0 to 14 on page qp - 1, node 15 appended into slot 0
+      TREE_APPEND_SLOT0: begin
+        job.len     = 64 * qp + 1;
+        job.append  = 1'b1;
+        mask.win_en = 1'b1;
+        tree_rows(16, 1'b0);
+        mask.rows[0] |= 16'h8000;
+      end
+      TREE_KV_ERR_BLOCK: begin
+        job.len    = 64 * qp + 5;
+        job.append = 1'b1;
+        tree_rows(16, 1'b0);
+      end
+      TREE_LINE1_ERR_BAD_T: begin
+        job.len     = rng.range(65, 3000);
+        job.append  = 1'b1;
+        mask.win_en = 1'b1;
+        tree_rows(4, 1'b0);
+        mask.t = 5'd0;
+      end
+      TREE_BAD_T_LEAF_ERR: begin
+        job.len         = rng.range(65, 3000);
+        mask.bitmap     = 1'b1;
+        mask.summary[0] = 1'b1;
+        mask.leaves.push_back(64'h1 << rng.range(0, 63));
+        tree_rows(4, 1'b0);
+        mask.t = 5'd17;
+      end
+      TREE_T_WITHOUT_TREE: begin
+        job.tree    = 1'b0;
+        job.len     = rng.range(65, 3000);
+        mask.win_en = 1'b1;
+        mask.t      = 5'd3;
+      end
+      // Summary bits 1 to 3 lie above the query page's, so c is 0
+      TREE_LINE2_ERR_UNNEEDED: begin
+        job.len     = 64 * qp + rng.range(1, 64);
+        job.append  = 1'b1;
+        mask.win_en = 1'b1;
+        mask.bitmap = 1'b1;
+        for (int i = 1; i < 4; i++) begin
+          mask.summary[i] = 1'b1;
+          mask.leaves.push_back(64'h1 << rng.range(0, 63));
+        end
+        tree_rows(rng.range(1, 16), 1'b0);
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Byte address of token i of the context in its physical page
   function automatic bit [47:0] token_base(int unsigned i);
     int unsigned page;
@@ -544,6 +732,12 @@ module tb_model_dump;
                                 I8_SCALE_ERR, I8_SUBNORMAL_SCALES};
     if (kind inside {[F8_WINDOW_ONE : MERGE_RESULT_ERR], TREE_F8_NAN}) cfg.variant = AW_VARIANT_F8;
     if (kind inside {TREE_APPEND, TREE_I8_SCALE}) cfg.variant = AW_VARIANT_I8;
+    if (kind inside {TREE_T16_TOKEN0, TREE_LEN_T1, TREE_QP512_C8, TREE_APPEND_SLOT0}) begin
+      cfg.variant = AW_VARIANT_I8;
+    end
+    if (kind inside {TREE_T16_PLUS5_DILATED, TREE_ROWS_ABOVE_T, TREE_BAD_T_LEAF_ERR}) begin
+      cfg.variant = AW_VARIANT_F8;
+    end
     cfg.kv_heads = rng.range(1, 8);
     cfg.kv_base = 48'(rng.range(1, 4096)) << 28;
     job = new();
@@ -735,7 +929,8 @@ module tb_model_dump;
       end
       default:  ;
     endcase
-    if (kind >= TREE_FOUR_HEADS) build_tree(kind);
+    if (kind inside {[TREE_FOUR_HEADS : TREE_I8_SCALE]}) build_tree(kind);
+    if (kind >= TREE_T1_TOKEN0) build_edge(kind);
     mask.store(mem, job.maskaddr[47:0], job.tree);
 
     // Data
@@ -772,7 +967,9 @@ module tb_model_dump;
     end else begin
       fill_pages();
     end
-    if (job.tree && kind != TREE_BAD_T) fill_block();
+    if (job.tree && !(kind inside {TREE_BAD_T, TREE_LINE1_ERR_BAD_T, TREE_BAD_T_LEAF_ERR})) begin
+      fill_block();
+    end
 
     // Kind-specific memory
     case (kind)
@@ -905,6 +1102,28 @@ module tb_model_dump;
       // A NaN V scale on page qp - 1, which only the rows that see its nodes
       // use
       TREE_I8_SCALE: write_scales(job.query_page() - 1, random_scale(), 32'hFFC0_0000);
+      // NaN K and infinite V in tokens 0 and 52 of page qp - 1, before the block
+      TREE_T16_PLUS5, TREE_ALL_EMPTY: begin
+        for (int k = 0; k < 2; k++) begin
+          bit [47:0] base;
+          base = token_base(64 * (job.query_page() - 1) + 32'(52 * k));
+          mem.write16(base + 48'(2 * q_first), 16'h7FC0);
+          mem.write16(base + 48'(16384 + 2 * v_first), 16'h7F80);
+        end
+      end
+      // Line 3 holds leaf words 8 to 15, needed only when c is 9
+      TREE_QP512_C8, TREE_QP512_C9: mem.rd_err[(job.maskaddr[47:0]+48'd192)>>6] = 1'b1;
+      TREE_QP16383, TREE_QP16383_LINE33: mem.rd_err[(job.maskaddr[47:0]+48'(64*33))>>6] = 1'b1;
+      // A NaN V before the block, which every row sees, and a NaN K in node 3
+      TREE_NAN_SELECTED: begin
+        mem.write16(token_base(job.len - 15) + 48'(16384 + 2 * v_first), 16'h7FC0);
+        mem.write16(token_base(job.len - 5) + 48'(2 * (q_first + 1)), 16'h7FC0);
+      end
+      TREE_KV_ERR_BLOCK: mem.rd_err[(page_base(tail_ppn+1)+48'h7C00)>>6] = 1'b1;
+      TREE_LINE1_ERR_BAD_T: mem.rd_err[(job.maskaddr[47:0]+48'd64)>>6] = 1'b1;
+      TREE_BAD_T_LEAF_ERR, TREE_LINE2_ERR_UNNEEDED: begin
+        mem.rd_err[(job.maskaddr[47:0]+48'd128)>>6] = 1'b1;
+      end
       default: ;
     endcase
     return $sformatf("%02d_%s", index, name.tolower());
