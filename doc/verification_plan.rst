@@ -98,6 +98,17 @@ its own and merged by its row maxima, which keeps a 16,384-page context with
 one physical page tractable. The prediction also names the failing operation
 and the number of the failing descriptor or mask check, for coverage.
 
+For a tree job the model also reads T and the 16 row words of line 1. It
+adds the pages of the block to the visited pages and gives each visited page
+its two token fields: block_only, set for a page that the mask does not
+select, and j0, the node number ``64 p - (LEN - T)`` of token 0 on a page
+that holds a block token (-64 on any other page). Each row then sums only
+the tokens that it sees under the rules of section 7.1. A row that sees no
+token, a row that sees a NaN K element, the NaN V dimensions of each row
+and each row that sees a token of a page with a scale outside the range of
+the bound are marked row by row (sections 8.3 to 8.5). Pages on which a row
+can see only part of the tokens are always summed token by token.
+
 The classes of the package are listed below.
 
 .. list-table::
@@ -114,13 +125,17 @@ The classes of the package are listed below.
    * - aw_job
      - Job descriptor with pack and unpack
    * - aw_maskd
-     - Mask descriptor with its leaf words, store into memory and load
+     - Mask descriptor with its leaf words, T and the row words, store into
+       memory and load (leaf words from line 2 with TREE set), and
+       path_word, the row word of a node of a parent array
    * - aw_expect
      - Prediction of one job
    * - aw_model
      - predict, visited_pages, check, dump_case, and the rules that the
        testbench shares: mask_read_lines and mask_read_bursts for the mask
-       start read, scale_value for page scales
+       start read, scale_value for page scales, and for tree jobs
+       page_selected, tree_pages, tree_j0 and token_rows (the rows that see
+       one token)
 
 2.2 Program order
 -----------------
@@ -140,14 +155,15 @@ operation reads or writes are listed below.
    * - Descriptor check
      - None (section 6.2, all eight checks)
    * - Mask header read and check
-     - Mask line 0, for LEN above 0. The start read covers lines 0 to
-       ``1 + qp / 512`` (mask_read_lines and mask_read_bursts), and only
-       the header line and the needed leaf lines decide the status. An
-       error on a line that is not needed is ignored
+     - Mask line 0, and line 1 of a tree job, for LEN above 0. The start
+       read covers lines 0 to ``1 + qp / 512``, or to ``2 + qp / 512``
+       with TREE set (mask_read_lines and mask_read_bursts), and only the
+       header lines and the needed leaf lines decide the status. An error
+       on a line that is not needed is ignored. A bad T is a failed check
    * - Reads of the needed leaf lines
      - With BITMAP set and the header passing its check, lines 1 to
-       ``1 + (c - 1) / 8``, where c is the number of set summary bits up
-       to the query page's
+       ``1 + (c - 1) / 8``, or 2 to ``2 + (c - 1) / 8`` with TREE set,
+       where c is the number of set summary bits up to the query page's
    * - Append source read
      - 8 lines at APADDR, with APPEND set
    * - Q read
@@ -167,7 +183,9 @@ operation reads or writes are listed below.
 
 A block-table or scale line fails at the first visited page whose entry lies
 in it, so a failing line that no visited page needs has no effect. A result
-write failure gives bus error with the full page count.
+write failure gives bus error with the full page count. The visited pages of
+a tree job include those visited for the block alone, in the walk and in
+PAGES.
 
 2.3 Outcomes that depend on timing
 ----------------------------------
@@ -210,7 +228,14 @@ decide.
        so a NaN scale makes no NaN element
    * - Used scales
      - The K and V scales of the visited pages. The scales of a query page
-       that the mask leaves out serve only the append.
+       that the mask leaves out serve only the append. In a tree job a
+       row uses the scales of the pages on which it sees a token.
+   * - Tree row that sees a NaN K and a scale outside the range
+     - Its results and log-sum-exp are the exact NaNs, because section 8.5
+       defines that outcome whatever the other elements hold
+   * - Infinite element in a token that a tree row sees
+     - Not marked by the model. As for a job without TREE, the test marks
+       the rows that it builds so, and they are not compared.
 
 2.5 Check of a finished job
 ---------------------------
@@ -241,6 +266,12 @@ below. It returns the worst row error in units of 2^-8.
        NaN, except after a NaN K element
    * - Job without visited pages
      - Results exactly 0x0000 and log-sum-exp exactly 0xFF800000
+   * - Rows of a tree job
+     - A row that sees no token writes exactly 0x0000 and 0xFF800000, and a
+       row that sees a NaN K element exactly 0x7FC0 and 0x7FC00000. A row
+       that sees a token of a page with a scale outside the range is not
+       compared. Every other row is held to the bound over the dimensions
+       without a NaN V element among the tokens that it sees
    * - Append
      - Exact bytes at the tail slot when written. A job that stops before its
        append leaves the slot as it was. The slot is not watched for a job
@@ -274,9 +305,23 @@ a NaN element, E4M3 decoding, the -F8 append on every row of its table
 the scale range and the descriptor layout. It also plants faults in correct memory and
 expects the check to find each one.
 
-model_cases builds 52 cases (40 attention and 12 merge cases) from a fixed
-seed with the model alone and compares them with the committed files in
-dv/tests/cases. A case holds the job, the lines the job reads (zero bytes
+The hand-computed tree cases are LEN = T = 4, a block of 16 nodes across a
+page boundary, an -I8 NaN V scale seen by one row, the T checks and their
+rank, the extent and bursts of the table in section 6.3 of the interface
+specification, leaf lines from line 2 and an append of the last node. The
+self-test then writes the rules of sections 6.3 and 7.1 out a second time,
+in its own code, and holds the model to them on 400 random tree jobs
+(lengths at page ends, LEN = T and free lengths, random masks and row
+words): the pages that the mask selects, the visited pages, block_only and
+j0 of each, and the rows that see each of the 64 tokens of every visited
+page. One job in ten also goes through predict, whose count of tokens seen
+by each row must match. The start-read bursts are built line by line at
+every 128-byte offset of a 4 KiB page, with and without TREE, for qp 0,
+511, 512, 1,023, 8,191 and 16,383.
+
+model_cases builds 85 cases (40 attention, 12 merge and 33 tree cases) from
+a fixed seed with the model alone and compares them with the committed files
+in dv/tests/cases. A case holds the job, the lines the job reads (zero bytes
 trimmed), the failing lines and the prediction. The generator fills only a
 few tokens and dimensions per page, so an attention case stays under 10 KB.
 A merge case holds every partial it reads, and the largest (K = 64, and the
@@ -296,6 +341,17 @@ K flag, the NaN V dimensions and the scale range must be equal. Results must agr
 element and the row's largest magnitude, and log-sum-exp within 1e-9
 relative. It ends with a line ``N passed, N failed`` and exits 1 on a
 failure or when it finds no case.
+
+For a tree job the script reads T and the row words from the dumped lines
+and derives the rest from sections 6.3 and 7.1 alone, without the model's
+token fields: the T check, the pages of the block (from ``(LEN - T) / 64``
+to qp), block_only and j0 of each visited page, and for every valid token
+the rows that see it (row word bit ``i - (LEN - T)`` in the block, the
+page's selection before it). Each row is then computed over its own
+tokens. T, the row words, block_only, j0, the rows that see no token, the
+NaN K rows, the NaN V cells and the rows outside the scale range must
+equal the model's, and the results and log-sum-exps of the other rows
+agree within the same tolerances.
 
 The case kinds are listed below.
 
@@ -331,6 +387,32 @@ The case kinds are listed below.
        a zero K scale and negative subnormal V scales with an append, scales
        outside the range with 0x7F70 under the scale 0x7F400000 and +0
        under 0xFFC00000, and an unaligned SCADDR
+   * - Merge
+     - One partial, random lists of 2 to 64 partials, special log-sum-exps,
+       the case of DR-18 against its whole context, and each failing step
+   * - Tree blocks
+     - Four heads of four nodes, 16 heads of one node with bits at and above
+       T, a block across a page boundary, T = 1 in slot 0 of a new page,
+       T = 16 in tokens 0 to 15 of the query page, LEN = 64 qp + 5 with
+       T = 16 on pages visited for the block alone and with page qp - 1
+       selected, LEN = T at T = 1, 12 and 16, dilated masks
+   * - Tree rows
+     - A zero row word that sees the window below the block, a row that
+       sees no token of the job, row words with bits at and above T, every row seeing nothing, NaN K and
+       V codes in nodes that one row sees and before the block, a NaN V
+       before the block on a selected page with a NaN K in one node, an
+       -I8 NaN V scale on the page below the query page
+   * - Tree extents
+     - Leaf words from line 2 at a 4 KiB boundary, qp 511 at offset 3,968,
+       qp 512 with c = 8 and a line 3 error that is ignored, and with c = 9
+       and the same error needed, qp 16,383 at offset 3,968 with an
+       ignored line 33 error, and with all 256 summary bits so that line 33
+       is needed, a line 2 error with no summary bit up to the query page's
+   * - Tree errors and appends
+     - Line 1 errors, also with a bad T, bad T alone and beside a needed
+       leaf line error, a nonzero T with TREE clear, appends of the last
+       node (-I8, into slot 0 of a new page), a KV read error on a page
+       visited for the block alone below an append
 
 4. Top-level tests
 ==================
