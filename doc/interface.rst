@@ -1175,8 +1175,9 @@ not affected.
 A NaN element in a masked token has no effect (section 7), and INT8 has no
 NaN. In a tree job a NaN in the K of a valid token makes the score NaN only
 in the rows that see the token, so only those rows become NaN, and a NaN in
-its V reaches only the results of those rows. A NaN in a token that no row
-sees has no effect.
+its V reaches only the results of those rows. There the proviso on the V
+scales applies to the pages on which the row sees a token. A NaN in a token
+that no row sees has no effect.
 
 8.6 Merge computation
 ---------------------
