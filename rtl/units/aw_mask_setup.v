@@ -563,11 +563,14 @@ module aw_mask_setup (
   endgenerate
 
   // ---- Errors ----
+  // The header outcome is judged and reported also after an abort, because
+  // a Q or append source error can be recorded first and the header ranks
+  // ahead of it. Leaf errors give bus error like those, so they are dropped.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_err_valid <= 1'b0;
     end else begin
-      mask_err_valid <= (h2_header_error || h2_leaf_bad) && !cancel[h2_ctx];
+      mask_err_valid <= h2_header_error || (h2_leaf_bad && !cancel[h2_ctx]);
     end
   end
 
@@ -646,7 +649,8 @@ module aw_mask_setup (
           early_err[c] <= 1'b0;
           line_ok[c]   <= {SLOTS{1'b0}};
           scan_sent[c] <= 1'b0;
-        end else if (cancel[c] && (state[c] != ST_DONE) && (state[c] != ST_IDLE)) begin
+        end else if (cancel[c] && (state[c] != ST_DONE) && (state[c] != ST_IDLE) &&
+                     (state[c] != ST_HEADER) && (state[c] != ST_ROWS)) begin
           state[c] <= ST_FAIL;
         end else begin
           if (h2_live && (h2_ctx == c[AW_CTX_W-1:0]) && h2_leaf && !h2_err) begin
@@ -666,10 +670,10 @@ module aw_mask_setup (
             header_fail[c] <= !h2_ok;
             query_bit[c]   <= h2_summary[query_group[c]];
           end else if (h2_header_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
-            state[c]     <= ST_LEAVES;
+            state[c]     <= cancel[c] ? ST_FAIL : ST_LEAVES;
             query_bit[c] <= h2_summary[query_group[c]];
           end else if (h2_rows_good && (h2_ctx == c[AW_CTX_W-1:0])) begin
-            state[c] <= ST_LEAVES;
+            state[c] <= cancel[c] ? ST_FAIL : ST_LEAVES;
           end else if (leaves_in[c] && scan_sent[c]) begin
             state[c] <= scan_done[c] ? ST_DONE : ST_SCAN;
           end else if ((state[c] == ST_SCAN) && scan_done[c]) begin
