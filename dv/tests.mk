@@ -147,6 +147,7 @@ $(call test, latency_append,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 77, 
 $(call test, mask_overlap_write,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 78,   both,      +TEST=mask_overlap_write)
 $(call test, latency_far_page,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 85,   both,      +TEST=latency_far_page)
 $(call test, mask_error_order,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 87,   both,      +TEST=mask_error_order)
+$(call test, mask_header_after_abort,   dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,   both,      +TEST=mask_header_after_abort)
 $(call test, mask_line_extent_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 79,   both,      +TEST=mask_line_extent +max_cycles=150000)
 $(call test, mask_burst_split_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 80,   both,      +TEST=mask_burst_split +max_cycles=250000)
 $(call test, mask_footprint_edge_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 81,   both,      +TEST=mask_footprint_edge)
@@ -155,6 +156,8 @@ $(call test, latency_append_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 83, 
 $(call test, mask_overlap_write_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 84,   both,      +TEST=mask_overlap_write)
 $(call test, latency_far_page_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 86,   both,      +TEST=latency_far_page)
 $(call test, mask_error_order_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 88,   both,      +TEST=mask_error_order)
+$(call test, mask_header_after_abort_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 90,   both,      +TEST=mask_header_after_abort)
+$(call test, mask_header_after_abort_f8, dv/tb/tb_aw_attn_f8.f, tb_aw_attn, 91,   both,      +TEST=mask_header_after_abort)
 $(call test, i8_subnormal_scales,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 72,   both,      +TEST=i8_subnormal_scales)
 
 # ---- Inputs outside the FP32 range ----

@@ -2266,6 +2266,49 @@ module tb_aw_attn;
     end
   endtask
 
+  // A header that fails its check while a later-ranked read fails first.
+  // The header lines are held 1,500 cycles, so the Q or append source error
+  // is recorded and the job aborted before its header outcome is known.
+  task automatic test_mask_header_after_abort();
+    string       names [5] = '{"tree_bad_t_q_error", "bad_n_q_error", "bad_n_append_error",
+                               "tree_line1_error_q_error", "good_header_q_error"};
+    bit    [1:0] status[5] = '{AW_ST_BADDESC, AW_ST_BADDESC, AW_ST_BADDESC, AW_ST_BUSERR,
+                               AW_ST_BUSERR};
+    int          ops   [5] = '{AW_OP_MASK_CHECK, AW_OP_MASK_CHECK, AW_OP_MASK_CHECK,
+                               AW_OP_MASK_READ, AW_OP_Q_READ};
+    aw_tb_job    jobs  [$];
+    tb_mem_cfg.set_random(100, 200, 0);
+    for (int n = 0; n < 5; n++) begin
+      aw_tb_job  j;
+      aw_maskd   m = env.window_mask(1);
+      bit [47:0] line0;
+      if (n == 0 || n == 3) begin
+        j = tree_job_new(100, n == 0 ? 0 : 4, 1'b0, m, TREE_MAP_WORDS, names[n]);
+      end else begin
+        if (n != 4) begin
+          m.n = 8'd65;
+          m.d = 8'd1;
+        end
+        j = env.make_job(env.new_seq(4), 100, n == 2, m, 1'b0, names[n]);
+      end
+      line0 = j.job.maskaddr[47:0];
+      if (n == 2) tb_mem.rd_err[j.job.apaddr[47:0]>>6] = 1'b1;
+      else tb_mem.rd_err[(j.job.qaddr[47:0]+4096-64)>>6] = 1'b1;
+      if (n == 3) tb_mem.rd_err[(line0>>6)+1] = 1'b1;
+      tb_line_delay[line0>>6] = 1500;
+      tb_line_delay[(line0>>6)+1] = 1500;
+      jobs.push_back(j);
+    end
+    foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
+    wait_idle();
+    tb_line_delay.delete();
+    foreach (jobs[i]) begin
+      expect_outcome(jobs[i], status[i], 0);
+      expect_fail_op(jobs[i], ops[i]);
+      expect_start_read(jobs[i]);
+    end
+  endtask
+
   // One page far from the query page's block-table line: GLOBAL[0] = 0 at
   // LEN 1,048,576, in the measurement mode
   task automatic test_latency_far_page();
@@ -3512,6 +3555,7 @@ module tb_aw_attn;
       "latency_append":            test_latency_append();
       "latency_far_page":          test_latency_far_page();
       "mask_error_order":          test_mask_error_order();
+      "mask_header_after_abort":   test_mask_header_after_abort();
       "mask_overlap_write":        test_mask_overlap_write();
       "i8_subnormal_scales":       test_i8_subnormal_scales();
       "fp32_overflow":             test_fp32_overflow();
