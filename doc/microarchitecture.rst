@@ -204,7 +204,9 @@ an error of phase PAGE the record's page count is ``idx``, for earlier phases
 it is 0, and for an ok job it is the number of visited pages.
 
 Once an error is recorded, ``sched_abort`` is raised for the context until
-its next start. aw_mask stops generating, aw_ptw drops the context's tokens,
+its next start. aw_mask stops generating, but it still judges and reports
+the mask header's outcome, because a Q or append source error can be
+recorded before the header arrives and ranks after it. aw_ptw drops the context's tokens,
 aw_append gives up an append that has not been issued, and aw_sched allocates
 no slot to a queued page whose rank is above the recorded one. Queued pages
 below it are still read, so that an earlier error can take its place.

@@ -161,7 +161,12 @@ output is ready and the context has credit.
 
 ``sched_abort`` drops a context's generator state, leaf queue and bitmap
 producer work, and leaves a token already in the output
-register to complete its handshake. ``mask_ctx_busy`` is high while a burst
+register to complete its handshake. A context still waiting for line 0, or
+for line 1 of a tree job, keeps its setup state under ``sched_abort`` until
+the header outcome is known, and reports a failed header with
+``mask_err_*``. aw_sched then replaces the recorded Q or append source
+error, which ranks later. Leaf line errors after an abort are not
+reported, because they give the same status and page count. ``mask_ctx_busy`` is high while a burst
 is outstanding or still to be issued, setup is running, a leaf is queued or in the producer, a
 token remains to be sent, or the output register holds the context's token.
 
