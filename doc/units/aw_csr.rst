@@ -84,8 +84,7 @@ An attention job may have TREE (bit ``AW_DESC_TREE_BIT``) set, and check 3
 fails only when TREE is set with LEN 0. A merge job with TREE set fails
 check 10 as before. aw_csr decodes TREE for these checks alone and adds no
 port for it, because aw_mask takes the bit from ``csr_start_desc``, and T is
-checked by aw_mask with the mask header. The field ``AW_DESC_RSVD_*``
-names the same bit and is used by the merge check only.
+checked by aw_mask with the mask header.
 
 A waiting job starts when no older context still in flight is either unread
 (FETCH or CHECK) or a dependent job (same SEQ and HEAD, append flag on

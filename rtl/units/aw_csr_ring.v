@@ -290,7 +290,7 @@ module aw_csr_ring #(
   wire bad_empty_append = (chk_len == LEN_ZERO) & chk_append;
   wire bad_empty_tree = (chk_len == LEN_ZERO) & chk_tree;
   wire bad_count = (chk_len == LEN_ZERO) | (chk_len > K_MAX);
-  wire bad_merge_flags = chk_append | (|chk_desc[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W]);
+  wire bad_merge_flags = chk_append | chk_tree;
   wire bad_head = ({1'b0, chk_head} >= regs_kv_heads);
   wire bad_scale = &chk_scale_exp;
   wire bad_qaddr = addr_bad(
