@@ -150,10 +150,8 @@ localparam AW_TREE_NODE_W         = 4;
 localparam AW_TREE_ROW_WORD_W     = 16;
 localparam AW_TREE_ROWS_W         = 256;
 localparam AW_TREE_J0_W           = 7;
-localparam AW_TREE_J0_MIN         = -63;
-localparam AW_TREE_J0_MAX         = 15;
 // j0 of a page without a block token, and of every page of a job without TREE
-localparam [6:0] AW_TREE_J0_NONE  = 7'h40;
+localparam [AW_TREE_J0_W-1:0] AW_TREE_J0_NONE = {1'b1, {(AW_TREE_J0_W - 1) {1'b0}}};
 
 // ---- Page token tree fields {block_only, j0} ----
 localparam AW_TOKEN_TREE_W        = 8;
