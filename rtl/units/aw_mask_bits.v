@@ -79,9 +79,8 @@ module aw_mask_bits (
   reg [SLOT_W-1:0] scan_last_line;
 
   // ---- Bit count of each summary group and rank of each bit in it ----
-  // The rank of a bit among the set bits below it in its group comes from
-  // the static summary too. A running count behind the group pick missed
-  // the cycle in the full design.
+  // Each bit's rank among the set bits below it in its group is taken from
+  // the static summary, so no running count follows the group pick.
   reg [GROUPS-1:0] group_any;
   reg [COUNT_W-1:0] group_size[0:GROUPS-1];
   reg [GROUPS*BYTE_BITS*SEL_W-1:0] bit_rank;
