@@ -210,11 +210,9 @@ module aw_csr_ring #(
   // ---- Slot addresses ----
   // Both slot addresses are registered, so the decision only selects one.
   // They trail the consumer index by a cycle, so no decision is made in the
-  // cycle after a read is accepted. The slot offset covers the low
-  // DESC_OFFSET_W bits only, so each address is a short add of the offset
-  // to the base's low bits, whose carry selects the base's high bits or
-  // those plus one, both registered. Base and size change only while the
-  // ring is idle and disabled, so the lag of these registers is never seen.
+  // cycle after a read is accepted. Their high part lags the base by two
+  // cycles, which is never seen because the base changes only while the ring
+  // is empty and disabled.
   localparam HI_W = AW_ADDR_W - DESC_OFFSET_W;
 
   reg [HI_W-1:0] uring_hi_q;
