@@ -8,7 +8,7 @@ localparam AW_DESC_SEQ_LSB      = 32;
 localparam AW_DESC_LEN_LSB      = 64;
 localparam AW_DESC_KIND_BIT     = 85;
 localparam AW_DESC_TREE_BIT     = 86;
-// The former reserved field is TREE, which a merge job must still leave clear
+// Bit 86 is TREE, which a merge job must leave clear
 localparam AW_DESC_RSVD_LSB     = 86;
 localparam AW_DESC_RSVD_W       = 1;
 localparam AW_DESC_APPEND_BIT   = 87;
