@@ -210,11 +210,9 @@ module aw_csr_ring #(
   // ---- Slot addresses ----
   // Both slot addresses are registered, so the decision only selects one.
   // They trail the consumer index by a cycle, so no decision is made in the
-  // cycle after a read is accepted. The slot offset covers the low
-  // DESC_OFFSET_W bits only, so each address is a short add of the offset
-  // to the base's low bits, whose carry selects the base's high bits or
-  // those plus one, both registered. Base and size change only while the
-  // ring is idle and disabled, so the lag of these registers is never seen.
+  // cycle after a read is accepted. Their high part lags the base by two
+  // cycles, which is never seen because the base changes only while the ring
+  // is empty and disabled.
   localparam HI_W = AW_ADDR_W - DESC_OFFSET_W;
 
   reg [HI_W-1:0] uring_hi_q;
@@ -290,7 +288,7 @@ module aw_csr_ring #(
   wire bad_empty_append = (chk_len == LEN_ZERO) & chk_append;
   wire bad_empty_tree = (chk_len == LEN_ZERO) & chk_tree;
   wire bad_count = (chk_len == LEN_ZERO) | (chk_len > K_MAX);
-  wire bad_merge_flags = chk_append | (|chk_desc[AW_DESC_RSVD_LSB+:AW_DESC_RSVD_W]);
+  wire bad_merge_flags = chk_append | chk_tree;
   wire bad_head = ({1'b0, chk_head} >= regs_kv_heads);
   wire bad_scale = &chk_scale_exp;
   wire bad_qaddr = addr_bad(
