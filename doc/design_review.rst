@@ -683,9 +683,11 @@ Tree masks (Awasa-ATTN Interface Specification, sections 6.3, 7.1, 8.4 and
 9, and Awasa-ATTN Microarchitecture, section 13) were reviewed once by one
 reader against the requirements, the plan and the specification, before
 their RTL was written. The review of the plan added DR-20 to DR-23, and the
-review of the specification added DR-33 to DR-37. The findings are listed
-below with the tests that cover each one and their results on the final
-RTL of version 1.4.
+review of the specification added DR-33 to DR-37. An independent read of
+the tree RTL after it was written added DR-38, a fault that the review
+before building had not found. The findings are listed below with the
+tests that cover each one and their results on the final RTL of version
+1.4.
 
 .. list-table::
    :header-rows: 1
@@ -814,6 +816,26 @@ RTL of version 1.4.
      - model_selftest, csr_ring_wrap (a TREE job with LEN 0 and one with
        LEN above 0)
      - @@RES-DR-37@@
+   * - DR-38
+     - A job whose mask header fails its check (a bad N, or a tree job
+       with T = 0) while its header lines return late, and whose Q or
+       append source read, which ranks later, fails first. The recorded
+       error raised sched_abort, aw_mask dropped the header outcome, and
+       the record gave bus error instead of bad descriptor, so the status
+       depended on timing (Awasa-ATTN Interface Specification, section
+       10.2). The fault was already in version 1.3 for jobs without TREE,
+       and a tree job widens the window, because its outcome waits for
+       line 1.
+     - Medium
+     - aw_mask keeps the setup state of a context under sched_abort until
+       the header outcome is known and reports a failed header, and
+       aw_sched replaces the recorded later-ranked error with it. Leaf line
+       errors after an abort are not reported, which changes neither the
+       status nor the page count.
+     - mask_header_after_abort and its -I8 and -F8 lines (a tree job with
+       a bad T, a bad N with a Q error and with an append source error, a
+       tree line 1 error with a Q error, and a good header with a Q error)
+     - @@RES-DR-38@@
 
 2. Runs
 =======

@@ -123,6 +123,18 @@ The points below are known weaknesses that no failing test shows.
        (first KV read 6,621 and 9,414 cycles after the doorbell, within the
        context bound of 9,400 for the descriptor read), and the urgent-start
        target is stated for no other urgent job in flight.
+   * - Visibility in two units
+     - The visibility rule of a tree row is written twice, in aw_qk for
+       the score mask and in aw_smax for the weights, from the same page
+       fields and row words. No assertion compares the two visibility
+       vectors. The top-level tests compare every row with the model, so a
+       difference shows there, but only in the cases that they draw.
+   * - Packing of the token tree fields
+     - The tree fields of a page token (block_only and j0) are packed by
+       concatenation in aw_ptw, aw_ptw_xlate and aw_sched_alloc, and
+       aw_sched_alloc unpacks them by the named positions of the include
+       file. The two agree, but a change of the positions alone would swap
+       the fields without a lint message.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
