@@ -713,7 +713,7 @@ tests that cover each one and their results on the final RTL of version
        rows to +0.
      - tree_zero_row, tree_block_boundary (T = 16 across a page boundary
        with a row that sees only tokens of the query page), tree_hidden_nan
-     - @@RES-DR-20@@
+     - Passed in every variant in both simulators
    * - DR-21
      - With TREE as a header bit, the mask reads are issued from LEN before
        the header returns, so the line of row words could not be planned.
@@ -727,7 +727,7 @@ tests that cover each one and their results on the final RTL of version
      - tree_mask_reads (qp = 511, 512 and 16,383, line addresses and
        bursts against the model), tree_latency (one-page tree append job
        in every variant)
-     - @@RES-DR-21@@
+     - Passed in every variant in both simulators
    * - DR-22
      - TREE set, BITMAP clear and SLVERR on line 1. No line after line 0
        was needed without BITMAP, so the error was ignored, the append was
@@ -738,7 +738,7 @@ tests that cover each one and their results on the final RTL of version
        needed when c > 8(k - 2).
      - tree_line1_error (record bus error, PAGES 0, nothing written but
        the record)
-     - @@RES-DR-22@@
+     - Passed in every variant in both simulators
    * - DR-23
      - LEN = 64 x qp + 5 with T = 5 and with T = 16. Both give page qp a
        block starting at its token 0, yet token 64 x qp is node 0 in one
@@ -750,7 +750,7 @@ tests that cover each one and their results on the final RTL of version
        t + j0 is 0 or more and uses that bit.
      - tree_random (T from 1 to 16, blocks across a page boundary, every
        row word against the model)
-     - @@RES-DR-23@@
+     - Passed in every variant in both simulators
    * - DR-33
      - LEN = 130, T = 2, row word 0 names node 0 only and the other rows
        both nodes. The V of node 1 holds NaN at dimension 7. The
@@ -765,7 +765,10 @@ tests that cover each one and their results on the final RTL of version
        infinite operands. The zero-case option is removed.
      - tree_partial_nan (NaN and infinities in the K and V of a token
        that only some rows see, every variant)
-     - @@RES-DR-33@@
+     - Passed in -B16 and -I8. tree_partial_nan_f8 passed in the
+       simulator and failed in Verilator on a row error of 1.006 x 2^-8,
+       not on a NaN. That is the accuracy limit where V cancels
+       (Awasa-ATTN Known Issues, section 2).
    * - DR-34
      - The same job with +Inf at dimension 5 of node 1's V. The token is
        valid, so the range of the interface specification (section 8.3)
@@ -778,7 +781,7 @@ tests that cover each one and their results on the final RTL of version
        row sees, the scales of the pages on which it sees a token and its
        own sums.
      - tree_hidden_special, each row checked by the per-row rule
-     - @@RES-DR-34@@
+     - Passed in every variant in both simulators
    * - DR-35
      - TREE set, BITMAP clear, qp = 100, append, MASKADDR at offset 3,968
        of a 4 KiB page. Line 2 is then a burst of its own, granted only
@@ -793,7 +796,7 @@ tests that cover each one and their results on the final RTL of version
        the later setup of a bitmap tree job whose line 2 starts a burst.
      - tree_latency_offset (MASKADDR offsets 0 and 3,968, BITMAP clear and
        with one leaf, every variant)
-     - @@RES-DR-35@@
+     - Passed in every variant in both simulators
    * - DR-36
      - Node job 1 (LEN 641, T 1) on the bulk ring and node job 2 (LEN 642,
        T 2) on the urgent ring, rung together. The urgent ring is read
@@ -804,7 +807,7 @@ tests that cover each one and their results on the final RTL of version
      - The node jobs of one tree are placed on one ring, and dependent
        jobs are stated to run in acceptance order.
      - tree_node_jobs (chains of node jobs on one ring, every variant)
-     - @@RES-DR-36@@
+     - Passed in every variant in both simulators
    * - DR-37
      - An attention job with TREE set and LEN above 0. The transaction-level
        model still fails it as check 3 and predicts bad descriptor, and
@@ -815,7 +818,7 @@ tests that cover each one and their results on the final RTL of version
        the mask header, and its selftest follows, together with aw_csr.
      - model_selftest, csr_ring_wrap (a TREE job with LEN 0 and one with
        LEN above 0)
-     - @@RES-DR-37@@
+     - Passed in both simulators
    * - DR-38
      - A job whose mask header fails its check (a bad N, or a tree job
        with T = 0) while its header lines return late, and whose Q or
@@ -835,7 +838,8 @@ tests that cover each one and their results on the final RTL of version
      - mask_header_after_abort and its -I8 and -F8 lines (a tree job with
        a bad T, a bad N with a Q error and with an append source error, a
        tree line 1 error with a Q error, and a good header with a Q error)
-     - @@RES-DR-38@@
+     - Failed on the RTL before the fix (bus error where bad descriptor is
+       expected). Passed in -B16 in the simulator on the final RTL.
 
 2. Runs
 =======
@@ -852,7 +856,12 @@ results.
 
 The tests named for tree masks, from tree_zero_row to tree_node_jobs, are
 lines of the test list and run in make test in every variant and in both
-simulators, except tree_hidden_nan, which has no -I8 line. @@RES-RUNS@@
+simulators, except tree_hidden_nan, which has no -I8 line. The
+results above are those of one .ci/run call on the RTL of this release
+before the fix of DR-38, in which every run of these tests passed except
+the Verilator run of tree_partial_nan_f8 (DR-33).
+mask_header_after_abort was added with the fix of DR-38 and was run on the
+final RTL in the simulator in -B16 alone.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.

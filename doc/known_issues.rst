@@ -11,8 +11,11 @@ Awasa-ATTN Known Issues
 
 dv/tests/known_failing.txt lists one run, tree_partial_nan_f8 in
 Verilator. One of its tree rows comes to 1.006 x 2^-8, which is the
-accuracy limit where V cancels (section 2), and the test stays in the
-suite unchanged. @@RES-MAKETEST@@ @@RES-MAKELONG@@ The CI run time, which
+accuracy limit where V cancels (section 2). Every other of the 516 runs of make test passed in one
+.ci/run call on the RTL of this release before its last fix, which acts only
+on a job that is aborted or whose mask header fails (Awasa-ATTN Design
+Review, DR-38). mask_header_after_abort, added with that fix, passed in
+the simulator in -B16 on the final RTL. @@RES-MAKELONG@@ The CI run time, which
 the requirements aim at half an hour, is longer on an eight-core host
 (section 3).
 
@@ -84,8 +87,10 @@ The points below are known weaknesses that no failing test shows.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
        of every variant, by +105.4 ps in -B16, +78.9 ps in -I8 and
-       +36.4 ps in -F8, with no failing endpoint. Synthesis' own layout
-       estimate leaves +3 ps in -B16, +15 ps in -I8 and +11 ps in -F8.
+       +36.4 ps in -F8, with no failing endpoint, on the RTL of this
+       release before the fix of DR-38 (Awasa-ATTN Design Review).
+       Synthesis' own layout estimate leaves +3 ps in -B16, +15 ps in -I8
+       and +11 ps in -F8. @@KI-SYNTHFINAL@@
        Synthesis builds every unit anew when any source changes and trades
        spare time for area against its own estimate, so paths of unchanged
        units move between runs. The first run on the tree-mask RTL missed
@@ -166,9 +171,9 @@ only in part.
        this release was laid out again: aw_csr in all three variants,
        aw_mask, aw_sched, aw_ptw and aw_smax in -B16 and -I8, aw_qk and
        aw_pv at two rows in -B16 and -F8, and aw_pv_array at two rows.
-       aw_mask and aw_sched were laid out from the final RTL, and the
-       others from the RTL before the two timing fixes of section 2, which
-       changed aw_mask_bits and aw_sched_alloc alone. On that earlier RTL
+       aw_mask and aw_sched were laid out after the two timing fixes of
+       section 2, which changed aw_mask_bits and aw_sched_alloc alone, and
+       the others before them. @@KI-MASKFINAL@@ On the RTL before the fixes
        aw_sched did not route at the utilization of 35% that the README
        gives (global routing stopped on congestion at the left die edge),
        and it passed at 30%. On the final RTL it passes at 35%. aw_qk_row
@@ -255,16 +260,18 @@ only in part.
        that need it.
    * - CI run time
      - The requirements aim at about 30 minutes for CI. A .ci/run on a
-       clean clone of the final RTL of this release, with an empty HOME,
-       passed in 2,175 s (36 minutes) on an eight-core host, and CI's own
-       run of the merge-job RTL before its last timing fix passed in
-       1,669 s. About 22 minutes of the local run went to the three
-       top-level Verilator builds with coverage, which share the cores with
-       the simulator runs. Every Verilator run ended below 150 s (the
-       slowest, mask_field_maxima, in 140 s) and every simulator run below
-       160 s, against the limit of 1,200 s a run, so a run is no longer
-       near the limit on a host of this size. No test line only repeats
-       another in the same simulator, and the mutants and coverage take the
-       runs of make test instead of repeating them, so no check was cut.
-       The -F8 lines that reach only paths shared with -I8 run in the
-       simulator alone or in make long.
+       clean clone of the RTL of this release before its last fix, with an
+       empty HOME, on an eight-core host shared with other work at a load
+       average of up to 37, ran lint, test, elab and formal in 54 minutes.
+       It was stopped in make mutants when the host's disk filled, so the
+       time of a whole CI run has not been measured on this release. On
+       version 1.3 a whole .ci/run passed in 2,175 s (36 minutes). make
+       test now holds 516 runs against 394 and took about 48 minutes, and
+       its three top-level Verilator builds with coverage took 2,113 to
+       2,159 s each on the loaded host, against 1,309 to 1,337 s for
+       version 1.3. Every Verilator run ended below 260 s (the slowest,
+       mask_field_maxima, in 252 s) and every simulator run below 240 s,
+       against the limit of 1,200 s a run. The mutants and coverage take
+       the runs of make test instead of repeating them. The -F8 lines that
+       reach only paths shared with -I8 run in the simulator alone or in
+       make long.
