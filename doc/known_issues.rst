@@ -86,32 +86,34 @@ The points below are known weaknesses that no failing test shows.
        test stays in the suite unchanged.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
-       of every variant, by +105.4 ps in -B16, +78.9 ps in -I8 and
-       +36.4 ps in -F8, with no failing endpoint, on the RTL of this
-       release before the fix of DR-38 (Awasa-ATTN Design Review).
-       Synthesis' own layout estimate leaves +3 ps in -B16, +15 ps in -I8
-       and +11 ps in -F8. @@KI-SYNTHFINAL@@
-       Synthesis builds every unit anew when any source changes and trades
-       spare time for area against its own estimate, so paths of unchanged
-       units move between runs. The first run on the tree-mask RTL missed
-       in -B16 by 3.0 ps at one endpoint, from the bitmap summary to the
-       effective bits in aw_mask_bits, and in -F8 by 66.8 ps at 19
+       of every variant, by +74.4 ps in -B16, +8.9 ps in -I8 and +12.0 ps in
+       -F8, with no failing endpoint. Synthesis' own layout estimate leaves
+       +8 ps in -B16, +1 ps in -I8 and +11 ps in -F8. Synthesis builds every
+       unit anew when any source changes and trades spare time for area
+       against its own estimate, so paths of unchanged units move between
+       runs. On the RTL before the fix of DR-38 (Awasa-ATTN Design Review),
+       which changed only aw_mask_setup, the unbuffered slack was +105.4 ps,
+       +78.9 ps and +36.4 ps, and the -I8 figure fell to +8.9 ps on a path
+       of aw_ptw, which did not change. The first run on the tree-mask RTL
+       missed in -B16 by 3.0 ps at one endpoint, from the bitmap summary to
+       the effective bits in aw_mask_bits, and in -F8 by 66.8 ps at 19
        endpoints, from the queue read pointer of aw_sched_alloc to the slot
        address registers of aw_fetch. aw_mask_bits now takes the rank of
-       each summary bit in its group from a table of the static summary,
-       off the scan step's path, and aw_sched_alloc takes its allocation
-       enable from the candidates alone and the KV command from the oldest
-       one. The worst unbuffered paths are now in aw_pv_array's adders
-       (-B16) and in aw_ptw (-I8, -F8). Unit synthesis of aw_sched gives
-       +10 ps by synthesis' layout estimate, and its layout meets 2.5 ns at
-       both corners (+90.0 ps WC setup). For earlier releases six rounds of
-       pipelining were made, the last of which advanced aw_sched_q's Q read
-       address from its request register, kept aw_qk's row maxima as keys
-       in a running register, split the products of the log2 and the step
-       product of the reciprocal, chose the upper bits of aw_csr's record
-       address by a carry, and formed the three differences of the append
-       divider side by side. Every module laid out by make pnr meets 2.5 ns
-       at both corners after place and route.
+       each summary bit in its group from a table of the static summary, off
+       the scan step's path, and aw_sched_alloc takes its allocation enable
+       from the candidates alone and the KV command from the oldest one. The
+       worst unbuffered paths are now in the rescale of aw_merge_acc (-B16),
+       in aw_ptw's entry states (-I8) and in aw_pv_array's adders (-F8).
+       Unit synthesis of aw_sched gives +10 ps by synthesis' layout
+       estimate, and its layout meets 2.5 ns at both corners (+90.0 ps WC
+       setup). For earlier releases six rounds of pipelining were made, the
+       last of which advanced aw_sched_q's Q read address from its request
+       register, kept aw_qk's row maxima as keys in a running register,
+       split the products of the log2 and the step product of the
+       reciprocal, chose the upper bits of aw_csr's record address by a
+       carry, and formed the three differences of the append divider side by
+       side. Every module laid out by make pnr meets 2.5 ns at both corners
+       after place and route.
    * - Urgent merge beside attention jobs
      - An urgent merge waits for at most the one bulk merge that runs when
        it arrives. The bound on that wait in the Awasa-ATTN Interface
@@ -164,25 +166,26 @@ only in part.
    * - Check
      - Status
    * - make pnr
-     - Every unit has been laid out and its routed netlist proved equal
-       to its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout
-       of the README). Every layout routes with no DRC violation and meets
+     - Every unit has been laid out and its routed netlist proved equal to
+       its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout of
+       the README). Every layout routes with no DRC violation and meets
        setup and hold at both corners. Every module whose logic changed for
        this release was laid out again: aw_csr in all three variants,
-       aw_mask, aw_sched, aw_ptw and aw_smax in -B16 and -I8, aw_qk and
+       aw_mask and aw_sched, aw_ptw and aw_smax in -B16 and -I8, aw_qk and
        aw_pv at two rows in -B16 and -F8, and aw_pv_array at two rows.
-       aw_mask and aw_sched were laid out after the two timing fixes of
-       section 2, which changed aw_mask_bits and aw_sched_alloc alone, and
-       the others before them. @@KI-MASKFINAL@@ On the RTL before the fixes
-       aw_sched did not route at the utilization of 35% that the README
-       gives (global routing stopped on congestion at the left die edge),
-       and it passed at 30%. On the final RTL it passes at 35%. aw_qk_row
-       and aw_qk_qregs, which did not change, were not laid out again, and
-       neither were the -I8 forms of aw_qk and aw_pv, whose 8-bit paths the
-       -F8 layouts cover. aw_pv_array at its full 512 lanes (about 700,000
-       cells) was not laid out. The other units keep the layouts of
-       versions 1.1 to 1.3, in -B16 and in the 8-bit variants whose logic
-       differs from it (README, section Layout).
+       aw_csr and aw_mask were laid out from the final RTL, aw_sched after
+       the two timing fixes of section 2, which changed aw_mask_bits and
+       aw_sched_alloc alone, and the others before them, and none of these
+       has changed since. On the RTL before the fixes aw_sched did not route
+       at the utilization of 35% that the README gives (global routing
+       stopped on congestion at the left die edge), and it passed at 30%. On
+       the final RTL it passes at 35%. aw_qk_row and aw_qk_qregs, which did
+       not change, were not laid out again, and neither were the -I8 forms
+       of aw_qk and aw_pv, whose 8-bit paths the -F8 layouts cover.
+       aw_pv_array at its full 512 lanes (about 700,000 cells) was not laid
+       out. The other units keep the layouts of versions 1.1 to 1.3, in -B16
+       and in the 8-bit variants whose logic differs from it (README,
+       section Layout).
    * - Mutants of tree masks
      - Rows m43 to m50 were drawn on the lines that tree masks added or
        changed, and all eight are killed (Awasa-ATTN Verification Plan,
