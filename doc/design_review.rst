@@ -854,14 +854,15 @@ same RTL, and every long run passed, as did make model. The figures that
 these tests measure are given once, in the README, section Measured
 results.
 
-The tests named for tree masks, from tree_zero_row to tree_node_jobs, are
-lines of the test list and run in make test in every variant and in both
-simulators, except tree_hidden_nan, which has no -I8 line. The
-results above are those of one .ci/run call on the RTL of this release
-before the fix of DR-38, in which every run of these tests passed except
-the Verilator run of tree_partial_nan_f8 (DR-33).
-mask_header_after_abort was added with the fix of DR-38 and was run on the
-final RTL in the simulator in -B16 alone.
+The tests named for tree masks, from tree_zero_row to
+mask_header_after_abort, are lines of the test list and run in make test in
+every variant and in both simulators, except tree_hidden_nan, which has no
+-I8 line. On the RTL of version 1.4 before the fix of DR-38, make test was
+run whole in one .ci/run call, and every run passed except the Verilator
+run of tree_partial_nan_f8 (DR-33), so the tests of the earlier findings
+passed again on that RTL. mask_header_after_abort was added with the fix
+of DR-38 and has been run on the final RTL in the simulator in -B16 only.
+make model was not run on version 1.4.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.
