@@ -862,7 +862,8 @@ run whole in one .ci/run call, and every run passed except the Verilator
 run of tree_partial_nan_f8 (DR-33), so the tests of the earlier findings
 passed again on that RTL. mask_header_after_abort was added with the fix
 of DR-38 and has been run on the final RTL in the simulator in -B16 only.
-make model was not run on version 1.4.
+make long was run whole on the final RTL, and every long run passed. make
+model was not run on version 1.4.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.

@@ -9,15 +9,16 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt lists one run, tree_partial_nan_f8 in
-Verilator. One of its tree rows comes to 1.006 x 2^-8, which is the
-accuracy limit where V cancels (section 2). Every other of the 516 runs of make test passed in one
-.ci/run call on the RTL of this release before its last fix, which acts only
-on a job that is aborted or whose mask header fails (Awasa-ATTN Design
-Review, DR-38). mask_header_after_abort, added with that fix, passed in
-the simulator in -B16 on the final RTL. @@RES-MAKELONG@@ The CI run time, which
-the requirements aim at half an hour, is longer on an eight-core host
-(section 3).
+dv/tests/known_failing.txt lists one run, tree_partial_nan_f8 in Verilator.
+One of its tree rows comes to 1.006 x 2^-8, which is the accuracy limit
+where V cancels (section 2). Every other of the 516 runs of make test passed
+in one .ci/run call on the RTL of this release before its last fix, which
+acts only on a job that is aborted or whose mask header fails (Awasa-ATTN
+Design Review, DR-38). mask_header_after_abort, added with that fix, passed
+in the simulator in -B16 on the final RTL. Every one of the 92 runs of make
+long passed on the final RTL. The CI run time, which the requirements aim at
+half an hour, was longer on version 1.3 and has not been measured whole on
+this release (section 3).
 
 2. Limits of the design
 =======================
@@ -252,10 +253,11 @@ only in part.
        starts chosen modules from random two-state values, which every
        Verilator run does for the whole design. Of the long runs,
        max_rise_1000 and single_bit_full run in both simulators, and
-       two_level_full and the soak in the simulator only. Verilator runs the
-       top level at about half the simulator's speed (max_rise_1000 in
-       193 s against 100 s), so those runs would add about two hours and a
-       quarter of CPU time to make long, and they have not been run there.
+       two_level_full and the soak in the simulator only. In make long of
+       this release Verilator took 190 s for max_rise_1000 against 160 s in
+       the simulator (193 s against 100 s on version 1.3), so those runs
+       would add about two hours of CPU time to make long, and they have
+       not been run there.
        Of the -F8 lines, those that reach only paths shared with -I8
        (append_new_page_f8, latency_append_f8, error_ops_f8, latency_f8,
        random_f8 and the long runs multi_page_f8 and random_seed2_f8) run in
