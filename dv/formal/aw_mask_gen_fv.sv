@@ -366,6 +366,43 @@ module aw_mask_gen_fv #(
   a_block_only_visit :
   assert property (@(posedge clk) !rst_n || !take || tok_visit || !tok_block_only);
 
+  // ---- Job state of the generator ----
+  // Invariants that let the tree fields close by induction. They tie the
+  // generator's phase and job registers to the harness view of the job.
+  localparam logic [2:0] PH_IDLE = 3'd0;
+  localparam logic [2:0] PH_WAIT = 3'd1;
+  localparam logic [2:0] PH_PREP = 3'd2;
+  localparam logic [2:0] PH_RUN = 3'd3;
+
+  wire [6:0] view_jq = {2'd0, tree_t} - qcount;
+  wire       view_low = {2'd0, tree_t} > qcount;
+
+  a_job_idle :
+  assert property (@(posedge clk) !rst_n || job || (dut.phase == PH_IDLE && !tok_valid));
+
+  a_job_wait :
+  assert property (@(posedge clk) !rst_n ||
+                   (dut.phase == PH_WAIT) == (job && !len_zero && !cfg_seen) &&
+                   (dut.phase != PH_WAIT || !tok_valid));
+
+  a_job_setup :
+  assert property (@(posedge clk) !rst_n || (dut.phase != PH_PREP && dut.phase != PH_RUN) ||
+                   (job && !len_zero && cfg_seen));
+
+  a_job_start :
+  assert property (@(posedge clk) !rst_n || !job || (dut.qp == qp && dut.qp_prev == qp - 14'd1 &&
+                   dut.qcount == qcount && dut.tree == tree));
+
+  a_job_block :
+  assert property (@(posedge clk) !rst_n || !job || len_zero || !cfg_seen ||
+                   (dut.j0_qp == (tree ? view_jq : J0_NONE) &&
+                    dut.j0_prev == ((tree && view_low) ? view_jq - 7'd64 : J0_NONE)));
+
+  a_job_token :
+  assert property (@(posedge clk) !rst_n || !tok_valid || (tok_visit ?
+                   (job && !len_zero && cfg_seen && tok_j0 == block_j0(tok_page)) :
+                   (tok_j0 == J0_NONE && !tok_block_only)));
+
   // ---- Reachability ----
   c_long_job :
   cover property (@(posedge clk) rst_n && take && tok_end && visits >= 15'd3 && leaf_seen && tok_tail);

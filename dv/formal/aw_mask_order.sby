@@ -5,6 +5,7 @@
 [tasks]
 proof
 groups
+fields
 cover
 
 [options]
@@ -12,6 +13,8 @@ proof: mode bmc
 proof: depth 25
 groups: mode bmc
 groups: depth 22
+fields: mode prove
+fields: depth 4
 cover: mode cover
 cover: depth 32
 timeout 720
@@ -23,7 +26,12 @@ smtbmc bitwuzla
 proof: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=7 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 cover: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=7 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 groups: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=200 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
+fields: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=16383 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 prep -top aw_mask_gen_fv
+# The fields task keeps only the tree field assertions and the job
+# invariants that they need, which close by induction at every query page.
+fields: chformal -remove t:$check n:a_* %i n:a_j0 n:a_block_only_visit n:a_job_* %u %u %d
+fields: select -assert-count 8 t:$check n:a_* %i
 
 [files]
 ../../rtl/include
