@@ -5,6 +5,7 @@
 [tasks]
 proof
 groups
+block
 fields
 cover
 
@@ -13,6 +14,8 @@ proof: mode bmc
 proof: depth 25
 groups: mode bmc
 groups: depth 22
+block: mode bmc
+block: depth 29
 fields: mode prove
 fields: depth 4
 cover: mode cover
@@ -26,6 +29,7 @@ smtbmc bitwuzla
 proof: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=7 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 cover: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=7 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 groups: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=200 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
+block: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=2 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 fields: read_slang -I include --top aw_mask_gen_fv -G QP_MAX=16383 aw_mask_leaf.v aw_mask_gen.v aw_mask_gen_fv.sv
 prep -top aw_mask_gen_fv
 # The fields task keeps only the tree field assertions and the job
