@@ -13,7 +13,7 @@ cover
 proof: mode bmc
 proof: depth 25
 groups: mode bmc
-groups: depth 22
+groups: depth 23
 block: mode bmc
 block: depth 29
 fields: mode prove
