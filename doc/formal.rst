@@ -32,8 +32,10 @@ so the assumptions cannot hide a property by excluding all traffic.
 
 Every property below is also written as a concurrent assertion in a bound
 checker (aw_kvbuf_sva, aw_sched_sva or aw_mask_sva), so that it runs in
-every simulation. The tables name the checker assertion that carries each
-property.
+every simulation of its unit. The tables name the checker assertion that
+carries each property. Invariants that serve only an induction (a_drop_view
+and the job invariants of section 3.2) name registers inside the unit and
+have no twin.
 
 2. Buffer ownership
 ===================
@@ -127,15 +129,19 @@ again.
 
 The aw_mask_order proof takes one context's page generator (aw_mask_gen)
 with the query page limited to a few pages. A job starts only while the
-generator is idle and its last job has sent its end token. It gets one good
-header per job with N up to 64, D from 1 to 64 and G up to 8, and setup
-done only after the header. Bitmap leaves are nonzero words in ascending
-groups up to the query page, with no bit above the query page, each held
-until popped, and bitmap done ends them. Abort is held low. The harness
-watches one page, chosen freely and held for the whole run, and computes
-from the same header fields and the presented leaves whether the visited-page
-rule selects it. Because the watched page can be any page, the proof covers
-every page.
+generator is idle and its last job has sent its end token, and TREE may be
+set on any job with LEN above 0. It gets one good header per job with N up
+to 64, D from 1 to 64, G up to 8 and, with TREE, T from 1 to 16 and at most
+LEN, and setup done only after the header. Bitmap leaves are nonzero words
+in ascending groups up to the query page, with no bit above the query page,
+each held until popped, and bitmap done ends them. Abort is held low. The
+harness watches one page, chosen freely and held for the whole run, and
+computes from the same header fields and the presented leaves whether the
+mask selects it (rules 1 to 4 of the visited-page rule) and whether it
+holds a token of the tree block (rule 5). The block pages are the query
+page and, when T is above the query page's count v, page qp - 1 (Awasa-ATTN
+Interface Specification, section 7.1). Because the watched page can be any
+page, the proof covers every page.
 
 The generator relies on the leaves being nonzero, which the bitmap side
 ensures by skipping empty words. A zero word from a group below the query
@@ -159,7 +165,7 @@ pops only tokens it holds. The properties are listed below.
    * - No page above the query page
      - a_not_above_query
      - a_pg_ascending
-   * - Only pages of the reference set
+   * - Only pages of the reference set (rules 1 to 5)
      - a_visited_only
      - a_pg_reference
    * - Every page of the reference set before the end token
@@ -180,48 +186,114 @@ pops only tokens it holds. The properties are listed below.
    * - A job of length 0 sends one empty end token
      - a_len_zero
      - a_pg_len_zero
+   * - ``j0`` of every token: ``T - v`` on qp and ``T - v - 64`` on qp - 1
+       of a tree job when T is above v, ``AW_TREE_J0_NONE`` on every other
+       token
+     - a_j0
+     - a_pg_j0
+   * - ``block_only`` set exactly on the visited pages of a tree job that
+       the mask does not select
+     - a_block_only
+     - a_pg_block_only
+   * - ``block_only`` clear on tokens that visit no page
+     - a_block_only_visit
+     - a_pg_block_only
    * - Credits never exceeded
      - a_credit_bound, a_credit_count
      - a_pg_credit, a_credit_bound
 
 Strict ascent gives each page at most once, and the reference checks give
-each selected page at least once, so together they give each visited page
-exactly once. The order proof is bounded. Its main task (query page 0 to 7)
-reaches depth 25, which covers the 14-cycle dilation setup and the first
-tokens of every job, and its cover task shows a whole job of four visited
-pages with a bitmap leaf and a tail token at depth 29. A second task lets
-the query page reach 200, so that leaves of three bitmap groups meet, to
-depth 22. The credit proof closes by k-induction at depth 4, and its cover
-task shows three tokens of one context held downstream at depth 29 of its
-bound of 33.
+each page of the reference set at least once, so together they give each
+visited page exactly once, the block pages of a tree job included.
 
-4. Results
+The credit proof closes by k-induction at depth 4, and its cover task shows
+three tokens of one context held downstream at step 29 of its bound of 33.
+
+3.1 Depth of the order proof
+----------------------------
+
+The order proof is bounded. At full speed a job starts at step 1, its header
+arrives at step 2 and the 14-cycle dilation setup follows, so the first
+token that visits a page is checked at step 22 at the earliest. The
+generator's two-cycle step then lets at most one token leave every two
+cycles. The main task (query page 0 to 7, depth 25) therefore checks at most
+the first two tokens of a job, and a job of one or two visited pages as a
+whole when it runs at full speed. The block pages are the highest pages of
+a tree job, so this task checks ``j0`` and ``block_only`` on them only in
+jobs of one or two visited pages (qp alone, or qp with one page below it),
+and never behind further selected pages.
+Its cover task shows a tree job with a selected page, a block-only qp - 1
+and the query page with its tail flag at step 26, one step past that bound,
+and a whole job of four visited pages with a bitmap leaf and a tail token at
+step 29.
+
+The block task covers the tree block behind other pages. It limits the
+query page to 2, so that a job visits at most three pages, and reaches
+depth 29. Every job at that size that runs at full speed sends its end
+token by step 26, so the task checks every such job as a whole, with two
+cycles to spare for a late header, setup or output. Under its assumptions
+the tree job cover is reached at step 26, as in the cover task (the
+four-page cover needs a query page of 3 or more). The groups task lets the
+query page reach 200, so that the bitmap leaves of a job can come from three
+groups, and reaches depth 23, which checks the first token that visits a
+page. At its earlier bound of 22 it checked no such token, and it passed
+with the block-only and block start faults of section 6 planted, which it
+finds at step 22 at depth 23.
+
+3.2 Tree fields without a bound
+-------------------------------
+
+The fields task proves a_j0 and a_block_only_visit without a bound, with the
+query page free over the whole page range (0 to 16,383). It keeps these two
+assertions and six invariants of the harness, and removes the others before
+the proof, with a count check so that a renamed assertion cannot drop out
+unnoticed. The invariants tie the generator's phase to the job that the
+harness sees (a_job_idle, a_job_wait, a_job_setup), its job registers qp,
+qp - 1, v and TREE to those of the harness (a_job_start), its registered
+``j0`` values to ``T - v`` (a_job_block), and the fields of a held token to
+its page (a_job_token). They name registers inside the generator, so they
+are helpers of the proof alone, with no checker twin, as a_drop_view is in
+section 2. The bounded tasks check them as well. The task closes by
+k-induction at depth 2 and runs at depth 4.
+
+a_block_only and the reference set stay bounded. Whether the page that a
+token names is selected by the mask depends on what the dilated, global and
+bitmap sources still hold, so an induction on them needs invariants of the
+whole candidate pipeline, which are not written (section 7).
+
+4. Checker twins in simulation
+==============================
+
+The checker twins of the tree properties are in aw_mask_sva, which is bound
+to aw_mask in the unit testbench of aw_mask and in the top-level testbench
+of every variant. They therefore run in mask_random, in both simulators, and
+in every top-level test. Of these, mask_random and the tree tests of every
+variant send tokens of tree jobs. mask_random draws a tree job for one
+random job in four and runs a phase of 150 tree jobs only.
+
+On the tree-mask design (version 0x0104), mask_random (seed 1) passed in the
+simulator with 338 tree jobs, 12,537 tokens of tree jobs and 150 block-only
+tokens, and tree_random (seed 212) passed with 24 tree jobs and 38 page
+tokens. The faults of section 6 were also run through mask_random in the
+simulator, each on a copy of the RTL, to show that each twin fails when its
+property does not hold.
+
+5. Results
 ==========
 
 The table below lists every task with its run time as measured by one
-``make formal JOBS=2`` call on the quarter buffer design, on a shared
-eight-core machine at a load average of 40 to 50. Every task passed, and the
-whole target took 11 minutes 19 seconds. Every engine is smtbmc with yices,
-except that of the order proof, which is smtbmc with bitwuzla. Once the page
+``make formal JOBS=2`` call on the tree-mask design (version 0x0104), on a
+shared eight-core machine at a load average of 8 to 15. Every task passed,
+and the whole target took 7 minutes 28 seconds. An earlier call with the
+groups task at depth 22, at a load average of 33 to 36, also passed every
+task, in 5 minutes 51 seconds. Every engine is smtbmc with yices, except
+that of the order proof, which is smtbmc with bitwuzla. Once the page
 generator found its minima by compares of every pair, the order proof with
 yices passed step 22 in 30 s and then needed more than 12 minutes for steps
-23 and 24, past its limit of 720 s, on a machine with a load average of 2 to
-10. The same run with bitwuzla passed all 25 steps in 2 minutes 36 seconds,
-and with the window fault of section 5 planted it failed at step 24
-(a_ascending), as before.
-
-An earlier run of ``make formal`` with ``JOBS=1``, on a shared eight-core
-machine with a load average of about 30, failed. Every task passed except
-the credit cover task, which reached its limit of 540 s with its cover
-statement not yet reached. The order proof passed in 534 s, close to the
-same limit, and the other tasks took 3 s to 67 s. A run with ``JOBS=2`` at a
-load average of 20 to 30 failed the same way, with the credit cover task
-stopped at 542 s while it checked step 29 and the order proof passing in
-447 s. With the bound of the credit cover task lowered from 40 to 33 and
-limits of 900 s (credit) and 720 s (order), a run at a similar load with
-``JOBS=1`` passed every task, the credit cover task in 839 s and the order
-proof in 495 s. The credit limit was then raised to 1,200 s, because 839 s
-left too little margin.
+23 and 24, past its limit of 720 s, while bitwuzla passed all 25 steps in
+2 minutes 36 seconds. The limits of section 1 come from earlier runs at load
+averages of 20 to 50, in which the credit cover task took up to 839 s and
+the order proof up to 534 s.
 
 .. list-table::
    :header-rows: 1
@@ -238,13 +310,13 @@ left too little margin.
      - Ownership (-B16)
      - unbounded (k = 4)
      - PASS
-     - 6 s
+     - 3 s
    * - aw_kvbuf_own
      - proof_i8
      - Ownership (-I8)
      - unbounded (k = 4)
      - PASS
-     - 7 s
+     - 3 s
    * - aw_kvbuf_own
      - cover
      - Reachability
@@ -256,53 +328,102 @@ left too little margin.
      - Ownership with allocation
      - unbounded (k = 4)
      - PASS
-     - 7 s
+     - 3 s
    * - aw_sched_own
      - cover
      - Reachability
      - reached at 12
      - PASS
-     - 16 s
+     - 6 s
    * - aw_mask_order
      - proof
-     - Order and reference set
+     - Order, reference set and tree fields (qp up to 7)
      - bounded, 25
      - PASS
-     - 255 s
+     - 122 s
    * - aw_mask_order
      - groups
-     - Order and reference set
-     - bounded, 22
+     - Order, reference set and tree fields (qp up to 200)
+     - bounded, 23
      - PASS
-     - 45 s
+     - 87 s
+   * - aw_mask_order
+     - block
+     - Order, reference set and tree fields (qp up to 2)
+     - bounded, 29
+     - PASS
+     - 217 s
+   * - aw_mask_order
+     - fields
+     - a_j0, a_block_only_visit (every qp)
+     - unbounded (k = 4)
+     - PASS
+     - 1 s
    * - aw_mask_order
      - cover
      - Reachability
-     - reached at 29
+     - reached at 26 (tree job) and 29
      - PASS
-     - 205 s
+     - 75 s
    * - aw_mask_credit
      - proof
      - Credits
      - unbounded (k = 4)
      - PASS
-     - 35 s
+     - 19 s
    * - aw_mask_credit
      - cover
      - Reachability
      - reached at 29
      - PASS
-     - 667 s
+     - 251 s
 
-5. Fault checks
+Other ways to lift the bound of the order proof were tried on the same
+design, each with a limit of 600 s on one core, and only the block task and
+the groups bound of 23 are kept. The runs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Outcome
+     - Kept
+   * - abc pdr on the whole harness, query page up to 3
+     - 17 of 25 assertions proved, the rest undecided at 600 s
+     - No
+   * - Bounded, query page up to 3, depth 32 (every four-page job at full
+       speed)
+     - Step 28 passed after 4 minutes, limit reached in step 29
+     - No
+   * - Bounded, query page up to 7, depth 37 (every job at full speed)
+     - Not run, because the smaller run above did not finish
+     - No
+   * - Bounded, query page up to 2, depth 27
+     - PASS in 106 s
+     - Raised to 29
+   * - Bounded, query page up to 2, depth 29
+     - PASS in 219 s
+     - Block task
+   * - Bounded, query page up to 200, depth 27 (three tokens)
+     - Step 23 passed after 3.5 minutes, stopped at 8 minutes in step 24
+     - No
+   * - Bounded, query page up to 200, depth 23
+     - PASS in 90 s
+     - Groups task
+
+6. Fault checks
 ===============
 
 Each proof was run against a copy of its unit with one planted fault,
 outside the source tree. The ownership faults were run as bounded checks of
 depth 16 from reset, once for each property named, with every other
 assertion removed, so that each of these properties is shown to fail on its
-own. The step is that of the first failing cycle. The faults and the results
-are listed below.
+own. The faults of the tree fields were run through the fields task and as
+bounded checks of depth 30 with the assertion named alone, and the faults
+of the block-only source and of the block start through the main order
+task. The step is that of the first failing cycle. The faults and the
+results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -348,6 +469,28 @@ are listed below.
        repeats
      - FAIL at step 24 (a_ascending), the first step after a bound of 24,
        so the bound was raised to 25
+   * - aw_mask_order
+     - ``j0`` of qp - 1 without its top bit (``T - v`` in place of
+       ``T - v - 64``)
+     - fields: UNKNOWN, induction step fails a_job_block. a_j0 alone: FAIL
+       at step 22
+   * - aw_mask_order
+     - ``j0`` of qp one above ``T - v``
+     - fields: UNKNOWN, induction step fails a_job_block. a_j0 alone: FAIL
+       at step 22
+   * - aw_mask_order
+     - ``block_only`` set on the append-only token
+     - fields: UNKNOWN, induction step fails a_job_token.
+       a_block_only_visit alone: FAIL at step 21
+   * - aw_mask_order
+     - ``block_only`` ignores the window flag, so a page in the mask's
+       window is marked block-only
+     - proof: FAIL at step 22 (a_block_only). groups: PASS at depth 22,
+       FAIL at step 22 at depth 23
+   * - aw_mask_order
+     - The block starts below qp when T equals v (``>=`` in place of ``>``)
+     - proof: FAIL at step 22 (a_visited_only). groups: PASS at depth 22,
+       FAIL at step 22 at depth 23
    * - aw_mask_credit
      - A context is granted without a credit
      - UNKNOWN, induction step fails a_credit_count, which fails
@@ -355,7 +498,30 @@ are listed below.
        because a fifth token of one context needs a whole header read
        first.
 
-6. Limits
+The fields task ends unknown on each of its three faults, because its base
+case of depth 4 ends before the first token, and an unknown result fails
+``make formal``. Each tree fault also failed mask_random in the simulator,
+both on the testbench's own token compare and on the checker assertion
+below, and on no other checker assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Checker assertion that failed in mask_random
+   * - ``j0`` of qp - 1 without its top bit
+     - a_pg_j0 (51 messages)
+   * - ``j0`` of qp one above ``T - v``
+     - a_pg_j0 (256 messages)
+   * - ``block_only`` set on the append-only token
+     - a_pg_block_only (51 messages)
+   * - ``block_only`` without the window flag
+     - a_pg_block_only (4,883 messages)
+   * - The block starts below qp when T equals v
+     - a_pg_reference (23 messages), a_pg_ascending (16 messages)
+
+7. Limits
 =========
 
 The ownership proofs take aw_fetch's writes and closes and the arrays'
@@ -371,6 +537,10 @@ The proofs leave out the following, which simulation covers: abort
 (``sched_abort`` is held low in the order proof), the setup and bitmap
 pipelines in front of the generator (their outputs are taken as their
 contract), query pages above 200, jobs longer than the order proof's depth,
-and buffer contents. The order proof does not close by induction: an
-unbounded proof of the generator needs invariants of its candidate pipeline
-that are not written yet.
+and buffer contents. For tree jobs this means that the row words, the check
+of T and the header errors (a_tree_rows to a_err_tree_t in aw_mask_sva) are
+checked only in simulation, and that the block pages are checked behind at
+most one lower page at query pages 3 to 7 and behind at most two at query
+pages 0 to 2. Apart from the tree fields of section 3.2, the order proof
+does not close by induction: an unbounded proof of the generator needs
+invariants of its candidate pipeline that are not written yet.
