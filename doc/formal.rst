@@ -276,7 +276,7 @@ simulator with 338 tree jobs, 12,537 tokens of tree jobs and 150 block-only
 tokens, and tree_random (seed 212) passed with 24 tree jobs and 38 page
 tokens. The faults of section 6 were also run through mask_random in the
 simulator, each on a copy of the RTL, to show that each twin fails when its
-property does not hold.
+property does not hold. Neither test was run in Verilator for these results.
 
 5. Results
 ==========
