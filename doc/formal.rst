@@ -273,10 +273,11 @@ random job in four and runs a phase of 150 tree jobs only.
 
 On the tree-mask design (version 0x0104), mask_random (seed 1) passed in the
 simulator with 338 tree jobs, 12,537 tokens of tree jobs and 150 block-only
-tokens, and tree_random (seed 212) passed with 24 tree jobs and 38 page
-tokens. The faults of section 6 were also run through mask_random in the
-simulator, each on a copy of the RTL, to show that each twin fails when its
-property does not hold. Neither test was run in Verilator for these results.
+tokens, and in Verilator with 329 tree jobs, 10,842 tokens of tree jobs and
+155 block-only tokens. tree_random (seed 212) passed in the simulator with
+24 tree jobs and 38 page tokens, and was not run in Verilator. The faults of
+section 6 were also run through mask_random in the simulator, each on a copy
+of the RTL, to show that each twin fails when its property does not hold.
 
 5. Results
 ==========
