@@ -497,10 +497,18 @@ def main():
                         help="draw only on lines added or changed since this commit")
     parser.add_argument("--ignore-space", action="store_true",
                         help="with --changed-since, leave out lines whose change is only spacing")
+    parser.add_argument("--lines", action="append", default=[], metavar="FILE:FIRST-LAST",
+                        help="draw only inside these line ranges, one range per use")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
 
     # candidates
+    ranges = {}
+    for item in args.lines:
+        match = re.fullmatch(r"(.+):(\d+)-(\d+)", item)
+        if not match:
+            parser.error(f"--lines takes FILE:FIRST-LAST, not {item}")
+        ranges.setdefault(match.group(1), []).append((int(match.group(2)), int(match.group(3))))
     lines = {}
     texts = {}
     for path in list_sources(args.files, args.commit):
@@ -511,6 +519,8 @@ def main():
         changed = (changed_lines(path, args.changed_since, args.commit, args.ignore_space)
                    if args.changed_since else None)
         for number, klass, found in candidates("\n".join(texts[path])):
+            if ranges and not any(first <= number <= last for first, last in ranges.get(path, [])):
+                continue
             if changed is None or number in changed:
                 lines[(path, number)] = (unit, klass, found)
     if args.list:
@@ -529,9 +539,10 @@ def main():
     # shares still open
     counts = {u: sum(1 for v in lines.values() if v[0] == u) for u in UNITS}
     earlier = rows
-    if args.changed_since:
-        # A draw on changed lines shares its own total among the units that
-        # have such lines, and counts only the rows already on those lines.
+    if args.changed_since or ranges:
+        # A draw on changed lines or line ranges shares its own total among
+        # the units that have such lines, and counts only the rows already
+        # on those lines.
         counts = {u: n for u, n in counts.items() if n}
         drawn = {(path, texts[path][number - 1].strip()) for path, number in lines}
         earlier = [r for r in rows if (r["file"], r["old"]) in drawn]
