@@ -9,6 +9,7 @@ prepare  copies rtl/ once for each enabled row, applies the row's change
 judge    reads one row's test result and log and writes its verdict
 report   prints one line for each enabled row, a summary, and fails on
          a survivor that is neither equivalent nor waived
+apply    makes one row's copy alone, for an equivalence proof
 """
 
 import argparse
@@ -168,6 +169,23 @@ def prepare(args):
     return 0
 
 
+def apply_row(args):
+    _, rows = read_table(args.table)
+    row = next((r for r in rows if r["id"] == args.row), None)
+    if row is None:
+        print(f"{args.row} is not in {args.table}")
+        return 1
+    if os.path.exists(args.out):
+        if not os.path.isdir(os.path.join(args.out, "root")):
+            print(f"{args.out} exists and holds no copy")
+            return 1
+        shutil.rmtree(args.out)
+    os.makedirs(args.out)
+    note, problem = mutate(make_copy(os.getcwd(), args.out), row)
+    print(f"{args.row}: {problem or note}")
+    return 1 if problem else 0
+
+
 # ---- Verdict ----
 def judge(args):
     with open(os.path.join(args.folder, "run")) as handle:
@@ -284,8 +302,13 @@ def main():
     step.add_argument("units")
     step.add_argument("out")
     step.add_argument("--update", action="store_true", help="write the verdicts into the table")
+    step = sub.add_parser("apply")
+    step.add_argument("table")
+    step.add_argument("row")
+    step.add_argument("out")
     args = parser.parse_args()
-    return {"prepare": prepare, "judge": judge, "report": report}[args.command](args)
+    return {"prepare": prepare, "judge": judge, "report": report,
+            "apply": apply_row}[args.command](args)
 
 
 if __name__ == "__main__":
