@@ -2475,7 +2475,7 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 49 deliberate one-line
+The mutant table (dv/mutants/mutants.tsv) holds 55 deliberate one-line
 test bugs. Rows m01 to m30 were drawn once across the eleven units, half of
 them in control logic, and m10 has since left the table (section 7.3).
 Each row gives the line, the old and new text, the operator and the test
@@ -2487,9 +2487,10 @@ time-out. A row whose old text has moved is found by that text, in which
 a run of blanks counts as one, and a row whose text is gone from its file
 or stands on several of its lines is not applied. Rows m12 and m13 are
 waived as equivalent, and the reason column of the table gives the
-argument for each. Neither was proved equivalent by a tool. The other 47
-rows are killed. The result of the last run is given in the README,
-section Measured results.
+argument for each. Neither was proved equivalent by a tool. Row m55 is
+equivalent by the proof of section 7.4, and the other 52 rows are killed.
+The result of the last run is given in the README, section Measured
+results.
 
 Row m26 was drawn in aw_pv and moved with its line into
 aw_fp_kv8_to_bf16.v when the INT8 conversion of aw_pv became that shared
@@ -2709,6 +2710,119 @@ whose edits to aw_mask_bits.v and aw_sched_alloc.v moved m20 and m48. Both
 runs killed 47 rows and left m12 and m13 waived, and each of the 23 tests
 passed on an unchanged copy.
 
+
+7.4 Header check, row masking and weight rows
+---------------------------------------------
+
+Row m10 was the only row on the mask header check of aw_mask, and no tree
+row lay on the per-row masking of aw_qk or on the hidden-row weights of
+aw_smax. Rows m51 to m56 were drawn for these three places on the
+tree-mask RTL (commit 69c373c), over the lines changed since release 1.3
+(commit b492ad8) that lie in the line ranges given with ``--lines``, by
+the command below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --commit 69c373c --changed-since b492ad8 \
+       --ignore-space --total 6 \
+       --lines rtl/units/aw_mask_setup.v:371-405 \
+       --lines rtl/units/aw_qk.v:582-711 \
+       --lines rtl/units/aw_smax.v:441-470 \
+       --lines rtl/units/aw_smax.v:540-553 \
+       --lines rtl/units/aw_smax_lane.v:84-137 rtl/units
+
+The ranges are the header check of aw_mask_setup.v with the T check, the
+visibility vector, score mask and maxima key of aw_qk, and the visibility
+vector, hide flags and hidden-row selects of aw_smax and aw_smax_lane.
+They hold 36 candidate lines, 5 in aw_mask, 13 in aw_qk and 18 in aw_smax,
+which the shares of section 7.2 turn into one, two and three rows. Three
+rows are in control logic. None of rows m43 to m50 lies in these ranges.
+
+The rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 22 34
+
+   * - Row
+     - Fault
+     - Test
+     - Outcome
+   * - m51
+     - Every token below the count seen by every row in aw_smax
+     - smax_random
+     - Killed
+   * - m52
+     - Hide flag of each softmax lane taken from the next row
+     - smax_random
+     - Killed
+   * - m53
+     - Tree header with T equal to its limit min(LEN, 16) rejected
+     - mask_random
+     - Killed
+   * - m54
+     - Row-sum term of a seen row in -I8 taken from the accumulator
+       operand
+     - smax_random_i8
+     - Survived smax_random, killed
+   * - m55
+     - Visibility vector of aw_qk formed with the bank of the tag one
+       stage further on
+     - qk_random
+     - Survived, equivalent
+   * - m56
+     - Row word bit selected for tokens past the count instead of tokens
+       in the block
+     - qk_random
+     - Killed
+
+Row m54 lies in the -I8 lane of aw_smax_lane.v, which -B16 does not
+build, so smax_random cannot reach it. smax_random_i8 kills it and now
+stands in the row.
+
+Row m55 reads the bank of the visibility stage from tag stage ST_MASK,
+which holds the tag that stood in stage ST_VIS one cycle earlier. The
+visibility vector reaches the outputs only through the score write and
+the maxima key, which take it when ST_VIS holds the last chunk of a token.
+The tag one cycle older than that chunk belongs to the same page, because
+``cur_bank_q`` changes only when a slot is taken, and that restarts the
+chunk count at 0. The fault therefore changes the scores only in cycles
+whose write enable is low. dv/mutants/m55_equal.sby proves this on aw_qk
+with two rows in -B16, where dv/mutants/m55_seen.sv holds the write data
+at zero while ``qk_sc_wr_en`` is low and every other output is compared
+as it is. The tool is SymbiYosys with the equivalence commands of Yosys,
+not eqy or mcy. The two copies of aw_qk share their inputs and the row
+scores, which are cut to an input so that the multiplier array drops out,
+and the registers without reset start at zero in both. The signals of the
+visibility stage, the score and key registers and the maxima select are
+left unpaired (dv/mutants/m55_unpaired.txt), and every other signal of
+the two copies, the outputs included, is paired by name. Task step proves
+by induction over 45 cycles that the paired signals stay equal once they
+have been equal for 45 cycles, and task base shows by a bounded check of
+46 cycles from reset that they are. The commands are given below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py apply dv/mutants/mutants.tsv m55 build/mutants/m55
+   cd dv/mutants && sby -f --prefix ../../build/m55_equal m55_equal.sby
+
+The induction of task step, run on the aw_qk of m56 instead, leaves 64
+of the 3,292 paired bits unproven, and abc pdr on a plain two-copy check
+of m56 finds its difference at step 115. The proof covers -B16 only. The
+same plain check of m55 did not finish in 20 minutes and was stopped, and
+-I8 and -F8 were not tried.
+
+``make mutants`` was run on commit bb3c6e9, whose RTL is that of commit
+69c373c, with a table of rows m51 to m56 alone (``MUTANT_TABLE`` set on
+the command line), in the simulator. It killed m51, m52, m53 and m56.
+Row m54 was then run the same way on smax_random_i8 and killed. A last
+run of the six rows with their recorded tests, on commit e3a3851, killed
+five and reported m55 as equivalent, and mask_random, qk_random,
+smax_random and smax_random_i8 passed on an unchanged copy. Both tasks of
+dv/mutants/m55_equal.sby passed on that commit. The 49 earlier rows were
+not run again. The RTL has not changed since the run of section 7.3 on
+commit 6ce986d, so the table now holds 52 killed rows, one equivalent row
+and two waived rows.
 
 8. Running
 ==========
