@@ -6,36 +6,40 @@
 #   python3 dv/mutants/run.py apply dv/mutants/mutants.tsv m55 build/mutants/m55
 
 [tasks]
-base
-step
+base     b16 bounded
+step     b16 induction
+base_i8  i8  bounded
+step_i8  i8  induction
 
 [options]
-base: mode bmc
-base: depth 46
-step: mode bmc
-step: depth 1
+bounded: mode bmc
+bounded: depth 46
+induction: mode bmc
+induction: depth 1
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I include --top m55_seen -G ROWS=2 aw_fp_add.v aw_fp_bf16_mul.v aw_fp_kv8_to_bf16.v aw_fp_max.v aw_fp_mul.v aw_qk_qregs.v aw_qk_tree.v aw_qk_row.v aw_qk.v m55_seen.sv
+b16: read_slang -I include --top m55_seen -G ROWS=2 aw_fp_add.v aw_fp_bf16_mul.v aw_fp_kv8_to_bf16.v aw_fp_max.v aw_fp_mul.v aw_qk_qregs.v aw_qk_tree.v aw_qk_row.v aw_qk.v m55_seen.sv
+i8: read_slang -I include --top m55_seen -G ROWS=2 -G VARIANT=1 aw_fp_add.v aw_fp_bf16_mul.v aw_fp_kv8_to_bf16.v aw_fp_max.v aw_fp_mul.v aw_qk_qregs.v aw_qk_tree.v aw_qk_row.v aw_qk.v m55_seen.sv
 script m55_copy.ys
 rename m55_seen gold
 hierarchy -top gold
 design -stash gold
-read_slang -I include --top m55_seen -G ROWS=2 aw_fp_add.v aw_fp_bf16_mul.v aw_fp_kv8_to_bf16.v aw_fp_max.v aw_fp_mul.v aw_qk_qregs.v aw_qk_tree.v aw_qk_row.v aw_qk_gate.v m55_seen.sv
+b16: read_slang -I include --top m55_seen -G ROWS=2 aw_fp_add.v aw_fp_bf16_mul.v aw_fp_kv8_to_bf16.v aw_fp_max.v aw_fp_mul.v aw_qk_qregs.v aw_qk_tree.v aw_qk_row.v aw_qk_gate.v m55_seen.sv
+i8: read_slang -I include --top m55_seen -G ROWS=2 -G VARIANT=1 aw_fp_add.v aw_fp_bf16_mul.v aw_fp_kv8_to_bf16.v aw_fp_max.v aw_fp_mul.v aw_qk_qregs.v aw_qk_tree.v aw_qk_row.v aw_qk_gate.v m55_seen.sv
 script m55_copy.ys
 rename m55_seen gate
 hierarchy -top gate
 design -copy-from gold -as gold gold
-base: equiv_make -make_assert -blacklist m55_unpaired.txt gold gate equiv
-step: equiv_make -blacklist m55_unpaired.txt gold gate equiv
+bounded: equiv_make -make_assert -blacklist m55_unpaired.txt gold gate equiv
+induction: equiv_make -blacklist m55_unpaired.txt gold gate equiv
 hierarchy -top equiv
-step: equiv_simple -seq 2
-step: equiv_induct -seq 45
-step: equiv_status -assert
-step: equiv_remove
+induction: equiv_simple -seq 2
+induction: equiv_induct -seq 45
+induction: equiv_status -assert
+induction: equiv_remove
 
 [files]
 ../../rtl/include
