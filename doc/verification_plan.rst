@@ -2788,7 +2788,7 @@ The tag one cycle older than that chunk belongs to the same page, because
 ``cur_bank_q`` changes only when a slot is taken, and that restarts the
 chunk count at 0. The fault therefore changes the scores only in cycles
 whose write enable is low. dv/mutants/m55_equal.sby proves this on aw_qk
-with two rows in -B16, where dv/mutants/m55_seen.sv holds the write data
+with two rows in -B16 and -I8, where dv/mutants/m55_seen.sv holds the write data
 at zero while ``qk_sc_wr_en`` is low and every other output is compared
 as it is. The tool is SymbiYosys with the equivalence commands of Yosys,
 not eqy or mcy. The two copies of aw_qk share their inputs and the row
@@ -2796,10 +2796,11 @@ scores, which are cut to an input so that the multiplier array drops out,
 and the registers without reset start at zero in both. The signals of the
 visibility stage, the score and key registers and the maxima select are
 left unpaired (dv/mutants/m55_unpaired.txt), and every other signal of
-the two copies, the outputs included, is paired by name. Task step proves
-by induction over 45 cycles that the paired signals stay equal once they
-have been equal for 45 cycles, and task base shows by a bounded check of
-46 cycles from reset that they are. The commands are given below.
+the two copies, the outputs included, is paired by name. Tasks step and
+step_i8 prove by induction over 45 cycles that the paired signals stay
+equal once they have been equal for 45 cycles, and tasks base and base_i8
+show by a bounded check of 46 cycles from reset that they are. The
+commands are given below.
 
 .. code-block:: sh
 
@@ -2808,9 +2809,9 @@ have been equal for 45 cycles, and task base shows by a bounded check of
 
 The induction of task step, run on the aw_qk of m56 instead, leaves 64
 of the 3,292 paired bits unproven, and abc pdr on a plain two-copy check
-of m56 finds its difference at step 115. The proof covers -B16 only. The
-same plain check of m55 did not finish in 20 minutes and was stopped, and
--I8 and -F8 were not tried.
+of m56 finds its difference at step 115. The same plain check of m55 did
+not finish in 20 minutes and was stopped. -F8 builds the tag pipeline of
+-I8, but the proof was not run on it.
 
 ``make mutants`` was run on commit bb3c6e9, whose RTL is that of commit
 69c373c, with a table of rows m51 to m56 alone (``MUTANT_TABLE`` set on
@@ -2818,8 +2819,8 @@ the command line), in the simulator. It killed m51, m52, m53 and m56.
 Row m54 was then run the same way on smax_random_i8 and killed. A last
 run of the six rows with their recorded tests, on commit e3a3851, killed
 five and reported m55 as equivalent, and mask_random, qk_random,
-smax_random and smax_random_i8 passed on an unchanged copy. Both tasks of
-dv/mutants/m55_equal.sby passed on that commit. The 49 earlier rows were
+smax_random and smax_random_i8 passed on an unchanged copy. The four
+tasks of dv/mutants/m55_equal.sby passed on the RTL of commit 69c373c. The 49 earlier rows were
 not run again. The RTL has not changed since the run of section 7.3 on
 commit 6ce986d, so the table now holds 52 killed rows, one equivalent row
 and two waived rows.
