@@ -2717,9 +2717,9 @@ passed on an unchanged copy.
 Row m10 was the only row on the mask header check of aw_mask, and no tree
 row lay on the per-row masking of aw_qk or on the hidden-row weights of
 aw_smax. Rows m51 to m56 were drawn for these three places on the
-tree-mask RTL (commit 69c373c), over the lines changed since release 1.3
-(commit b492ad8) that lie in the line ranges given with ``--lines``, by
-the command below.
+tree-mask RTL (commit 69c373c), over the lines changed since commit
+b492ad8 that lie in the line ranges given with ``--lines``, by the command
+below.
 
 .. code-block:: sh
 
