@@ -298,6 +298,12 @@ $(call test, tree_hidden_special_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 252,
 $(call test, tree_latency_offset,       dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 253,  both,      +TEST=tree_latency_offset)
 $(call test, tree_latency_offset_i8,    dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 254,  both,      +TEST=tree_latency_offset)
 $(call test, tree_latency_offset_f8,    dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 255,  both,      +TEST=tree_latency_offset)
+$(call test, tree_probe_edges,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 260,  both,      +TEST=tree_probe_edges +max_cycles=400000)
+$(call test, tree_probe_edges_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 261,  both,      +TEST=tree_probe_edges +max_cycles=400000)
+$(call test, tree_probe_edges_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 262,  both,      +TEST=tree_probe_edges +max_cycles=400000)
+$(call test, tree_probe_mix,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 263,  both,      +TEST=tree_probe_mix +max_cycles=400000)
+$(call test, tree_probe_mix_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 264,  both,      +TEST=tree_probe_mix +max_cycles=400000)
+$(call test, tree_probe_mix_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 265,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the

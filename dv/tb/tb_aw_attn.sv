@@ -3400,6 +3400,7 @@ module tb_aw_attn;
   `include "tests/formats.svh"
   `include "tests/merge.svh"
   `include "tests/tree.svh"
+  `include "tests/tree_probe.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3580,6 +3581,8 @@ module tb_aw_attn;
       "tree_partial_nan":          test_tree_partial_nan();
       "tree_hidden_special":       test_tree_hidden_special();
       "tree_latency_offset":       test_tree_latency_offset();
+      "tree_probe_edges":          test_tree_probe_edges();
+      "tree_probe_mix":            test_tree_probe_mix();
       default:                     env.error($sformatf("no test named %s", test_name));
     endcase
 
