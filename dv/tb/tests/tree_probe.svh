@@ -126,6 +126,11 @@
       for (int d = 0; d < 128; d++) kv_element(j, page, half, t, d, value);
   endfunction
 
+  // Ones in bits [511:256] of line 1, which a tree job ignores
+  function automatic void junk_row_line(aw_tb_job j);
+    tb_mem.write_line(j.job.maskaddr[47:0] + 64, '1, 64'hFFFF_FFFF_0000_0000);
+  endfunction
+
   function automatic aw_maskd rows_mask(aw_maskd m, bit [15:0] words[4]);
     for (int r = 0; r < 16; r++) m.rows[r] = words[r/4];
     return m;
@@ -145,11 +150,13 @@
     aw_maskd  m;
 
     // Page 2 for the block alone (nodes 0 to 10 from token 53), page 3 nodes 11 to 15
-    m = rows_mask(empty_mask(), '{16'h1024, 16'h6001, 16'h080A, 16'h8010});
+    m = rows_mask(empty_mask(), '{16'h1024, 16'h6001, 16'h080A, 16'h8000});
+    m.rows[14] = 16'h8010;
     m.rows[15] = 16'h0;
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, m, TREE_MAP_GIVEN, "large_hidden_two_pages");
     large_scores(j, 2, '{20, 55});
     large_scores(j, 3, '{2});
+    junk_row_line(j);
     jobs.push_back(j);
 
     // Node 3 seen by rows 0 to 7, node 6 by none
@@ -205,6 +212,22 @@
     expect_row_tokens(jobs[6], 0, 16);
   endfunction
 
+  // Summary bits 0 to 7, each with page 64i + 3, and bit 8 of the query
+  // page 512 when ninth is set
+  function automatic aw_maskd eight_groups(bit ninth);
+    aw_maskd m = empty_mask();
+    m.bitmap = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(64'h8);
+    end
+    if (ninth) begin
+      m.summary[8] = 1'b1;
+      m.leaves.push_back(64'h1);
+    end
+    return m;
+  endfunction
+
   // Summary bits of zero over pages of the block, at the group boundaries
   // 63 / 64 and 127 / 128, and block pages named by several rules
   task automatic probe_bitmap_blocks(ref aw_tb_job jobs[$]);
@@ -231,6 +254,11 @@
     m.globals[0] = 16'd64;
     m.globals[1] = 16'd64;
     m.globals[2] = 16'd63;
+    m.globals[3] = 16'd5;
+    m.globals[4] = 16'd62;
+    m.globals[5] = 16'd65;
+    m.globals[6] = 16'd1;
+    m.globals[7] = 16'hFFFF;
     jobs.push_back(tree_job_new(64 * 64 + 5, 16, 1'b0, m, TREE_MAP_ONE, "block_named_thrice"));
 
     m = empty_mask();
@@ -240,12 +268,20 @@
     m.leaves.push_back(64'h400);
     m.leaves.push_back('1);
     jobs.push_back(tree_job_new(128 * 64 + 3, 9, 1'b0, m, TREE_MAP_WORDS, "summary_zero_before"));
+
+    // Eight set summary bits up to the query page fill leaf line 2, so an
+    // error on line 3 is ignored
+    jobs.push_back(tree_job_new(512 * 64 + 10, 16, 1'b0, eight_groups(1'b0), TREE_MAP_FOUR,
+                                "leaf_line_3_unneeded"));
+    mask_line_error(jobs[$], 3);
+    foreach (jobs[i]) junk_row_line(jobs[i]);
   endtask
 
   function automatic void check_bitmap_blocks(aw_tb_job jobs[$]);
     int unsigned want [4][4] = '{'{0, 63, 64, 0}, '{5, 63, 64, 0}, '{63, 64, 0, 0}, '{10, 127, 128, 0}};
     int          sizes[4] = '{3, 3, 2, 3};
     int          kinds[4] = '{1, 2, 0, 2};
+    expect_tree(jobs[4], 10, 3);
     foreach (sizes[i]) begin
       bit same;
       expect_tree(jobs[i], sizes[i], kinds[i]);
@@ -256,6 +292,53 @@
         env.error($sformatf("%s: visits %p, built for %p", jobs[i].name, jobs[i].exp.visited,
                             want[i]));
     end
+  endfunction
+
+  // The first mask burst returned 1,500 cycles after the leaf lines of the
+  // second (MASKADDR at offset 3,968), fields that a mask without WIN_EN or
+  // N ignores, and T = 1 on token 63 and on token 0 of the query page
+  task automatic probe_mask_order(ref aw_tb_job jobs[$]);
+    aw_maskd     m;
+    aw_tb_job    j;
+    bit   [47:0] region;
+    for (int i = 0; i < 2; i++) begin
+      m = i == 0 ? empty_mask() : eight_groups(1'b1);
+      if (i == 0) begin
+        m.bitmap = 1'b1;
+        m.summary[0] = 1'b1;
+        m.leaves.push_back(64'h2);
+      end
+      j = tree_job_new(i == 0 ? 3 * 64 + 30 : 600 * 64 + 1, 16, 1'b1, m, TREE_MAP_FOUR,
+                       $sformatf("leaves_before_header_%0d", i));
+      region = env.alloc(2 * 4096, 4096);
+      j.job.maskaddr = 64'(region + 48'd3968);
+      store_mask(j);
+      junk_row_line(j);
+      tb_line_delay[region[47:6]+62] = 1500;
+      tb_line_delay[region[47:6]+63] = 1500;
+      jobs.push_back(j);
+    end
+
+    m = empty_mask();
+    m.w = 8'd200;
+    m.d = 8'd9;
+    jobs.push_back(tree_job_new(4 * 64 + 20, 16, 1'b0, m, TREE_MAP_WORDS, "ignored_w_and_d"));
+    jobs.push_back(tree_job_new(3 * 64, 1, 1'b0, env.window_mask(0), TREE_MAP_ONE,
+                                "t1_on_token_63"));
+    jobs.push_back(tree_job_new(3 * 64 + 1, 1, 1'b0, empty_mask(), TREE_MAP_ONE,
+                                "t1_on_token_0_alone"));
+  endtask
+
+  function automatic void check_mask_order(aw_tb_job jobs[$]);
+    expect_tree(jobs[0], 2, 1);
+    expect_tree(jobs[1], 11, 3);
+    expect_start_read(jobs[0]);
+    expect_start_read(jobs[1]);
+    expect_tree(jobs[2], 1, 1);
+    expect_tree(jobs[3], 1, 0);
+    expect_tree(jobs[4], 1, 1);
+    expect_row_tokens(jobs[3], 0, 64);
+    expect_row_tokens(jobs[4], 0, 1);
   endfunction
 
   // Faults on pages visited for the block alone, ranked against those of
@@ -328,6 +411,21 @@
     j = fault_job(16 * 64 + 5, 1'b1, empty_mask(), "append_bt_line_error_query");
     bt_line_error(j, 16);
     faults.push_back('{j, AW_ST_BUSERR, 1, AW_OP_BT_LINE, -1});
+    j = fault_job(3 * 64 + 5, 1'b1, empty_mask(), "append_write_error_query");
+    tb_mem.wr_err[(env.page_addr(j.seq, 3)+(VARIANT ? 128 : 256)*4)>>6] = 1'b1;
+    faults.push_back('{j, AW_ST_BUSERR, 1, AW_OP_APPEND_WRITE, 3});
+
+    // A result write error of a job whose rows all see nothing
+    j = fault_job(3 * 64 + 5, 1'b0, empty_mask(), "empty_rows_result_error");
+    for (int r = 0; r < 16; r++) j.mask.rows[r] = 16'h0;
+    store_mask(j);
+    tb_mem.wr_err[(j.job.outaddr[47:0]+4096)>>6] = 1'b1;
+    faults.push_back('{j, AW_ST_BUSERR, 2, AW_OP_RESULT_WRITE, -1});
+
+    // The ninth summary bit puts a needed leaf word on line 3
+    j = fault_job(512 * 64 + 10, 1'b0, eight_groups(1'b1), "leaf_line_3_needed");
+    mask_line_error(j, 3);
+    faults.push_back('{j, AW_ST_BUSERR, 0, AW_OP_LEAF_READ, -1});
   endtask
 
   function automatic void check_faults(probe_fault_t faults[$]);
@@ -400,10 +498,76 @@
       env.error($sformatf("%s: no saturation predicted for a zero scale", jobs[4].name));
   endfunction
 
+  // A tree job that fails on its query page with its other pages in the
+  // arrays, then two bulk jobs of 12 pages on the next contexts, so the
+  // following jobs take the failed job's context (the lowest free one) in
+  // turn: tree jobs and one without TREE, another failure among them
+  task automatic probe_failed_context();
+    aw_tb_job first;
+    aw_tb_job holders[$];
+    aw_tb_job spare[$];
+    aw_tb_job j;
+    aw_maskd  m;
+    int       pages[5] = '{3, 1, 4, 2, 2};
+    bit [1:0] status[5] = '{AW_ST_OK, AW_ST_BUSERR, AW_ST_OK, AW_ST_OK, AW_ST_OK};
+    m = env.window_mask(6);
+    for (int r = 0; r < 16; r++) m.rows[r] = 16'hFFFF;
+    first = tree_job_new(7 * 64 + 5, 16, 1'b0, m, TREE_MAP_GIVEN, "first_fault_query");
+    invalid_entry(first, 7);
+    for (int i = 0; i < 2; i++)
+      holders.push_back(tree_job_new(12 * 64, 16, 1'b0, env.window_mask(11), TREE_MAP_WORDS,
+                                     $sformatf("holder_%0d", i)));
+
+    m = env.window_mask(2);
+    for (int r = 0; r < 16; r++) m.rows[r] = r % 3 == 0 ? 16'h4 : r % 3 == 1 ? 16'h3 : 16'h0;
+    spare.push_back(tree_job_new(2 * 64 + 2, 3, 1'b0, m, TREE_MAP_GIVEN, "after_fault"));
+    j = tree_job_new(7 * 64 + 5, 16, 1'b0, env.window_mask(6), TREE_MAP_FOUR, "then_kv_error");
+    kv_error(j, 2, kv_offset());
+    spare.push_back(j);
+    spare.push_back(window_job(4 * 64 + 9, 3, 1'b0, "plain_after_error"));
+    spare.push_back(tree_job_new(5 * 64 + 3, 8, 1'b0, empty_mask(), TREE_MAP_ONE,
+                                 "then_block_alone"));
+    spare.push_back(tree_job_new(3 * 64 + 1, 4, 1'b1, empty_mask(), TREE_MAP_FOUR,
+                                 "then_append_new_page"));
+
+    submit_one(first, 1'b0);
+    while (first.accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit(holders, 1'b0);
+    submit(spare, 1'b0);
+    wait_idle();
+
+    expect_outcome(first, AW_ST_FAULT, 6);
+    expect_fail_op(first, AW_OP_INVALID);
+    expect_no_kv_from(first, 7);
+    foreach (spare[i]) expect_outcome(spare[i], status[i], pages[i]);
+    expect_fail_op(spare[1], AW_OP_KV_READ);
+    expect_unseen(spare[0], 16'h0);
+    expect_row_tokens(spare[0], 0, 128);
+    expect_row_tokens(spare[0], 1, 129);
+    expect_row_tokens(spare[0], 2, 127);
+    foreach (spare[i]) expect_kv_once(spare[i]);
+    foreach (holders[i]) begin
+      expect_tree(holders[i], 12, 0);
+      expect_kv_once(holders[i]);
+    end
+    if (spare[0].accept_cycle < first.end_cycle || holders[0].end_cycle < spare[0].accept_cycle ||
+        holders[1].end_cycle < spare[0].accept_cycle)
+      env.error($sformatf("%s accepted at %0d, not between the end of %s at %0d and the ends of the holders at %0d and %0d",
+                          spare[0].name, spare[0].accept_cycle, first.name, first.end_cycle,
+                          holders[0].end_cycle, holders[1].end_cycle));
+    $display("TREE_PROBE_CONTEXT %s ends at %0d, %s accepted at %0d, holders end at %0d and %0d",
+             first.name, first.end_cycle, spare[0].name, spare[0].accept_cycle,
+             holders[0].end_cycle, holders[1].end_cycle);
+  endtask
+
   task automatic test_tree_probe_edges();
     aw_tb_job     hidden[$];
     aw_tb_job     bitmap[$];
     aw_tb_job     scales[$];
+    aw_tb_job     order[$];
     aw_tb_job     all[$];
     probe_fault_t faults[$];
     tb_mem_cfg.set_random(100, 400, 20);
@@ -415,7 +579,9 @@
     probe_bitmap_blocks(bitmap);
     probe_faults(faults);
     probe_scales(scales);
+    probe_mask_order(order);
     foreach (hidden[i]) all.push_back(hidden[i]);
+    foreach (order[i]) all.push_back(order[i]);
     foreach (bitmap[i]) all.push_back(bitmap[i]);
     foreach (faults[i]) all.push_back(faults[i].job);
     foreach (scales[i]) all.push_back(scales[i]);
@@ -425,12 +591,16 @@
       repeat ($urandom_range(0, 400)) @(posedge clk);
     end
     wait_idle();
+    tb_line_delay.delete();
 
     check_hidden_scores(hidden);
+    check_mask_order(order);
     check_bitmap_blocks(bitmap);
     check_faults(faults);
     check_scales(scales);
     foreach (all[i]) expect_kv_once(all[i]);
+
+    probe_failed_context();
     $display("TREE_PROBE_EDGES %0d jobs, %0d pages of ok jobs read once", all.size(),
              probe_pages_checked);
   endtask
@@ -443,8 +613,8 @@
   // with every row word full, a job without TREE over the same pages, T = 1
   // with half the rows empty, T = 3 across pages 0 and 1 with one row
   // seeing a node, a job without TREE whose leaves sit in line 1, one that
-  // visits nothing, and T = 16 at LEN = T with one row seeing a node.
-  localparam int PROBE_KINDS = 7;
+  // visits nothing, T = 16 at LEN = T with one row seeing a node, and LEN 0.
+  localparam int PROBE_KINDS = 8;
 
   function automatic aw_tb_job context_job(int kind, string name);
     aw_maskd m = empty_mask();
@@ -471,17 +641,20 @@
         return env.make_job(env.new_seq(4), 2 * 64 + 10, 1'b0, m, 1'b0, name);
       end
       5: return env.make_job(env.new_seq(4), 2 * 64 + 3, 1'b0, m, 1'b0, name);
-      default: begin
+      6: begin
         m.rows[9] = 16'h8000;
         return tree_job_new(16, 16, 1'b0, m, TREE_MAP_GIVEN, name);
       end
+      default: return env.make_job(env.new_seq(2), 0, 1'b0, m, 1'b0, name);
     endcase
   endfunction
 
   function automatic void check_context_job(aw_tb_job j, int kind);
-    int        pages[PROBE_KINDS] = '{2, 1, 1, 2, 2, 0, 1};
-    int        kinds[PROBE_KINDS] = '{0, 0, 1, 3, 0, 0, 1};
-    bit [15:0] unseen[PROBE_KINDS] = '{16'h0, 16'h0, 16'h5555, 16'hFFFE, 16'h0, 16'h0, 16'hFDFF};
+    int        pages[PROBE_KINDS] = '{2, 1, 1, 2, 2, 0, 1, 0};
+    int        kinds[PROBE_KINDS] = '{0, 0, 1, 3, 0, 0, 1, 0};
+    bit [15:0] unseen[PROBE_KINDS] = '{
+        16'h0, 16'h0, 16'h5555, 16'hFFFE, 16'h0, 16'h0, 16'hFDFF, 16'h0
+    };
     if (j.job.tree) begin
       expect_tree(j, pages[kind], kinds[kind]);
       expect_unseen(j, unseen[kind]);
