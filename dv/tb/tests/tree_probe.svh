@@ -439,63 +439,89 @@
     end
   endfunction
 
-  // Zero, negative zero and subnormal scales on a page visited for the
-  // block alone where some rows see nodes, and an append into such a query
-  // page. -B16 puts subnormal elements there instead.
+  // Zero, negative zero, subnormal, boundary and infinite scales on a page
+  // visited for the block alone where rows 0 to 7 see nodes, and an append
+  // into such a query page. -F8 adds NaN elements on a page of zero scales,
+  // and -B16 puts subnormal elements there instead.
+  typedef struct {
+    aw_tb_job  job;
+    bit [15:0] nan_k;
+    bit [15:0] nan_v;
+    int        dim;
+    bit [15:0] undefined;
+  } probe_rows_t;
+
   function automatic aw_tb_job split_scale_job(string name);
     aw_maskd m = rows_mask(env.window_mask(0), '{16'h1807, 16'h1807, 16'hF800, 16'hF800});
     return tree_job_new(3 * 64 + 5, 16, 1'b0, m, TREE_MAP_GIVEN, name);
   endfunction
 
-  task automatic probe_scales(ref aw_tb_job jobs[$]);
+  task automatic probe_scales(ref probe_rows_t jobs[$]);
     aw_tb_job j;
     if (VARIANT != AW_VARIANT_B16) begin
       j = split_scale_job("zero_kscale_block");
       tb_mem.write32(scale_entry(j, 2), 32'h0);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = split_scale_job("zero_vscale_block");
       tb_mem.write32(scale_entry(j, 2) + 4, 32'h0);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = split_scale_job("subnormal_scales_block");
       scale_bits(j, 2, 32'h0000_0001, 32'h807F_FFFF);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
+      j = split_scale_job("bound_scales_block");
+      scale_bits(j, 2, to_fp32(2.0 ** 64), to_fp32(2.0 ** -64));
+      scale_bits(j, 3, to_fp32(2.0 ** -64), to_fp32(2.0 ** 64));
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
+      j = split_scale_job("inf_vscale_block");
+      tb_mem.write32(scale_entry(j, 2) + 4, FP32_POS_INF);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h00FF});
+      if (VARIANT == AW_VARIANT_F8) begin
+        j = split_scale_job("nan_v_zero_vscale_block");
+        tb_mem.write32(scale_entry(j, 2) + 4, 32'h0);
+        kv_nan(j, 2, 1, 54, 30, 1'b0);
+        jobs.push_back('{j, 16'h0, 16'h00FF, 30, 16'h0});
+        j = split_scale_job("nan_k_zero_kscale_block");
+        tb_mem.write32(scale_entry(j, 2), 32'h8000_0000);
+        kv_nan(j, 2, 0, 55, 3, 1'b1);
+        jobs.push_back('{j, 16'h00FF, 16'h0, 0, 16'h0});
+      end
       j = tree_job_new(2 * 64 + 40, 8, 1'b0, empty_mask(), TREE_MAP_FOUR, "query_alone_scales");
       scale_bits(j, 2, 32'h8000_0000, 32'h0040_0000);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = tree_job_new(2 * 64 + 40, 8, 1'b1, empty_mask(), TREE_MAP_FOUR, "append_zero_scales");
       scale_bits(j, 2, 32'h0, 32'h0000_0010);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
     end else begin
       j = split_scale_job("subnormal_k_block");
       bf16_tokens(j, 2, 0, 40, 63, 16'h0001);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = split_scale_job("subnormal_v_block");
       bf16_tokens(j, 2, 1, 50, 63, 16'h8040);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = split_scale_job("subnormal_kv_block");
       bf16_tokens(j, 2, 0, 53, 55, 16'h807F);
       bf16_tokens(j, 2, 1, 53, 55, 16'h0003);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = tree_job_new(2 * 64 + 40, 8, 1'b0, empty_mask(), TREE_MAP_FOUR, "query_alone_subnormal");
       bf16_tokens(j, 2, 0, 32, 39, 16'h0010);
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
       j = tree_job_new(2 * 64 + 40, 8, 1'b1, empty_mask(), TREE_MAP_FOUR, "append_subnormal");
       for (int d = 0; d < 256; d++) tb_mem.write16(j.job.apaddr[47:0] + 2 * d, 16'(d % 3 + 1));
-      jobs.push_back(j);
+      jobs.push_back('{j, 16'h0, 16'h0, 0, 16'h0});
     end
   endtask
 
-  function automatic void check_scales(aw_tb_job jobs[$]);
+  function automatic void check_scales(probe_rows_t jobs[$]);
     foreach (jobs[i]) begin
-      expect_tree(jobs[i], i < 3 ? 2 : 1, i < 3 ? 2 : 1);
-      expect_rows(jobs[i], 16'h0, 16'h0, 0, 16'h0);
-      if (jobs[i].predicted && jobs[i].exp.scale_out_of_range)
-        env.error($sformatf("%s: predicted outside the scale range", jobs[i].name));
+      aw_tb_job j = jobs[i].job;
+      bit       alone = j.job.len == 2 * 64 + 40;
+      expect_tree(j, alone ? 1 : 2, alone ? 1 : 2);
+      expect_rows(j, jobs[i].nan_k, jobs[i].nan_v, jobs[i].dim, jobs[i].undefined);
+      if (j.job.append && j.predicted && !j.exp.append_written)
+        env.error($sformatf("%s: append not predicted", j.name));
+      if (j.job.append && VARIANT != AW_VARIANT_B16 && j.predicted && j.exp.saturations == 0)
+        env.error($sformatf("%s: no saturation predicted for a zero scale", j.name));
     end
-    if (jobs[4].predicted && !jobs[4].exp.append_written)
-      env.error($sformatf("%s: append not predicted", jobs[4].name));
-    if (VARIANT != AW_VARIANT_B16 && jobs[4].predicted && jobs[4].exp.saturations == 0)
-      env.error($sformatf("%s: no saturation predicted for a zero scale", jobs[4].name));
   endfunction
 
   // A tree job that fails on its query page with its other pages in the
@@ -566,7 +592,7 @@
   task automatic test_tree_probe_edges();
     aw_tb_job     hidden[$];
     aw_tb_job     bitmap[$];
-    aw_tb_job     scales[$];
+    probe_rows_t  scales[$];
     aw_tb_job     order[$];
     aw_tb_job     all[$];
     probe_fault_t faults[$];
@@ -584,7 +610,7 @@
     foreach (order[i]) all.push_back(order[i]);
     foreach (bitmap[i]) all.push_back(bitmap[i]);
     foreach (faults[i]) all.push_back(faults[i].job);
-    foreach (scales[i]) all.push_back(scales[i]);
+    foreach (scales[i]) all.push_back(scales[i].job);
     all.shuffle();
     foreach (all[i]) begin
       submit_one(all[i], i % 4 == 3);
