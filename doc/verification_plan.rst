@@ -1629,6 +1629,40 @@ is such a tree job. The tree tests are listed below.
        gives the worst row error on its TREE_ACCURACY line.
      - All
      - Section 8.3
+   * - tree_probe_edges
+     - Scores about 260 above the rest on tokens hidden from some rows (before
+       the block on a page visited for the block alone, on nodes that some
+       rows name, on an unnamed node and on token 0 at LEN = T + 1), so a row
+       that does not see them must keep its own maximum. Node 0 on token 63
+       of page qp - 1, blocks from token 1 of the query page, and T = 1 on
+       tokens 0 and 63. Summary bits of zero over a page of the block at the
+       groups 63 and 64 and 127 and 128, a block page named by the window,
+       two globals and an empty leaf, junk in bits [511:256] of line 1 and in
+       GLOBAL entries at or above G, W and D without WIN_EN and N, and the
+       first mask burst returned 1,500 cycles after the leaf lines. Page
+       faults, KV read errors, block-table and scale line errors on pages
+       visited for the block alone ranked against those of other pages,
+       append write and result write errors, and leaf line 3 errors at eight
+       and nine summary bits. Zero, negative zero, subnormal, boundary and
+       infinite scales on such a page (subnormal elements in -B16), with NaN
+       elements beside zero scales in -F8, and an append into a query page
+       visited for the block alone. A failed tree job's context taken by the
+       next jobs. Every 1 KiB of each visited page of an ok job is read in one
+       burst, and no page at or above a page fault is read.
+     - All
+     - Sections 6.3, 7.1, 8.2 to 8.5, 10.2
+   * - tree_probe_mix
+     - Tree jobs of T = 16 with full row words on all four contexts, then
+       jobs without TREE, of other T, with empty rows, with leaves in line 1,
+       of LEN 0 and visiting nothing, singly and in rounds of three bulk and
+       one urgent job on the same contexts. Four tree jobs of T = 1, 8, 12
+       and 16 on one pair at once beside a job without TREE and a line 1
+       error on the pair. A tree append job with three readers of other T,
+       one urgent, and a second append. Merges of tree results whose rows
+       see nothing in some partials, on both rings beside random tree jobs,
+       one with a tree fault.
+     - All
+     - Sections 5.3, 7.1, 8.4, 8.6, 9
 
 5. Coverage
 ===========
