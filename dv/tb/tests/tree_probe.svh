@@ -9,19 +9,61 @@
   typedef struct {
     bit [47:0] addr;
     int        beats;
+    longint    ended;
   } probe_read_t;
 
-  probe_read_t probe_reads[$];
-  int          probe_pages_checked;
+  probe_read_t         probe_reads   [$];
+  int                  probe_open    [bit [5:0]];
+  bit          [47:0]  probe_aw_addr [$];
+  longint              probe_aw_cycle[$];
+  int                  probe_pages_checked;
 
-  // Read address handshakes, sampled before the edge that takes them
+  // Read bursts with the cycle of their last beat, and write addresses,
+  // sampled before the edge that takes them
   task automatic probe_watch();
     forever begin
       @(posedge clk);
-      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1)
-        probe_reads.push_back('{m_axi_araddr, int'(m_axi_arlen) + 1});
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rlast === 1'b1 &&
+          probe_open.exists(m_axi_rid)) begin
+        probe_reads[probe_open[m_axi_rid]].ended = tb_cycle;
+        probe_open.delete(m_axi_rid);
+      end
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        probe_open[m_axi_arid] = probe_reads.size();
+        probe_reads.push_back('{m_axi_araddr, int'(m_axi_arlen) + 1, -1});
+      end
+      if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1) begin
+        probe_aw_addr.push_back(m_axi_awaddr);
+        probe_aw_cycle.push_back(tb_cycle);
+      end
     end
   endtask
+
+  // The record address is taken after every mask burst of the job has
+  // returned, needed or not and failed or not
+  function automatic void expect_record_after_mask(aw_tb_job j);
+    bit     [47:0] first = j.job.maskaddr[47:0];
+    bit     [47:0] last = first + 48'(j.mask_bytes());
+    bit     [47:0] record_line = {j.exp.record_addr[47:6], 6'h00};
+    longint        mask_end = -1;
+    longint        record_aw = -1;
+    int            open_bursts = 0;
+    if (!j.predicted || !j.done || j.job.len == 0 || j.exp.fail_op == AW_OP_DESC_CHECK) return;
+    foreach (probe_reads[k])
+      if (probe_reads[k].addr >= first && probe_reads[k].addr < last) begin
+        if (probe_reads[k].ended < 0) open_bursts++;
+        else if (probe_reads[k].ended > mask_end) mask_end = probe_reads[k].ended;
+      end
+    foreach (probe_aw_addr[k])
+      if (probe_aw_addr[k] == record_line && probe_aw_cycle[k] <= j.record_cycle)
+        record_aw = probe_aw_cycle[k];
+    if (open_bursts != 0 || mask_end < 0 || record_aw < 0)
+      env.error($sformatf("%s: %0d mask bursts open, the last ended at %0d, record address at %0d",
+                          j.name, open_bursts, mask_end, record_aw));
+    else if (record_aw <= mask_end)
+      env.error($sformatf("%s: record address at cycle %0d, last mask beat at %0d", j.name,
+                          record_aw, mask_end));
+  endfunction
 
   function automatic int probe_page_bursts(aw_tb_job j, int page, ref int count[]);
     bit [47:0] base = env.page_addr(j.seq, page);
@@ -319,6 +361,23 @@
       jobs.push_back(j);
     end
 
+    // Line 2 unneeded in a burst of its own and 3,000 cycles late, beside an
+    // error on it, a bad T, a line 1 error and a page fault
+    for (int i = 0; i < 5; i++) begin
+      string names[5] = '{"late_line_2", "late_line_2_error", "late_line_2_bad_t",
+                          "late_line_2_line1_error", "late_line_2_fault"};
+      j = tree_job_new(2 * 64 + 10, i == 2 ? 17 : 16, 1'b0, env.window_mask(1), TREE_MAP_WORDS,
+                       names[i]);
+      region = env.alloc(2 * 4096, 4096);
+      j.job.maskaddr = 64'(region + 48'd3968);
+      store_mask(j);
+      tb_line_delay[region[47:6]+64] = 3000;
+      if (i == 1) mask_line_error(j, 2);
+      if (i == 3) mask_line_error(j, 1);
+      if (i == 4) invalid_entry(j, 2);
+      jobs.push_back(j);
+    end
+
     m = empty_mask();
     m.w = 8'd200;
     m.d = 8'd9;
@@ -334,11 +393,20 @@
     expect_tree(jobs[1], 11, 3);
     expect_start_read(jobs[0]);
     expect_start_read(jobs[1]);
-    expect_tree(jobs[2], 1, 1);
-    expect_tree(jobs[3], 1, 0);
-    expect_tree(jobs[4], 1, 1);
-    expect_row_tokens(jobs[3], 0, 64);
-    expect_row_tokens(jobs[4], 0, 1);
+    expect_tree(jobs[2], 2, 0);
+    expect_tree(jobs[3], 2, 0);
+    expect_outcome(jobs[4], AW_ST_BADDESC, 0);
+    expect_fail_op(jobs[4], AW_OP_MASK_CHECK);
+    expect_outcome(jobs[5], AW_ST_BUSERR, 0);
+    expect_fail_op(jobs[5], AW_OP_MASK_READ);
+    expect_outcome(jobs[6], AW_ST_FAULT, 1);
+    expect_fail_op(jobs[6], AW_OP_INVALID);
+    for (int i = 2; i < 7; i++) expect_start_read(jobs[i]);
+    expect_tree(jobs[7], 1, 1);
+    expect_tree(jobs[8], 1, 0);
+    expect_tree(jobs[9], 1, 1);
+    expect_row_tokens(jobs[8], 0, 64);
+    expect_row_tokens(jobs[9], 0, 1);
   endfunction
 
   // Faults on pages visited for the block alone, ranked against those of
@@ -574,7 +642,11 @@
     expect_row_tokens(spare[0], 0, 128);
     expect_row_tokens(spare[0], 1, 129);
     expect_row_tokens(spare[0], 2, 127);
-    foreach (spare[i]) expect_kv_once(spare[i]);
+    foreach (spare[i]) begin
+      expect_kv_once(spare[i]);
+      expect_record_after_mask(spare[i]);
+    end
+    expect_record_after_mask(first);
     foreach (holders[i]) begin
       expect_tree(holders[i], 12, 0);
       expect_kv_once(holders[i]);
@@ -624,7 +696,10 @@
     check_bitmap_blocks(bitmap);
     check_faults(faults);
     check_scales(scales);
-    foreach (all[i]) expect_kv_once(all[i]);
+    foreach (all[i]) begin
+      expect_kv_once(all[i]);
+      expect_record_after_mask(all[i]);
+    end
 
     probe_failed_context();
     $display("TREE_PROBE_EDGES %0d jobs, %0d pages of ok jobs read once", all.size(),
