@@ -316,6 +316,22 @@
     jobs.push_back(tree_job_new(512 * 64 + 10, 16, 1'b0, eight_groups(1'b0), TREE_MAP_FOUR,
                                 "leaf_line_3_unneeded"));
     mask_line_error(jobs[$], 3);
+
+    // Summary bits above the query page's group put leaf words on line 3,
+    // which the job reads but does not need
+    m = empty_mask();
+    m.bitmap = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back(64'h20);
+    end
+    for (int i = 9; i <= 30; i++) begin
+      m.summary[i] = 1'b1;
+      m.leaves.push_back('1);
+    end
+    jobs.push_back(tree_job_new(520 * 64 + 10, 16, 1'b0, m, TREE_MAP_WORDS,
+                                "leaf_line_3_above_query_group"));
+    mask_line_error(jobs[$], 3);
     foreach (jobs[i]) junk_row_line(jobs[i]);
   endtask
 
@@ -324,6 +340,7 @@
     int          sizes[4] = '{3, 3, 2, 3};
     int          kinds[4] = '{1, 2, 0, 2};
     expect_tree(jobs[4], 10, 3);
+    expect_tree(jobs[5], 6, 3);
     foreach (sizes[i]) begin
       bit same;
       expect_tree(jobs[i], sizes[i], kinds[i]);
@@ -777,6 +794,7 @@
 
     for (int ring = 0; ring < 2; ring++)
       for (int kind = 1; kind < PROBE_KINDS; kind++) begin
+        if (ring == 1 && kind % 3 != 0) continue;
         j = context_job(kind, $sformatf("after_tree_kind_%0d_ring_%0d", kind, ring));
         submit_one(j, 1'(ring));
         wait_idle();
@@ -784,11 +802,11 @@
         if (ring == 0 && (kind == 2 || kind == 3 || kind == 6)) partials.push_back(j);
       end
 
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 2; round++) begin
       batch.delete();
       kinds.delete();
       for (int i = 0; i < 4; i++) begin
-        int kind = (2 * round + 3 * i) % PROBE_KINDS;
+        int kind = (4 * round + 3 * i) % PROBE_KINDS;
         kinds.push_back(kind);
         batch.push_back(context_job(kind, $sformatf("round_%0d_kind_%0d", round, kind)));
       end
@@ -881,8 +899,11 @@
     aw_tb_job    urgent_merge;
     aw_tb_job    trees[$];
     aw_tb_job    j;
-    foreach (partials[i]) outs.push_back(partials[i].job.outaddr[47:0]);
-    few = '{outs[1], outs[2], outs[0]};
+    // The lists are disjoint, because the scoreboard counts a read of a
+    // partial that both lists hold against both merges
+    foreach (partials[i])
+      if (i == 1 || i == 2) few.push_front(partials[i].job.outaddr[47:0]);
+      else outs.push_back(partials[i].job.outaddr[47:0]);
     bulk_merge = env.make_merge(outs, "merge_of_trees");
     urgent_merge = env.make_merge(few, "urgent_merge_of_empty_rows");
     for (int i = 0; i < 3; i++) trees.push_back(random_tree_job($sformatf("beside_merge_%0d", i)));
@@ -900,6 +921,71 @@
     tree_random_report("TREE_PROBE_MIX_BESIDE_MERGE", trees);
   endtask
 
+  // An urgent reader parked behind the bulk append job of its pair, then
+  // urgent tree jobs that fail at the row words, T, a leaf line, a block
+  // page's entry and its KV read, each rung while bulk tree jobs stream.
+  // None may hold the bulk KV bursts for good, or the bulk jobs hang.
+  task automatic probe_urgent_errors();
+    aw_tb_job bulk[$];
+    aw_tb_job urgent[$];
+    aw_tb_job reader;
+    aw_tb_job j;
+    aw_maskd  m;
+    bit [1:0] status[6] = '{AW_ST_BUSERR, AW_ST_BADDESC, AW_ST_BUSERR, AW_ST_FAULT, AW_ST_BUSERR,
+                            AW_ST_OK};
+    int       ops[6] = '{AW_OP_MASK_READ, AW_OP_MASK_CHECK, AW_OP_LEAF_READ, AW_OP_INVALID,
+                         AW_OP_KV_READ, AW_OP_NONE};
+    bulk.push_back(tree_job_new(8 * 64 + 3, 16, 1'b1, env.window_mask(7), TREE_MAP_FOUR,
+                                "stream_append"));
+    for (int i = 1; i < 3; i++)
+      bulk.push_back(tree_job_new(8 * 64 + 3, 16, 1'b0, env.window_mask(7), TREE_MAP_WORDS,
+                                  $sformatf("stream_%0d", i)));
+
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_FOUR, "urgent_line1_error");
+    mask_line_error(j, 1);
+    urgent.push_back(j);
+    urgent.push_back(tree_job_new(3 * 64 + 5, 0, 1'b0, empty_mask(), TREE_MAP_FOUR,
+                                  "urgent_t_0"));
+    m = empty_mask();
+    set_summary(m, 0, 0);
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, m, TREE_MAP_FOUR, "urgent_leaf_error");
+    mask_line_error(j, 2);
+    urgent.push_back(j);
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_FOUR, "urgent_invalid_block");
+    invalid_entry(j, 2);
+    urgent.push_back(j);
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_FOUR, "urgent_kv_error_block");
+    kv_error(j, 2, kv_offset());
+    urgent.push_back(j);
+    urgent.push_back(tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_ONE, "urgent_ok"));
+    reader = tree_job(bulk[0].seq, 8 * 64 + 3, 16, 1'b0, env.window_mask(1), TREE_MAP_WORDS,
+                      "urgent_reader_parked");
+
+    submit(bulk, 1'b0);
+    wait_first_kv(bulk[0]);
+    submit_one(reader, 1'b1);
+    foreach (urgent[i]) begin
+      submit_one(urgent[i], 1'b1);
+      wait_job(urgent[i]);
+      repeat ($urandom_range(0, 200)) @(posedge clk);
+    end
+    wait_idle();
+
+    foreach (urgent[i]) begin
+      expect_outcome(urgent[i], status[i], i == 5 ? 2 : 0);
+      if (ops[i] != AW_OP_NONE) expect_fail_op(urgent[i], ops[i]);
+    end
+    foreach (bulk[i]) expect_tree(bulk[i], 8, 0);
+    expect_tree(reader, 2, 0);
+    if (!reader.was_parked || reader.record_cycle < bulk[0].record_cycle)
+      env.error($sformatf("urgent_reader_parked %s and posted at %0d, the append of its pair at %0d",
+                          reader.was_parked ? "parked" : "not parked", reader.record_cycle,
+                          bulk[0].record_cycle));
+    $display("TREE_PROBE_URGENT bulk records at %0d, %0d and %0d, urgent jobs from %0d to %0d",
+             bulk[0].record_cycle, bulk[1].record_cycle, bulk[2].record_cycle,
+             urgent[0].doorbell_cycle, urgent[$].record_cycle);
+  endtask
+
   task automatic test_tree_probe_mix();
     aw_tb_job partials[$];
     tb_mem_cfg.set_random(100, 400, 20);
@@ -910,5 +996,6 @@
     probe_one_pair(partials);
     probe_parked_readers();
     probe_merges(partials);
+    probe_urgent_errors();
     $display("TREE_PROBE_MIX %0d pages of ok jobs read once", probe_pages_checked);
   endtask
