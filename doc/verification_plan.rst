@@ -1639,11 +1639,14 @@ is such a tree job. The tree tests are listed below.
        groups 63 and 64 and 127 and 128, a block page named by the window,
        two globals and an empty leaf, junk in bits [511:256] of line 1 and in
        GLOBAL entries at or above G, W and D without WIN_EN and N, and the
-       first mask burst returned 1,500 cycles after the leaf lines. Page
+       first mask burst returned 1,500 cycles after the leaf lines. Line 2
+       unneeded, 3,000 cycles late and alone in its burst, beside an error on
+       it, a bad T, a line 1 error and a page fault, with every record address
+       after the job's last mask beat. Page
        faults, KV read errors, block-table and scale line errors on pages
        visited for the block alone ranked against those of other pages,
        append write and result write errors, and leaf line 3 errors at eight
-       and nine summary bits. Zero, negative zero, subnormal, boundary and
+       and nine summary bits and above the query page's group. Zero, negative zero, subnormal, boundary and
        infinite scales on such a page (subnormal elements in -B16), with NaN
        elements beside zero scales in -F8, and an append into a query page
        visited for the block alone. A failed tree job's context taken by the
@@ -1660,9 +1663,13 @@ is such a tree job. The tree tests are listed below.
        error on the pair. A tree append job with three readers of other T,
        one urgent, and a second append. Merges of tree results whose rows
        see nothing in some partials, on both rings beside random tree jobs,
-       one with a tree fault.
+       one with a tree fault. Then urgent tree jobs that fail at line 1, T,
+       a leaf line, an entry and a KV read of a page visited for the block
+       alone, rung one by one while bulk tree jobs stream, after an urgent
+       reader parked behind the bulk append job of its pair, so a pause
+       that never ends hangs the bulk jobs.
      - All
-     - Sections 5.3, 7.1, 8.4, 8.6, 9
+     - Sections 5.3, 7.1, 8.4, 8.6, 9, 11.1
 
 5. Coverage
 ===========
