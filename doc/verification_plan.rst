@@ -1711,6 +1711,47 @@ is such a tree job. The tree tests are listed below.
        gives the worst row error on its TREE_ACCURACY line.
      - All
      - Section 8.3
+   * - tree_probe_edges
+     - Scores about 260 above the rest on tokens hidden from some rows (before
+       the block on a page visited for the block alone, on nodes that some
+       rows name, on an unnamed node and on token 0 at LEN = T + 1), so a row
+       that does not see them must keep its own maximum. Node 0 on token 63
+       of page qp - 1, blocks from token 1 of the query page, and T = 1 on
+       tokens 0 and 63. Summary bits of zero over a page of the block at the
+       groups 63 and 64 and 127 and 128, a block page named by the window,
+       two globals and an empty leaf, junk in bits [511:256] of line 1 and in
+       GLOBAL entries at or above G, W and D without WIN_EN and N, and the
+       first mask burst returned 1,500 cycles after the leaf lines. Line 2
+       unneeded, 3,000 cycles late and alone in its burst, beside an error on
+       it, a bad T, a line 1 error and a page fault, with every record address
+       after the job's last mask beat. Page
+       faults, KV read errors, block-table and scale line errors on pages
+       visited for the block alone ranked against those of other pages,
+       append write and result write errors, and leaf line 3 errors at eight
+       and nine summary bits and above the query page's group. Zero, negative zero, subnormal, boundary and
+       infinite scales on such a page (subnormal elements in -B16), with NaN
+       elements beside zero scales in -F8, and an append into a query page
+       visited for the block alone. A failed tree job's context taken by the
+       next jobs. Every 1 KiB of each visited page of an ok job is read in one
+       burst, and no page at or above a page fault is read.
+     - All
+     - Sections 6.3, 7.1, 8.2 to 8.5, 10.2
+   * - tree_probe_mix
+     - Tree jobs of T = 16 with full row words on all four contexts, then
+       jobs without TREE, of other T, with empty rows, with leaves in line 1,
+       of LEN 0 and visiting nothing, singly and in rounds of three bulk and
+       one urgent job on the same contexts. Four tree jobs of T = 1, 8, 12
+       and 16 on one pair at once beside a job without TREE and a line 1
+       error on the pair. A tree append job with three readers of other T,
+       one urgent, and a second append. Merges of tree results whose rows
+       see nothing in some partials, on both rings beside random tree jobs,
+       one with a tree fault. Then urgent tree jobs that fail at line 1, T,
+       a leaf line, an entry and a KV read of a page visited for the block
+       alone, rung one by one while bulk tree jobs stream, after an urgent
+       reader parked behind the bulk append job of its pair, so a pause
+       that never ends hangs the bulk jobs.
+     - All
+     - Sections 5.3, 7.1, 8.4, 8.6, 9, 11.1
 
 5. Coverage
 ===========
@@ -2557,7 +2598,7 @@ design has no switch for any of these changes.
 7. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 49 deliberate one-line
+The mutant table (dv/mutants/mutants.tsv) holds 55 deliberate one-line
 test bugs. Rows m01 to m30 were drawn once across the eleven units, half of
 them in control logic, and m10 has since left the table (section 7.3).
 Each row gives the line, the old and new text, the operator and the test
@@ -2569,9 +2610,10 @@ time-out. A row whose old text has moved is found by that text, in which
 a run of blanks counts as one, and a row whose text is gone from its file
 or stands on several of its lines is not applied. Rows m12 and m13 are
 waived as equivalent, and the reason column of the table gives the
-argument for each. Neither was proved equivalent by a tool. The other 47
-rows are killed. The result of the last run is given in the README,
-section Measured results.
+argument for each. Neither was proved equivalent by a tool. Row m55 is
+equivalent by the proof of section 7.4, and the other 52 rows are killed.
+The result of the last run is given in the README, section Measured
+results.
 
 Row m26 was drawn in aw_pv and moved with its line into
 aw_fp_kv8_to_bf16.v when the INT8 conversion of aw_pv became that shared
@@ -2791,6 +2833,120 @@ whose edits to aw_mask_bits.v and aw_sched_alloc.v moved m20 and m48. Both
 runs killed 47 rows and left m12 and m13 waived, and each of the 23 tests
 passed on an unchanged copy.
 
+
+7.4 Header check, row masking and weight rows
+---------------------------------------------
+
+Row m10 was the only row on the mask header check of aw_mask, and no tree
+row lay on the per-row masking of aw_qk or on the hidden-row weights of
+aw_smax. Rows m51 to m56 were drawn for these three places on the
+tree-mask RTL (commit 69c373c), over the lines changed since commit
+b492ad8 that lie in the line ranges given with ``--lines``, by the command
+below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --commit 69c373c --changed-since b492ad8 \
+       --ignore-space --total 6 \
+       --lines rtl/units/aw_mask_setup.v:371-405 \
+       --lines rtl/units/aw_qk.v:582-711 \
+       --lines rtl/units/aw_smax.v:441-470 \
+       --lines rtl/units/aw_smax.v:540-553 \
+       --lines rtl/units/aw_smax_lane.v:84-137 rtl/units
+
+The ranges are the header check of aw_mask_setup.v with the T check, the
+visibility vector, score mask and maxima key of aw_qk, and the visibility
+vector, hide flags and hidden-row selects of aw_smax and aw_smax_lane.
+They hold 36 candidate lines, 5 in aw_mask, 13 in aw_qk and 18 in aw_smax,
+which the shares of section 7.2 turn into one, two and three rows. Three
+rows are in control logic. None of rows m43 to m50 lies in these ranges.
+
+The rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 22 34
+
+   * - Row
+     - Fault
+     - Test
+     - Outcome
+   * - m51
+     - Every token below the count seen by every row in aw_smax
+     - smax_random
+     - Killed
+   * - m52
+     - Hide flag of each softmax lane taken from the next row
+     - smax_random
+     - Killed
+   * - m53
+     - Tree header with T equal to its limit min(LEN, 16) rejected
+     - mask_random
+     - Killed
+   * - m54
+     - Row-sum term of a seen row in -I8 taken from the accumulator
+       operand
+     - smax_random_i8
+     - Survived smax_random, killed
+   * - m55
+     - Visibility vector of aw_qk formed with the bank of the tag one
+       stage further on
+     - qk_random
+     - Survived, equivalent
+   * - m56
+     - Row word bit selected for tokens past the count instead of tokens
+       in the block
+     - qk_random
+     - Killed
+
+Row m54 lies in the -I8 lane of aw_smax_lane.v, which -B16 does not
+build, so smax_random cannot reach it. smax_random_i8 kills it and now
+stands in the row.
+
+Row m55 reads the bank of the visibility stage from tag stage ST_MASK,
+which holds the tag that stood in stage ST_VIS one cycle earlier. The
+visibility vector reaches the outputs only through the score write and
+the maxima key, which take it when ST_VIS holds the last chunk of a token.
+The tag one cycle older than that chunk belongs to the same page, because
+``cur_bank_q`` changes only when a slot is taken, and that restarts the
+chunk count at 0. The fault therefore changes the scores only in cycles
+whose write enable is low. dv/mutants/m55_equal.sby proves this on aw_qk
+with two rows in -B16 and -I8, where dv/mutants/m55_seen.sv holds the write data
+at zero while ``qk_sc_wr_en`` is low and every other output is compared
+as it is. The tool is SymbiYosys with the equivalence commands of Yosys,
+not eqy or mcy. The two copies of aw_qk share their inputs and the row
+scores, which are cut to an input so that the multiplier array drops out,
+and the registers without reset start at zero in both. The signals of the
+visibility stage, the score and key registers and the maxima select are
+left unpaired (dv/mutants/m55_unpaired.txt), and every other signal of
+the two copies, the outputs included, is paired by name. Tasks step and
+step_i8 prove by induction over 45 cycles that the paired signals stay
+equal once they have been equal for 45 cycles, and tasks base and base_i8
+show by a bounded check of 46 cycles from reset that they are. The
+commands are given below.
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py apply dv/mutants/mutants.tsv m55 build/mutants/m55
+   cd dv/mutants && sby -f --prefix ../../build/m55_equal m55_equal.sby
+
+The induction of task step, run on the aw_qk of m56 instead, leaves 64
+of the 3,292 paired bits unproven, and abc pdr on a plain two-copy check
+of m56 finds its difference at step 115. The same plain check of m55 did
+not finish in 20 minutes and was stopped. -F8 builds the tag pipeline of
+-I8, but the proof was not run on it.
+
+``make mutants`` was run on commit bb3c6e9, whose RTL is that of commit
+69c373c, with a table of rows m51 to m56 alone (``MUTANT_TABLE`` set on
+the command line), in the simulator. It killed m51, m52, m53 and m56.
+Row m54 was then run the same way on smax_random_i8 and killed. A last
+run of the six rows with their recorded tests, on commit e3a3851, killed
+five and reported m55 as equivalent, and mask_random, qk_random,
+smax_random and smax_random_i8 passed on an unchanged copy. The four
+tasks of dv/mutants/m55_equal.sby passed on the RTL of commit 69c373c. The 49 earlier rows were
+not run again. The RTL has not changed since the run of section 7.3 on
+commit 6ce986d, so the table now holds 52 killed rows, one equivalent row
+and two waived rows.
 
 8. Running
 ==========
