@@ -15,10 +15,11 @@ where V cancels (section 2). Every other of the 516 runs of make test passed
 in one .ci/run call on the RTL of this release before its last fix, which
 acts only on a job that is aborted or whose mask header fails (Awasa-ATTN
 Design Review, DR-38). mask_header_after_abort, added with that fix, passed
-in the simulator in -B16 on the final RTL. Every one of the 92 runs of make
-long passed on the final RTL. The CI run time, which the requirements aim at
-half an hour, was longer on version 1.3 and has not been measured whole on
-this release (section 3).
+in the simulator in -B16 on the final RTL. tree_probe_edges and
+tree_probe_mix were added after that run and are not in these figures. Every
+one of the 92 runs of make long passed on the final RTL. The CI run time,
+which the requirements aim at half an hour, was longer on version 1.3 and
+has not been measured whole on this release (section 3).
 
 2. Limits of the design
 =======================
@@ -189,13 +190,16 @@ only in part.
        section Layout).
    * - Mutants of tree masks
      - Rows m43 to m50 were drawn on the lines that tree masks added or
-       changed, and all eight are killed (Awasa-ATTN Verification Plan,
-       section 7.3). Row m10, on the line of aw_mask_setup that tells the
-       header from the other returned mask lines, left the table, because
-       that line now compares with the header line number instead of a
-       literal zero. No mutant row falls on the handling of the mask
-       header any more. Every job reads a header, but no mutant shows that
-       the tests catch a fault in that step.
+       changed, and rows m51 to m56 on the mask header check, the row
+       masking of aw_qk and the hidden-row weights of aw_smax, after row
+       m10, the only row on the header check, left the table because its
+       line changed (Awasa-ATTN Verification Plan, sections 7.3 and 7.4).
+       Thirteen of the fourteen are killed. m55 survived and was proved
+       equivalent in -B16 and -I8 with SymbiYosys and the equivalence
+       commands of Yosys rather than eqy or mcy, and the proof was not run
+       in -F8. The 49 earlier rows were run on the RTL before the fix of
+       DR-38 and rows m51 to m56 on the same RTL, so no mutant has been run
+       on the final RTL.
    * - Mutants of merge jobs
      - Rows m35 to m42 were drawn on aw_merge and on the lines that this
        release changed in aw_csr, aw_sched, aw_fetch and aw_out, and all
@@ -210,10 +214,11 @@ only in part.
        netlists of make pnr are not simulated.
    * - Formal proofs
      - The mask order proofs, which take tree jobs with their block pages,
-       are bounded (depth 25, and depth 22 across three bitmap groups). The
-       buffer ownership and mask credit proofs
-       are unbounded. No proof covers the scheduler's ordering of jobs or
-       the completion ring.
+       are bounded (depth 25, depth 29 at query pages up to 2, and depth 23
+       across three bitmap groups), except that of the tree fields j0 and
+       block_only, which is unbounded. The buffer ownership and mask credit
+       proofs are unbounded. No proof covers the scheduler's ordering of
+       jobs or the completion ring.
    * - Redundant scheduler cycle
      - The cycle that aw_sched_alloc skips after an allocation
        (fresh_q) is redundant by the ownership proof, which passes
