@@ -1102,7 +1102,8 @@ are formed in the log2 domain with ``c = s x log2(e)`` (times the K scale in
 the 8-bit variants). The running row maximum is the exact FP32 maximum of the scores. Weights
 ``P = 2^(score - max)`` are rounded to BF16 before they multiply V, and the
 row sum adds exactly the weights that multiply V. In the 8-bit variants the
-weight that multiplies V is ``P x V scale`` rounded once to BF16, and the row sum adds
+weight that multiplies V is the FP32 P times the V scale, rounded once to
+BF16 (P itself is not rounded first), and the row sum adds
 that weight times the reciprocal of the V scale, or the rounded P where the V
 scale is zero. A K or V scale that is subnormal is read as zero, here and in
 the append of section 9, so it acts exactly as a zero scale of the same kind.
