@@ -119,15 +119,6 @@ module m55_seen (
 
   wire [ROWS*AW_FP_W-1:0] sc_wr_data;
 
-  // Start in reset
-  logic first = 1'b1;
-
-  always_ff @(posedge clk) first <= 1'b0;
-
-  always_comb begin
-    if (first) assume (!rst_n);
-  end
-
   // The score banks take write data only with its enable, so the data
   // reads as zero without it.
   assign qk_sc_wr_data = qk_sc_wr_en ? sc_wr_data : {(ROWS * AW_FP_W) {1'b0}};
