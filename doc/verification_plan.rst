@@ -2869,31 +2869,64 @@ the maxima key, which take it when ST_VIS holds the last chunk of a token.
 The tag one cycle older than that chunk belongs to the same page, because
 ``cur_bank_q`` changes only when a slot is taken, and that restarts the
 chunk count at 0. The fault therefore changes the scores only in cycles
-whose write enable is low. dv/mutants/m55_equal.sby proves this on aw_qk
-with two rows in -B16 and -I8, where dv/mutants/m55_seen.sv holds the write data
-at zero while ``qk_sc_wr_en`` is low and every other output is compared
-as it is. The tool is SymbiYosys with the equivalence commands of Yosys,
-not eqy or mcy. The two copies of aw_qk share their inputs and the row
-scores, which are cut to an input so that the multiplier array drops out,
-and the registers without reset start at zero in both. The signals of the
+whose write enable is low.
+
+eqy proves this on aw_qk with two rows, in -B16 by
+dv/mutants/m55_b16.eqy and in -I8 by dv/mutants/m55_i8.eqy. The gold
+design is aw_qk as it stands and the gate design is the copy that
+``run.py apply`` writes, each inside dv/mutants/m55_seen.sv, which holds
+the write data at zero while ``qk_sc_wr_en`` is low. Every other output is
+compared as it is. The row scores are cut to an input shared by both
+designs, so that the multiplier array drops out, and the registers without
+reset start at zero in both (dv/mutants/m55_copy.ys). The signals of the
 visibility stage, the score and key registers and the maxima select are
-left unpaired (dv/mutants/m55_unpaired.txt), and every other signal of
-the two copies, the outputs included, is paired by name. Tasks step and
-step_i8 prove by induction over 45 cycles that the paired signals stay
-equal once they have been equal for 45 cycles, and tasks base and base_i8
-show by a bounded check of 46 cycles from reset that they are. The
-commands are given below.
+left unmatched, and every other signal is matched by name.
+
+A partition sees its matched inputs as free, so on its own it cannot know
+that the tag in ST_MASK is the ST_VIS tag of the cycle before. The
+partitions that read the tag pipeline, ``cur_bank_q``, ``cycle_q``, the
+front-end state, the mask tag, the write enable or the maxima write
+enables are therefore amended with the definitions of those signals. A
+SAT induction of depth 2 decides every partition except six: the score
+write data, the two page keys and three maxima registers. These are proved
+by k-induction of depth 46 in SymbiYosys, which covers the 39 tag stages
+and the score registers. The wrapper holds no reset assumption, so the
+check starts from the all-zero register state with reset as a free input.
+The commands are given below.
 
 .. code-block:: sh
 
    python3 dv/mutants/run.py apply dv/mutants/mutants.tsv m55 build/mutants/m55
-   cd dv/mutants && sby -f --prefix ../../build/m55_equal m55_equal.sby
+   eqy -f -j2 -d build/m55_b16 dv/mutants/m55_b16.eqy
+   eqy -f -j2 -d build/m55_i8 dv/mutants/m55_i8.eqy
 
-The induction of task step, run on the aw_qk of m56 instead, leaves 64
-of the 3,292 paired bits unproven, and abc pdr on a plain two-copy check
-of m56 finds its difference at step 115. The same plain check of m55 did
-not finish in 20 minutes and was stopped. -F8 builds the tag pipeline of
--I8, but the proof was not run on it.
+The results are listed below. Both runs end with eqy's verdict that the
+designs are equivalent, and every partition is proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 26 16 24
+
+   * - Build
+     - Partitions
+     - Proved by k-induction
+     - Result
+     - Wall time, two jobs
+   * - -B16
+     - 193
+     - 6
+     - Equivalent
+     - 5 min 50 s
+   * - -I8
+     - 363
+     - 6
+     - Equivalent
+     - 5 min 31 s
+
+The -B16 check with the aw_qk of m56 as the gate design fails. The six
+partitions are found not equivalent, the score write data at step 44 of
+the base case. -F8 builds the tag pipeline of -I8, but the check was not
+run on it.
 
 ``make mutants`` was run on commit bb3c6e9, whose RTL is that of commit
 69c373c, with a table of rows m51 to m56 alone (``MUTANT_TABLE`` set on
@@ -2901,9 +2934,9 @@ the command line), in the simulator. It killed m51, m52, m53 and m56.
 Row m54 was then run the same way on smax_random_i8 and killed. A last
 run of the six rows with their recorded tests, on commit e3a3851, killed
 five and reported m55 as equivalent, and mask_random, qk_random,
-smax_random and smax_random_i8 passed on an unchanged copy. The four
-tasks of dv/mutants/m55_equal.sby passed on the RTL of commit 69c373c. The 49 earlier rows were
-not run again. The RTL has not changed since the run of section 7.3 on
+smax_random and smax_random_i8 passed on an unchanged copy. The two
+eqy checks of row m55 passed on the RTL of commit 11243e1. The 49 earlier
+rows were not run again. The RTL has not changed since the run of section 7.3 on
 commit 6ce986d, so the table now holds 52 killed rows, one equivalent row
 and two waived rows.
 
