@@ -195,9 +195,9 @@ only in part.
        m10, the only row on the header check, left the table because its
        line changed (Awasa-ATTN Verification Plan, sections 7.3 and 7.4).
        Thirteen of the fourteen are killed. m55 survived and was proved
-       equivalent in -B16 and -I8 with SymbiYosys and the equivalence
-       commands of Yosys rather than eqy or mcy, and the proof was not run
-       in -F8. The 49 earlier rows were run on the RTL before the fix of
+       equivalent with eqy in -B16 and -I8 (Awasa-ATTN Verification Plan,
+       section 7.4). It was not proved in -F8, which builds the same tag
+       pipeline as -I8. The 49 earlier rows were run on the RTL before the fix of
        DR-38 and rows m51 to m56 on the same RTL, so no mutant has been run
        on the final RTL.
    * - Mutants of merge jobs
