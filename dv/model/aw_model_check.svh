@@ -114,6 +114,7 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
       end
       err = norm == 0.0 ? $sqrt(diff) : $sqrt(diff / norm);
       if (nan) err = 1.0e30;
+      if (err > ROW_LIMIT && $test$plusargs("print_failed_rows")) print_row(mem, e, name, r);
       if (err / ROW_LIMIT > worst_err) worst_err = err / ROW_LIMIT;
       if (err > ROW_LIMIT) begin
         pass = 1'b0;
@@ -272,4 +273,16 @@ function void aw_model::check_tree_rows(aw_mem mem, aw_expect e, string name, re
       end
     end
   end
+endfunction
+
+// Result row as written, for offline analysis of a failing row
+function void aw_model::print_row(aw_mem mem, aw_expect e, string name, int r);
+  string text;
+  text = "";
+  for (int l = 0; l < 4; l++) begin
+    bit [511:0] line;
+    line = mem.read_line(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 64 * l));
+    for (int j = 0; j < 32; j++) text = {text, $sformatf(" %04h", line[16*j+:16])};
+  end
+  $display("ROW %s %0d%s", name, r, text);
 endfunction

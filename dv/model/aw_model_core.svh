@@ -59,6 +59,7 @@ class aw_model;
                                            aw_expect whole, output real bound[16]);
   extern function bit check_whole_context(aw_mem mem, bit [47:0] out_addr, aw_expect whole,
                                           real bound[16], output string msg, output real worst);
+  extern local function void print_row(aw_mem mem, aw_expect e, string name, int r);
   extern local function void check_tree_rows(aw_mem mem, aw_expect e, string name, ref bit pass,
                                              ref string msg, ref int notes);
   extern function void note_record_write(aw_mem mem, aw_expect e, bit [47:0] record_addr);
