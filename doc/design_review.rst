@@ -839,7 +839,8 @@ tests that cover each one and their results on the final RTL of version
        a bad T, a bad N with a Q error and with an append source error, a
        tree line 1 error with a Q error, and a good header with a Q error)
      - Failed on the RTL before the fix (bus error where bad descriptor is
-       expected). Passed in -B16 in the simulator on the final RTL.
+       expected). Passed in every variant and both simulators on the
+       final RTL.
 
 2. Runs
 =======
@@ -857,13 +858,12 @@ results.
 The tests named for tree masks, from tree_zero_row to
 mask_header_after_abort, are lines of the test list and run in make test in
 every variant and in both simulators, except tree_hidden_nan, which has no
--I8 line. On the RTL of version 1.4 before the fix of DR-38, make test was
-run whole in one .ci/run call, and every run passed except the Verilator
-run of tree_partial_nan_f8 (DR-33), so the tests of the earlier findings
-passed again on that RTL. mask_header_after_abort was added with the fix
-of DR-38 and has been run on the final RTL in the simulator in -B16 only.
-make long was run whole on the final RTL, and every long run passed. make
-model was not run on version 1.4.
+-I8 line. On the final RTL of version 1.4 make test was run whole in one
+.ci/run call, and every run passed except the three runs of the known
+failing list, each a row error just above 2^-8 where V cancels
+(tree_partial_nan_f8 in Verilator, and tree_probe_edges_f8 and
+tree_probe_mix_f8 in the simulator). make long was run whole on the same
+RTL, and every long run passed, as did make model.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.

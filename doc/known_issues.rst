@@ -9,17 +9,14 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt lists one run, tree_partial_nan_f8 in Verilator.
-One of its tree rows comes to 1.006 x 2^-8, which is the accuracy limit
-where V cancels (section 2). Every other of the 516 runs of make test passed
-in one .ci/run call on the RTL of this release before its last fix, which
-acts only on a job that is aborted or whose mask header fails (Awasa-ATTN
-Design Review, DR-38). mask_header_after_abort, added with that fix, passed
-in the simulator in -B16 on the final RTL. tree_probe_edges and
-tree_probe_mix were added after that run and are not in these figures. Every
-one of the 92 runs of make long passed on the final RTL. The CI run time,
-which the requirements aim at half an hour, was longer on version 1.3 and
-has not been measured whole on this release (section 3).
+dv/tests/known_failing.txt lists three runs of -F8 tree tests:
+tree_partial_nan_f8 in Verilator, and tree_probe_edges_f8 and
+tree_probe_mix_f8 in the simulator. In each, one row of one job misses the
+accuracy bound of 2^-8, by 1.006, 1.037 and 1.081 times 2^-8, which is the
+accuracy limit where V cancels (section 2). Every other of the 534 runs of
+make test passed in one .ci/run call on the final RTL of this release, and
+so did every one of the 92 runs of make long. The CI run time, which the
+requirements aim at half an hour, was 46 minutes (section 3).
 
 2. Limits of the design
 =======================
@@ -69,23 +66,34 @@ The points below are known weaknesses that no failing test shows.
        to 2.7 x 2^-8. The tests draw V so that columns do not cancel.
 
        A row of a tree job that sees only a few tokens meets this limit far
-       more often, because a handful of V rows cancel by chance. A job
-       without TREE meets it in the same way at a small LEN. In the
-       Verilator run of tree_partial_nan_f8 (seed 249), the job
-       inf_k_scale_block_alone_page (LEN 197, T 16) has a row word of
-       0xF800 in row 14, so that row sees only nodes 11 to 15, tokens 0 to
-       4 of page 3, which hold ordinary E4M3 codes with V scales near
-       0.005. The V rows of these tokens have norms of 5.8 to 9.8 and the
-       result row a norm of 4.66, and the row came to 1.006 x 2^-8.
-       An emulation of the arithmetic of the Awasa-ATTN Interface
-       Specification, section 8.2, without the RTL, gives the same
-       1.006 x 2^-8 for these inputs. The rounding of the weights to BF16
-       alone gives 0.82 x 2^-8 and the rounding of the results alone
-       0.47 x 2^-8. The block therefore computes what the specification
-       defines, and the bound of section 8.3 is not met by that arithmetic
-       for such a row. The simulator run of the same line draws other data
-       and passes. The run is listed in dv/tests/known_failing.txt, and the
-       test stays in the suite unchanged.
+       more often, because a handful of V rows cancel by chance, and the
+       heavy-tailed E4M3 values of -F8 make it more likely still. A job
+       without TREE meets it in the same way at a small LEN. Three -F8 runs
+       of make test show it, and they are listed in
+       dv/tests/known_failing.txt with the tests unchanged.
+
+       * tree_probe_mix_f8 (simulator, seed 265), job urgent_ok, row 4
+         sees five tokens of one tree path and comes to 1.081 x 2^-8.
+       * tree_probe_edges_f8 (simulator, seed 262), job
+         leaves_before_header_1, row 6 sees 579 tokens whose result has an
+         RMS of 0.063 against V elements of order 1, and comes to
+         1.037 x 2^-8.
+       * tree_partial_nan_f8 (Verilator, seed 249), job
+         inf_k_scale_block_alone_page, row 14 sees five nodes whose V rows
+         have norms of 5.8 to 9.8 against a result norm of 4.66, and comes
+         to 1.006 x 2^-8.
+
+       For the first two rows an emulation of the arithmetic of the
+       Awasa-ATTN Interface Specification, section 8.2, written apart from
+       the RTL and the model, gives all 128 results equal to the block's,
+       in every summation order tried. The rounding of the weights gives
+       0.747 and 0.876 x 2^-8 of the error and the final rounding of the
+       results 0.482 and 0.374 x 2^-8, so the bound of section 8.3 is not
+       met by the specified arithmetic for these rows. The inputs of the
+       third row could not be taken outside make test's own build, and an
+       earlier emulation of it, which may have rounded P to BF16 before it
+       was multiplied by the V scale, gave the same 1.006 x 2^-8. The
+       specification now states that P is not rounded first.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
        of every variant, by +74.4 ps in -B16, +8.9 ps in -I8 and +12.0 ps in
@@ -197,9 +205,8 @@ only in part.
        Thirteen of the fourteen are killed. m55 survived and was proved
        equivalent with eqy in -B16 and -I8 (Awasa-ATTN Verification Plan,
        section 7.4). It was not proved in -F8, which builds the same tag
-       pipeline as -I8. The 49 earlier rows were run on the RTL before the fix of
-       DR-38 and rows m51 to m56 on the same RTL, so no mutant has been run
-       on the final RTL.
+       pipeline as -I8. Every row was run on the final RTL in make
+       mutants, with that result.
    * - Mutants of merge jobs
      - Rows m35 to m42 were drawn on aw_merge and on the lines that this
        release changed in aw_csr, aw_sched, aw_fetch and aw_out, and all
@@ -270,18 +277,16 @@ only in part.
        that need it.
    * - CI run time
      - The requirements aim at about 30 minutes for CI. A .ci/run on a
-       clean clone of the RTL of this release before its last fix, with an
-       empty HOME, on an eight-core host shared with other work at a load
-       average of up to 37, ran lint, test, elab and formal in 54 minutes.
-       It was stopped in make mutants when the host's disk filled, so the
-       time of a whole CI run has not been measured on this release. On
-       version 1.3 a whole .ci/run passed in 2,175 s (36 minutes). make
-       test now holds 516 runs against 394 and took about 48 minutes, and
-       its three top-level Verilator builds with coverage took 2,113 to
-       2,159 s each on the loaded host, against 1,309 to 1,337 s for
-       version 1.3. Every Verilator run ended below 260 s (the slowest,
-       mask_field_maxima, in 252 s) and every simulator run below 240 s,
-       against the limit of 1,200 s a run. The mutants and coverage take
-       the runs of make test instead of repeating them. The -F8 lines that
-       reach only paths shared with -I8 run in the simulator alone or in
-       make long.
+       clean clone of the final RTL of this release, with an empty HOME,
+       passed in 2,773 s (46 minutes) on an eight-core host, against
+       2,175 s for version 1.3. make test now holds 534 runs against 394,
+       and its three top-level Verilator builds with coverage took 1,631 to
+       1,650 s each, side by side with the simulator runs, so they set the
+       length of make test. Every Verilator run ended below 100 s (the
+       slowest, mask_field_maxima, in 99 s) and every simulator run below
+       190 s, against the limit of 1,200 s a run. The mutants and coverage
+       take the runs of make test instead of repeating them. The -F8 lines
+       that reach only paths shared with -I8 run in the simulator alone or
+       in make long. Cutting the CI time further would mean fewer
+       top-level Verilator lines, which this release has not done.
+
