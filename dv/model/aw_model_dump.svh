@@ -350,17 +350,9 @@ function string aw_model::merge_json(aw_expect e);
 endfunction
 
 function void aw_model::dump_case(string path, aw_mem mem, aw_cfg cfg, aw_job job, aw_expect e);
-  int     fd;
-  string  name;
-  int     slash;
-  process caller;
-  string  rand_state;
-
-  // The replayed prediction creates objects, which draws seeds from the
-  // caller's generator. Restore it so that a dumped run keeps its stimulus.
-  caller     = process::self();
-  rand_state = caller.get_randstate();
-
+  int    fd;
+  string name;
+  int    slash;
   name  = path;
   slash = -1;
   for (int i = 0; i < path.len(); i++) if (path[i] == "/") slash = i;
@@ -371,9 +363,8 @@ function void aw_model::dump_case(string path, aw_mem mem, aw_cfg cfg, aw_job jo
   fd = $fopen(path, "w");
   if (fd == 0) begin
     $display("dump_case: cannot open %s", path);
-  end else begin
-    $fwrite(fd, "%s", case_json(name, mem, cfg, job, e));
-    $fclose(fd);
+    return;
   end
-  caller.set_randstate(rand_state);
+  $fwrite(fd, "%s", case_json(name, mem, cfg, job, e));
+  $fclose(fd);
 endfunction
