@@ -1118,8 +1118,15 @@ result row after BF16 rounding, and rows whose FP64 result is all zero are
 compared by absolute error. The log-sum-exp is within 2^-8 absolute or
 2^-12 relative (whichever is larger) of the FP64 value. The absolute term
 follows from the row sum of section 8.2, which adds BF16-rounded weights and
-so carries up to 2^-9 relative error into log(l). exp2 alone has a relative
-error of at most 2^-14 over [-126, 0].
+so carries up to 2^-8 relative error into l (half a unit in the last place of
+an 8-bit significand), and about as much absolute error into log(l). exp2
+alone has a relative error of at most 2^-14 over [-126, 0].
+
+The arithmetic of section 8.2 does not reach the 2^-8 bound on results in
+every row. A weight rounded to BF16 is off by up to 2^-8 of its value, and
+where the V values that a row sees cancel, the result is small against those
+errors. A row that sees few tokens with V values of random sign can then
+exceed the bound by a few percent (Awasa-ATTN Known Issues, section 2).
 
 These bounds and the results of sections 8.1 and 8.2 hold for each row
 whose Q elements, the K and V elements of the tokens that the row sees and
