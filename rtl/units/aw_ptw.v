@@ -404,6 +404,11 @@ module aw_ptw #(
       {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, i1_page[AW_PAGE_W-1:BT_SHIFT]};
   wire [SLOT_IDX_W-1:0] i2_slot = slot_sum(i2_prod_low, i2_prod_mid, i2_prod_high, i2_head);
 
+  // tree fields by position
+  wire [AW_TOKEN_TREE_W-1:0] token_tree;
+  assign token_tree[AW_TOKEN_J0_LSB+:AW_TREE_J0_W] = mask_pg_j0;
+  assign token_tree[AW_TOKEN_BLOCK_ONLY_BIT]       = mask_pg_block_only;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       i1_valid <= 1'b0;
@@ -432,7 +437,7 @@ module aw_ptw #(
       i1_last <= mask_pg_last;
       i1_tail <= mask_pg_tail;
       i1_end <= mask_pg_end;
-      i1_tree <= {mask_pg_block_only, mask_pg_j0};
+      i1_tree <= token_tree;
       i1_bt_base <= bt_base[mask_pg_ctx];
       i1_head <= head[mask_pg_ctx];
     end

@@ -64,6 +64,8 @@ module aw_ptw_xlate #(
   localparam STAGES = 4;
   localparam TOKEN_W = AW_CTX_W + AW_PAGE_W + AW_IDX_W + AW_COUNT_W + AW_TOKEN_FLAGS_W +
       AW_TOKEN_TREE_W;
+  localparam TREE_LSB = AW_TOKEN_FLAGS_W;
+  localparam COUNT_LSB = TREE_LSB + AW_TOKEN_TREE_W;
   localparam ROWS = AW_KV_HEADS_W;
 
   // ---- Ports ----
@@ -268,14 +270,18 @@ module aw_ptw_xlate #(
   reg [AW_ADDR_W-1:0] addr_s4;
   reg [AW_SC_ENTRY_W-1:0] scales_s4;
 
+  wire [AW_TOKEN_TREE_W-1:0] tree_s4 = token_s4[TREE_LSB+:AW_TOKEN_TREE_W];
+
   always @(posedge clk) begin
     if (advance) begin
       token_s4 <= token_s3;
       fault_s4 <= fault_s3;
       addr_s4 <= page_addr;
       scales_s4 <= scales_s3;
-      {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count, ptw_pg_block_only, ptw_pg_j0,
-       ptw_pg_visit, ptw_pg_last, ptw_pg_tail, ptw_pg_end} <= token_s4;
+      {ptw_pg_ctx, ptw_pg_page, ptw_pg_idx, ptw_pg_count} <= token_s4[TOKEN_W-1:COUNT_LSB];
+      ptw_pg_j0 <= tree_s4[AW_TOKEN_J0_LSB+:AW_TREE_J0_W];
+      ptw_pg_block_only <= tree_s4[AW_TOKEN_BLOCK_ONLY_BIT];
+      {ptw_pg_visit, ptw_pg_last, ptw_pg_tail, ptw_pg_end} <= token_s4[TREE_LSB-1:0];
       ptw_pg_fault <= fault_s4;
       ptw_pg_addr <= ((fault_s4 == AW_FAULT_NONE) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) ? addr_s4 : {AW_ADDR_W{1'b0}};
       if ((VARIANT != AW_VARIANT_B16) && (token_s4[AW_FLAG_VISIT] || token_s4[AW_FLAG_TAIL])) begin
