@@ -171,17 +171,18 @@ module aw_sched_alloc (
   wire push = ptw_pg_valid && pg_ready_q;
   wire [TK_W-1:0] push_token;
 
-  assign push_token[TK_IDX_LSB+:AW_IDX_W]         = ptw_pg_idx;
-  assign push_token[TK_COUNT_LSB+:AW_COUNT_W]     = ptw_pg_count;
-  assign push_token[TK_VISIT_BIT]                 = ptw_pg_visit;
-  assign push_token[TK_LAST_BIT]                  = ptw_pg_last;
-  assign push_token[TK_TAIL_BIT]                  = ptw_pg_tail;
-  assign push_token[TK_END_BIT]                   = ptw_pg_end;
-  assign push_token[TK_FAULT_LSB+:AW_FAULT_W]     = ptw_pg_fault;
-  assign push_token[TK_ADDR_LSB+:AW_ADDR_W]       = ptw_pg_addr;
-  assign push_token[TK_KSCALE_LSB+:AW_FP_W]       = ptw_pg_kscale;
-  assign push_token[TK_VSCALE_LSB+:AW_FP_W]       = ptw_pg_vscale;
-  assign push_token[TK_TREE_LSB+:AW_TOKEN_TREE_W] = {ptw_pg_block_only, ptw_pg_j0};
+  assign push_token[TK_IDX_LSB+:AW_IDX_W]                      = ptw_pg_idx;
+  assign push_token[TK_COUNT_LSB+:AW_COUNT_W]                  = ptw_pg_count;
+  assign push_token[TK_VISIT_BIT]                              = ptw_pg_visit;
+  assign push_token[TK_LAST_BIT]                               = ptw_pg_last;
+  assign push_token[TK_TAIL_BIT]                               = ptw_pg_tail;
+  assign push_token[TK_END_BIT]                                = ptw_pg_end;
+  assign push_token[TK_FAULT_LSB+:AW_FAULT_W]                  = ptw_pg_fault;
+  assign push_token[TK_ADDR_LSB+:AW_ADDR_W]                    = ptw_pg_addr;
+  assign push_token[TK_KSCALE_LSB+:AW_FP_W]                    = ptw_pg_kscale;
+  assign push_token[TK_VSCALE_LSB+:AW_FP_W]                    = ptw_pg_vscale;
+  assign push_token[TK_TREE_LSB+AW_TOKEN_J0_LSB+:AW_TREE_J0_W] = ptw_pg_j0;
+  assign push_token[TK_TREE_LSB+AW_TOKEN_BLOCK_ONLY_BIT]       = ptw_pg_block_only;
 
   // ---- Page queues ----
   wire [AW_CTX_NUM-1:0] head_valid;
