@@ -390,13 +390,13 @@ module aw_mask_gen_fv #(
                    (job && !len_zero && cfg_seen));
 
   a_job_start :
-  assert property (@(posedge clk) !rst_n || !job || (dut.qp == qp && dut.qp_prev == qp - 14'd1 &&
+  assert property (@(posedge clk) !rst_n || !job || (dut.qp == qp && dut.qp_previous == qp - 14'd1 &&
                    dut.qcount == qcount && dut.tree == tree));
 
   a_job_block :
   assert property (@(posedge clk) !rst_n || !job || len_zero || !cfg_seen ||
                    (dut.j0_qp == (tree ? view_jq : J0_NONE) &&
-                    dut.j0_prev == ((tree && view_low) ? view_jq - 7'd64 : J0_NONE)));
+                    dut.j0_previous == ((tree && view_low) ? view_jq - 7'd64 : J0_NONE)));
 
   a_job_token :
   assert property (@(posedge clk) !rst_n || !tok_valid || (tok_visit ?

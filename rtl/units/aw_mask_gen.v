@@ -114,11 +114,11 @@ module aw_mask_gen (
   // They extend the window source down to the first of them, and a page
   // below the mask's own window start carries no window flag.
   reg tree;
-  reg [AW_PAGE_W-1:0] qp_prev;
+  reg [AW_PAGE_W-1:0] qp_previous;
   reg [AW_PAGE_W-1:0] win_low;
   reg win_mask;
   reg [AW_TREE_J0_W-1:0] j0_qp;
-  reg [AW_TREE_J0_W-1:0] j0_prev;
+  reg [AW_TREE_J0_W-1:0] j0_previous;
 
   // ---- Source state ----
   reg win_ok;
@@ -269,7 +269,7 @@ module aw_mask_gen (
   // ---- Token of a visited page ----
   wire [AW_COUNT_W-1:0] pend_count = (pend_page == qp) ? qcount : AW_PAGE_TOKENS[AW_COUNT_W-1:0];
   wire pend_is_qp = pend_page == qp;
-  wire pend_is_prev = pend_page == qp_prev;
+  wire pend_is_previous = pend_page == qp_previous;
 
   // ---- Window start and block fields at setup ----
   // jq = T - v, the node number of the query page's token 0, is -63 to 15,
@@ -378,23 +378,23 @@ module aw_mask_gen (
   // ---- Datapath registers ----
   always @(posedge clk) begin
     if (start_valid) begin
-      qp      <= start_qp;
-      qp_prev <= start_qp - 1'b1;
-      qcount  <= start_qcount;
-      append  <= start_append;
-      tree    <= start_tree;
+      qp          <= start_qp;
+      qp_previous <= start_qp - 1'b1;
+      qcount      <= start_qcount;
+      append      <= start_append;
+      tree        <= start_tree;
     end
 
     if ((phase == PH_WAIT) && cfg_valid) begin
       win_low  <= win_first;
       win_mask <= cfg_win_en;
       if (tree && (!cfg_win_en || (block_low && (cfg_window == {AW_MH_W_W{1'b0}})))) begin
-        win_page <= block_low ? qp_prev : qp;
+        win_page <= block_low ? qp_previous : qp;
       end else begin
         win_page <= win_first;
       end
       j0_qp <= tree ? block_jq : AW_TREE_J0_NONE;
-      j0_prev <= (tree && block_low) ? {1'b1, block_jq[AW_TREE_J0_W-2:0]} : AW_TREE_J0_NONE;
+      j0_previous <= (tree && block_low) ? {1'b1, block_jq[AW_TREE_J0_W-2:0]} : AW_TREE_J0_NONE;
       dil_n <= cfg_dil_n;
       dil_d <= cfg_dil_d;
       dil_last <= qp - {{(AW_PAGE_W - DIL_W) {1'b0}}, cfg_dil_d};
@@ -439,7 +439,7 @@ module aw_mask_gen (
       tok_last  <= next_none;
       tok_tail  <= append && pend_is_qp;
       tok_end   <= next_none && !(append && !pend_is_qp);
-      tok_j0    <= pend_is_qp ? j0_qp : pend_is_prev ? j0_prev : AW_TREE_J0_NONE;
+      tok_j0    <= pend_is_qp ? j0_qp : pend_is_previous ? j0_previous : AW_TREE_J0_NONE;
       tok_block_only <= pend_block_only;
     end else if ((phase == PH_TAIL) && !tok_valid) begin
       tok_page  <= qp;
