@@ -213,12 +213,12 @@ module aw_csr_ring #(
   // cycle after a read is accepted. Their high part lags the base by two
   // cycles, which is never seen because the base changes only while the ring
   // is empty and disabled.
-  localparam HI_W = AW_ADDR_W - DESC_OFFSET_W;
+  localparam SLOT_HIGH_W = AW_ADDR_W - DESC_OFFSET_W;
 
-  reg [HI_W-1:0] uring_hi_q;
-  reg [HI_W-1:0] uring_hi_inc_q;
-  reg [HI_W-1:0] bring_hi_q;
-  reg [HI_W-1:0] bring_hi_inc_q;
+  reg [SLOT_HIGH_W-1:0] uring_high_q;
+  reg [SLOT_HIGH_W-1:0] uring_high_carry_q;
+  reg [SLOT_HIGH_W-1:0] bring_high_q;
+  reg [SLOT_HIGH_W-1:0] bring_high_carry_q;
 
   wire [DESC_OFFSET_W:0] uring_low = {1'b0, regs_uring_base[DESC_OFFSET_W-1:0]} +
       {1'b0, desc_offset(uring_cons_q, regs_uring_size)};
@@ -226,14 +226,14 @@ module aw_csr_ring #(
       {1'b0, desc_offset(bring_cons_q, regs_bring_size)};
 
   always @(posedge clk) begin
-    uring_hi_q     <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W];
-    uring_hi_inc_q <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W] + 1'b1;
-    bring_hi_q     <= regs_bring_base[AW_ADDR_W-1:DESC_OFFSET_W];
-    bring_hi_inc_q <= regs_bring_base[AW_ADDR_W-1:DESC_OFFSET_W] + 1'b1;
-    uring_addr_q   <= {uring_low[DESC_OFFSET_W] ? uring_hi_inc_q : uring_hi_q,
-                       uring_low[DESC_OFFSET_W-1:0]};
-    bring_addr_q   <= {bring_low[DESC_OFFSET_W] ? bring_hi_inc_q : bring_hi_q,
-                       bring_low[DESC_OFFSET_W-1:0]};
+    uring_high_q       <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W];
+    uring_high_carry_q <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W] + 1'b1;
+    bring_high_q       <= regs_bring_base[AW_ADDR_W-1:DESC_OFFSET_W];
+    bring_high_carry_q <= regs_bring_base[AW_ADDR_W-1:DESC_OFFSET_W] + 1'b1;
+    uring_addr_q       <= {uring_low[DESC_OFFSET_W] ? uring_high_carry_q : uring_high_q,
+                           uring_low[DESC_OFFSET_W-1:0]};
+    bring_addr_q       <= {bring_low[DESC_OFFSET_W] ? bring_high_carry_q : bring_high_q,
+                           bring_low[DESC_OFFSET_W-1:0]};
   end
 
   always @(posedge clk or negedge rst_n) begin
