@@ -146,12 +146,20 @@ The points below are known weaknesses that no failing test shows.
        fields and row words. No assertion compares the two visibility
        vectors. The top-level tests compare every row with the model, so a
        difference shows there, but only in the cases that they draw.
-   * - Packing of the token tree fields
-     - The tree fields of a page token (block_only and j0) are packed by
-       concatenation in aw_ptw, aw_ptw_xlate and aw_sched_alloc, and
-       aw_sched_alloc unpacks them by the named positions of the include
-       file. The two agree, but a change of the positions alone would swap
-       the fields without a lint message.
+   * - Short names in aw_qk
+     - The visibility stage of aw_qk keeps names that are not whole words
+       (vis_bank, vis_node, vis_in_block and the others), because mutant
+       rows m55 and m56 and the eqy proof of m55 name them. The short names
+       of aw_mask_gen (qp_prev, j0_prev) and aw_csr_ring (uring_hi_q,
+       bring_hi_q and their increments) were renamed, and qp and j0 stay
+       as the specification's symbols. In the same change aw_ptw,
+       aw_ptw_xlate and aw_sched_alloc were made to pack and unpack the
+       token tree fields by the named positions of the include file. No
+       logic changed. A Yosys equivalence run (equiv_make, equiv_simple and
+       equiv_induct) proved aw_ptw, aw_sched, aw_mask and aw_csr equal to
+       their RTL before the change in -B16, -I8 and -F8, with the RAM
+       macros of aw_sched kept as black boxes, so the layouts of section 3
+       still hold for them.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
