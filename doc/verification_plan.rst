@@ -1592,8 +1592,10 @@ is such a tree job. The tree tests are listed below.
      - LEN = 1,048,576 with all 256 summary bits set, so that leaf lines 2
        to 33 are all needed, one leaf word in each line holding a page. An
        append job whose query page is visited for the block alone, then an
-       urgent job on its pair that selects the query page and reads the
-       appended node.
+       urgent job on its pair, rung once the append job is accepted, that
+       selects the query page. The appended node is node 6 of the urgent
+       job, and its V dominates the results of rows 0 to 7. The urgent job must be parked and must read
+       none of its pages before the record of the append job.
      - All
      - Section 6.3
    * - tree_no_block_select

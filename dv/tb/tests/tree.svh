@@ -276,10 +276,18 @@
   // to the block in the first job and selected in the second, which reads
   // the node that the first appended.
   task automatic test_tree_full_context();
-    aw_tb_seq s = env.new_seq(16384);
-    aw_maskd  m = new();
-    aw_tb_job first;
-    aw_tb_job second;
+    aw_tb_seq  s = env.new_seq(16384);
+    aw_maskd   m = new();
+    aw_tb_job  first;
+    aw_tb_job  second;
+    int        parent[];
+    bit [15:0] key = VARIANT == AW_VARIANT_B16 ? 16'h3F80 : 16'h3F00;
+    bit [47:0] query_base;
+    bit [47:0] own_base;
+    longint    query_reads[$];
+    longint    own_reads[$];
+    int        late_query_reads = 0;
+    int        bursts = env.page_bytes() / 1024;
     tb_mem_cfg.set_random(100, 400, 10);
     m.bitmap  = 1'b1;
     m.summary = '1;
@@ -291,17 +299,61 @@
     m.summary = '1;
     foreach (first.mask.leaves[i]) m.leaves.push_back(first.mask.leaves[i]);
     m.leaves[255] = 64'h8000_0000_0000_0001;
-    second = tree_job(s, 1048576, 7, 1'b0, m, TREE_MAP_ONE, "full_context_selected");
+
+    // Node 6 of the second job is the token that the first appends. Rows 0
+    // to 3 see it alone in the block, rows 4 to 7 with its path, and rows 8
+    // to 15 see other nodes only.
+    random_parents(parent);
+    for (int r = 0; r < 16; r++)
+      m.rows[r] = r < 4 ? 16'h0040 : aw_maskd::path_word(parent, r < 8 ? 6 : r % 6);
+    second = tree_job(s, 1048576, 7, 1'b0, m, TREE_MAP_GIVEN, "full_context_selected");
+
+    // Q of ones and an appended K of 1.0 (-B16) or 0.5 (8-bit) give the
+    // appended token a score of about 11 or 5.7, where the other tokens
+    // score within a few units of zero, and its V dominates rows 0 to 7.
+    // An 8-bit K of 0.5 stays below the largest code at the lowest K scale
+    // that the testbench draws (0.004) and does not saturate.
+    for (int offset = 0; offset < 4096; offset += 2)
+      tb_mem.write16(second.job.qaddr[47:0] + offset, 16'h3F80);
+    for (int d = 0; d < 128; d++) tb_mem.write16(first.job.apaddr[47:0] + 2 * d, key);
+
+    // The urgent job is rung once the append job is accepted, so it is
+    // parked behind it rather than accepted first
     submit_one(first);
+    while (first.accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
     submit_one(second, 1'b1);
+
+    // KV reads of the query page, and of page 16,320, which only the second
+    // job visits
+    query_base = env.page_addr(s, 16383);
+    own_base = env.page_addr(s, 16320);
+    while (!first.done || !second.done) begin
+      @(posedge clk);
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        if (m_axi_araddr >= query_base && m_axi_araddr < query_base + 48'(env.page_bytes()))
+          query_reads.push_back(tb_cycle);
+        if (m_axi_araddr >= own_base && m_axi_araddr < own_base + 48'(env.page_bytes()))
+          own_reads.push_back(tb_cycle);
+      end
+    end
     wait_idle();
-    expect_tree(first, first.visited.size(), 1);
-    expect_tree(second, second.visited.size(), 0);
-    if (first.visited.size() != 32 || second.visited.size() != 33)
-      env.error($sformatf("the jobs visit %0d and %0d pages, built for 32 and 33",
-                          first.visited.size(), second.visited.size()));
+    expect_tree(first, 32, 1);
+    expect_tree(second, 33, 0);
     expect_start_read(first);
     expect_start_read(second);
+
+    // The second job reads nothing of its pages before the record of the
+    // first, and then the whole query page with the appended token
+    foreach (query_reads[i]) late_query_reads += query_reads[i] > first.record_cycle;
+    if (!second.was_parked || own_reads.size() != bursts || own_reads[0] <= first.record_cycle ||
+        late_query_reads != bursts)
+      env.error($sformatf("%s %s, %0d bursts of page 16320 from cycle %0d and %0d of the query page after the record of %s at %0d, built for %0d each",
+                          second.name, second.was_parked ? "parked" : "not parked",
+                          own_reads.size(), own_reads.size() ? own_reads[0] : -1,
+                          late_query_reads, first.name, first.record_cycle, bursts));
   endtask
 
   // Masks that select neither block page, one that selects only the page
