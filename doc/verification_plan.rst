@@ -1604,8 +1604,9 @@ is such a tree job. The tree tests are listed below.
        query page), dilated masks that select only the page before the block
        or skip both, and the empty mask without TREE, which visits nothing.
        Then an invalid entry on the page before the block of an append job,
-       a KV read error on the query page and an invalid query page entry, all
-       on pages visited for the block alone.
+       a KV read error on the query page, and an invalid query page entry of
+       a job whose dilated page selects the page before the block, all on
+       pages visited for the block alone.
      - All
      - Section 7
    * - tree_append

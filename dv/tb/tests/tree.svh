@@ -406,7 +406,7 @@
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_WORDS, "kv_error_query_page");
     kv_error(j, 3, env.page_bytes() / 2 + 64);
     batch.push_back(j);
-    j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_WORDS,
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, dilated_mask(1, 1), TREE_MAP_WORDS,
                      "fault_query_page");
     invalid_entry(j, 3);
     batch.push_back(j);
@@ -415,7 +415,18 @@
     expect_outcome(batch[0], AW_ST_FAULT, 0);
     expect_outcome(batch[1], AW_ST_BUSERR, 1);
     expect_outcome(batch[2], AW_ST_FAULT, 1);
+    expect_fail_op(batch[0], AW_OP_INVALID);
+    expect_fail_op(batch[1], AW_OP_KV_READ);
+    expect_fail_op(batch[2], AW_OP_INVALID);
     expect_record_only(batch[0]);
+
+    // Both block pages of the first two jobs are visited for the block
+    // alone, and only the query page of the third
+    foreach (batch[i])
+      if (batch[i].predicted && aw_tb_cov::block_only_pages(batch[i]) != (i == 2 ? 1 : 3))
+        env.error($sformatf("%s: pages %p visited for the block alone %p, built for kind %0d",
+                            batch[i].name, batch[i].exp.visited, batch[i].exp.block_only,
+                            i == 2 ? 1 : 3));
   endtask
 
   // ---------------------------------------------------------------------------
