@@ -309,13 +309,16 @@ The hand-computed tree cases are LEN = T = 4, a block of 16 nodes across a
 page boundary, an -I8 NaN V scale seen by one row, the T checks and their
 rank, the extent and bursts of the table in section 6.3 of the interface
 specification, leaf lines from line 2 and an append of the last node. The
-self-test then writes the rules of sections 6.3 and 7.1 out a second time,
-in its own code, and holds the model to them on 400 random tree jobs
-(lengths at page ends, LEN = T and free lengths, random masks and row
-words): the pages that the mask selects, the visited pages, block_only and
-j0 of each, and the rows that see each of the 64 tokens of every visited
-page. One job in ten also goes through predict, whose count of tokens seen
-by each row must match. The start-read bursts are built line by line at
+self-test then writes the rules of sections 6.3, 7.1 and 8.4 out a second
+time, in its own code, and holds the model to them on 400 random tree jobs
+(lengths at page ends, LEN = T, free lengths and lengths across several
+summary groups, random masks with a bitmap in one job of three, and random
+row words): the pages that the mask selects, the visited pages, block_only
+and j0 of each, and the rows that see each token of every visited page.
+The rows are compared both in token_rows, which the testbench uses, and in
+seen_rows on the job's prediction, which the computation uses. Each row's
+count of tokens seen and its empty flag from predict must match as well.
+The start-read bursts are built line by line at
 every 128-byte offset of a 4 KiB page, with and without TREE, for qp 0,
 511, 512, 1,023, 8,191 and 16,383.
 

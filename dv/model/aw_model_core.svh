@@ -559,7 +559,7 @@ class aw_model;
 
   // Rows that see token t of visited page i. Every row sees every valid
   // token of a job without TREE and of a page without a block token.
-  local function bit [15:0] seen_rows(aw_expect e, int i, int t);
+  function bit [15:0] seen_rows(aw_expect e, int i, int t);
     bit [15:0] seen;
     int        node;
     if (!e.tree || (!e.block_only[i] && e.j0[i] == AW_J0_NONE)) return '1;

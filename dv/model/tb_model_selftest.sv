@@ -2326,29 +2326,34 @@ module tb_model_selftest;
 
   // Random tree jobs: the visited pages, their fields, the pages that the
   // mask selects and the rows that see each token, each against the rules
-  // of the interface taken one by one. A tenth of the jobs also go through
-  // predict, whose count of tokens seen per row must match.
+  // of the interface taken one by one. Every job also goes through predict,
+  // whose rows must see the same tokens, token by token in seen_rows and in
+  // their counts.
   task automatic test_tree_sweep();
     bit [63:0] state;
     aw_mem     mem;
     aw_cfg     cfg;
     int        wrong;
-    int        predicted;
-    state     = 64'h7A5E_1234_9876_0001;
-    wrong     = 0;
-    predicted = 0;
-    cfg       = make_cfg(0);
-    mem       = new();
-    map_pages(mem, 48);
+    int        bitmaps;
+    int        tokens;
+    state   = 64'h7A5E_1234_9876_0001;
+    wrong   = 0;
+    bitmaps = 0;
+    tokens  = 0;
+    cfg     = make_cfg(0);
+    mem     = new();
+    map_pages(mem, 400);
     for (int n = 0; n < 400; n++) begin
       aw_job       job;
       aw_maskd     mask;
       aw_expect    e;
+      aw_mem       job_mem;
       int unsigned len;
       int unsigned qp;
       int unsigned t;
       int unsigned first;
       int unsigned limit;
+      int unsigned groups;
       bit          selected   [];
       int unsigned want       [$];
       int unsigned got        [$];
@@ -2356,11 +2361,13 @@ module tb_model_selftest;
       int          j0         [$];
       int unsigned seen_count [16];
 
-      // Length at the page ends, LEN = T, or anywhere
-      case (sweep_next(state) % 4)
+      // Length at the page ends, LEN = T, anywhere, or across several
+      // summary groups
+      case (sweep_next(state) % 5)
         0: len = 64 * (1 + sweep_next(state) % 40) + 1 + sweep_next(state) % 16;
         1: len = 1 + sweep_next(state) % 16;
         2: len = 64 * (1 + sweep_next(state) % 40) - sweep_next(state) % 3;
+        3: len = 64 * (60 + sweep_next(state) % 320) + 1 + sweep_next(state) % 64;
         default: len = 1 + sweep_next(state) % 2900;
       endcase
       limit = len < 16 ? len : 16;
@@ -2379,9 +2386,29 @@ module tb_model_selftest;
       for (int r = 0; r < 16; r++) begin
         mask.rows[r] = sweep_next(state) % 5 == 0 ? 16'h0 : 16'(sweep_next(state));
       end
+
+      // A bitmap in one job of three, over the groups up to the query
+      // page's and one above it. Leaf words are sparse, and one in four is
+      // zero.
+      if (sweep_next(state) % 3 == 0) begin
+        mask.bitmap = 1'b1;
+        bitmaps++;
+        groups = qp / 64 + 2;
+        for (int unsigned i = 0; i < groups; i++) begin
+          bit [63:0] leaf;
+          if (sweep_next(state) % 4 == 0) continue;
+          leaf = '1;
+          for (int k = 0; k < 6; k++) leaf[32*(k%2)+:32] &= sweep_next(state);
+          if (sweep_next(state) % 4 == 0) leaf = '0;
+          mask.summary[i] = 1'b1;
+          mask.leaves.push_back(leaf);
+        end
+      end
       job = make_tree_job(len, 1'b0);
 
-      // Rules 1 to 3 select, rule 5 adds the pages from LEN - T to LEN - 1
+      // Rules 1 to 4 select, rule 5 adds the pages from LEN - T to LEN - 1.
+      // The leaf word of a summary bit is found by counting the set bits
+      // below it.
       selected = new[qp + 1];
       for (int unsigned p = 0; p <= qp; p++) begin
         selected[p] = mask.win_en && int'(qp) - int'(mask.w) <= int'(p);
@@ -2389,6 +2416,11 @@ module tb_model_selftest;
           if (int'(p) == int'(qp) - k * int'(mask.d)) selected[p] = 1'b1;
         end
         for (int g = 0; g < mask.g; g++) if (p == 32'(mask.globals[g])) selected[p] = 1'b1;
+        if (mask.bitmap && mask.summary[p/64]) begin
+          int leaf = 0;
+          for (int unsigned i = 0; i < p / 64; i++) leaf += mask.summary[i];
+          if (mask.leaves[leaf][p%64]) selected[p] = 1'b1;
+        end
         if (selected[p] || p >= first / 64) want.push_back(p);
         if (model.page_selected(job, mask, p) != selected[p]) wrong++;
       end
@@ -2400,8 +2432,19 @@ module tb_model_selftest;
         continue;
       end
 
+      job_mem = mem.clone();
+      mask.store(job_mem, MASK_ADDR, 1'b1);
+      e = model.predict(job_mem, cfg, job, 1'b0, 1'b0, 16'd0);
+      if (e.status != AW_ST_OK || e.visited != want) begin
+        wrong++;
+        $display("MISMATCH sweep LEN %0d T %0d: status %0d, predicted%s, expected 0 and%s", len, t,
+                 e.status, list_text(e.visited), list_text(want));
+        continue;
+      end
+
       // Node j = 64p + t - (LEN - T) on a page of the block, row bit j for
-      // tokens of the block, the page's selection for the tokens before it
+      // tokens of the block, the page's selection for the tokens before it.
+      // Tokens at or past LEN are masked, and no row sees them.
       seen_count = '{default: 0};
       foreach (got[i]) begin
         int unsigned p;
@@ -2429,32 +2472,30 @@ module tb_model_selftest;
                      len, t, p, token, aw_model::token_rows(job, mask, p, !selected[p], token),
                      rows);
           end
+          if (index < len) begin
+            tokens++;
+            if (model.seen_rows(e, i, token) != rows) begin
+              wrong++;
+              $display("MISMATCH sweep LEN %0d T %0d page %0d token %0d: predict sees rows %04h, expected %04h",
+                       len, t, p, token, model.seen_rows(e, i, token), rows);
+            end
+          end
         end
       end
 
-      // The prediction sees the same tokens
-      if (n % 10 == 0) begin
-        aw_mem job_mem;
-        job_mem = mem.clone();
-        mask.store(job_mem, MASK_ADDR, 1'b1);
-        e = model.predict(job_mem, cfg, job, 1'b0, 1'b0, 16'd0);
-        predicted++;
-        for (int r = 0; r < 16; r++) begin
-          if (e.row_tokens[r] != seen_count[r] || e.row_empty[r] != (seen_count[r] == 0)) begin
-            wrong++;
-            $display("MISMATCH sweep LEN %0d T %0d row %0d: %0d tokens seen, expected %0d", len, t,
-                     r, e.row_tokens[r], seen_count[r]);
-          end
-        end
-        if (e.status != AW_ST_OK || e.pages != want.size()) begin
+      // A row that sees no token is empty
+      for (int r = 0; r < 16; r++) begin
+        if (e.row_tokens[r] != seen_count[r] || e.row_empty[r] != (seen_count[r] == 0)) begin
           wrong++;
-          $display("MISMATCH sweep LEN %0d T %0d: status %0d pages %0d, expected 0 and %0d", len, t,
-                   e.status, e.pages, want.size());
+          $display("MISMATCH sweep LEN %0d T %0d row %0d: %0d tokens seen, expected %0d", len, t,
+                   r, e.row_tokens[r], seen_count[r]);
         end
       end
     end
-    expect_true(wrong == 0 && predicted == 40, $sformatf(
-                "400 random tree jobs against the page and row rules: %0d differences", wrong));
+    $display("tree sweep: 400 jobs, %0d with a bitmap, %0d tokens", bitmaps, tokens);
+    expect_true(wrong == 0 && bitmaps > 100, $sformatf(
+                "400 random tree jobs (%0d with a bitmap, %0d tokens) against the page and row rules: %0d differences",
+                bitmaps, tokens, wrong));
   endtask
 
   // Start-read bursts at every 128-byte offset in a 4 KiB page, with and
