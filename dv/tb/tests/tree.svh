@@ -441,6 +441,8 @@
     aw_tb_job first;
     aw_tb_job reader;
     aw_tb_job j;
+    int       pages[6] = '{2, 2, 2, 1, 2, 3};
+    int       kinds[6] = '{0, 0, 2, 0, 3, 0};
     tb_mem_cfg.set_random(100, 400, 20);
     first = tree_job_new(2 * 64 + 20, 4, 1'b1, env.window_mask(1), TREE_MAP_FOUR,
                          "append_inside");
@@ -463,14 +465,12 @@
     submit(batch, 1'b0);
     wait_idle();
     foreach (batch[i]) begin
-      expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+      expect_tree(batch[i], pages[i], kinds[i]);
       if (batch[i].predicted && batch[i].job.append && !batch[i].exp.append_written)
         env.error($sformatf("%s: append not predicted", batch[i].name));
     end
     if (reader.record_cycle < first.record_cycle)
       env.error("append_inside_reader posted before the append it reads");
-    expect_tree(batch[2], 2, 2);
-    expect_tree(batch[4], 2, 3);
     expect_unseen(batch[3], 16'h5555);
   endtask
 
@@ -504,14 +504,16 @@
     submit(bulk, 1'b0);
     submit(urgent, 1'b1);
     wait_idle();
+    // Every bulk job visits pages 1 and 2 or 2 and 3. The urgent jobs
+    // visit page 5 for the block alone until the block reaches page 6.
     foreach (bulk[i]) begin
-      expect_outcome(bulk[i], AW_ST_OK, bulk[i].visited.size());
+      expect_tree(bulk[i], 2, 0);
       if (i > 0 && bulk[i].record_cycle <= bulk[i-1].record_cycle)
         env.error($sformatf("%s posted before %s", bulk[i].name, bulk[i-1].name));
       parked += bulk[i].was_parked;
     end
     foreach (urgent[i]) begin
-      expect_outcome(urgent[i], AW_ST_OK, urgent[i].visited.size());
+      expect_tree(urgent[i], i < 3 ? 1 : 2, i < 3 ? 1 : 3);
       if (i > 0 && urgent[i].record_cycle <= urgent[i-1].record_cycle)
         env.error($sformatf("%s posted before %s", urgent[i].name, urgent[i-1].name));
       parked += urgent[i].was_parked;
@@ -528,6 +530,8 @@
   task automatic test_tree_zero_row();
     aw_tb_job  batch[$];
     bit [15:0] unseen[$];
+    int        pages[$];
+    int        kinds[$];
     aw_tb_job  j;
     tb_mem_cfg.set_random(100, 400, 20);
     env.poison_tail = 1'b1;
@@ -537,10 +541,14 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0020);
+    pages.push_back(1);
+    kinds.push_back(0);
 
     j = tree_job_new(16, 16, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, "all_rows_zero_len_t");
     batch.push_back(j);
     unseen.push_back(16'hFFFF);
+    pages.push_back(1);
+    kinds.push_back(0);
 
     j = tree_job_new(2 * 64 + 30, 8, 1'b0, env.window_mask(2), TREE_MAP_WORDS,
                      "zero_rows_see_context");
@@ -548,10 +556,14 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0);
+    pages.push_back(3);
+    kinds.push_back(0);
 
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_GIVEN, "all_rows_zero_two_pages");
     batch.push_back(j);
     unseen.push_back(16'hFFFF);
+    pages.push_back(2);
+    kinds.push_back(3);
 
     // Every row sees nothing on page 2 and some node on page 3
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_GIVEN, "nothing_on_first_page");
@@ -559,6 +571,8 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0);
+    pages.push_back(2);
+    kinds.push_back(3);
 
     // The page before selected, the query page for the block alone
     j = tree_job_new(3 * 64 + 40, 8, 1'b0, dilated_mask(1, 1), TREE_MAP_FOUR,
@@ -567,6 +581,8 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0);
+    pages.push_back(2);
+    kinds.push_back(1);
 
     // Every row empty beside a row word with only bits at and above T
     j = tree_job_new(5, 5, 1'b0, empty_mask(), TREE_MAP_GIVEN, "words_above_t");
@@ -574,12 +590,14 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'hFFFF);
+    pages.push_back(1);
+    kinds.push_back(1);
 
     foreach (batch[i]) submit_one(batch[i], i % 2 == 1);
     wait_idle();
     env.poison_tail = 1'b0;
     foreach (batch[i]) begin
-      expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+      expect_tree(batch[i], pages[i], kinds[i]);
       expect_unseen(batch[i], unseen[i]);
     end
   endtask
@@ -765,8 +783,11 @@
     end
     foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
     wait_idle();
+    // LEN 130 puts the block on page 2 alone. The split rows jobs visit
+    // page 2 for the block alone and select page 3.
     foreach (jobs[i]) begin
-      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      bit single = jobs[i].job.len == 130;
+      expect_tree(jobs[i], single ? 1 : 2, single ? 0 : 2);
       expect_rows(jobs[i], nan_k[i], nan_v[i], dims[i], undefined[i]);
     end
   endtask
@@ -1005,9 +1026,12 @@
           submit_one(j, (o + q) % 3 == 0);
         end
     wait_idle();
+    // The block pages are visited for the block alone, and the leaf word
+    // of a bitmap job selects page 0
     foreach (jobs[i]) begin
       tree_beats_t want = tree_burst_table(job_qp[i], job_offset[i]);
-      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      bit          across = jobs[i].mask.t > jobs[i].job.len - 64 * job_qp[i];
+      expect_tree(jobs[i], jobs[i].mask.bitmap + across + 1, across ? 3 : 1);
       expect_start_read(jobs[i]);
       if (aw_model::mask_read_lines(jobs[i].job) != 3 + job_qp[i] / 512)
         env.error($sformatf("%s: the model reads %0d mask lines", jobs[i].name,
