@@ -1748,8 +1748,11 @@ is such a tree job. The tree tests are listed below.
        of LEN 0 and visiting nothing, singly and in rounds of three bulk and
        one urgent job on the same contexts. Four tree jobs of T = 1, 8, 12
        and 16 on one pair at once beside a job without TREE and a line 1
-       error on the pair. A tree append job with three readers of other T,
-       one urgent, and a second append. Merges of tree results whose rows
+       error on the pair. A tree append job of T = 4 with readers on its
+       pair (one of the same T and row words, one of T = 16, an urgent one
+       of T = 8 and an urgent job without TREE) and a second append. The
+       urgent readers are rung once the append job is accepted, and they
+       must be parked and post their records after it. Merges of tree results whose rows
        see nothing in some partials, on both rings beside random tree jobs,
        one with a tree fault. Then urgent tree jobs that fail at line 1, T,
        a leaf line, an entry and a KV read of a page visited for the block

@@ -858,15 +858,19 @@
     expect_fail_op(others[2], AW_OP_MASK_CHECK);
   endtask
 
-  // A tree append job with three readers of other T on its pair, one of
-  // them urgent, and a second append behind them
+  // A tree append job of T = 4 with readers on its pair: one of the same T
+  // and row words, two of other T (one of them urgent), and an urgent job
+  // without TREE. The
+  // urgent jobs are rung once the append job is accepted, so they are
+  // parked behind it. A second append of T = 5 follows the readers.
   task automatic probe_parked_readers();
     aw_tb_seq s = env.new_seq(4);
     aw_tb_job bulk[$];
-    aw_tb_job urgent;
+    aw_tb_job urgent[$];
     aw_tb_job first;
-    aw_tb_job j;
     aw_maskd  m = env.window_mask(1);
+    int       pages[4] = '{2, 2, 1, 1};
+    int       kinds[4] = '{0, 0, 1, 0};
     first = tree_job(s, 2 * 64 + 20, 4, 1'b1, m, TREE_MAP_FOUR, "pair_append_t4");
     bulk.push_back(first);
     m = env.window_mask(1);
@@ -877,15 +881,31 @@
     m = env.window_mask(0);
     for (int r = 0; r < 16; r++) m.rows[r] = 16'hFFFF;
     bulk.push_back(tree_job(s, 2 * 64 + 21, 5, 1'b1, m, TREE_MAP_GIVEN, "pair_append_t5"));
-    urgent = env.make_job(s, 2 * 64 + 20, 1'b0, env.window_mask(2), 1'b1, "pair_reader_urgent");
+    urgent.push_back(tree_job(s, 2 * 64 + 20, 8, 1'b0, dilated_mask(1, 2), TREE_MAP_ONE,
+                              "pair_reader_t8_urgent", 1'b1));
+    urgent.push_back(env.make_job(s, 2 * 64 + 20, 1'b0, env.window_mask(2), 1'b1,
+                                  "pair_reader_urgent"));
     submit(bulk, 1'b0);
-    submit_one(urgent, 1'b1);
+    while (first.accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit(urgent, 1'b1);
     wait_idle();
-    foreach (bulk[i]) expect_outcome(bulk[i], AW_ST_OK, bulk[i].visited.size());
-    expect_outcome(urgent, AW_ST_OK, 3);
+
+    // The T = 8 reader selects page 0 and visits the query page for the
+    // block alone
+    foreach (bulk[i]) expect_tree(bulk[i], pages[i], kinds[i]);
+    expect_tree(urgent[0], 2, 1);
+    expect_outcome(urgent[1], AW_ST_OK, 3);
     for (int i = 1; i < bulk.size(); i++)
       if (bulk[i].record_cycle <= first.record_cycle)
         env.error($sformatf("%s posted before %s", bulk[i].name, first.name));
+    foreach (urgent[i])
+      if (!urgent[i].was_parked || urgent[i].record_cycle <= first.record_cycle)
+        env.error($sformatf("%s %s and posted at %0d, %s at %0d", urgent[i].name,
+                            urgent[i].was_parked ? "parked" : "not parked",
+                            urgent[i].record_cycle, first.name, first.record_cycle));
     if (bulk[3].predicted && !bulk[3].exp.append_written)
       env.error("pair_append_t5: append not predicted");
   endtask
