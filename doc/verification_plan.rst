@@ -1739,7 +1739,9 @@ is such a tree job. The tree tests are listed below.
        elements beside zero scales in -F8, and an append into a query page
        visited for the block alone. A failed tree job's context taken by the
        next jobs. Every 1 KiB of each visited page of an ok job is read in one
-       burst, and no page at or above a page fault is read.
+       burst, and no page at or above a page fault is read. The pages so
+       checked must reach the block pages of the jobs built to succeed, and
+       after the failed context they must equal the built page counts.
      - All
      - Sections 6.3, 7.1, 8.2 to 8.5, 10.2
    * - tree_probe_mix
@@ -1758,7 +1760,9 @@ is such a tree job. The tree tests are listed below.
        a leaf line, an entry and a KV read of a page visited for the block
        alone, rung one by one while bulk tree jobs stream, after an urgent
        reader parked behind the bulk append job of its pair, so a pause
-       that never ends hangs the bulk jobs.
+       that never ends hangs the bulk jobs. The pages of the context jobs
+       that are checked for reads once must reach the block pages of their
+       tree jobs.
      - All
      - Sections 5.3, 7.1, 8.4, 8.6, 9, 11.1
 

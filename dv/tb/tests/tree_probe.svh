@@ -621,6 +621,8 @@
     aw_maskd  m;
     int       pages[5] = '{3, 1, 4, 2, 2};
     bit [1:0] status[5] = '{AW_ST_OK, AW_ST_BUSERR, AW_ST_OK, AW_ST_OK, AW_ST_OK};
+    int       checked;
+    int       owed = 0;
     m = env.window_mask(6);
     for (int r = 0; r < 16; r++) m.rows[r] = 16'hFFFF;
     first = tree_job_new(7 * 64 + 5, 16, 1'b0, m, TREE_MAP_GIVEN, "first_fault_query");
@@ -659,15 +661,21 @@
     expect_row_tokens(spare[0], 0, 128);
     expect_row_tokens(spare[0], 1, 129);
     expect_row_tokens(spare[0], 2, 127);
+    checked = probe_pages_checked;
     foreach (spare[i]) begin
       expect_kv_once(spare[i]);
       expect_record_after_mask(spare[i]);
+      if (status[i] == AW_ST_OK) owed += pages[i];
     end
     expect_record_after_mask(first);
     foreach (holders[i]) begin
       expect_tree(holders[i], 12, 0);
       expect_kv_once(holders[i]);
+      owed += 12;
     end
+    if (probe_pages_checked - checked != owed)
+      env.error($sformatf("%0d pages of the jobs after the failed context checked for reads once, built for %0d",
+                          probe_pages_checked - checked, owed));
     if (spare[0].accept_cycle < first.end_cycle || holders[0].end_cycle < spare[0].accept_cycle ||
         holders[1].end_cycle < spare[0].accept_cycle)
       env.error($sformatf("%s accepted at %0d, not between the end of %s at %0d and the ends of the holders at %0d and %0d",
@@ -684,7 +692,9 @@
     probe_rows_t  scales[$];
     aw_tb_job     order[$];
     aw_tb_job     all[$];
+    aw_tb_job     built_ok[$];
     probe_fault_t faults[$];
+    int           owed = 0;
     tb_mem_cfg.set_random(100, 400, 20);
     fork
       probe_watch();
@@ -717,6 +727,17 @@
       expect_kv_once(all[i]);
       expect_record_after_mask(all[i]);
     end
+
+    // Every job built to succeed reads at least the pages of its block
+    foreach (hidden[i]) built_ok.push_back(hidden[i]);
+    foreach (bitmap[i]) built_ok.push_back(bitmap[i]);
+    foreach (scales[i]) built_ok.push_back(scales[i].job);
+    foreach (order[i]) if (i < 4 || i > 6) built_ok.push_back(order[i]);
+    foreach (built_ok[i])
+      owed += 1 + (built_ok[i].job.len - built_ok[i].mask.t < 64 * built_ok[i].qp);
+    if (probe_pages_checked < owed)
+      env.error($sformatf("%0d pages of ok jobs checked for reads once, below the %0d block pages of %0d ok jobs",
+                          probe_pages_checked, owed, built_ok.size()));
 
     probe_failed_context();
     $display("TREE_PROBE_EDGES %0d jobs, %0d pages of ok jobs read once", all.size(),
@@ -1008,11 +1029,22 @@
 
   task automatic test_tree_probe_mix();
     aw_tb_job partials[$];
+    int       first_job = env.jobs.size();
+    int       owed = 0;
     tb_mem_cfg.set_random(100, 400, 20);
     fork
       probe_watch();
     join_none
     probe_contexts(partials);
+
+    // Every job of the contexts is built to succeed, and a tree job reads
+    // at least the pages of its block
+    for (int i = first_job; i < env.jobs.size(); i++)
+      if (env.jobs[i].job.tree)
+        owed += 1 + (env.jobs[i].job.len - env.jobs[i].mask.t < 64 * env.jobs[i].qp);
+    if (probe_pages_checked < owed)
+      env.error($sformatf("%0d pages of ok jobs checked for reads once, below the %0d block pages of the tree jobs",
+                          probe_pages_checked, owed));
     probe_one_pair(partials);
     probe_parked_readers();
     probe_merges(partials);
