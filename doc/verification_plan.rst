@@ -309,13 +309,16 @@ The hand-computed tree cases are LEN = T = 4, a block of 16 nodes across a
 page boundary, an -I8 NaN V scale seen by one row, the T checks and their
 rank, the extent and bursts of the table in section 6.3 of the interface
 specification, leaf lines from line 2 and an append of the last node. The
-self-test then writes the rules of sections 6.3 and 7.1 out a second time,
-in its own code, and holds the model to them on 400 random tree jobs
-(lengths at page ends, LEN = T and free lengths, random masks and row
-words): the pages that the mask selects, the visited pages, block_only and
-j0 of each, and the rows that see each of the 64 tokens of every visited
-page. One job in ten also goes through predict, whose count of tokens seen
-by each row must match. The start-read bursts are built line by line at
+self-test then writes the rules of sections 6.3, 7.1 and 8.4 out a second
+time, in its own code, and holds the model to them on 400 random tree jobs
+(lengths at page ends, LEN = T, free lengths and lengths across several
+summary groups, random masks with a bitmap in one job of three, and random
+row words): the pages that the mask selects, the visited pages, block_only
+and j0 of each, and the rows that see each token of every visited page.
+The rows are compared both in token_rows, which the testbench uses, and in
+seen_rows on the job's prediction, which the computation uses. Each row's
+count of tokens seen and its empty flag from predict must match as well.
+The start-read bursts are built line by line at
 every 128-byte offset of a 4 KiB page, with and without TREE, for qp 0,
 511, 512, 1,023, 8,191 and 16,383.
 
@@ -1592,8 +1595,10 @@ is such a tree job. The tree tests are listed below.
      - LEN = 1,048,576 with all 256 summary bits set, so that leaf lines 2
        to 33 are all needed, one leaf word in each line holding a page. An
        append job whose query page is visited for the block alone, then an
-       urgent job on its pair that selects the query page and reads the
-       appended node.
+       urgent job on its pair, rung once the append job is accepted, that
+       selects the query page. The appended node is node 6 of the urgent
+       job, and its V dominates the results of rows 0 to 7. The urgent job must be parked and must read
+       none of its pages before the record of the append job.
      - All
      - Section 6.3
    * - tree_no_block_select
@@ -1602,8 +1607,9 @@ is such a tree job. The tree tests are listed below.
        query page), dilated masks that select only the page before the block
        or skip both, and the empty mask without TREE, which visits nothing.
        Then an invalid entry on the page before the block of an append job,
-       a KV read error on the query page and an invalid query page entry, all
-       on pages visited for the block alone.
+       a KV read error on the query page, and an invalid query page entry of
+       a job whose dilated page selects the page before the block, all on
+       pages visited for the block alone.
      - All
      - Section 7
    * - tree_append
@@ -1733,7 +1739,9 @@ is such a tree job. The tree tests are listed below.
        elements beside zero scales in -F8, and an append into a query page
        visited for the block alone. A failed tree job's context taken by the
        next jobs. Every 1 KiB of each visited page of an ok job is read in one
-       burst, and no page at or above a page fault is read.
+       burst, and no page at or above a page fault is read. The pages so
+       checked must reach the block pages of the jobs built to succeed, and
+       after the failed context they must equal the built page counts.
      - All
      - Sections 6.3, 7.1, 8.2 to 8.5, 10.2
    * - tree_probe_mix
@@ -1742,14 +1750,19 @@ is such a tree job. The tree tests are listed below.
        of LEN 0 and visiting nothing, singly and in rounds of three bulk and
        one urgent job on the same contexts. Four tree jobs of T = 1, 8, 12
        and 16 on one pair at once beside a job without TREE and a line 1
-       error on the pair. A tree append job with three readers of other T,
-       one urgent, and a second append. Merges of tree results whose rows
+       error on the pair. A tree append job of T = 4 with readers on its
+       pair (one of the same T and row words, one of T = 16, an urgent one
+       of T = 8 and an urgent job without TREE) and a second append. The
+       urgent readers are rung once the append job is accepted, and they
+       must be parked and post their records after it. Merges of tree results whose rows
        see nothing in some partials, on both rings beside random tree jobs,
        one with a tree fault. Then urgent tree jobs that fail at line 1, T,
        a leaf line, an entry and a KV read of a page visited for the block
        alone, rung one by one while bulk tree jobs stream, after an urgent
        reader parked behind the bulk append job of its pair, so a pause
-       that never ends hangs the bulk jobs.
+       that never ends hangs the bulk jobs. The pages of the context jobs
+       that are checked for reads once must reach the block pages of their
+       tree jobs.
      - All
      - Sections 5.3, 7.1, 8.4, 8.6, 9, 11.1
 

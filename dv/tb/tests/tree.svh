@@ -276,10 +276,18 @@
   // to the block in the first job and selected in the second, which reads
   // the node that the first appended.
   task automatic test_tree_full_context();
-    aw_tb_seq s = env.new_seq(16384);
-    aw_maskd  m = new();
-    aw_tb_job first;
-    aw_tb_job second;
+    aw_tb_seq  s = env.new_seq(16384);
+    aw_maskd   m = new();
+    aw_tb_job  first;
+    aw_tb_job  second;
+    int        parent[];
+    bit [15:0] key = VARIANT == AW_VARIANT_B16 ? 16'h3F80 : 16'h3F00;
+    bit [47:0] query_base;
+    bit [47:0] own_base;
+    longint    query_reads[$];
+    longint    own_reads[$];
+    int        late_query_reads = 0;
+    int        bursts = env.page_bytes() / 1024;
     tb_mem_cfg.set_random(100, 400, 10);
     m.bitmap  = 1'b1;
     m.summary = '1;
@@ -291,17 +299,61 @@
     m.summary = '1;
     foreach (first.mask.leaves[i]) m.leaves.push_back(first.mask.leaves[i]);
     m.leaves[255] = 64'h8000_0000_0000_0001;
-    second = tree_job(s, 1048576, 7, 1'b0, m, TREE_MAP_ONE, "full_context_selected");
+
+    // Node 6 of the second job is the token that the first appends. Rows 0
+    // to 3 see it alone in the block, rows 4 to 7 with its path, and rows 8
+    // to 15 see other nodes only.
+    random_parents(parent);
+    for (int r = 0; r < 16; r++)
+      m.rows[r] = r < 4 ? 16'h0040 : aw_maskd::path_word(parent, r < 8 ? 6 : r % 6);
+    second = tree_job(s, 1048576, 7, 1'b0, m, TREE_MAP_GIVEN, "full_context_selected");
+
+    // Q of ones and an appended K of 1.0 (-B16) or 0.5 (8-bit) give the
+    // appended token a score of about 11 or 5.7, where the other tokens
+    // score within a few units of zero, and its V dominates rows 0 to 7.
+    // An 8-bit K of 0.5 stays below the largest code at the lowest K scale
+    // that the testbench draws (0.004) and does not saturate.
+    for (int offset = 0; offset < 4096; offset += 2)
+      tb_mem.write16(second.job.qaddr[47:0] + offset, 16'h3F80);
+    for (int d = 0; d < 128; d++) tb_mem.write16(first.job.apaddr[47:0] + 2 * d, key);
+
+    // The urgent job is rung once the append job is accepted, so it is
+    // parked behind it rather than accepted first
     submit_one(first);
+    while (first.accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
     submit_one(second, 1'b1);
+
+    // KV reads of the query page, and of page 16,320, which only the second
+    // job visits
+    query_base = env.page_addr(s, 16383);
+    own_base = env.page_addr(s, 16320);
+    while (!first.done || !second.done) begin
+      @(posedge clk);
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        if (m_axi_araddr >= query_base && m_axi_araddr < query_base + 48'(env.page_bytes()))
+          query_reads.push_back(tb_cycle);
+        if (m_axi_araddr >= own_base && m_axi_araddr < own_base + 48'(env.page_bytes()))
+          own_reads.push_back(tb_cycle);
+      end
+    end
     wait_idle();
-    expect_tree(first, first.visited.size(), 1);
-    expect_tree(second, second.visited.size(), 0);
-    if (first.visited.size() != 32 || second.visited.size() != 33)
-      env.error($sformatf("the jobs visit %0d and %0d pages, built for 32 and 33",
-                          first.visited.size(), second.visited.size()));
+    expect_tree(first, 32, 1);
+    expect_tree(second, 33, 0);
     expect_start_read(first);
     expect_start_read(second);
+
+    // The second job reads nothing of its pages before the record of the
+    // first, and then the whole query page with the appended token
+    foreach (query_reads[i]) late_query_reads += query_reads[i] > first.record_cycle;
+    if (!second.was_parked || own_reads.size() != bursts || own_reads[0] <= first.record_cycle ||
+        late_query_reads != bursts)
+      env.error($sformatf("%s %s, %0d bursts of page 16320 from cycle %0d and %0d of the query page after the record of %s at %0d, built for %0d each",
+                          second.name, second.was_parked ? "parked" : "not parked",
+                          own_reads.size(), own_reads.size() ? own_reads[0] : -1,
+                          late_query_reads, first.name, first.record_cycle, bursts));
   endtask
 
   // Masks that select neither block page, one that selects only the page
@@ -354,7 +406,7 @@
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_WORDS, "kv_error_query_page");
     kv_error(j, 3, env.page_bytes() / 2 + 64);
     batch.push_back(j);
-    j = tree_job_new(3 * 64 + 5, 16, 1'b0, env.window_mask(0), TREE_MAP_WORDS,
+    j = tree_job_new(3 * 64 + 5, 16, 1'b0, dilated_mask(1, 1), TREE_MAP_WORDS,
                      "fault_query_page");
     invalid_entry(j, 3);
     batch.push_back(j);
@@ -363,7 +415,18 @@
     expect_outcome(batch[0], AW_ST_FAULT, 0);
     expect_outcome(batch[1], AW_ST_BUSERR, 1);
     expect_outcome(batch[2], AW_ST_FAULT, 1);
+    expect_fail_op(batch[0], AW_OP_INVALID);
+    expect_fail_op(batch[1], AW_OP_KV_READ);
+    expect_fail_op(batch[2], AW_OP_INVALID);
     expect_record_only(batch[0]);
+
+    // Both block pages of the first two jobs are visited for the block
+    // alone, and only the query page of the third
+    foreach (batch[i])
+      if (batch[i].predicted && aw_tb_cov::block_only_pages(batch[i]) != (i == 2 ? 1 : 3))
+        env.error($sformatf("%s: pages %p visited for the block alone %p, built for kind %0d",
+                            batch[i].name, batch[i].exp.visited, batch[i].exp.block_only,
+                            i == 2 ? 1 : 3));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -378,6 +441,8 @@
     aw_tb_job first;
     aw_tb_job reader;
     aw_tb_job j;
+    int       pages[6] = '{2, 2, 2, 1, 2, 3};
+    int       kinds[6] = '{0, 0, 2, 0, 3, 0};
     tb_mem_cfg.set_random(100, 400, 20);
     first = tree_job_new(2 * 64 + 20, 4, 1'b1, env.window_mask(1), TREE_MAP_FOUR,
                          "append_inside");
@@ -400,14 +465,12 @@
     submit(batch, 1'b0);
     wait_idle();
     foreach (batch[i]) begin
-      expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+      expect_tree(batch[i], pages[i], kinds[i]);
       if (batch[i].predicted && batch[i].job.append && !batch[i].exp.append_written)
         env.error($sformatf("%s: append not predicted", batch[i].name));
     end
     if (reader.record_cycle < first.record_cycle)
       env.error("append_inside_reader posted before the append it reads");
-    expect_tree(batch[2], 2, 2);
-    expect_tree(batch[4], 2, 3);
     expect_unseen(batch[3], 16'h5555);
   endtask
 
@@ -441,14 +504,16 @@
     submit(bulk, 1'b0);
     submit(urgent, 1'b1);
     wait_idle();
+    // Every bulk job visits pages 1 and 2 or 2 and 3. The urgent jobs
+    // visit page 5 for the block alone until the block reaches page 6.
     foreach (bulk[i]) begin
-      expect_outcome(bulk[i], AW_ST_OK, bulk[i].visited.size());
+      expect_tree(bulk[i], 2, 0);
       if (i > 0 && bulk[i].record_cycle <= bulk[i-1].record_cycle)
         env.error($sformatf("%s posted before %s", bulk[i].name, bulk[i-1].name));
       parked += bulk[i].was_parked;
     end
     foreach (urgent[i]) begin
-      expect_outcome(urgent[i], AW_ST_OK, urgent[i].visited.size());
+      expect_tree(urgent[i], i < 3 ? 1 : 2, i < 3 ? 1 : 3);
       if (i > 0 && urgent[i].record_cycle <= urgent[i-1].record_cycle)
         env.error($sformatf("%s posted before %s", urgent[i].name, urgent[i-1].name));
       parked += urgent[i].was_parked;
@@ -465,6 +530,8 @@
   task automatic test_tree_zero_row();
     aw_tb_job  batch[$];
     bit [15:0] unseen[$];
+    int        pages[$];
+    int        kinds[$];
     aw_tb_job  j;
     tb_mem_cfg.set_random(100, 400, 20);
     env.poison_tail = 1'b1;
@@ -474,10 +541,14 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0020);
+    pages.push_back(1);
+    kinds.push_back(0);
 
     j = tree_job_new(16, 16, 1'b0, env.window_mask(0), TREE_MAP_GIVEN, "all_rows_zero_len_t");
     batch.push_back(j);
     unseen.push_back(16'hFFFF);
+    pages.push_back(1);
+    kinds.push_back(0);
 
     j = tree_job_new(2 * 64 + 30, 8, 1'b0, env.window_mask(2), TREE_MAP_WORDS,
                      "zero_rows_see_context");
@@ -485,10 +556,14 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0);
+    pages.push_back(3);
+    kinds.push_back(0);
 
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_GIVEN, "all_rows_zero_two_pages");
     batch.push_back(j);
     unseen.push_back(16'hFFFF);
+    pages.push_back(2);
+    kinds.push_back(3);
 
     // Every row sees nothing on page 2 and some node on page 3
     j = tree_job_new(3 * 64 + 5, 16, 1'b0, empty_mask(), TREE_MAP_GIVEN, "nothing_on_first_page");
@@ -496,6 +571,8 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0);
+    pages.push_back(2);
+    kinds.push_back(3);
 
     // The page before selected, the query page for the block alone
     j = tree_job_new(3 * 64 + 40, 8, 1'b0, dilated_mask(1, 1), TREE_MAP_FOUR,
@@ -504,6 +581,8 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'h0);
+    pages.push_back(2);
+    kinds.push_back(1);
 
     // Every row empty beside a row word with only bits at and above T
     j = tree_job_new(5, 5, 1'b0, empty_mask(), TREE_MAP_GIVEN, "words_above_t");
@@ -511,12 +590,14 @@
     store_mask(j);
     batch.push_back(j);
     unseen.push_back(16'hFFFF);
+    pages.push_back(1);
+    kinds.push_back(1);
 
     foreach (batch[i]) submit_one(batch[i], i % 2 == 1);
     wait_idle();
     env.poison_tail = 1'b0;
     foreach (batch[i]) begin
-      expect_outcome(batch[i], AW_ST_OK, batch[i].visited.size());
+      expect_tree(batch[i], pages[i], kinds[i]);
       expect_unseen(batch[i], unseen[i]);
     end
   endtask
@@ -702,8 +783,11 @@
     end
     foreach (jobs[i]) submit_one(jobs[i], i % 2 == 1);
     wait_idle();
+    // LEN 130 puts the block on page 2 alone. The split rows jobs visit
+    // page 2 for the block alone and select page 3.
     foreach (jobs[i]) begin
-      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      bit single = jobs[i].job.len == 130;
+      expect_tree(jobs[i], single ? 1 : 2, single ? 0 : 2);
       expect_rows(jobs[i], nan_k[i], nan_v[i], dims[i], undefined[i]);
     end
   endtask
@@ -942,9 +1026,12 @@
           submit_one(j, (o + q) % 3 == 0);
         end
     wait_idle();
+    // The block pages are visited for the block alone, and the leaf word
+    // of a bitmap job selects page 0
     foreach (jobs[i]) begin
       tree_beats_t want = tree_burst_table(job_qp[i], job_offset[i]);
-      expect_outcome(jobs[i], AW_ST_OK, jobs[i].visited.size());
+      bit          across = jobs[i].mask.t > jobs[i].job.len - 64 * job_qp[i];
+      expect_tree(jobs[i], jobs[i].mask.bitmap + across + 1, across ? 3 : 1);
       expect_start_read(jobs[i]);
       if (aw_model::mask_read_lines(jobs[i].job) != 3 + job_qp[i] / 512)
         env.error($sformatf("%s: the model reads %0d mask lines", jobs[i].name,

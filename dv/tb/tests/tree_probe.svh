@@ -621,6 +621,8 @@
     aw_maskd  m;
     int       pages[5] = '{3, 1, 4, 2, 2};
     bit [1:0] status[5] = '{AW_ST_OK, AW_ST_BUSERR, AW_ST_OK, AW_ST_OK, AW_ST_OK};
+    int       checked;
+    int       owed = 0;
     m = env.window_mask(6);
     for (int r = 0; r < 16; r++) m.rows[r] = 16'hFFFF;
     first = tree_job_new(7 * 64 + 5, 16, 1'b0, m, TREE_MAP_GIVEN, "first_fault_query");
@@ -659,15 +661,21 @@
     expect_row_tokens(spare[0], 0, 128);
     expect_row_tokens(spare[0], 1, 129);
     expect_row_tokens(spare[0], 2, 127);
+    checked = probe_pages_checked;
     foreach (spare[i]) begin
       expect_kv_once(spare[i]);
       expect_record_after_mask(spare[i]);
+      if (status[i] == AW_ST_OK) owed += pages[i];
     end
     expect_record_after_mask(first);
     foreach (holders[i]) begin
       expect_tree(holders[i], 12, 0);
       expect_kv_once(holders[i]);
+      owed += 12;
     end
+    if (probe_pages_checked - checked != owed)
+      env.error($sformatf("%0d pages of the jobs after the failed context checked for reads once, built for %0d",
+                          probe_pages_checked - checked, owed));
     if (spare[0].accept_cycle < first.end_cycle || holders[0].end_cycle < spare[0].accept_cycle ||
         holders[1].end_cycle < spare[0].accept_cycle)
       env.error($sformatf("%s accepted at %0d, not between the end of %s at %0d and the ends of the holders at %0d and %0d",
@@ -684,7 +692,9 @@
     probe_rows_t  scales[$];
     aw_tb_job     order[$];
     aw_tb_job     all[$];
+    aw_tb_job     built_ok[$];
     probe_fault_t faults[$];
+    int           owed = 0;
     tb_mem_cfg.set_random(100, 400, 20);
     fork
       probe_watch();
@@ -717,6 +727,17 @@
       expect_kv_once(all[i]);
       expect_record_after_mask(all[i]);
     end
+
+    // Every job built to succeed reads at least the pages of its block
+    foreach (hidden[i]) built_ok.push_back(hidden[i]);
+    foreach (bitmap[i]) built_ok.push_back(bitmap[i]);
+    foreach (scales[i]) built_ok.push_back(scales[i].job);
+    foreach (order[i]) if (i < 4 || i > 6) built_ok.push_back(order[i]);
+    foreach (built_ok[i])
+      owed += 1 + (built_ok[i].job.len - built_ok[i].mask.t < 64 * built_ok[i].qp);
+    if (probe_pages_checked < owed)
+      env.error($sformatf("%0d pages of ok jobs checked for reads once, below the %0d block pages of %0d ok jobs",
+                          probe_pages_checked, owed, built_ok.size()));
 
     probe_failed_context();
     $display("TREE_PROBE_EDGES %0d jobs, %0d pages of ok jobs read once", all.size(),
@@ -858,15 +879,19 @@
     expect_fail_op(others[2], AW_OP_MASK_CHECK);
   endtask
 
-  // A tree append job with three readers of other T on its pair, one of
-  // them urgent, and a second append behind them
+  // A tree append job of T = 4 with readers on its pair: one of the same T
+  // and row words, two of other T (one of them urgent), and an urgent job
+  // without TREE. The
+  // urgent jobs are rung once the append job is accepted, so they are
+  // parked behind it. A second append of T = 5 follows the readers.
   task automatic probe_parked_readers();
     aw_tb_seq s = env.new_seq(4);
     aw_tb_job bulk[$];
-    aw_tb_job urgent;
+    aw_tb_job urgent[$];
     aw_tb_job first;
-    aw_tb_job j;
     aw_maskd  m = env.window_mask(1);
+    int       pages[4] = '{2, 2, 1, 1};
+    int       kinds[4] = '{0, 0, 1, 0};
     first = tree_job(s, 2 * 64 + 20, 4, 1'b1, m, TREE_MAP_FOUR, "pair_append_t4");
     bulk.push_back(first);
     m = env.window_mask(1);
@@ -877,15 +902,31 @@
     m = env.window_mask(0);
     for (int r = 0; r < 16; r++) m.rows[r] = 16'hFFFF;
     bulk.push_back(tree_job(s, 2 * 64 + 21, 5, 1'b1, m, TREE_MAP_GIVEN, "pair_append_t5"));
-    urgent = env.make_job(s, 2 * 64 + 20, 1'b0, env.window_mask(2), 1'b1, "pair_reader_urgent");
+    urgent.push_back(tree_job(s, 2 * 64 + 20, 8, 1'b0, dilated_mask(1, 2), TREE_MAP_ONE,
+                              "pair_reader_t8_urgent", 1'b1));
+    urgent.push_back(env.make_job(s, 2 * 64 + 20, 1'b0, env.window_mask(2), 1'b1,
+                                  "pair_reader_urgent"));
     submit(bulk, 1'b0);
-    submit_one(urgent, 1'b1);
+    while (first.accept_cycle < 0) begin
+      @(posedge clk);
+      env.drain_log();
+    end
+    submit(urgent, 1'b1);
     wait_idle();
-    foreach (bulk[i]) expect_outcome(bulk[i], AW_ST_OK, bulk[i].visited.size());
-    expect_outcome(urgent, AW_ST_OK, 3);
+
+    // The T = 8 reader selects page 0 and visits the query page for the
+    // block alone
+    foreach (bulk[i]) expect_tree(bulk[i], pages[i], kinds[i]);
+    expect_tree(urgent[0], 2, 1);
+    expect_outcome(urgent[1], AW_ST_OK, 3);
     for (int i = 1; i < bulk.size(); i++)
       if (bulk[i].record_cycle <= first.record_cycle)
         env.error($sformatf("%s posted before %s", bulk[i].name, first.name));
+    foreach (urgent[i])
+      if (!urgent[i].was_parked || urgent[i].record_cycle <= first.record_cycle)
+        env.error($sformatf("%s %s and posted at %0d, %s at %0d", urgent[i].name,
+                            urgent[i].was_parked ? "parked" : "not parked",
+                            urgent[i].record_cycle, first.name, first.record_cycle));
     if (bulk[3].predicted && !bulk[3].exp.append_written)
       env.error("pair_append_t5: append not predicted");
   endtask
@@ -988,11 +1029,22 @@
 
   task automatic test_tree_probe_mix();
     aw_tb_job partials[$];
+    int       first_job = env.jobs.size();
+    int       owed = 0;
     tb_mem_cfg.set_random(100, 400, 20);
     fork
       probe_watch();
     join_none
     probe_contexts(partials);
+
+    // Every job of the contexts is built to succeed, and a tree job reads
+    // at least the pages of its block
+    for (int i = first_job; i < env.jobs.size(); i++)
+      if (env.jobs[i].job.tree)
+        owed += 1 + (env.jobs[i].job.len - env.jobs[i].mask.t < 64 * env.jobs[i].qp);
+    if (probe_pages_checked < owed)
+      env.error($sformatf("%0d pages of ok jobs checked for reads once, below the %0d block pages of the tree jobs",
+                          probe_pages_checked, owed));
     probe_one_pair(partials);
     probe_parked_readers();
     probe_merges(partials);
