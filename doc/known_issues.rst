@@ -203,9 +203,8 @@ only in part.
        m10, the only row on the header check, left the table because its
        line changed (Awasa-ATTN Verification Plan, sections 7.3 and 7.4).
        Thirteen of the fourteen are killed. m55 survived and was proved
-       equivalent with eqy in -B16 and -I8 (Awasa-ATTN Verification Plan,
-       section 7.4). It was not proved in -F8, which builds the same tag
-       pipeline as -I8. Every row was run on the final RTL in make
+       equivalent with eqy in -B16, -I8 and -F8 (Awasa-ATTN Verification
+       Plan, section 7.4). Every row was run on the final RTL in make
        mutants, with that result.
    * - Mutants of merge jobs
      - Rows m35 to m42 were drawn on aw_merge and on the lines that this

@@ -2913,7 +2913,8 @@ chunk count at 0. The fault therefore changes the scores only in cycles
 whose write enable is low.
 
 eqy proves this on aw_qk with two rows, in -B16 by
-dv/mutants/m55_b16.eqy and in -I8 by dv/mutants/m55_i8.eqy. The gold
+dv/mutants/m55_b16.eqy, in -I8 by dv/mutants/m55_i8.eqy and in -F8 by
+dv/mutants/m55_f8.eqy. The gold
 design is aw_qk as it stands and the gate design is the copy that
 ``run.py apply`` writes, each inside dv/mutants/m55_seen.sv, which holds
 the write data at zero while ``qk_sc_wr_en`` is low. Every other output is
@@ -2940,9 +2941,12 @@ The commands are given below.
    python3 dv/mutants/run.py apply dv/mutants/mutants.tsv m55 build/mutants/m55
    eqy -f -j2 -d build/m55_b16 dv/mutants/m55_b16.eqy
    eqy -f -j2 -d build/m55_i8 dv/mutants/m55_i8.eqy
+   eqy -f -j2 -d build/m55_f8 dv/mutants/m55_f8.eqy
 
-The results are listed below. Both runs end with eqy's verdict that the
-designs are equivalent, and every partition is proved.
+The results are listed below. All three runs end with eqy's verdict that
+the designs are equivalent, and every partition is proved. The -F8 run
+shared the machine at a load average of 25 to 55 and took 13 minutes of
+CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -2963,11 +2967,15 @@ designs are equivalent, and every partition is proved.
      - 6
      - Equivalent
      - 5 min 31 s
+   * - -F8
+     - 459
+     - 6
+     - Equivalent
+     - 22 min 44 s
 
 The -B16 check with the aw_qk of m56 as the gate design fails. The six
 partitions are found not equivalent, the score write data at step 44 of
-the base case. -F8 builds the tag pipeline of -I8, but the check was not
-run on it.
+the base case.
 
 ``make mutants`` was run on commit bb3c6e9, whose RTL is that of commit
 69c373c, with a table of rows m51 to m56 alone (``MUTANT_TABLE`` set on
@@ -2975,8 +2983,9 @@ the command line), in the simulator. It killed m51, m52, m53 and m56.
 Row m54 was then run the same way on smax_random_i8 and killed. A last
 run of the six rows with their recorded tests, on commit e3a3851, killed
 five and reported m55 as equivalent, and mask_random, qk_random,
-smax_random and smax_random_i8 passed on an unchanged copy. The two
-eqy checks of row m55 passed on the RTL of commit 11243e1. The 49 earlier
+smax_random and smax_random_i8 passed on an unchanged copy. The -B16
+and -I8 eqy checks of row m55 passed on the RTL of commit 11243e1, and the
+-F8 check on that of commit fc75b59. The 49 earlier
 rows were not run again. The RTL has not changed since the run of section 7.3 on
 commit 6ce986d, so the table now holds 52 killed rows, one equivalent row
 and two waived rows.
