@@ -57,6 +57,7 @@ module aw_mask_sva (
     input logic [  3:0] leaf_valid,
     input logic [ 31:0] leaf_group,
     input logic [255:0] leaf_bits,
+    input logic [  3:0] leaf_pop,
     input logic [  3:0] bitmap_done
 );
 
@@ -644,6 +645,77 @@ module aw_mask_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       pg_fire && len_zero[mask_pg_ctx] |-> !mask_pg_visit && !mask_pg_tail && mask_pg_end)
   else $error("aw_mask: ctx %0d token of a job without tokens", mask_pg_ctx);
+
+  // ---- Leaf stream into the generators ----
+  // The order proof takes these as assumptions on its leaf inputs. A
+  // cancel pops the head without leaf_pop and ends the job's leaves, so an
+  // aborted job is exempt.
+  bit          leaf_held [CTX];
+  logic [ 7:0] head_group[CTX];
+  logic [63:0] head_bits [CTX];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      leaf_held[c]  <= rst_n && leaf_valid[c] && !leaf_pop[c] && !sched_abort[c] &&
+          !(csr_start_valid && csr_start_ctx == c);
+      head_group[c] <= leaf_group[8*c+:8];
+      head_bits[c]  <= leaf_bits[64*c+:64];
+    end
+  end
+
+  // A page that the query page's group holds above qp is masked off
+  function automatic bit leaf_in_query(int c, int group, logic [63:0] bits);
+    if (len_zero[c] || group > qp[c] / 64) return 1'b0;
+    return group < qp[c] / 64 || (bits >> (qp[c] % 64)) <= 64'd1;
+  endfunction
+
+  // A leaf that names a page already sent would turn that page's
+  // block_only flag wrong after the fact
+  function automatic bit leaf_names_sent(int c, int group, logic [63:0] bits);
+    for (int j = 0; j < 64; j++) begin
+      if (bits[j] && sent_page[c][64*group+j]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar c = 0; c < CTX; c++) begin : g_leaf
+    wire        live = leaf_valid[c] && !aborted[c] && !sched_abort[c];
+    wire [ 7:0] group = leaf_group[8*c+:8];
+    wire [63:0] bits = leaf_bits[64*c+:64];
+
+    a_leaf_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n) live |-> bits != 64'd0)
+    else $error("aw_mask: ctx %0d zero leaf of group %0d", c, group);
+
+    a_leaf_in_query :
+    assert property (@(posedge clk) disable iff (!rst_n) live |-> leaf_in_query(
+        c, int'(group), bits
+    ))
+    else $error("aw_mask: ctx %0d leaf of group %0d names a page above qp %0d", c, group, qp[c]);
+
+    a_leaf_ascending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live && !leaf_held[c] |-> int'(group) > leaf_last[c])
+    else $error("aw_mask: ctx %0d leaf group %0d after group %0d", c, group, leaf_last[c]);
+
+    a_leaf_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        leaf_held[c] && !aborted[c] && !sched_abort[c] |->
+        leaf_valid[c] && group == head_group[c] && bits == head_bits[c])
+    else $error("aw_mask: ctx %0d leaf withdrawn or changed before its pop", c);
+
+    a_leaf_before_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live |-> !bitmap_end[c] && !bitmap_done[c])
+    else $error("aw_mask: ctx %0d leaf of group %0d with or after bitmap done", c, group);
+
+    a_leaf_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live && !leaf_held[c] |-> !leaf_names_sent(
+        c, int'(group), bits
+    ))
+    else $error("aw_mask: ctx %0d leaf of group %0d names a page already sent", c, group);
+  end
 
   // ---- Errors ----
   a_err_code :
