@@ -3,7 +3,8 @@
 // ============================================================================
 
 module aw_mask_gen_fv #(
-    parameter int QP_MAX = 7
+    parameter int QP_MAX      = 7,
+    parameter bit WINDOW_ONLY = 1'b0
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -250,6 +251,8 @@ module aw_mask_gen_fv #(
       assume (!cfg_valid || cfg_dil_n <= 7'd64);
       assume (!cfg_valid || cfg_dil_n == 7'd0 || (cfg_dil_d >= 7'd1 && cfg_dil_d <= 7'd64));
       assume (!cfg_valid || cfg_globals_n <= 4'd8);
+      // window, block and leaves only in the leaves task
+      assume (!cfg_valid || !WINDOW_ONLY || (cfg_dil_n == 7'd0 && cfg_globals_n == 4'd0));
 
       // T from 1 to 16 and at most LEN, which is 64 qp + v
       assume (!cfg_valid || !tree || (cfg_tree_t >= 5'd1 && cfg_tree_t <= 5'd16));
@@ -313,6 +316,12 @@ module aw_mask_gen_fv #(
   a_end_after_leaves :
   assert property (@(posedge clk) !rst_n || !take || !tok_end || len_zero || done_seen || bitmap_done ||
                    (leaf_seen && leaf_group_last == qp[13:6] && !leaf_valid));
+
+  // A leaf may name a page only before it is sent, or block_only would be
+  // judged against a mask that was not yet complete.
+  a_late_leaf :
+  assert property (@(posedge clk) !rst_n || !leaf_valid || watch_leaf ||
+                   leaf_group != watch[13:6] || !leaf_bits[watch[5:0]] || !watch_sent);
 
   // ---- Flags, index and count ----
   a_idx :
@@ -406,6 +415,12 @@ module aw_mask_gen_fv #(
   // ---- Reachability ----
   c_long_job :
   cover property (@(posedge clk) rst_n && take && tok_end && visits >= 15'd3 && leaf_seen && tok_tail);
+
+  c_second_visit :
+  cover property (@(posedge clk) rst_n && take && tok_visit && have_prev);
+
+  c_end_after_visit :
+  cover property (@(posedge clk) rst_n && take && tok_end && visits != '0);
 
   c_tree_job :
   cover property (@(posedge clk) rst_n && take && tok_end && tree && visits >= 15'd2 && tok_tail &&
