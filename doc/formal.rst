@@ -25,8 +25,9 @@ unless every task ends with PASS. A run that fails, ends unknown, errors or
 passes a time limit fails the target. Each .sby file sets its own limit
 (300 s for the ownership proofs, 720 s for the order proof and 1,200 s for
 the credit proof), and the make target stops any run after 1,260 s. The mask
-limits are over three times the longest task's run time on an idle machine,
-because a loaded machine has taken up to three times as long. Every proof has
+limits allow for a loaded machine, on which a task has taken up to three
+times as long as on an idle one. The longest order task (block) took 559 s
+of its 720 s at a load average of about 50. Every proof has
 a cover task that reaches a full cycle of the unit under the same assumptions,
 so the assumptions cannot hide a property by excluding all traffic.
 
@@ -138,15 +139,20 @@ each held until popped, and bitmap done ends them. Abort is held low. The
 harness watches one page, chosen freely and held for the whole run, and
 computes from the same header fields and the presented leaves whether the
 mask selects it (rules 1 to 4 of the visited-page rule) and whether it
-holds a token of the tree block (rule 5). The block pages are the query
-page and, when T is above the query page's count v, page qp - 1 (Awasa-ATTN
-Interface Specification, section 7.1). Because the watched page can be any
-page, the proof covers every page.
+holds a token of the tree block (rule 5). A leaf may name the watched page
+only while that page has not been sent (a_late_leaf), so the leaves
+presented up to a token hold every bitmap page that can still matter to
+it, and a_block_only is judged against the whole mask. The block pages
+are the query page and, when T is above the query page's count v, page
+qp - 1 (Awasa-ATTN Interface Specification, section 7.1). Because the
+watched page can be any page, the proof covers every page.
 
 The generator relies on the leaves being nonzero, which the bitmap side
 ensures by skipping empty words. A zero word from a group below the query
 page's would stay loaded, hold back the later leaves and let the job end
-without their pages, as a run without that assumption showed.
+without their pages, as a run without that assumption showed. The leaf
+assumptions are asserted on the real leaf stream in simulation (section 4),
+which closes the assume-guarantee pair.
 
 The credit proof takes the whole of aw_mask with every input free, except
 that a start finds its context idle with an empty page queue and aw_sched
@@ -171,6 +177,9 @@ pops only tokens it holds. The properties are listed below.
    * - Every page of the reference set before the end token
      - a_visited_all, a_end_after_leaves
      - a_pg_complete, a_pg_end_after_leaves
+   * - No leaf names a page that has been sent
+     - a_late_leaf
+     - a_leaf_late
    * - Ordinal and token count
      - a_idx, a_count
      - a_pg_idx, a_pg_count
@@ -222,8 +231,9 @@ whole when it runs at full speed. The block pages are the highest pages of
 a tree job, so this task checks ``j0`` and ``block_only`` on them only in
 jobs of one or two visited pages (qp alone, or qp with one page below it),
 and never behind further selected pages.
-Its cover task shows a tree job with a selected page, a block-only qp - 1
-and the query page with its tail flag at step 26, one step past that bound,
+Its cover task reaches a second visiting token and an end token after a
+visit at step 24, a tree job with a selected page, a block-only qp - 1 and
+the query page with its tail flag at step 26, one step past that bound,
 and a whole job of four visited pages with a bitmap leaf and a tail token at
 step 29.
 
@@ -233,12 +243,30 @@ depth 29. Every job at that size that runs at full speed sends its end
 token by step 26, so the task checks every such job as a whole, with two
 cycles to spare for a late header, setup or output. Under its assumptions
 the tree job cover is reached at step 26, as in the cover task (the
-four-page cover needs a query page of 3 or more). The groups task lets the
-query page reach 200, so that the bitmap leaves of a job can come from three
-groups, and reaches depth 23, which checks the first token that visits a
-page. At its earlier bound of 22 it checked no such token, and it passed
-with the block-only and block start faults of section 6 planted, which it
-finds at step 22 at depth 23.
+four-page cover needs a query page of 3 or more).
+
+The groups task lets the query page reach 200, so that the bitmap leaves of
+a job can come from three groups, and reaches depth 23. It therefore checks
+the first token of a job that visits a page and no later token. The
+properties of that token are checked (a_visited_only, a_not_above_query,
+a_idx, a_count, a_last_top, a_end_visit, a_tail, a_j0, a_block_only and
+a_late_leaf). a_ascending and a_last_final need a second visiting token and
+cannot fail in this task, and the end checks (a_visited_all,
+a_end_after_leaves, a_last_given and a_tail_given) apply only where the end
+flag rides on that first token. At its earlier bound of 22 it checked no
+visiting token, and it passed with the block-only and block start faults of
+section 6 planted, which it finds at step 22 at depth 23.
+
+The leaves task checks order across groups. It keeps the query page range
+of the groups task but assumes headers without dilated and global pages
+(WINDOW_ONLY), so that the window, the tree block and the bitmap leaves
+remain. At depth 27 it checks the first three visiting tokens of a job
+(steps 22, 24 and 26), and with them a_ascending and a_last_final, and the
+end checks of every job of up to three visited pages whose end rides on a
+visiting token at full speed. Its cover task (leaves_cover, depth 25)
+reaches a second visiting token (c_second_visit) and an end token after a
+visit (c_end_after_visit) at step 24. The dilated and global sources above
+query page 7 are therefore checked on the first visiting token only.
 
 3.2 Tree fields without a bound
 -------------------------------
@@ -279,13 +307,47 @@ tokens, and in Verilator with 329 tree jobs, 10,842 tokens of tree jobs and
 section 6 were also run through mask_random in the simulator, each on a copy
 of the RTL, to show that each twin fails when its property does not hold.
 
+The leaf assumptions of the order proof are asserted in aw_mask_sva on the
+leaf stream of every context, between aw_mask_bmap and aw_mask_gen. The
+checker assertion of each is listed below. A cancel pops the head of a leaf
+queue without ``leaf_pop`` and ends the job's leaves, so these assertions
+are off from the cycle of an abort to the next start of the context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Assumption of the order proof
+     - Checker assertion
+   * - Every leaf is nonzero
+     - a_leaf_nonzero
+   * - No leaf of a group above the query page's, and no bit above the
+       query page in its group
+     - a_leaf_in_query
+   * - A new leaf has a higher group than the leaf before it in the job
+     - a_leaf_ascending
+   * - A leaf is held unchanged until popped
+     - a_leaf_held
+   * - No leaf with or after bitmap done
+     - a_leaf_before_done
+
+a_leaf_late is the twin of a_late_leaf. These six assertions passed in
+mask_random (seed 1) in the simulator and in Verilator, and at the top
+level in tree_random (seed 212) and random (seed 1) in the simulator.
+Each fired on a fault in a copy of the RTL (section 6).
+
 5. Results
 ==========
 
-The table below lists every task with its run time as measured by one
+The table below lists every task with its run time. The rows of
+aw_kvbuf_own, aw_sched_own and aw_mask_credit were measured by one
 ``make formal JOBS=2`` call on the tree-mask design (version 0x0104), on a
 shared eight-core machine at a load average of 8 to 15. Every task passed,
-and the whole target took 7 minutes 28 seconds. An earlier call with the
+and the whole target took 7 minutes 28 seconds. The aw_mask_order rows were
+measured after a_late_leaf and the leaves tasks were added, by
+``make formal FORMAL_PROOFS=aw_mask_order JOBS=2`` on the same design at a
+load average of 42 to 57. Its seven tasks passed in 16 minutes 43 seconds,
+and the CPU time of each is given in parentheses. An earlier call with the
 groups task at depth 22, at a load average of 33 to 36, also passed every
 task, in 5 minutes 51 seconds. Every engine is smtbmc with yices, except
 that of the order proof, which is smtbmc with bitwuzla. Once the page
@@ -341,31 +403,46 @@ the order proof up to 534 s.
      - Order, reference set and tree fields (qp up to 7)
      - bounded, 25
      - PASS
-     - 122 s
+     - 319 s (141 s)
    * - aw_mask_order
      - groups
-     - Order, reference set and tree fields (qp up to 200)
+     - First visiting token only: reference set, count, tail and tree
+       fields (qp up to 200)
      - bounded, 23
      - PASS
-     - 87 s
+     - 204 s (86 s)
+   * - aw_mask_order
+     - leaves
+     - Order, reference set and tree fields, window and bitmap only (qp up
+       to 200)
+     - bounded, 27
+     - PASS
+     - 300 s (155 s)
+   * - aw_mask_order
+     - leaves_cover
+     - Second visiting token, end after a visit
+     - reached at 24
+     - PASS
+     - 126 s (67 s)
    * - aw_mask_order
      - block
      - Order, reference set and tree fields (qp up to 2)
      - bounded, 29
      - PASS
-     - 217 s
+     - 559 s (250 s)
    * - aw_mask_order
      - fields
      - a_j0, a_block_only_visit (every qp)
      - unbounded (k = 4)
      - PASS
-     - 1 s
+     - 2 s (0 s)
    * - aw_mask_order
      - cover
      - Reachability
-     - reached at 26 (tree job) and 29
+     - reached at 24 (second visit, end after a visit), 26 (tree job)
+       and 29
      - PASS
-     - 75 s
+     - 431 s (166 s)
    * - aw_mask_credit
      - proof
      - Credits
@@ -412,6 +489,16 @@ the groups bound of 23 are kept. The runs are listed below.
    * - Bounded, query page up to 200, depth 23
      - PASS in 90 s
      - Groups task
+   * - Bounded, query page up to 200, depth 25 (two tokens), at a load
+       average of about 50
+     - Stopped by hand after 14 minutes, 7 of them in step 23
+     - No
+   * - Bounded, query page up to 200, window and bitmap only, depth 25
+     - PASS in 188 s (44 s of CPU time) at a load average of about 30
+     - Raised to 27
+   * - Bounded, query page up to 200, window and bitmap only, depth 27
+     - PASS in 378 s (135 s of CPU time) at a load average of about 50
+     - Leaves task
 
 6. Fault checks
 ===============
@@ -499,6 +586,22 @@ results are listed below.
        because a fifth token of one context needs a whole header read
        first.
 
+The generator fault below was run through the order proof with the query
+page limited to 2 and depth 27, once with every assertion and once with
+a_late_leaf alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Result
+   * - The generator of a tree job does not wait for its bitmap leaves
+       (``known_s1`` also set by TREE), so a block page can leave before
+       the leaf that names it
+     - All assertions: FAIL at step 22 (a_end_after_leaves). a_late_leaf
+       alone: FAIL at step 23
+
 The fields task ends unknown on each of its three faults, because its base
 case of depth 4 ends before the first token, and an unknown result fails
 ``make formal``. Each tree fault also failed mask_random in the simulator,
@@ -522,6 +625,44 @@ below, and on no other checker assertion.
    * - The block starts below qp when T equals v
      - a_pg_reference (23 messages), a_pg_ascending (16 messages)
 
+The leaf stream assertions of section 4 were shown to fire on the faults
+below, each run through mask_random (seed 1) in the simulator on a copy of
+the RTL. The first checker message of each run came from the assertion
+named first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Checker assertions that failed in mask_random
+   * - aw_mask_setup flags every leaf word as nonzero
+     - a_leaf_nonzero, a_leaf_before_done, a_leaf_in_query,
+       a_pg_end_after_leaves, a_pg_gap
+   * - aw_mask_bmap does not mask the query page's leaf to pages up to qp
+     - a_leaf_in_query, a_pg_reference, a_pg_ascending, a_pg_block_only
+   * - aw_mask_bmap never clears the pending bit of an issued group, so
+       the group repeats
+     - a_leaf_ascending, a_leaf_late, a_pg_ascending, a_pg_idx, a_pg_gap,
+       a_pg_reference, a_leaf_in_query, a_leaf_before_done
+   * - The leaf queue pops its head in every cycle, not only on
+       ``leaf_pop``
+     - a_leaf_held, a_pg_complete, a_pg_last_top, a_pg_block_only
+   * - Bitmap done without waiting for the reserved leaves
+     - a_leaf_before_done, a_pg_complete
+   * - The generator of a tree job does not wait for its bitmap leaves
+     - a_pg_end_after_leaves, a_pg_complete, a_pg_ascending,
+       a_leaf_before_done
+
+The leaf queue fault also ran through random (seed 1), tree_random
+(seed 212) and mask_straddle (seed 64) at the top level, and all three
+passed, because there every leaf was popped in the cycle it appeared. Only
+mask_random holds a leaf at the head of its queue. a_leaf_late fired only
+on the repeated group. The fault of the last row
+ends its first tree job before the leaves arrive and stalls the test, so no
+leaf came after a sent page that it names. a_late_leaf is shown on that
+fault by the proof above.
+
 7. Limits
 =========
 
@@ -537,11 +678,14 @@ simulation.
 The proofs leave out the following, which simulation covers: abort
 (``sched_abort`` is held low in the order proof), the setup and bitmap
 pipelines in front of the generator (their outputs are taken as their
-contract), query pages above 200, jobs longer than the order proof's depth,
-and buffer contents. For tree jobs this means that the row words, the check
-of T and the header errors (a_tree_rows to a_err_tree_t in aw_mask_sva) are
-checked only in simulation, and that the block pages are checked behind at
-most one lower page at query pages 3 to 7 and behind at most two at query
-pages 0 to 2. Apart from the tree fields of section 3.2, the order proof
-does not close by induction: an unbounded proof of the generator needs
-invariants of its candidate pipeline that are not written yet.
+contract, which aw_mask_sva asserts), query pages above 200, order behind
+the first visiting token for dilated and global pages above query page 7,
+jobs longer than the order proof's depth, and buffer contents. For tree
+jobs this means that the row words, the check of T and the header errors
+(a_tree_rows to a_err_tree_t in aw_mask_sva) are checked only in
+simulation, and that the block pages are checked behind at most one lower
+page at query pages 3 to 7, and behind at most two at query pages 0 to 2
+and, without dilated and global pages, at query pages up to 200. Apart
+from the tree fields of section 3.2, the order proof does not close by
+induction: an unbounded proof of the generator needs invariants of its
+candidate pipeline that are not written yet.
