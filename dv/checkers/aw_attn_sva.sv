@@ -82,6 +82,26 @@ module aw_attn_sva #(
     input logic [  1:0] pv_v_release_slot,
     input logic [  1:0] pv_v_release_part,
     input logic         pv_v_release_drop,
+    // Score banks and weights
+    input logic         qk_sc_wr_en,
+    input logic [  1:0] qk_sc_wr_bank,
+    input logic [  5:0] qk_sc_wr_addr,
+    input logic [511:0] qk_sc_wr_data,
+    input logic [ 15:0] qk_visible,
+    input logic         qk_page_valid,
+    input logic         smax_page_ready,
+    input logic [  1:0] qk_page_bank,
+    input logic [  1:0] qk_page_slot,
+    input logic [  1:0] qk_page_ctx,
+    input logic         smax_pg_valid,
+    input logic         pv_pg_ready,
+    input logic         smax_pg_skip,
+    input logic [  1:0] smax_pg_slot,
+    input logic [  1:0] smax_pg_ctx,
+    input logic         smax_p_valid,
+    input logic         pv_p_ready,
+    input logic [ 15:0] smax_p_visible,
+    input logic [  5:0] smax_p_token,
     // Ports
     input logic         s_axil_awready,
     input logic         s_axil_wready,
@@ -842,5 +862,119 @@ module aw_attn_sva #(
     $error("aw_attn: result write at %h before the last page or for a job in error",
            $sampled(m_axi_awaddr));
   end
+
+  // ---- Tree visibility in aw_qk and aw_smax ----
+  // Both units form a token's row visibility from the same page fields, each
+  // by its own logic. The vectors of aw_qk are kept with the scores of each
+  // bank, copied with the page when aw_smax takes it, and compared with those
+  // that aw_smax sends with the weights of the same page and token.
+  typedef struct packed {
+    logic [1:0]    ctx;
+    logic [1:0]    slot;
+    logic [63:0]   written;
+    logic [1023:0] visible;
+    logic [1023:0] scored;
+  } vis_page_t;
+
+  // aw_qk registers the vector one cycle ahead of the score write
+  logic [15:0] qk_visible_q;
+
+  always @(posedge clk) qk_visible_q <= qk_visible;
+
+  // Rows whose score is not negative infinity
+  logic [15:0] write_scored;
+
+  always_comb
+    for (int row = 0; row < 16; row++)
+      write_scored[row] = qk_sc_wr_data[32*row+:32] != AW_FP_NEG_INF;
+
+  logic [63:0] bank_written[3];
+  logic [1023:0] bank_visible[3];
+  logic [1023:0] bank_scored[3];
+
+  // Pages taken by aw_smax whose header has not passed, oldest first. The
+  // queue has no bound of its own, because aw_smax may take pages while a
+  // header waits for aw_pv.
+  vis_page_t vis_pending[$];
+  vis_page_t vis_oldest;
+  vis_page_t vis_stream;
+  int vis_count;
+
+  wire vis_page_take = qk_page_valid && smax_page_ready;
+  wire vis_pg_take = smax_pg_valid && pv_pg_ready;
+  wire vis_p_take = smax_p_valid && pv_p_ready;
+
+  // Bank number 3 never occurs and is folded onto bank 2
+  wire [1:0] vis_take_bank = (qk_page_bank < 2'd3) ? qk_page_bank : 2'd2;
+  wire [1:0] vis_write_bank = (qk_sc_wr_bank < 2'd3) ? qk_sc_wr_bank : 2'd2;
+
+  wire [15:0] vis_qk_token = vis_stream.visible[16*smax_p_token+:16];
+  wire [15:0] vis_qk_scored = vis_stream.scored[16*smax_p_token+:16];
+  wire [15:0] vis_scored_hidden = vis_qk_scored & ~smax_p_visible;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      for (int bank = 0; bank < 3; bank++) bank_written[bank] <= '0;
+      vis_pending.delete();
+      vis_oldest <= '0;
+      vis_count  <= 0;
+      vis_stream <= '0;
+    end else begin
+      if (qk_sc_wr_en) begin
+        bank_written[vis_write_bank][qk_sc_wr_addr]        <= 1'b1;
+        bank_visible[vis_write_bank][16*qk_sc_wr_addr+:16] <= qk_visible_q;
+        bank_scored[vis_write_bank][16*qk_sc_wr_addr+:16]  <= write_scored;
+      end
+
+      if (vis_pg_take && vis_pending.size() != 0) begin
+        if (!smax_pg_skip) vis_stream <= vis_pending[0];
+        void'(vis_pending.pop_front());
+      end
+
+      if (vis_page_take) begin
+        vis_pending.push_back(
+            '{ctx: qk_page_ctx, slot: qk_page_slot, written: bank_written[vis_take_bank],
+            visible: bank_visible[vis_take_bank], scored: bank_scored[vis_take_bank]});
+        bank_written[vis_take_bank] <= '0;
+      end
+
+      vis_count  <= vis_pending.size();
+      vis_oldest <= (vis_pending.size() != 0) ? vis_pending[0] : '0;
+    end
+  end
+
+  // Every header of aw_smax belongs to the oldest page it took
+  a_tree_page_tag :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      vis_pg_take |-> vis_count != 0 && smax_pg_ctx == vis_oldest.ctx &&
+                      smax_pg_slot == vis_oldest.slot)
+  else begin
+    failures++;
+    $error("aw_attn: page header of context %0d slot %0d matches no page taken by aw_smax",
+           $sampled(smax_pg_ctx), $sampled(smax_pg_slot));
+  end
+
+  a_tree_visible_agree :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      vis_p_take |-> vis_stream.written[smax_p_token] && smax_p_visible == vis_qk_token)
+  else begin
+    failures++;
+    $error("aw_attn: token %0d of context %0d slot %0d seen by rows %h in aw_smax, %h in aw_qk",
+           $sampled(smax_p_token), $sampled(vis_stream.ctx), $sampled(vis_stream.slot),
+           $sampled(smax_p_visible), $sampled(vis_qk_token));
+  end
+
+  // A row that holds a score in aw_qk must see the token in aw_smax
+  a_tree_scored_rows_seen :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) vis_p_take |-> vis_scored_hidden == '0)
+  else begin
+    failures++;
+    $error("aw_attn: token %0d of context %0d scored in rows %h that aw_smax hides",
+           $sampled(smax_p_token), $sampled(vis_stream.ctx), $sampled(vis_scored_hidden));
+  end
+
+  c_tree_rows_split :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+      vis_p_take && smax_p_visible != '0 && smax_p_visible != '1);
 
 endmodule
