@@ -490,6 +490,8 @@ module aw_qk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       qk_page_valid |-> qk_page_j0 == bank_j0[qk_page_bank] &&
                         qk_page_block_only == bank_block_only[qk_page_bank] &&
+                        qk_page_count == bank_count[qk_page_bank] &&
+                        qk_page_ctx == bank_ctx[qk_page_bank] &&
                         qk_page_tree_rows == rows_model[qk_page_ctx])
   else $error("aw_qk: tree fields of bank %0d differ from its page's", qk_page_bank);
 
