@@ -141,11 +141,23 @@ The points below are known weaknesses that no failing test shows.
        context bound of 9,400 for the descriptor read), and the urgent-start
        target is stated for no other urgent job in flight.
    * - Visibility in two units
-     - The visibility rule of a tree row is written twice, in aw_qk for
+     - The visibility rule of a tree row (Awasa-ATTN Interface
+       Specification, sections 7.1 and 8.4) is written twice, in aw_qk for
        the score mask and in aw_smax for the weights, from the same page
-       fields and row words. No assertion compares the two visibility
-       vectors. The top-level tests compare every row with the model, so a
-       difference shows there, but only in the cases that they draw.
+       fields and row words. Each unit checker forms the rule again from
+       its own copy of the fields. aw_qk_sva takes them from aw_qk's inputs
+       and asserts that a hidden row holds negative infinity
+       (a_hidden_masked) and that the fields handed to aw_smax are those of
+       the page (a_page_tree_fields). It does not see a visible row that
+       aw_qk masks. aw_smax_sva asserts that the vector sent with each
+       weight follows the rule for the fields that aw_smax took
+       (a_visible_rule). At the top level of every variant, aw_attn_sva
+       keeps aw_qk's vector of every score write and asserts that aw_smax
+       sends the same vector with the weights of that token
+       (a_tree_visible_agree), which also catches a visible row masked in
+       aw_qk. The unit benches hold one of the two units only, so there
+       each copy is checked against the rule alone. Like every assertion,
+       these see only the cases that the tests draw.
    * - Packing of the token tree fields
      - The tree fields of a page token (block_only and j0) are packed by
        concatenation in aw_ptw, aw_ptw_xlate and aw_sched_alloc, and

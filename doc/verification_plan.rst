@@ -2123,6 +2123,25 @@ the label of every property are listed below.
        last page of an ok job
      - a_result_write_known,
        a_result_after_last_page
+   * -
+     - Every page header of aw_smax carries the context and slot of the
+       oldest page that aw_smax has taken and not yet sent a header for.
+       Fires on tree_basic when aw_smax's ``smax_pg_slot`` has bit 0
+       inverted.
+     - a_tree_page_tag
+   * -
+     - The row visibility that aw_smax sends with the weights of a token
+       equals aw_qk's vector for the score write of the same token and
+       page, and no row that holds a score other than negative infinity in
+       aw_qk is hidden in aw_smax. Both fire on tree_basic when bit 5 of
+       aw_smax's ``issue_visible`` is inverted. The first alone fires when
+       bit 5 of aw_qk's ``vis_next`` is held at 0, which no unit checker
+       sees, and when aw_qk hands ``qk_page_count`` over one too high.
+     - a_tree_visible_agree,
+       a_tree_scored_rows_seen
+   * -
+     - Cover point of a token seen by some rows and hidden from others
+     - c_tree_rows_split
    * - aw_csr_sva
      - Register port closed in reset
      - a_axil_reset_closed
@@ -2471,6 +2490,19 @@ the label of every property are listed below.
        a_page_complete, a_count_range,
        a_tail_masked, a_page_max
    * -
+     - Negative infinity in every row that the rule of the checker's own
+       row words and page fields hides, page maximum over the visible
+       scores alone, tree fields, count and context handed over as taken
+       with the page, row words written only while no page of their
+       context is in the unit. a_page_tree_fields fires on tree_basic when
+       ``qk_page_count`` is handed over one too high.
+     - a_hidden_masked, a_page_max_visible,
+       a_page_tree_fields, a_rows_quiet
+   * -
+     - Cover points of a token hidden from some rows and of a row that
+       sees no token of a full page
+     - c_hidden_token, c_row_sees_nothing
+   * -
      - Bank registers, tag banks and port bank numbers below 3
      - a_bank_registers_in_range,
        a_tag_banks_in_range, a_port_banks_in_range
@@ -2581,6 +2613,18 @@ the label of every property are listed below.
        and -B16 weights within 0 to 1
      - a_header_no_nan, a_weights_no_nan, a_weights_in_unit,
        a_sums_no_nan
+   * -
+     - Visibility vector of every weight equal to the rule for the page
+       fields taken with the page, zero weights in hidden rows, and m,
+       alpha and l unchanged in a row that sees no token of the page.
+       a_visible_rule fires on tree_basic when bit 5 of ``issue_visible``
+       is inverted.
+     - a_visible_rule, a_hidden_weight_zero,
+       a_empty_row_m, a_empty_row_alpha,
+       a_empty_row_l
+   * -
+     - Cover point of a weight hidden from some rows
+     - c_hidden_row
    * -
      - Bank registers, maxima bank, tag banks and port bank numbers
        below 3, and a cover point of stream stalls
