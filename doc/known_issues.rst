@@ -208,8 +208,10 @@ only in part.
        aw_pv at two rows in -B16 and -F8, and aw_pv_array at two rows.
        aw_csr and aw_mask were laid out from the final RTL, aw_sched after
        the two timing fixes of section 2, which changed aw_mask_bits and
-       aw_sched_alloc alone, and the others before them, and none of these
-       has changed since. On the RTL before the fixes aw_sched did not route
+       aw_sched_alloc alone, and the others before them. Since then only
+       names and the packing of the token tree fields changed in aw_csr,
+       aw_mask, aw_sched and aw_ptw, and their RTL was proved equal to the
+       RTL that was laid out (section 2, short names in aw_qk). On the RTL before the fixes aw_sched did not route
        at the utilization of 35% that the README gives (global routing
        stopped on congestion at the left die edge), and it passed at 30%. On
        the final RTL it passes at 35%. aw_qk_row and aw_qk_qregs, which did
@@ -243,9 +245,11 @@ only in part.
        netlists of make pnr are not simulated.
    * - Formal proofs
      - The mask order proofs, which take tree jobs with their block pages,
-       are bounded (depth 25, depth 29 at query pages up to 2, and depth 23
-       across three bitmap groups), except that of the tree fields j0 and
-       block_only, which is unbounded. The buffer ownership and mask credit
+       are bounded (depth 25, depth 29 at query pages up to 2, depth 23
+       across three bitmap groups, which checks only the first visiting
+       token of a job, and depth 27 across groups without dilated or global
+       pages, which checks the first three), except that of the tree fields
+       j0 and block_only, which is unbounded. The buffer ownership and mask credit
        proofs are unbounded. No proof covers the scheduler's ordering of
        jobs or the completion ring.
    * - Redundant scheduler cycle
