@@ -19,20 +19,22 @@ sim_run = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) \
 # The model is verilated and then compiled by Verilator's own make, which
 # takes the optimization level of each file from VL_MAKE_VARS: -O1 for the
 # model, -O2 for Verilator's library and -O0 for the constructors and
-# coverage set-up (OPT_SLOW). Any file over VL_HUGE_MB also stays at -O0.
-# That file holds the testbench's main initial block, which Verilator keeps
-# whole as one coroutine of about 240,000 lines, and gcc had not finished it
-# after 36 minutes at -O1. It takes almost no run time. It is compiled
-# without the precompiled header, because gcc refuses a header built at
-# another level. Output files of 5,000 statements in 8 groups compile in a
-# sixth less CPU time than files of the default size.
+# coverage set-up (OPT_SLOW). Output files of 5,000 statements in 8 groups
+# compile in a sixth less CPU time than files of the default size. The runs
+# are 4 to 6 times faster than at -O0 (mask_field_maxima in 128 s of CPU
+# time instead of 809 s).
+#
+# A file over VL_HUGE_MB stays at -O0 and is compiled without the
+# precompiled header, because gcc refuses a header built at another level.
+# Only a single huge statement makes such a file, because Verilator splits
+# functions between statements. All top-level tests once sat in one case
+# statement of about 380,000 C++ lines, which gcc had not finished after 36
+# minutes at -O1. No file of the present builds comes near the limit, and
+# the rule keeps a build from stalling should such a statement return.
 #
 # The three top-level builds of make test run at once, so each takes only 4
-# jobs. One with coverage then took 462 s of CPU time and 228 s of wall
-# time at a load average of 24, with at most 3.2 GB in use, against 485 s
-# of CPU time at -O0. A loaded host ran out of memory while the three
-# compiled on 8 jobs each. The runs are 4 to 6 times faster than at -O0
-# (mask_field_maxima in 128 s of CPU time instead of 809 s).
+# jobs. A loaded host ran out of memory while the three compiled on 8 jobs
+# each.
 VERILATOR      ?= verilator
 VL_BUILD_JOBS  ?= 4
 VL_COVERAGE    ?= 0
