@@ -77,6 +77,14 @@ caller passed by more accesses than were queued ahead of it when it asked
 fails the run at once, while it still waits. Every run prints the number
 of contended accesses and the longest wait on its AXIL_SHARE lines.
 
+A run picks its test by the TEST plusarg. The main initial block of
+tb_aw_attn.sv compares the name with each test in an if statement of its
+own (the AW_TB_TEST lines), and a name that matches none fails the run, so
+a new test needs such a line as well as its line in dv/tests.mk. The tests
+must not be picked by one case statement, because Verilator would then
+compile every test into a single C++ function and the top-level builds
+would again take most of the CI time (Awasa-ATTN Known Issues, section 3).
+
 2. Reference model
 ==================
 
