@@ -287,6 +287,24 @@ only in part.
        190 s, against the limit of 1,200 s a run. The mutants and coverage
        take the runs of make test instead of repeating them. The -F8 lines
        that reach only paths shared with -I8 run in the simulator alone or
-       in make long. Cutting the CI time further would mean fewer
-       top-level Verilator lines, which this release has not done.
+       in make long.
+       Most of each top-level build went to one C++ file that held every
+       top-level test and was compiled at -O0 on one job, because the
+       testbench picked its test with one case statement. It now picks it
+       with one if statement each, so the tests are spread over files that
+       compile on all four jobs at -O1 (Awasa-ATTN Verification Plan,
+       section 1). One -I8 build with coverage (``make VL_COVERAGE=1`` on
+       its build target, 4 jobs, under nice on the shared eight-core host at
+       a load average of 12 to 20) then took 402 s, against 833 s for the
+       testbench before the change under the same load. The three builds at
+       once with coverage, as make test starts them (``make -j3
+       VL_COVERAGE=1`` on the three build targets, 4 jobs each, under nice),
+       took 1,856 to 1,870 s, but other work kept that host at a load
+       average of 21 to 58 with its memory full, so that figure cannot be
+       compared with the CI run. A .ci/run with the new testbench has not
+       been run, and the CI time above is still the last one measured. The
+       aw_mask unit bench (1,159 s in that run) has no such file, because
+       its main block already splits. Its build time comes from the size of
+       its code (about 1.5 million C++ lines with coverage, most of them
+       inlined copies of start_job and wait_idle), which is unchanged.
 
