@@ -293,18 +293,18 @@ only in part.
        testbench picked its test with one case statement. It now picks it
        with one if statement each, so the tests are spread over files that
        compile on all four jobs at -O1 (Awasa-ATTN Verification Plan,
-       section 1). One -I8 build with coverage (``make VL_COVERAGE=1`` on
-       its build target, 4 jobs, under nice on the shared eight-core host at
-       a load average of 12 to 20) then took 402 s, against 833 s for the
-       testbench before the change under the same load. The three builds at
-       once with coverage, as make test starts them (``make -j3
-       VL_COVERAGE=1`` on the three build targets, 4 jobs each, under nice),
-       took 1,856 to 1,870 s, but other work kept that host at a load
-       average of 21 to 58 with its memory full, so that figure cannot be
-       compared with the CI run. A .ci/run with the new testbench has not
-       been run, and the CI time above is still the last one measured. The
-       aw_mask unit bench (1,159 s in that run) has no such file, because
-       its main block already splits. Its build time comes from the size of
-       its code (about 1.5 million C++ lines with coverage, most of them
-       inlined copies of start_job and wait_idle), which is unchanged.
+       section 1). The -I8 build with coverage was measured alone before
+       and after the change (``make VL_COVERAGE=1`` on its build target, 4
+       jobs, under nice, on the shared eight-core host at a load average of
+       12 to 20 from other work). Before it, the Verilator step took 92 s,
+       the file of the tests compiled on one job until 742 s into the C++
+       compile, and the build took 833 s. After it, the Verilator step took
+       89 s, the C++ compile ended at 315 s with no file alone at its end,
+       and the build took 402 s. The CPU time of the compile was not
+       measured. A .ci/run with the new testbench has not been run, and the
+       CI time above is still the last one measured. The aw_mask unit
+       bench (1,159 s in that run) has no such file, because its main
+       block already splits. Its build time comes from the size of its code
+       (about 1.5 million C++ lines with coverage, most of them inlined
+       copies of start_job and wait_idle), which is unchanged.
 
