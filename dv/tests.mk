@@ -308,6 +308,16 @@ $(call test, tree_probe_mix,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 263,
 $(call test, tree_probe_mix_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 264,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 $(call test, tree_probe_mix_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 265,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 
+# ---- Accuracy where V cancels ----
+# Seeds of the random tests, found by a sweep of new seeds, whose jobs hold a
+# row that sees two tokens with V of random sign. The arithmetic of the
+# specification takes such a row just above 2^-8, so the runs are known
+# failing.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, tree_random_i8_seed1008,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 1008, sim,       +TEST=tree_random)
+$(call test, random_f8_seed1012,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 1012, sim,       +TEST=random)
+$(call test, tree_accuracy_f8_seed1001, dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 1001, sim,       +TEST=tree_accuracy)
+
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.
