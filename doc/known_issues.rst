@@ -56,44 +56,57 @@ The points below are known weaknesses that no failing test shows.
        stage has no name of its own and is checked through cur_bank_q, of
        which it is a delayed copy.
    * - Accuracy bound where V cancels
-     - The bound of 2^-8 on a row's relative L2 error cannot hold where the
-       V values of a column cancel, because the weights are rounded to BF16
-       before they multiply V (Awasa-ATTN Interface Specification, section
-       8.2). A result near zero then keeps the absolute error of the
-       rounding, up to 2^-9 of the V values, and the row's relative error
-       grows without limit. With V elements of 1 and -1 alternating over
-       the tokens of every column and a V scale of 2^-64, an -I8 row came
-       to 2.7 x 2^-8. The tests draw V so that columns do not cancel.
+     - The arithmetic of the Awasa-ATTN Interface Specification, section
+       8.2, does not reach the bound of 2^-8 on a row's relative L2 error
+       (section 8.3) in every row. A weight rounded to BF16 is off by up to
+       2^-8 of its value, and the result is rounded to BF16 once more,
+       which alone gives about 0.4 x 2^-8. Where the V values that a row
+       sees cancel, the result is small against the weighted V values, and
+       the weight errors take a larger share of it. With V elements of 1
+       and -1 alternating over the tokens of every column and a V scale of
+       2^-64, an -I8 row came to 2.7 x 2^-8.
 
-       A row of a tree job that sees only a few tokens meets this limit far
-       more often, because a handful of V rows cancel by chance, and the
-       heavy-tailed E4M3 values of -F8 make it more likely still. A job
-       without TREE meets it in the same way at a small LEN. Three -F8 runs
-       of make test show it, and they are listed in
-       dv/tests/known_failing.txt with the tests unchanged.
+       The random tests draw every V element independently and uniformly
+       (every byte of an 8-bit page from 0 to 255), so the V values of a
+       column have random signs. A row that sees only two or three tokens
+       then exceeds the bound now and then, by up to a tenth. Tree jobs,
+       whose rows can see a few nodes, meet this most often, and so do jobs
+       without TREE at a small LEN. A sweep of new seeds in the simulator
+       (random, tree_random, accuracy_random, tree_accuracy, merge_accuracy
+       and soak with 32 jobs, in all three variants, 594 runs) found five
+       such rows, from 1.001 to 1.091 x 2^-8, all in the 8-bit variants.
+       Each saw two or three tokens, with a result RMS of 0.61 to 0.71 of
+       the weighted V RMS. A Monte Carlo of section 8.2 with the same draw,
+       run outside the project, put about 33 rows in 200,000 over the bound
+       at two tokens, 3 at eleven tokens and none in 40,000 at 64 tokens.
 
-       * tree_probe_mix_f8 (simulator, seed 265), job urgent_ok, row 4
-         sees five tokens of one tree path and comes to 1.081 x 2^-8.
+       The runs of dv/tests/known_failing.txt below show the limit, each
+       with one row over the bound and no other failed check. The last
+       three are seeds of that sweep, added to make test for this purpose.
+
        * tree_probe_edges_f8 (simulator, seed 262), job
          leaves_before_header_1, row 6 sees 579 tokens whose result has an
-         RMS of 0.063 against V elements of order 1, and comes to
-         1.037 x 2^-8.
+         RMS of 0.063 against V elements of order 1, 1.037 x 2^-8.
        * tree_partial_nan_f8 (Verilator, seed 249), job
-         inf_k_scale_block_alone_page, row 14 sees five nodes whose V rows
-         have norms of 5.8 to 9.8 against a result norm of 4.66, and comes
-         to 1.006 x 2^-8.
+         inf_k_scale_block_alone_page, row 14 sees five nodes, 1.006 x
+         2^-8.
+       * tree_random_i8_seed1008 (simulator), row 5 sees two nodes, 1.009
+         x 2^-8.
+       * random_f8_seed1012 (simulator), a job without TREE at LEN 2, row
+         15, 1.025 x 2^-8.
+       * tree_accuracy_f8_seed1001 (simulator), row 14 sees three nodes,
+         1.091 x 2^-8.
 
-       For the first two rows an emulation of the arithmetic of the
-       Awasa-ATTN Interface Specification, section 8.2, written apart from
-       the RTL and the model, gives all 128 results equal to the block's,
-       in every summation order tried. The rounding of the weights gives
-       0.747 and 0.876 x 2^-8 of the error and the final rounding of the
-       results 0.482 and 0.374 x 2^-8, so the bound of section 8.3 is not
-       met by the specified arithmetic for these rows. The inputs of the
-       third row could not be taken outside make test's own build, and an
-       earlier emulation of it, which may have rounded P to BF16 before it
-       was multiplied by the V scale, gave the same 1.006 x 2^-8. The
-       specification now states that P is not rounded first.
+       For each of the rows of the sweep, for tree_probe_edges_f8 and for
+       two -I8 rows that Verilator drew while the testbench briefly drew
+       other values (random_i8 at 1.036 and tree_accuracy_i8 at 1.030 x
+       2^-8), an emulation of section 8.2 written apart from the RTL and
+       the model gives all 128 results equal to the block's. The weight rounding gives 0.75 to 0.95 x
+       2^-8 of the error and the final rounding 0.37 to 0.48 x 2^-8. So the
+       block follows the specified arithmetic, and that arithmetic misses
+       the bound for these rows. Meeting the bound in every row would need
+       weights wider than BF16 at the value multipliers, which the
+       requirements set as BF16.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
        of every variant, by +74.4 ps in -B16, +8.9 ps in -I8 and +12.0 ps in
@@ -285,6 +298,20 @@ only in part.
        rank with the errors of aw_mask, aw_append, aw_ptw and the Q reads,
        but not with KV read errors, whose rank aw_sched takes from its slot
        table. Those are covered only by a_err_rank_falls and the records.
+   * - Random stimulus
+     - Verilator draws other random values from a seed than the simulator,
+       and its values also depend on the compiled testbench. A model that
+       used the process class, to keep the random state across a case dump
+       (+dump_cases), changed the values of every Verilator run, and that
+       change was taken back. A run with +dump_cases may therefore draw
+       other values after the first dumped job than the same run without
+       it. The split of the top-level tests into separate functions left
+       the values of every Verilator run that was compared unchanged,
+       except one_page in -I8 and -F8, which now draws from the generator
+       of the forked service process (1,716 cycles against 1,718 in -I8).
+       In the seed sweep of section 2 the longest soak run with 32 jobs
+       took 53,959 of its 60,000 cycles, so a new seed of soak_seed10_i8
+       could reach that limit without a fault.
    * - Tests in one simulator
      - Every -B16 and -I8 top-level test and every unit test but one run in
        both simulators. lib_two_state runs in the simulator only, because it
