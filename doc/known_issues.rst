@@ -9,14 +9,17 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt lists three runs of -F8 tree tests:
-tree_partial_nan_f8 in Verilator, and tree_probe_edges_f8 and
-tree_probe_mix_f8 in the simulator. In each, one row of one job misses the
-accuracy bound of 2^-8, by 1.006, 1.037 and 1.081 times 2^-8, which is the
-accuracy limit where V cancels (section 2). Every other of the 534 runs of
-make test passed in one .ci/run call on the final RTL of this release, and
-so did every one of the 92 runs of make long. The CI run time, which the
-requirements aim at half an hour, was 46 minutes (section 3).
+dv/tests/known_failing.txt lists five runs: tree_partial_nan_f8 in
+Verilator, and tree_probe_edges_f8, tree_random_i8_seed1008,
+random_f8_seed1012 and tree_accuracy_f8_seed1001 in the simulator. In each,
+one row of one job misses the accuracy bound of 2^-8, by 1.006 to 1.091
+times 2^-8, which is the accuracy limit where V cancels (section 2). The
+last three are seeds of a sweep of new seeds, added to show that limit.
+Every other of the 537 runs of make test passed in one .ci/run call on the
+final code of this release. make long (92 runs) last passed in full on the first
+code of this release, before the renames of section 2, the mended tree
+tests and the new checkers, and was not run again. The CI run time, which the requirements aim at half an hour,
+was 43 minutes (section 3).
 
 2. Limits of the design
 =======================
@@ -330,34 +333,32 @@ only in part.
        that need it.
    * - CI run time
      - The requirements aim at about 30 minutes for CI. A .ci/run on a
-       clean clone of the final RTL of this release, with an empty HOME,
-       passed in 2,773 s (46 minutes) on an eight-core host, against
-       2,175 s for version 1.3. make test now holds 534 runs against 394,
-       and its three top-level Verilator builds with coverage took 1,631 to
-       1,650 s each, side by side with the simulator runs, so they set the
-       length of make test. Every Verilator run ended below 100 s (the
-       slowest, mask_field_maxima, in 99 s) and every simulator run below
-       190 s, against the limit of 1,200 s a run. The mutants and coverage
-       take the runs of make test instead of repeating them. The -F8 lines
-       that reach only paths shared with -I8 run in the simulator alone or
-       in make long.
-       Most of each top-level build went to one C++ file that held every
-       top-level test and was compiled at -O0 on one job, because the
-       testbench picked its test with one case statement. It now picks it
-       with one if statement each, so the tests are spread over files that
-       compile on all four jobs at -O1 (Awasa-ATTN Verification Plan,
-       section 1). The -I8 build with coverage was measured alone before
-       and after the change (``make VL_COVERAGE=1`` on its build target, 4
-       jobs, under nice, on the shared eight-core host at a load average of
-       12 to 20 from other work). Before it, the Verilator step took 92 s,
-       the file of the tests compiled on one job until 742 s into the C++
-       compile, and the build took 833 s. After it, the Verilator step took
-       89 s, the C++ compile ended at 315 s with no file alone at its end,
-       and the build took 402 s. The CPU time of the compile was not
-       measured. A .ci/run with the new testbench has not been run, and the
-       CI time above is still the last one measured. The aw_mask unit
-       bench (1,159 s in that run) has no such file, because its main
-       block already splits. Its build time comes from the size of its code
-       (about 1.5 million C++ lines with coverage, most of them inlined
-       copies of start_job and wait_idle), which is unchanged.
+       clean clone of the final code of this release, with an empty HOME,
+       passed in 2,569 s (43 minutes) on an eight-core host, against 2,773 s
+       for the first code of this release and 2,175 s for version 1.3.
+       make test holds 537 runs against 394 in version 1.3, and took about
+       32 minutes of the run. Its top-level Verilator builds with coverage
+       took 882 to 893 s each and the aw_mask unit bench 951 s, side by
+       side with the simulator runs. Every Verilator run ended below 135 s
+       (the slowest, tree_probe_edges, in 133 s) and every simulator run
+       below 110 s, against the limit of 1,200 s a run. The runs of make
+       test took about 8,300 s and the Verilator builds about 4,550 s of
+       wall time added over all of them, so make test is bound by the
+       eight cores, not by one build. The mutants and coverage take the
+       runs of make test instead of repeating them. The -F8 lines that
+       reach only paths shared with -I8 run in the simulator alone or in
+       make long.
 
+       The top-level builds took 1,631 to 1,650 s in the first run of this
+       release, most of it for one C++ file that held every top-level test
+       and was compiled at -O0 on one job, because the testbench picked its
+       test with one case statement. It now picks it with one if statement
+       each, so the tests are spread over files that compile on all four
+       jobs at -O1 (Awasa-ATTN Verification Plan, section 1). Measured
+       alone (``make VL_COVERAGE=1`` on the -I8 build target, 4 jobs, at a
+       load average of 12 to 20 from other work), that build took 833 s
+       before the change and 402 s after it. The aw_mask unit bench has no
+       such file. Its build time comes from the size of its code (about
+       1.5 million C++ lines with coverage, most of them inlined copies of
+       start_job and wait_idle, which Verilator refuses to keep as
+       functions because they use the bench's own variables).

@@ -733,7 +733,7 @@ Both stands for -B16 and -I8.
        pause must end when its append write fails. Bus error at the append
        write for the urgent job, ok with two pages for the bulk job. Cut
        down from soak seed 10 of -I8, whose first 32 jobs soak_seed10_i8
-       repeats in the simulator. Known failing.
+       repeats in the simulator.
      - Both
      -
    * - page_period
@@ -870,7 +870,6 @@ Both stands for -B16 and -I8.
    * - latency_append
      - One-page append jobs at LEN 64, 32,768 and 1,048,576 in the
        measurement mode, each within 520 + 1,500 cycles of its doorbell.
-       The -B16 run misses this budget and is on the known failing list.
      - Both
      - MR-05
    * - latency_far_page
@@ -1724,6 +1723,14 @@ is such a tree job. The tree tests are listed below.
        and V uniform in [-2, 2), every row against FP64 within 2^-8. The log
        gives the worst row error on its TREE_ACCURACY line.
      - All
+     - Section 8.3
+   * - tree_random_i8_seed1008, random_f8_seed1012,
+       tree_accuracy_f8_seed1001
+     - Seeds of tree_random, random and tree_accuracy whose jobs hold one
+       row that sees two or three tokens with V of random sign and comes
+       just above 2^-8, as the arithmetic of section 8.2 gives. They show
+       the accuracy limit where V cancels and are known failing.
+     - Simulator
      - Section 8.3
    * - tree_probe_edges
      - Scores about 260 above the rest on tokens hidden from some rows (before
