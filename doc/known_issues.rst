@@ -16,8 +16,9 @@ one row of one job misses the accuracy bound of 2^-8, by 1.006 to 1.091
 times 2^-8, which is the accuracy limit where V cancels (section 2). The
 last three are seeds of a sweep of new seeds, added to show that limit.
 Every other of the 537 runs of make test passed in one .ci/run call on the
-final code of this release. All 92 runs of make long passed on the same code. The CI run time, which the requirements aim at half an hour,
-was 43 minutes (section 3).
+final code of this release, and all 92 runs of make long passed on the
+same code. The CI run time, which the requirements aim at half an hour, was
+43 minutes (section 3).
 
 2. Limits of the design
 =======================
