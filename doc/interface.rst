@@ -320,10 +320,11 @@ clears all control state and registers to their reset values, and does not
 clear the RAMs. While reset is asserted and for the two clock cycles of its
 synchronous release, no AXI4-Lite channel accepts a transfer (awready,
 wready and arready low, bvalid and rvalid low) and no AXI master channel
-asserts a valid. The master port holds rready and bready low in reset and
-high at all other times. The memory and the interconnect must be reset
-together with the block, because responses to requests issued before reset
-are not expected afterwards. A register access that starts in the first
+asserts a valid. The master port holds rready low in reset and in the two
+release cycles, and bready for one cycle more. Both are high at all other
+times. The memory and the interconnect must be reset together with the
+block, because responses to requests issued before reset are not expected
+afterwards. A register access that starts in the first
 cycle after the release completes normally. Merge jobs are abandoned as any
 other job, and the contents of the partial buffers are not cleared. Reset
 returns the merge state to its start (every row at the start values of
@@ -337,10 +338,12 @@ after reset does not depend on one that reset abandoned.
 ----------------
 
 Registers are 32 bits wide at word-aligned offsets in a 4 KiB window. A write
-updates only the bytes whose strobe is set. Reads of unused offsets return 0,
-writes to them are ignored, and both respond OKAY. Reserved bits read as 0.
-awprot and arprot are ignored. A read and a write of the same register in the
-same cycle are both accepted and the read returns the value before the write.
+updates only the bytes whose strobe is set. The range check of KV_HEADS and
+KV_INFLIGHT and the clamp of the SIZE registers judge the value after the
+byte strobes have been applied. Reads of unused offsets return 0, writes to
+them are ignored, and both respond OKAY. Reserved bits read as 0. awprot and
+arprot are ignored. A read and a write of the same register in the same
+cycle are both accepted and the read returns the value before the write.
 The write and read channels are independent, and the order in which a write
 and a read issued together complete is free.
 
@@ -382,7 +385,10 @@ The register map is listed below. The access types are RO (read only), RW
      - RO
      - 0
      - BUSY [3:0] context holds a job, URGENT [7:4] context holds an urgent
-       job, PARKED [11:8] context holds a parked job
+       job, PARKED [11:8] context holds a parked job. BUSY and URGENT are
+       set in the cycle in which the job's descriptor read is first
+       presented (m_axi_arvalid) and cleared in the cycle in which
+       CRING_PROD counts the job's record.
    * - 0x010
      - INT_STATUS
      - W1C
@@ -563,10 +569,12 @@ index counts the entries given to jobs whose records are being written.
 --------------
 
 While CTRL.ENABLE is set, the block reads a descriptor when a context is free
-and a ring holds work. The urgent ring goes first. Bulk jobs may hold at most
-three of the four contexts, so one context is always left for urgent work. A
-job is accepted when its descriptor read is issued, and every accepted job
-produces exactly one completion record. Clearing CTRL.ENABLE stops new
+and a ring holds work. The urgent ring goes first. The ring is chosen when
+the block prepares a read, so a bulk read prepared while the urgent ring was
+empty is issued first. Bulk jobs may hold at most three of the four
+contexts, so one context is always left for urgent work. A job is accepted
+when its descriptor read is issued, and every accepted job produces exactly
+one completion record. Clearing CTRL.ENABLE stops new
 descriptor reads only. Jobs in flight continue.
 
 5.3 Dependent jobs
@@ -885,11 +893,12 @@ over an invalid entry of that page.
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
-page's block-table line (and, in the 8-bit variants, its scale line), in any order with its
-mask reads. An error on such an early read counts only when a page that the
-job translates uses the line. It caches lines only for the job that read them,
-so every write that software makes before a doorbell is seen by the job it
-rings for.
+page's block-table line (and, in the 8-bit variants, its scale line), in any
+order with its mask reads. It may also read the block-table line after one
+that a translated page uses, up to the query page's line. An error on a line
+that no translated page uses is ignored. It caches lines only for the job
+that read them, so every write that software makes before a doorbell is seen
+by the job it rings for.
 
 6.5 KV page
 -----------
@@ -980,10 +989,14 @@ The completion record is 16 bytes. Its fields are listed below.
        job's completion entry
 
 A job's completion entry is reserved after the job has ended (its last page
-computed, or its failure found), once an entry is free and the write of the
-previous record has been issued. CYCLES therefore includes the waits for a
-free entry and for the writes of earlier jobs, but not the job's own result
-writes, its record write or the record's write response. It wraps at 2^32.
+computed, or its failure found), once an entry is free and the result writer
+has taken the entry reserved before it. The writer takes an entry once the
+record write of the entry before that has been issued. Entry i is therefore
+reserved only after the record write of entry i - 2 has been issued,
+whatever the writes of entry i - 1. CYCLES includes the waits for a free
+entry and for the writes of the jobs before the previous one, but not the
+previous job's writes, the job's own result writes, its record write or the
+record's write response. It wraps at 2^32.
 
 A merge job's record has the same fields. Its PAGES field is given in
 section 10.2 and its SATURATIONS field is 0.
@@ -1359,10 +1372,11 @@ whether or not the mask visits the page, and an invalid entry is a page fault.
 
 In -B16 the rows are copied. In the 8-bit variants each BF16 element x of
 the K row (V row) is quantized with r, the correctly rounded FP32 reciprocal
-of the page's K scale (V scale). The product ``x x r`` is taken exactly and
-rounded once, to the nearest integer in -I8 and to the nearest E4M3 value in
--F8, with ties to even in both. A subnormal x is read as zero, and a zero
-scale gives an infinite r, so every nonzero element of such a row saturates.
+of the page's K scale (V scale), and r is kept when it is subnormal. The
+product ``x x r`` is taken exactly and rounded once, to the nearest integer
+in -I8 and to the nearest E4M3 value in -F8, with ties to even in both. A
+subnormal x is read as zero, and a zero scale gives an infinite r, so every
+nonzero element of such a row saturates.
 The outcomes are listed below. The first row that applies gives the
 outcome, and an element counts as a saturation where that row says so.
 
@@ -1386,7 +1400,8 @@ outcome, and an element counts as a saturation where that row says so.
      - 127 with the product's sign
      - 448 with the product's sign
      - Yes
-   * - Rounded product above the largest value in magnitude
+   * - Rounded product above the largest value in magnitude (127 in -I8,
+       so -128 saturates to -127, and 448 in -F8)
      - 127 with the product's sign
      - 448 with the product's sign
      - Yes
@@ -1613,14 +1628,15 @@ attention or merge jobs.
 A merge job of K partials completes within ``80 K + 1,500`` cycles, measured
 as above, when no other job runs. This is the design's own target.
 
-Merge jobs are served one at a time, the oldest urgent merge first, then the
-oldest bulk merge, and a merge that has started reading its list always
-finishes. An urgent merge therefore waits for at most one bulk merge, the one
-that runs when the urgent merge arrives. With only these two merge jobs
-running, an urgent merge of K partials rung while a bulk merge of K_b
-partials runs completes within ``80 (K + K_b) + 3,000`` cycles, at most
-``80 K + 8,120`` cycles. Its wait behind the bulk merge is at most
-``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64. The urgent merge holds
-its context for all of that time, so while bulk jobs hold the other three
-contexts, an urgent job rung meanwhile waits up to ``80 K + 8,120`` cycles
-for a context.
+Merge jobs are served one at a time. A merge issues its first read only
+after every read of the previous merge has returned, and merges are taken in
+the order in which they start, urgent first. A merge that has started
+reading its list always finishes. An urgent merge therefore waits for at
+most one bulk merge, the one that runs when the urgent merge arrives. With
+only these two merge jobs running, an urgent merge of K partials rung while
+a bulk merge of K_b partials runs completes within ``80 (K + K_b) + 3,000``
+cycles, at most ``80 K + 8,120`` cycles. Its wait behind the bulk merge is
+at most ``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64. The urgent
+merge holds its context for all of that time, so while bulk jobs hold the
+other three contexts, an urgent job rung meanwhile waits up to
+``80 K + 8,120`` cycles for a context.
