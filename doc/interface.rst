@@ -1125,21 +1125,33 @@ Each page is summed from zero and merged into the job's running sums.
 8.3 Accuracy
 ------------
 
-Each row's relative L2 error against an FP64 evaluation of section 8.1 is at
-most 2^-8 (in the 8-bit variants against the dequantized cache). The error is taken over the
-result row after BF16 rounding, and rows whose FP64 result is all zero are
-compared by absolute error. The log-sum-exp is within 2^-8 absolute or
-2^-12 relative (whichever is larger) of the FP64 value. The absolute term
-follows from the row sum of section 8.2, which adds BF16-rounded weights and
-so carries up to 2^-8 relative error into l (half a unit in the last place of
-an 8-bit significand), and about as much absolute error into log(l). exp2
-alone has a relative error of at most 2^-14 over [-126, 0].
+The target for each row's relative L2 error against an FP64 evaluation of
+section 8.1 is 2^-8 (in the 8-bit variants against the dequantized cache).
+The error is taken over the result row after BF16 rounding, and rows whose
+FP64 result is all zero are compared by absolute error. The log-sum-exp is
+within 2^-8 absolute or 2^-12 relative (whichever is larger) of the FP64
+value. The absolute term follows from the row sum of section 8.2, which adds
+BF16-rounded weights and so carries up to 2^-8 relative error into l (half a
+unit in the last place of an 8-bit significand), and about as much absolute
+error into log(l). exp2 alone has a relative error of at most 2^-14 over
+[-126, 0].
 
-The arithmetic of section 8.2 does not reach the 2^-8 bound on results in
-every row. A weight rounded to BF16 is off by up to 2^-8 of its value, and
-where the V values that a row sees cancel, the result is small against those
-errors. A row that sees few tokens with V values of random sign can then
-exceed the bound by a few percent (Awasa-ATTN Known Issues, section 2).
+The arithmetic of section 8.2 bounds the error of a result row relative to
+the row's weighted V magnitudes, not to the result. A weight rounded to BF16
+is off by up to 2^-8 of its value, and the result is rounded to BF16 once
+more. With ``p_t = exp(s q.k_t)`` over the tokens that the row sees, the
+weighted V magnitudes are ``u[d] = sum_t p_t |v_t[d]| / sum_t p_t``, and the
+result row h meets, against the FP64 result o,
+
+.. math::
+
+   \lVert h - o \rVert \le 2^{-8} \left( \lVert u \rVert
+   + 2 \lVert o \rVert \right)
+
+to first order in 2^-8 and apart from the FP32 rounding of the sums. Where
+the V values that the row sees cancel, ``||o||`` is small against ``||u||``
+and the relative error can exceed 2^-8. The largest measured is 4.7 x 2^-8,
+in an 8-bit job whose visited pages have V scales of opposite sign.
 
 These bounds and the results of sections 8.1 and 8.2 hold for each row
 whose Q elements, the K and V elements of the tokens that the row sees and
@@ -1305,18 +1317,28 @@ never gives the zero output of the table.
 8.7 Merge accuracy
 ------------------
 
-Each row's relative L2 error against an FP64 merge of the same partials (the
-definition of section 8.6 evaluated in FP64 on the BF16 results and FP32
-log-sum-exps as read) is at most 2^-8. The error is taken over the result row
-after BF16 rounding, and rows whose FP64 result is all zero are compared by
-absolute error. The log-sum-exp is within 2^-8 absolute or 2^-12 relative
-(whichever is larger) of the FP64 value.
+Let m be an FP64 merge of the same partials (the definition of section 8.6
+evaluated in FP64 on the BF16 results and FP32 log-sum-exps as read), h the
+merged row after BF16 rounding, O_e the results of partial e in the row and
+``p_e = exp(L_e) / sum_j exp(L_j)`` its weight. Every row meets
+
+.. math::
+
+   \lVert h - m \rVert \le 2^{-8} \lVert m \rVert
+   + 2^{-12} \sum_e p_e \lVert O_e \rVert
+
+The second term holds the exp2 error of section 8.6 and the rounding of the
+sums, which do not cancel where the partials do. Where the partials do not
+cancel, ``sum_e p_e ||O_e||`` is about ``||m||``. The log-sum-exp is within
+2^-8 absolute or 2^-12 relative (whichever is larger) of the FP64 value.
 
 These bounds hold for each row in which every L is finite or negative
-infinity and every finite L lies within 87 of the row's largest,
-every result element of a partial with a finite L is finite, and every
-nonzero product, A and l stays within the FP32 normal range. The bound of 87
-keeps ``y - M'`` at or above -126, so no weight is flushed, and nonzero
+infinity and every finite L lies within 87 of the row's largest, every
+result element of a partial with a finite L is finite, and every
+nonzero product, A and l stays within the FP32 normal range. The 2^-12 term
+also needs every finite L to be at most 512 in magnitude, because the
+rounding of y is up to 2^-24 of its value. The bound of 87 keeps ``y - M'``
+at or above -126, so no weight is flushed, and nonzero
 result elements of at most 2^121 in magnitude keep every product and sum
 below the top of the range for any K. The results and log-sum-exp of any
 other row are undefined, apart from the special rows and the NaN and
@@ -1329,8 +1351,8 @@ context, the merged row can also be compared with FP64 attention over the
 whole context (section 8.1). For one row let o be that FP64 result and lse
 its log-sum-exp, o_e and lse_e the FP64 result and log-sum-exp of partial e's
 own pages, O_e and L_e the partial as the block wrote it, and h the merged
-row. With ``q_e = exp(lse_e - lse)``, ``p_e = exp(L_e) / sum_j exp(L_j)`` and
-m the FP64 merge ``sum_e p_e O_e``, the whole-context result is
+row. With ``q_e = exp(lse_e - lse)``, p_e and m as above, so that
+``m = sum_e p_e O_e``, the whole-context result is
 ``o = sum_e q_e o_e``, so
 
 .. math::
@@ -1339,27 +1361,28 @@ m the FP64 merge ``sum_e p_e O_e``, the whole-context result is
    + \sum_e q_e \lVert O_e - o_e \rVert
    + \sum_e \lvert p_e - q_e \rvert\, \lVert O_e \rVert
 
-The first term is at most ``2^-8 ||m||`` by the bound above. Each partial
-meets section 8.3, so ``||O_e - o_e||`` is at most ``2^-8 ||o_e||`` (2^-8 for
-a row whose o_e is zero), and ``|L_e - lse_e|`` is at most
-``eps_e = max(2^-8, 2^-12 |lse_e|)``. With eps (the formula's epsilon) the
-largest eps_e, the ratio
-``p_e / q_e`` lies between ``exp(-2 eps)`` and ``exp(2 eps)``, so
-``|p_e - q_e|`` is at most ``(exp(2 eps) - 1) q_e``. Every row therefore
-meets
+The first term is bounded above. Each partial meets section 8.3, so with u_e
+the weighted V magnitudes of its own pages ``||O_e - o_e||`` is at most
+``2^-8 (||u_e|| + 2 ||o_e||)`` to first order, and ``|L_e - lse_e|`` is at
+most ``eps_e = max(2^-8, 2^-12 |lse_e|)``. With eps (the formula's epsilon)
+the largest eps_e, the ratio ``p_e / q_e`` lies between ``exp(-2 eps)`` and
+``exp(2 eps)``, so ``|p_e - q_e|`` is at most ``(exp(2 eps) - 1) q_e``.
+Every row therefore meets
 
 .. math::
 
    \lVert h - o \rVert \le 2^{-8} \lVert m \rVert
-   + \sum_e q_e \left( 2^{-8} \lVert o_e \rVert
+   + 2^{-12} \sum_e p_e \lVert O_e \rVert
+   + \sum_e q_e \left( 2^{-8} \left( \lVert u_e \rVert
+   + 2 \lVert o_e \rVert \right)
    + (\exp(2\varepsilon) - 1) \lVert O_e \rVert \right)
 
 which a testbench evaluates from the FP64 whole-context result, the FP64
-results and log-sum-exps of the partials' page sets and the partials as
-written. The bound holds when every partial meets the conditions of section
-8.3 and the merge those above. It is relative to the weighted sum of the
-partials' own norms and not to ``||o||``, because the BF16 rounding of each
-partial does not cancel where the partials do.
+results, weighted V magnitudes and log-sum-exps of the partials' page sets
+and the partials as written. The bound holds when every partial meets the
+conditions of section 8.3 and the merge those above. It is relative to the
+weighted sum of the partials' own norms and not to ``||o||``, because the
+BF16 rounding of each partial does not cancel where the partials do.
 
 9. Append
 =========

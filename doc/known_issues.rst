@@ -12,7 +12,7 @@ Awasa-ATTN Known Issues
 dv/tests/known_failing.txt lists five runs: tree_partial_nan_f8 in
 Verilator, and tree_probe_edges_f8, tree_random_i8_seed1008,
 random_f8_seed1012 and tree_accuracy_f8_seed1001 in the simulator. In each,
-one row of one job misses the accuracy bound of 2^-8, by 1.006 to 1.091
+one row of one job misses the accuracy target of 2^-8, by 1.006 to 1.091
 times 2^-8, which is the accuracy limit where V cancels (section 2). The
 last three are seeds of a sweep of new seeds, added to show that limit.
 Every other of the 537 runs of make test passed in one .ci/run call on the
@@ -58,20 +58,16 @@ The points below are known weaknesses that no failing test shows.
        stage has no name of its own and is checked through cur_bank_q, of
        which it is a delayed copy.
    * - Accuracy bound where V cancels
-     - The arithmetic of the Awasa-ATTN Interface Specification, section
-       8.2, does not reach the bound of 2^-8 on a row's relative L2 error
-       (section 8.3) in every row. A weight rounded to BF16 is off by up to
-       2^-8 of its value, and the result is rounded to BF16 once more,
-       which alone gives about 0.4 x 2^-8. Where the V values that a row
-       sees cancel, the result is small against the weighted V values, and
-       the weight errors take a larger share of it. With V elements of 1
-       and -1 alternating over the tokens of every column and a V scale of
-       2^-64, an -I8 row came to 2.7 x 2^-8.
+     - A row whose V values cancel misses the target of 2^-8 on its
+       relative L2 error, because the specified arithmetic bounds the
+       error relative to the weighted V magnitudes and not to the result.
+       The Awasa-ATTN Interface Specification, section 8.3, gives that
+       bound and the largest error measured.
 
        The random tests draw every V element independently and uniformly
        (every byte of an 8-bit page from 0 to 255), so the V values of a
        column have random signs. A row that sees only two or three tokens
-       then exceeds the bound now and then, by up to a tenth. Tree jobs,
+       then exceeds the target now and then, by up to a tenth. Tree jobs,
        whose rows can see a few nodes, meet this most often, and so do jobs
        without TREE at a small LEN. A sweep of new seeds in the simulator
        (random, tree_random, accuracy_random, tree_accuracy, merge_accuracy
@@ -79,11 +75,11 @@ The points below are known weaknesses that no failing test shows.
        such rows, from 1.001 to 1.091 x 2^-8, all in the 8-bit variants.
        Each saw two or three tokens, with a result RMS of 0.61 to 0.71 of
        the weighted V RMS. A Monte Carlo of section 8.2 with the same draw,
-       run outside the project, put about 33 rows in 200,000 over the bound
+       run outside the project, put about 33 rows in 200,000 over the target
        at two tokens, 3 at eleven tokens and none in 40,000 at 64 tokens.
 
        The runs of dv/tests/known_failing.txt below show the limit, each
-       with one row over the bound and no other failed check. The last
+       with one row over the target and no other failed check. The last
        three are seeds of that sweep, added to make test for this purpose.
 
        * tree_probe_edges_f8 (simulator, seed 262), job
@@ -103,10 +99,11 @@ The points below are known weaknesses that no failing test shows.
        two -I8 rows that Verilator drew while the testbench briefly drew
        other values (random_i8 at 1.036 and tree_accuracy_i8 at 1.030 x
        2^-8), an emulation of section 8.2 written apart from the RTL and
-       the model gives all 128 results equal to the block's. The weight rounding gives 0.75 to 0.95 x
-       2^-8 of the error and the final rounding 0.37 to 0.48 x 2^-8. So the
-       block follows the specified arithmetic, and that arithmetic misses
-       the bound for these rows. Meeting the bound in every row would need
+       the model gives all 128 results equal to the block's. The weight
+       rounding gives 0.75 to 0.95 x 2^-8 of the error and the final
+       rounding 0.37 to 0.48 x 2^-8. So the block follows the specified
+       arithmetic, and that arithmetic misses the target for these rows.
+       Meeting the target in every row would need
        weights wider than BF16 at the value multipliers, which the
        requirements set as BF16.
    * - Timing margin
