@@ -60,6 +60,10 @@ def lines_of(path):
                 yield number, text.split(None, 1)
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def read_exclusions(path):
     entries = []
     for number, (target, *reason) in lines_of(path):
@@ -70,17 +74,27 @@ def read_exclusions(path):
         if not os.path.exists(name):
             raise Unusable(f"{where}: {name} does not exist")
         first = last = 0
+        reason = reason[0]
         if span:
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
             if not match or not os.path.isfile(name):
                 raise Unusable(f"{where}: bad line range '{target}'")
             first, last = int(match.group(1)), int(match.group(2) or match.group(1))
             with open(name, encoding="utf-8") as source:
-                length = sum(1 for _ in source)
-            if not 1 <= first <= last <= length:
+                file_lines = source.read().splitlines()
+            if not 1 <= first <= last <= len(file_lines):
                 raise Unusable(f"{where}: lines {span} are not in {name}")
+
+            # A line range names the code that its first line must hold, so
+            # that an entry left behind by an RTL edit is found
+            quoted = re.fullmatch(r'"([^"]+)"\s+(\S.*)', reason)
+            if not quoted:
+                raise Unusable(f"{where}: a line range needs its code in double quotes before the reason")
+            code, reason = squeeze(quoted.group(1)), quoted.group(2)
+            if code not in squeeze(file_lines[first - 1]):
+                raise Unusable(f"{where}: line {first} of {name} does not hold '{code}'")
         entries.append({"name": name, "first": first, "last": last,
-                        "reason": reason[0], "where": where, "points": 0})
+                        "reason": reason, "where": where, "points": 0})
     return entries
 
 
