@@ -320,10 +320,11 @@ clears all control state and registers to their reset values, and does not
 clear the RAMs. While reset is asserted and for the two clock cycles of its
 synchronous release, no AXI4-Lite channel accepts a transfer (awready,
 wready and arready low, bvalid and rvalid low) and no AXI master channel
-asserts a valid. The master port holds rready and bready low in reset and
-high at all other times. The memory and the interconnect must be reset
-together with the block, because responses to requests issued before reset
-are not expected afterwards. A register access that starts in the first
+asserts a valid. The master port holds rready low in reset and in the two
+release cycles, and bready for one cycle more. Both are high at all other
+times. The memory and the interconnect must be reset together with the
+block, because responses to requests issued before reset are not expected
+afterwards. A register access that starts in the first
 cycle after the release completes normally. Merge jobs are abandoned as any
 other job, and the contents of the partial buffers are not cleared. Reset
 returns the merge state to its start (every row at the start values of
@@ -337,10 +338,12 @@ after reset does not depend on one that reset abandoned.
 ----------------
 
 Registers are 32 bits wide at word-aligned offsets in a 4 KiB window. A write
-updates only the bytes whose strobe is set. Reads of unused offsets return 0,
-writes to them are ignored, and both respond OKAY. Reserved bits read as 0.
-awprot and arprot are ignored. A read and a write of the same register in the
-same cycle are both accepted and the read returns the value before the write.
+updates only the bytes whose strobe is set. The range check of KV_HEADS and
+KV_INFLIGHT and the clamp of the SIZE registers judge the value after the
+byte strobes have been applied. Reads of unused offsets return 0, writes to
+them are ignored, and both respond OKAY. Reserved bits read as 0. awprot and
+arprot are ignored. A read and a write of the same register in the same
+cycle are both accepted and the read returns the value before the write.
 The write and read channels are independent, and the order in which a write
 and a read issued together complete is free.
 
@@ -382,7 +385,10 @@ The register map is listed below. The access types are RO (read only), RW
      - RO
      - 0
      - BUSY [3:0] context holds a job, URGENT [7:4] context holds an urgent
-       job, PARKED [11:8] context holds a parked job
+       job, PARKED [11:8] context holds a parked job. BUSY and URGENT are
+       set in the cycle in which the job's descriptor read is first
+       presented (m_axi_arvalid) and cleared in the cycle in which
+       CRING_PROD counts the job's record.
    * - 0x010
      - INT_STATUS
      - W1C
@@ -563,10 +569,12 @@ index counts the entries given to jobs whose records are being written.
 --------------
 
 While CTRL.ENABLE is set, the block reads a descriptor when a context is free
-and a ring holds work. The urgent ring goes first. Bulk jobs may hold at most
-three of the four contexts, so one context is always left for urgent work. A
-job is accepted when its descriptor read is issued, and every accepted job
-produces exactly one completion record. Clearing CTRL.ENABLE stops new
+and a ring holds work. The urgent ring goes first. The ring is chosen when
+the block prepares a read, so a bulk read prepared while the urgent ring was
+empty is issued first. Bulk jobs may hold at most three of the four
+contexts, so one context is always left for urgent work. A job is accepted
+when its descriptor read is issued, and every accepted job produces exactly
+one completion record. Clearing CTRL.ENABLE stops new
 descriptor reads only. Jobs in flight continue.
 
 5.3 Dependent jobs
@@ -885,11 +893,12 @@ over an invalid entry of that page.
 The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
-page's block-table line (and, in the 8-bit variants, its scale line), in any order with its
-mask reads. An error on such an early read counts only when a page that the
-job translates uses the line. It caches lines only for the job that read them,
-so every write that software makes before a doorbell is seen by the job it
-rings for.
+page's block-table line (and, in the 8-bit variants, its scale line), in any
+order with its mask reads. It may also read the block-table line after one
+that a translated page uses, up to the query page's line. An error on a line
+that no translated page uses is ignored. It caches lines only for the job
+that read them, so every write that software makes before a doorbell is seen
+by the job it rings for.
 
 6.5 KV page
 -----------
@@ -980,10 +989,14 @@ The completion record is 16 bytes. Its fields are listed below.
        job's completion entry
 
 A job's completion entry is reserved after the job has ended (its last page
-computed, or its failure found), once an entry is free and the write of the
-previous record has been issued. CYCLES therefore includes the waits for a
-free entry and for the writes of earlier jobs, but not the job's own result
-writes, its record write or the record's write response. It wraps at 2^32.
+computed, or its failure found), once an entry is free and the result writer
+has taken the entry reserved before it. The writer takes an entry once the
+record write of the entry before that has been issued. Entry i is therefore
+reserved only after the record write of entry i - 2 has been issued,
+whatever the writes of entry i - 1. CYCLES includes the waits for a free
+entry and for the writes of the jobs before the previous one, but not the
+previous job's writes, the job's own result writes, its record write or the
+record's write response. It wraps at 2^32.
 
 A merge job's record has the same fields. Its PAGES field is given in
 section 10.2 and its SATURATIONS field is 0.
@@ -1112,21 +1125,33 @@ Each page is summed from zero and merged into the job's running sums.
 8.3 Accuracy
 ------------
 
-Each row's relative L2 error against an FP64 evaluation of section 8.1 is at
-most 2^-8 (in the 8-bit variants against the dequantized cache). The error is taken over the
-result row after BF16 rounding, and rows whose FP64 result is all zero are
-compared by absolute error. The log-sum-exp is within 2^-8 absolute or
-2^-12 relative (whichever is larger) of the FP64 value. The absolute term
-follows from the row sum of section 8.2, which adds BF16-rounded weights and
-so carries up to 2^-8 relative error into l (half a unit in the last place of
-an 8-bit significand), and about as much absolute error into log(l). exp2
-alone has a relative error of at most 2^-14 over [-126, 0].
+The target for each row's relative L2 error against an FP64 evaluation of
+section 8.1 is 2^-8 (in the 8-bit variants against the dequantized cache).
+The error is taken over the result row after BF16 rounding, and rows whose
+FP64 result is all zero are compared by absolute error. The log-sum-exp is
+within 2^-8 absolute or 2^-12 relative (whichever is larger) of the FP64
+value. The absolute term follows from the row sum of section 8.2, which adds
+BF16-rounded weights and so carries up to 2^-8 relative error into l (half a
+unit in the last place of an 8-bit significand), and about as much absolute
+error into log(l). exp2 alone has a relative error of at most 2^-14 over
+[-126, 0].
 
-The arithmetic of section 8.2 does not reach the 2^-8 bound on results in
-every row. A weight rounded to BF16 is off by up to 2^-8 of its value, and
-where the V values that a row sees cancel, the result is small against those
-errors. A row that sees few tokens with V values of random sign can then
-exceed the bound by a few percent (Awasa-ATTN Known Issues, section 2).
+The arithmetic of section 8.2 bounds the error of a result row relative to
+the row's weighted V magnitudes, not to the result. A weight rounded to BF16
+is off by up to 2^-8 of its value, and the result is rounded to BF16 once
+more. With ``p_t = exp(s q.k_t)`` over the tokens that the row sees, the
+weighted V magnitudes are ``u[d] = sum_t p_t |v_t[d]| / sum_t p_t``, and the
+result row h meets, against the FP64 result o,
+
+.. math::
+
+   \lVert h - o \rVert \le 2^{-8} \left( \lVert u \rVert
+   + 2 \lVert o \rVert \right)
+
+to first order in 2^-8 and apart from the FP32 rounding of the sums. Where
+the V values that the row sees cancel, ``||o||`` is small against ``||u||``
+and the relative error can exceed 2^-8. The largest measured is 4.7 x 2^-8,
+in an 8-bit job whose visited pages have V scales of opposite sign.
 
 These bounds and the results of sections 8.1 and 8.2 hold for each row
 whose Q elements, the K and V elements of the tokens that the row sees and
@@ -1292,18 +1317,28 @@ never gives the zero output of the table.
 8.7 Merge accuracy
 ------------------
 
-Each row's relative L2 error against an FP64 merge of the same partials (the
-definition of section 8.6 evaluated in FP64 on the BF16 results and FP32
-log-sum-exps as read) is at most 2^-8. The error is taken over the result row
-after BF16 rounding, and rows whose FP64 result is all zero are compared by
-absolute error. The log-sum-exp is within 2^-8 absolute or 2^-12 relative
-(whichever is larger) of the FP64 value.
+Let m be an FP64 merge of the same partials (the definition of section 8.6
+evaluated in FP64 on the BF16 results and FP32 log-sum-exps as read), h the
+merged row after BF16 rounding, O_e the results of partial e in the row and
+``p_e = exp(L_e) / sum_j exp(L_j)`` its weight. Every row meets
+
+.. math::
+
+   \lVert h - m \rVert \le 2^{-8} \lVert m \rVert
+   + 2^{-12} \sum_e p_e \lVert O_e \rVert
+
+The second term holds the exp2 error of section 8.6 and the rounding of the
+sums, which do not cancel where the partials do. Where the partials do not
+cancel, ``sum_e p_e ||O_e||`` is about ``||m||``. The log-sum-exp is within
+2^-8 absolute or 2^-12 relative (whichever is larger) of the FP64 value.
 
 These bounds hold for each row in which every L is finite or negative
-infinity and every finite L lies within 87 of the row's largest,
-every result element of a partial with a finite L is finite, and every
-nonzero product, A and l stays within the FP32 normal range. The bound of 87
-keeps ``y - M'`` at or above -126, so no weight is flushed, and nonzero
+infinity and every finite L lies within 87 of the row's largest, every
+result element of a partial with a finite L is finite, and every
+nonzero product, A and l stays within the FP32 normal range. The 2^-12 term
+also needs every finite L to be at most 512 in magnitude, because the
+rounding of y is up to 2^-24 of its value. The bound of 87 keeps ``y - M'``
+at or above -126, so no weight is flushed, and nonzero
 result elements of at most 2^121 in magnitude keep every product and sum
 below the top of the range for any K. The results and log-sum-exp of any
 other row are undefined, apart from the special rows and the NaN and
@@ -1316,8 +1351,8 @@ context, the merged row can also be compared with FP64 attention over the
 whole context (section 8.1). For one row let o be that FP64 result and lse
 its log-sum-exp, o_e and lse_e the FP64 result and log-sum-exp of partial e's
 own pages, O_e and L_e the partial as the block wrote it, and h the merged
-row. With ``q_e = exp(lse_e - lse)``, ``p_e = exp(L_e) / sum_j exp(L_j)`` and
-m the FP64 merge ``sum_e p_e O_e``, the whole-context result is
+row. With ``q_e = exp(lse_e - lse)``, p_e and m as above, so that
+``m = sum_e p_e O_e``, the whole-context result is
 ``o = sum_e q_e o_e``, so
 
 .. math::
@@ -1326,27 +1361,28 @@ m the FP64 merge ``sum_e p_e O_e``, the whole-context result is
    + \sum_e q_e \lVert O_e - o_e \rVert
    + \sum_e \lvert p_e - q_e \rvert\, \lVert O_e \rVert
 
-The first term is at most ``2^-8 ||m||`` by the bound above. Each partial
-meets section 8.3, so ``||O_e - o_e||`` is at most ``2^-8 ||o_e||`` (2^-8 for
-a row whose o_e is zero), and ``|L_e - lse_e|`` is at most
-``eps_e = max(2^-8, 2^-12 |lse_e|)``. With eps (the formula's epsilon) the
-largest eps_e, the ratio
-``p_e / q_e`` lies between ``exp(-2 eps)`` and ``exp(2 eps)``, so
-``|p_e - q_e|`` is at most ``(exp(2 eps) - 1) q_e``. Every row therefore
-meets
+The first term is bounded above. Each partial meets section 8.3, so with u_e
+the weighted V magnitudes of its own pages ``||O_e - o_e||`` is at most
+``2^-8 (||u_e|| + 2 ||o_e||)`` to first order, and ``|L_e - lse_e|`` is at
+most ``eps_e = max(2^-8, 2^-12 |lse_e|)``. With eps (the formula's epsilon)
+the largest eps_e, the ratio ``p_e / q_e`` lies between ``exp(-2 eps)`` and
+``exp(2 eps)``, so ``|p_e - q_e|`` is at most ``(exp(2 eps) - 1) q_e``.
+Every row therefore meets
 
 .. math::
 
    \lVert h - o \rVert \le 2^{-8} \lVert m \rVert
-   + \sum_e q_e \left( 2^{-8} \lVert o_e \rVert
+   + 2^{-12} \sum_e p_e \lVert O_e \rVert
+   + \sum_e q_e \left( 2^{-8} \left( \lVert u_e \rVert
+   + 2 \lVert o_e \rVert \right)
    + (\exp(2\varepsilon) - 1) \lVert O_e \rVert \right)
 
 which a testbench evaluates from the FP64 whole-context result, the FP64
-results and log-sum-exps of the partials' page sets and the partials as
-written. The bound holds when every partial meets the conditions of section
-8.3 and the merge those above. It is relative to the weighted sum of the
-partials' own norms and not to ``||o||``, because the BF16 rounding of each
-partial does not cancel where the partials do.
+results, weighted V magnitudes and log-sum-exps of the partials' page sets
+and the partials as written. The bound holds when every partial meets the
+conditions of section 8.3 and the merge those above. It is relative to the
+weighted sum of the partials' own norms and not to ``||o||``, because the
+BF16 rounding of each partial does not cancel where the partials do.
 
 9. Append
 =========
@@ -1359,10 +1395,11 @@ whether or not the mask visits the page, and an invalid entry is a page fault.
 
 In -B16 the rows are copied. In the 8-bit variants each BF16 element x of
 the K row (V row) is quantized with r, the correctly rounded FP32 reciprocal
-of the page's K scale (V scale). The product ``x x r`` is taken exactly and
-rounded once, to the nearest integer in -I8 and to the nearest E4M3 value in
--F8, with ties to even in both. A subnormal x is read as zero, and a zero
-scale gives an infinite r, so every nonzero element of such a row saturates.
+of the page's K scale (V scale), and r is kept when it is subnormal. The
+product ``x x r`` is taken exactly and rounded once, to the nearest integer
+in -I8 and to the nearest E4M3 value in -F8, with ties to even in both. A
+subnormal x is read as zero, and a zero scale gives an infinite r, so every
+nonzero element of such a row saturates.
 The outcomes are listed below. The first row that applies gives the
 outcome, and an element counts as a saturation where that row says so.
 
@@ -1386,7 +1423,8 @@ outcome, and an element counts as a saturation where that row says so.
      - 127 with the product's sign
      - 448 with the product's sign
      - Yes
-   * - Rounded product above the largest value in magnitude
+   * - Rounded product above the largest value in magnitude (127 in -I8,
+       so -128 saturates to -127, and 448 in -F8)
      - 127 with the product's sign
      - 448 with the product's sign
      - Yes
@@ -1613,14 +1651,15 @@ attention or merge jobs.
 A merge job of K partials completes within ``80 K + 1,500`` cycles, measured
 as above, when no other job runs. This is the design's own target.
 
-Merge jobs are served one at a time, the oldest urgent merge first, then the
-oldest bulk merge, and a merge that has started reading its list always
-finishes. An urgent merge therefore waits for at most one bulk merge, the one
-that runs when the urgent merge arrives. With only these two merge jobs
-running, an urgent merge of K partials rung while a bulk merge of K_b
-partials runs completes within ``80 (K + K_b) + 3,000`` cycles, at most
-``80 K + 8,120`` cycles. Its wait behind the bulk merge is at most
-``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64. The urgent merge holds
-its context for all of that time, so while bulk jobs hold the other three
-contexts, an urgent job rung meanwhile waits up to ``80 K + 8,120`` cycles
-for a context.
+Merge jobs are served one at a time. A merge issues its first read only
+after every read of the previous merge has returned, and merges are taken in
+the order in which they start, urgent first. A merge that has started
+reading its list always finishes. An urgent merge therefore waits for at
+most one bulk merge, the one that runs when the urgent merge arrives. With
+only these two merge jobs running, an urgent merge of K partials rung while
+a bulk merge of K_b partials runs completes within ``80 (K + K_b) + 3,000``
+cycles, at most ``80 K + 8,120`` cycles. Its wait behind the bulk merge is
+at most ``80 K_b + 1,500`` cycles, 6,620 cycles at K_b = 64. The urgent
+merge holds its context for all of that time, so while bulk jobs hold the
+other three contexts, an urgent job rung meanwhile waits up to
+``80 K + 8,120`` cycles for a context.
