@@ -318,6 +318,11 @@ $(call test, tree_random_i8_seed1008,   dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 1008
 $(call test, random_f8_seed1012,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 1012, sim,       +TEST=random)
 $(call test, tree_accuracy_f8_seed1001, dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 1001, sim,       +TEST=tree_accuracy)
 
+# Rows built to cancel, each held to the bound on the weighted V magnitudes
+$(call test, accuracy_cancel,           dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 270,  sim,       +TEST=accuracy_cancel)
+$(call test, accuracy_cancel_i8,        dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 271,  sim,       +TEST=accuracy_cancel)
+$(call test, accuracy_cancel_f8,        dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 272,  sim,       +TEST=accuracy_cancel)
+
 # ---- Cut down from the soak ----
 # soak_seed10_i8 repeats the first 32 jobs of soak_10_i8, and runs in the
 # simulator only, because Verilator draws other random values from a seed.

@@ -78,7 +78,9 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
   // A tree row that sees no token or a NaN K is exact and checked on its own,
   // and one that sees a page with a scale outside the range is not compared.
   if (e.writes_results && e.tree) check_tree_rows(mem, e, name, pass, msg, notes);
-  if (e.writes_results && !e.merge && !e.nan_k && !e.scale_out_of_range) begin
+  if (e.writes_results && !e.merge && !e.nan_k && !e.scale_out_of_range && e.weighted_bound)
+    check_weighted_rows(mem, e, name, pass, msg, worst_err, notes);
+  if (e.writes_results && !e.merge && !e.nan_k && !e.scale_out_of_range && !e.weighted_bound) begin
     for (int r = 0; r < AW_ROWS; r++) begin
       real        diff;
       real        norm;
@@ -236,6 +238,118 @@ function bit aw_model::check(aw_mem mem, aw_cfg cfg, aw_expect e, output string 
     end
   end
   return pass;
+endfunction
+
+// Rows held to the bound on the weighted V magnitudes u of the Awasa-ATTN
+// Interface Specification, section 8.3, which is first order in 2^-8 and
+// leaves out the FP32 rounding. The limit adds an allowance on
+// ||u|| + ||o|| for those terms:
+//   2^-14 a page     exp2 error of a weight and of every rescale after it
+//   2^-14            second-order terms of the two BF16 roundings (2^-15),
+//                    FP32 score rounding and the reciprocals (2^-22 each)
+//   2^-23 a term     FP32 sums of A and l in any order, one rounding for
+//                    each token and two for each page merge, doubled for
+//                    the cross terms
+// The score term holds only while |c| x sum |q_d k_d| stays below 12 over at
+// most 16 nonzero products, which puts it under 2^-16. The test that sets
+// weighted_bound draws its inputs so.
+function void aw_model::check_weighted_rows(aw_mem mem, aw_expect e, string name, ref bit pass,
+                                            ref string msg, ref real worst_err, ref int notes);
+  localparam real UNIT = 1.0 / 256.0;
+  localparam real LSE_REL_LIMIT = 1.0 / 4096.0;
+  localparam real LSE_ABS_LIMIT = 1.0 / 256.0;
+  localparam bit [15:0] NAN_RESULT = 16'h7FC0;
+  int pages;
+  pages = e.visited.size();
+  for (int r = 0; r < AW_ROWS; r++) begin
+    real        diff;
+    real        result_norm;
+    real        weighted_norm;
+    real        allowance;
+    real        limit;
+    real        lse;
+    real        tolerance;
+    bit         special;
+    int         nan_wrong;
+    bit  [31:0] lse_bits;
+    diff          = 0.0;
+    result_norm   = 0.0;
+    weighted_norm = 0.0;
+    special       = 1'b0;
+    nan_wrong     = 0;
+
+    // ---- Norms over the dimensions without a NaN V element ----
+    for (int d = 0; d < AW_HEAD_DIM; d++) begin
+      bit [15:0] element;
+      real       got;
+      element = mem.read16(e.out_addr + 48'(AW_OUT_ROW_BYTES * r + 2 * d));
+      if (e.nan_v[d]) begin
+        if (element != NAN_RESULT) nan_wrong++;
+        continue;
+      end
+      if (element[14:7] == 8'hFF) special = 1'b1;
+      got = bf16_to_real_exact(element);
+      if (!special) diff += (got - e.result[r][d]) * (got - e.result[r][d]);
+      result_norm   += e.result[r][d] * e.result[r][d];
+      weighted_norm += e.magnitude[r][d] * e.magnitude[r][d];
+    end
+    diff          = $sqrt(diff);
+    result_norm   = $sqrt(result_norm);
+    weighted_norm = $sqrt(weighted_norm);
+
+    // ---- Bound ----
+    allowance = (fp_pow2(-14) * (pages + 1) + fp_pow2(-23) * (e.row_tokens[r] + 2 * pages)) *
+        (weighted_norm + result_norm);
+    limit = UNIT * (weighted_norm + 2.0 * result_norm) + allowance;
+    e.row_error[r] = result_norm == 0.0 ? -1.0 : diff / result_norm / UNIT;
+    e.row_bound_ratio[r] = weighted_norm + result_norm == 0.0 ? (diff == 0.0 ? 0.0 : 1.0e30) :
+        diff / (UNIT * (weighted_norm + 2.0 * result_norm));
+    if (special) begin
+      e.row_error[r] = 1.0e30;
+      e.row_bound_ratio[r] = 1.0e30;
+    end
+    if (e.row_error[r] > worst_err) worst_err = e.row_error[r];
+    if (special || diff > limit || nan_wrong != 0) begin
+      pass = 1'b0;
+      if (notes++ < 8) begin
+        msg = {
+          msg,
+          special ? $sformatf(
+              "%s: row %0d holds Inf or NaN\n", name, r
+          ) : nan_wrong != 0 ? $sformatf(
+              "%s: row %0d has %0d results of NaN V dimensions that are not 7fc0\n",
+              name,
+              r,
+              nan_wrong
+          ) : $sformatf(
+              "%s: row %0d error %g above the weighted bound %g (%.3f x 2^-8 of ||u|| + 2||o||)\n",
+              name,
+              r,
+              diff,
+              limit,
+              e.row_bound_ratio[r]
+          )
+        };
+      end
+    end
+
+    // ---- Log-sum-exp ----
+    lse_bits  = mem.read32(e.out_addr + 48'(AW_OUT_LSE_OFFSET + 4 * r));
+    lse       = fp32_to_real(lse_bits);
+    tolerance = e.lse[r] < 0.0 ? -e.lse[r] * LSE_REL_LIMIT : e.lse[r] * LSE_REL_LIMIT;
+    if (tolerance < LSE_ABS_LIMIT) tolerance = LSE_ABS_LIMIT;
+    if (fp_is_nan(lse) || lse - e.lse[r] > tolerance || e.lse[r] - lse > tolerance) begin
+      pass = 1'b0;
+      if (notes++ < 8) begin
+        msg = {
+          msg,
+          $sformatf(
+              "%s: row %0d log-sum-exp %08h (%g), expected %g\n", name, r, lse_bits, lse, e.lse[r]
+          )
+        };
+      end
+    end
+  end
 endfunction
 
 // Tree rows with exact outcomes: a row that sees no token writes +0 and

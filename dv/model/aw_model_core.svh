@@ -14,6 +14,10 @@ class aw_model;
   // descriptor check does in program order.
   bit                 len_zero_reads_q             = 1'b1;
 
+  // Rows of jobs without TREE are held to the bound on the weighted V
+  // magnitudes (check_weighted_rows) instead of the relative bound
+  bit                 weighted_bound;
+
   // Lines that the last prediction read and wrote, kept for dumps
   bit                 collect;
   bit                 touched         [aw_line_t];
@@ -60,6 +64,9 @@ class aw_model;
   extern function bit check_whole_context(aw_mem mem, bit [47:0] out_addr, aw_expect whole,
                                           real bound[16], output string msg, output real worst);
   extern local function void print_row(aw_mem mem, aw_expect e, string name, int r);
+  extern local function void check_weighted_rows(aw_mem mem, aw_expect e, string name,
+                                                 ref bit pass, ref string msg,
+                                                 ref real worst_err, ref int notes);
   extern local function void check_tree_rows(aw_mem mem, aw_expect e, string name, ref bit pass,
                                              ref string msg, ref int notes);
   extern function void note_record_write(aw_mem mem, aw_expect e, bit [47:0] record_addr);
@@ -574,6 +581,7 @@ class aw_model;
     real         running_max   [ 16];
     real         row_sum       [ 16];
     real         acc           [ 16] [128];
+    real         magnitude     [ 16] [128];
     bit          row_nan_k     [ 16];
     bit          row_nan_v     [ 16] [128];
     aw_page_sum  repeats       [bit [182:0]];
@@ -599,7 +607,9 @@ class aw_model;
       row_sum[r]      = 0.0;
       e.row_tokens[r] = 0;
       for (int d = 0; d < 128; d++) acc[r][d] = 0.0;
+      for (int d = 0; d < 128; d++) magnitude[r][d] = 0.0;
     end
+    e.weighted_bound = weighted_bound && !e.tree;
 
     foreach (e.visited[i]) begin
       int unsigned valid;
@@ -614,9 +624,9 @@ class aw_model;
       };
 
       // A physical page seen before with the same scales is summed once on its
-      // own, then merged. Pages with per-row visibility are always summed
-      // token by token.
-      if (!tail_append && !per_row && repeats.exists(key_of_page)) begin
+      // own, then merged. Pages with per-row visibility, and every page
+      // when the weighted V magnitudes are needed, are summed token by token.
+      if (!tail_append && !per_row && !weighted_bound && repeats.exists(key_of_page)) begin
         aw_page_sum sum;
         if (repeats[key_of_page] == null) repeats[key_of_page] = page_sum(e, i, valid);
         sum = repeats[key_of_page];
@@ -664,11 +674,15 @@ class aw_model;
             alpha = row_sum[r] == 0.0 ? 0.0 : $exp(running_max[r] - score);
             row_sum[r] *= alpha;
             for (int d = 0; d < 128; d++) acc[r][d] *= alpha;
+            if (weighted_bound) for (int d = 0; d < 128; d++) magnitude[r][d] *= alpha;
             running_max[r] = score;
           end
           weight = $exp(score - running_max[r]);
           row_sum[r] += weight;
           for (int d = 0; d < 128; d++) acc[r][d] += weight * value[d];
+          if (weighted_bound)
+            for (int d = 0; d < 128; d++)
+              magnitude[r][d] += weight * (value[d] < 0.0 ? -value[d] : value[d]);
           e.row_tokens[r]++;
           if (!page_scale_ok[i]) e.row_out_of_range[r] = 1'b1;
         end
@@ -685,6 +699,8 @@ class aw_model;
         continue;
       end
       for (int d = 0; d < 128; d++) e.result[r][d] = acc[r][d] / row_sum[r];
+      if (weighted_bound)
+        for (int d = 0; d < 128; d++) e.magnitude[r][d] = magnitude[r][d] / row_sum[r];
       e.lse[r] = running_max[r] + $ln(row_sum[r]);
     end
     // A tree row leaves the range of the bound only through the scales of

@@ -272,6 +272,14 @@ class aw_expect;
   real                 lse                  [          16];
   bit                  zero_results;
 
+  // Weighted V magnitudes u of each row, and per row the error relative to
+  // the result and to the weighted bound, both in units of 2^-8 (the first
+  // is negative for a row whose result is all zero)
+  bit                  weighted_bound;
+  real                 magnitude            [          16] [128];
+  real                 row_error            [          16];
+  real                 row_bound_ratio      [          16];
+
   // NaN elements in valid tokens: one in K makes every result NaN, one in V
   // dimension d makes result d NaN. A used scale outside the range of the
   // accuracy bound leaves the result values undefined.
