@@ -264,6 +264,12 @@ below. It returns the worst row error in units of 2^-8.
        (absolute where the FP64 row is zero), taken over the dimensions
        without a NaN V element, no Inf or NaN there. Every result of a
        dimension with a NaN V element is exactly 0x7FC0
+   * - Results of an accuracy_cancel job
+     - ``||h - o|| <= 2^-8 (||u|| + 2 ||o||)`` per row, with u the weighted V
+       magnitudes of the interface specification (section 8.3), plus the
+       allowance for FP32 and second-order terms that check_weighted_rows of
+       the model gives with its reasons. This takes the place of the
+       relative bound, and the log-sum-exp is checked as usual
    * - Job with a NaN K element
      - Every result exactly 0x7FC0 and every log-sum-exp exactly 0x7FC00000
    * - Job with a used scale outside the range
@@ -534,6 +540,21 @@ Both stands for -B16 and -I8.
        and three softmax scales. Reports the worst row error.
      - Both
      - DR-07
+   * - accuracy_cancel
+     - Nine jobs whose rows see V values that cancel. V of +1 and -1
+       alternates over the tokens of every column on one page and on two
+       pages of opposite sign (V scales of 2^-64 and -2^-64 in the 8-bit
+       variants), and with random magnitudes on two such pages. Two to four
+       pages repeat the first page's V with alternating sign while K is
+       redrawn by a sixteenth, a quarter or in full, and three jobs have
+       LEN 2 to 4 with random V. Every row is held to the bound on the
+       weighted V magnitudes (section 2.5), not to 2^-8 of its result,
+       which such rows exceed. The log gives each row's error in units of
+       2^-8 of ``||o||`` and of ``||u|| + 2 ||o||``, and the worst of each
+       on its last ACCURACY_CANCEL line. The run fails unless some row has
+       ``||u||`` at least 8 times ``||o||``. Simulator only.
+     - All
+     - Section 8.3
    * - two_level_short
      - q = 0 and V = 1.0078125 over 16 pages. two_level_full is the long
        version.
@@ -1365,6 +1386,9 @@ checks the -F8 VERSION value at start-up (FR-01, FR-02).
      - Simulator
      - An append opening a page, the append latency budget, and every
        failing operation with the scale line and check 7
+   * - accuracy_cancel_f8
+     - Simulator
+     - Section 4
    * - latency_f8, random_f8
      - Simulator
      - The latency budget for 1, 2 and 16 pages, and the random mix
