@@ -1150,8 +1150,9 @@ result row h meets, against the FP64 result o,
 
 to first order in 2^-8 and apart from the FP32 rounding of the sums. Where
 the V values that the row sees cancel, ``||o||`` is small against ``||u||``
-and the relative error can exceed 2^-8. The largest measured is 4.7 x 2^-8,
-in an 8-bit job whose visited pages have V scales of opposite sign.
+and the relative error can exceed 2^-8 by any factor. Rows built to cancel
+(make test, accuracy_cancel) reached 217 x 2^-8 against the result in -F8,
+at 0.235 of the bound above at most.
 
 These bounds and the results of sections 8.1 and 8.2 hold for each row
 whose Q elements, the K and V elements of the tokens that the row sees and

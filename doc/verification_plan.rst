@@ -1965,7 +1965,8 @@ run, whatever the parameters of the instance.
 The target requires 90% of lines and 90% of branches, each on its own, and
 every bin of every cover point hit. A missing or unreadable coverage file,
 exclusion or cover point list fails the target, and so does an exclusion
-that matches no point.
+that matches no point or whose first line no longer holds the code that the
+entry quotes.
 
 Code is excluded only when no input can reach it, never because the tests
 miss it. The exclusions are listed below.
@@ -1983,6 +1984,8 @@ miss it. The exclusions are listed below.
      - Two encodings are unused and never entered after reset
    * - Default arm of state_q in aw_pv_merge
      - One of the four encodings is unused and never entered after reset
+   * - Default arm of dv_state_q in aw_append_quant
+     - Three encodings are unused and never entered after reset
 
 5.2 Coverage results
 --------------------
@@ -2133,7 +2136,8 @@ the label of every property are listed below.
        a_err_shape
    * - aw_attn_sva
      - No valid on the master port in reset and for two cycles
-       after, rready and bready low in reset and high outside it
+       after, rready and bready low in reset and high from one cycle
+       after the release ends
      - a_reset_ports_closed, a_reset_ready_low,
        a_ready_high
    * -
