@@ -546,13 +546,21 @@ Every accepted job still ends with one record.
 
 Each submission ring is an array of 2^SIZE descriptors of 64 bytes at its
 base address. Entry ``i`` is at ``base + 64 x (i mod 2^SIZE)``. Indices are
-16 bits and wrap at 2^16. A ring holds work while its consumer index differs
-from its producer index. Software writes a descriptor, then writes the new
-producer index. The block reads the descriptor at the consumer index and
-increments the consumer index when it issues that read. Software must not
-move the producer index more than 2^SIZE entries ahead of the consumer
-index, and must not change a ring's base or size while the ring holds work or
-CTRL.ENABLE is set.
+16 bits and wrap at 2^16. Software writes a descriptor, then writes the new
+producer index. The block reads the entries of a ring in index order, and a
+ring holds work while the producer index differs from the index of the next
+entry to be read. Reads of several entries can be outstanding at once, and
+their data can return in any order.
+
+The consumer index passes entry ``i`` only after the read data of entry
+``i`` and of every earlier entry of the ring has been received, whether the
+response was OKAY or an error. It therefore lags the next entry to be read
+by the reads whose data is still outstanding, and equals it when none is.
+An entry that the consumer index has passed is no longer read by the
+block, so software may write it again. Software must not move
+the producer index more than 2^SIZE entries ahead of the consumer index, and
+must change a ring's base or size only while CTRL.ENABLE is clear and the
+ring's consumer index equals its producer index.
 
 The completion ring is an array of 2^SIZE records of 16 bytes. The block
 writes record ``i`` at ``base + 16 x (i mod 2^SIZE)``, and it writes a record

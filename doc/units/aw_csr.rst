@@ -42,13 +42,24 @@ A descriptor read is decided in one cycle and presented in the next on
 client AW_CL_CSR as a one-beat read (user field 0). The urgent ring is taken
 whenever it holds work and a context is free. The bulk ring is taken only
 while fewer than three contexts hold bulk jobs. The lowest free context is used.
-The consumer index moves, the job is counted in CNT_ACCEPTED and the
-context's cycle count starts when the read request is accepted. The slot
-address of each ring is computed from its consumer index into a register
-of its own, so the decision only selects one of the two. That register
-trails the index by a cycle, so no decision is made in the cycle after the
-handshake, and one read leaves at most every third cycle. A read is
-outstanding for every context in state FETCH.
+Each ring keeps a read index, the index of its next entry to be read. The
+read index moves, the job is counted in CNT_ACCEPTED and the context's cycle
+count starts when the read request is accepted. The slot address of each
+ring is computed from its read index into a register of its own, so the
+decision only selects one of the two. That register trails the index by a
+cycle, so no decision is made in the cycle after the handshake, and one read
+leaves at most every third cycle. A read is outstanding for every context in
+state FETCH.
+
+The consumer index that software reads (URING_CONS, BRING_CONS) is a
+register of its own. In every cycle it is loaded with the index of the
+oldest context of its ring in state FETCH, or with the read index when no
+context of the ring is in FETCH. A ring's reads are accepted in index order,
+so the age matrix gives the oldest context. Beats can return in any order.
+A context leaves FETCH in the cycle after its beat, so the consumer index
+passes an entry two cycles after the last of the beats of that entry and of
+the entries before it has arrived. A read error passes the entry as a good
+beat does.
 
 The context states are listed below.
 
@@ -202,7 +213,9 @@ asserts the properties listed below.
        (CYCLES counted from the accepted read to the reservation,
        SATURATIONS 0 for merge jobs) and record address
    * - Rings
-     - Consumer indices move by one and only with a read of work,
+     - Consumer indices 0 in reset, moving forward only, never past the
+       next entry to be read or an entry whose beat has not returned, and
+       moving only two cycles after a beat of their ring,
        CRING_PROD moves by one and never passes the reserved index, an
        entry is reserved only with room, records posted in ticket order,
        STATUS.BUSY equal to the jobs in flight
