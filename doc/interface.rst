@@ -557,10 +557,13 @@ The consumer index passes entry ``i`` only after the read data of entry
 response was OKAY or an error. It therefore lags the next entry to be read
 by the reads whose data is still outstanding, and equals it when none is.
 An entry that the consumer index has passed is no longer read by the
-block, so software may write it again. Software must not move
-the producer index more than 2^SIZE entries ahead of the consumer index, and
-must change a ring's base or size only while CTRL.ENABLE is clear and the
-ring's consumer index equals its producer index.
+block, so software may write it again. An entry that has been rung and not
+yet passed must not be written, by software or by the results of a job.
+Otherwise the descriptor read for it is undefined, and so are the results
+and status of its job, which still ends with one record. Software must not
+move the producer index more than 2^SIZE entries ahead of the consumer
+index, and must change a ring's base or size only while CTRL.ENABLE is
+clear and the ring's consumer index equals its producer index.
 
 The completion ring is an array of 2^SIZE records of 16 bytes. The block
 writes record ``i`` at ``base + 16 x (i mod 2^SIZE)``, and it writes a record
