@@ -25,6 +25,7 @@ $(call test, pv_random,       dv/unit/pv/tb_aw_pv.f,       tb_aw_pv,       1, bo
 $(call test, pv_random_i8,    dv/unit/pv/tb_aw_pv.f,       tb_aw_pv_i8,    2, both, )
 $(call test, pv_random_f8,    dv/unit/pv/tb_aw_pv.f,       tb_aw_pv_f8,    3, both, )
 $(call test, csr_ring_wrap,   dv/unit/csr/tb_aw_csr_ring.f, tb_aw_csr_ring, 1, both, )
+$(call test, csr_slot_reuse,  dv/unit/csr/tb_aw_csr_ring.f, tb_aw_csr_ring, 2, both, +TEST=slot_reuse)
 
 # ---- Top level, -B16 ----
 #       name                       file list                  top         seed  simulator  plusargs                            random start

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_aw_csr_ring.sv : Ring wraps and descriptor checks of aw_csr
+// tb_aw_csr_ring.sv : Ring wraps, slot reuse and descriptor checks of aw_csr
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -31,7 +31,6 @@ module tb_aw_csr_ring;
   // ---- Rings: index 0 bulk, 1 urgent, as the record's RING bit ----
   localparam int BULK = 0;
   localparam int URGENT = 1;
-  localparam int RING_LOG2[2] = '{3, 2};
   localparam int CRING_LOG2 = 2;
   localparam bit [47:0] RING_BASE[2] = '{48'h0000_1234_5000, 48'h0000_00AB_C000};
   localparam bit [47:0] CRING_BASE = 48'h0000_7000_0F00;
@@ -46,6 +45,12 @@ module tb_aw_csr_ring;
   localparam int DRAIN_CYCLES = 20000;
   localparam longint MAX_CYCLES = 4000000;
 
+  // ---- Slot reuse run ----
+  localparam int HOLD_CYCLES = 300;
+  localparam int RELEASE_CYCLES = 2000;
+  localparam int READ_WAIT_CYCLES = 200;
+  localparam int unsigned NEVER = 32'hFFFF_FFFF;
+
   // ---- Record fields ----
   localparam bit [1:0] ST_OK = 2'd0;
   localparam bit [1:0] ST_FAULT = 2'd1;
@@ -55,6 +60,8 @@ module tb_aw_csr_ring;
   localparam bit [2:0] MODE_ZERO = 3'd1;
   localparam bit [2:0] MODE_PV = 3'd2;
   localparam bit [2:0] MODE_MERGE = 3'd4;
+
+  int ring_log2[2] = '{3, 2};
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -204,6 +211,7 @@ module tb_aw_csr_ring;
     bit [14:0]  pages;
     bit [2:0]   mode;
     longint     read_cycle;
+    bit         returned;
   } job_t;
 
   // Jobs between doorbell and retired record, by ring and index. A ring
@@ -303,6 +311,7 @@ module tb_aw_csr_ring;
     if (tree) j.desc[86] = 1'b1;
     if (tree_bad) j.desc[84:64] = 21'd0;
     j.read_cycle = -1;
+    j.returned = 1'b0;
     j.pages = 15'(tag % 5);
     if (j.read_error) begin
       j.status = ST_BUSERR;
@@ -340,21 +349,28 @@ module tb_aw_csr_ring;
   // ==========================================================================
   // ---- Read port stub ----
   // ==========================================================================
-  // Descriptor reads are checked against the consumer slot of their ring and
-  // answered one to three cycles later, in order.
+  // Descriptor reads are checked against the next slot of their ring and
+  // answered one to three cycles later, in order, with the memory's data at
+  // that time. A held entry is answered only once released, and the beats
+  // behind it pass it.
   typedef struct {
-    bit [1:0]   ctx;
-    bit [511:0] data;
-    bit         err;
-    longint     due;
+    bit [1:0]  ctx;
+    int        ring;
+    bit [15:0] index;
+    bit [47:0] addr;
+    bit        err;
+    longint    due;
   } beat_t;
 
-  beat_t beats[$];
+  beat_t     beats    [$];
+  bit        held     [2][bit [15:0]];
+  int        ctx_ring [4];
+  bit [15:0] ctx_index[4];
 
   function automatic void take_read();
     int        ring = csr_rd_urgent ? URGENT : BULK;
     bit [15:0] index = 16'(reads[ring]);
-    bit [47:0] want = slot_addr(RING_BASE[ring], reads[ring], RING_LOG2[ring], 64);
+    bit [47:0] want = slot_addr(RING_BASE[ring], reads[ring], ring_log2[ring], 64);
     if (reads[ring] >= rung[ring])
       fail($sformatf("ring %0d read at index %h with no work rung (%0d rung)", ring, index,
                      rung[ring]));
@@ -367,7 +383,9 @@ module tb_aw_csr_ring;
       fail($sformatf("ring %0d index %h read with no job there", ring, index));
     else begin
       ring_job[ring][index].read_cycle = cycle;
-      beats.push_back('{csr_rd_ctx, desc_mem[csr_rd_addr], ring_job[ring][index].read_error,
+      ctx_ring[csr_rd_ctx]  = ring;
+      ctx_index[csr_rd_ctx] = index;
+      beats.push_back('{csr_rd_ctx, ring, index, csr_rd_addr, ring_job[ring][index].read_error,
                         cycle + $urandom_range(1, 3)});
     end
     reads[ring]++;
@@ -381,12 +399,20 @@ module tb_aw_csr_ring;
     end else begin
       if (csr_rd_valid && fetch_rd_ready) take_read();
       fetch_rd_valid <= 1'b0;
-      if (beats.size() != 0 && beats[0].due <= cycle) begin
-        fetch_rd_valid <= 1'b1;
-        fetch_rd_ctx   <= beats[0].ctx;
-        fetch_rd_data  <= beats[0].data;
-        fetch_rd_err   <= beats[0].err;
-        void'(beats.pop_front());
+      for (int i = 0; i < beats.size(); i++) begin
+        beat_t b;
+        b = beats[i];
+        if (!held[b.ring].exists(b.index)) begin
+          if (b.due <= cycle) begin
+            fetch_rd_valid <= 1'b1;
+            fetch_rd_ctx   <= b.ctx;
+            fetch_rd_data  <= desc_mem[b.addr];
+            fetch_rd_err   <= b.err;
+            if (ring_job[b.ring].exists(b.index)) ring_job[b.ring][b.index].returned = 1'b1;
+            beats.delete(i);
+          end
+          break;
+        end
       end
       fetch_rd_ready <= $urandom_range(0, 3) != 0;
     end
@@ -411,6 +437,11 @@ module tb_aw_csr_ring;
     bit   found;
     bit   urgent;
     job_t j = job_by_tag(csr_start_desc[31:0], found, urgent);
+    int   ring = ctx_ring[csr_start_ctx];
+    bit [15:0] index = ctx_index[csr_start_ctx];
+    if (ring_job[ring].exists(index) && csr_start_desc != ring_job[ring][index].desc)
+      fail($sformatf("ring %0d index %h started with tag %h, expected the descriptor written first (tag %h)",
+                     ring, index, csr_start_desc[31:0], ring_job[ring][index].desc[31:0]));
     if (!found || j.read_error || j.status == ST_BADDESC)
       fail($sformatf("start of context %0d with tag %h, which should not start", csr_start_ctx,
                      csr_start_desc[31:0]));
@@ -582,23 +613,20 @@ module tb_aw_csr_ring;
   int unsigned pages_sum = 0;
   int unsigned failed_sum = 0;
 
-  // Up to a ring's free entries, written before the doorbell
-  task automatic submit(int ring, int unsigned count);
-    int unsigned free = (1 << RING_LOG2[ring]) - (submitted[ring] - retired[ring]);
-    if (count > free) count = free;
-    if (count > cap[ring] - submitted[ring]) count = cap[ring] - submitted[ring];
-    if (count == 0) return;
-    for (int n = 0; n < count; n++) begin
-      bit [15:0] index = 16'(submitted[ring]);
-      job_t      j = make_job(ring, submitted[ring]);
-      if (ring_job[ring].exists(index))
-        fail($sformatf("ring %0d index %h reused before its record", ring, index));
-      ring_job[ring][index] = j;
-      tag_ring[j.desc[31:0]] = ring;
-      tag_index[j.desc[31:0]] = index;
-      desc_mem[slot_addr(RING_BASE[ring], submitted[ring], RING_LOG2[ring], 64)] = j.desc;
-      submitted[ring]++;
-    end
+  // A new job written into the slot of the next producer index
+  function automatic void put(int ring);
+    bit [15:0] index = 16'(submitted[ring]);
+    job_t      j = make_job(ring, submitted[ring]);
+    if (ring_job[ring].exists(index))
+      fail($sformatf("ring %0d index %h reused before its record", ring, index));
+    ring_job[ring][index] = j;
+    tag_ring[j.desc[31:0]] = ring;
+    tag_index[j.desc[31:0]] = index;
+    desc_mem[slot_addr(RING_BASE[ring], submitted[ring], ring_log2[ring], 64)] = j.desc;
+    submitted[ring]++;
+  endfunction
+
+  task automatic doorbell(int ring);
     prod[ring] = 16'(submitted[ring]);
     fork
       begin
@@ -610,6 +638,16 @@ module tb_aw_csr_ring;
         rung[ring] = submitted[ring];
       end
     join
+  endtask
+
+  // Up to a ring's free entries, counted by retired records
+  task automatic submit(int ring, int unsigned count);
+    int unsigned free = (1 << ring_log2[ring]) - (submitted[ring] - retired[ring]);
+    if (count > free) count = free;
+    if (count > cap[ring] - submitted[ring]) count = cap[ring] - submitted[ring];
+    if (count == 0) return;
+    repeat (count) put(ring);
+    doorbell(ring);
   endtask
 
   // Every record between CRING_CONS and CRING_PROD, checked against its job
@@ -656,20 +694,34 @@ module tb_aw_csr_ring;
     end
   endtask
 
-  // The consumer index read back lies between the reads counted before and
-  // after the access
+  // The consumer index read back has not moved back since the last read, is
+  // not past the reads issued, and has passed only entries whose beat has
+  // returned. A retired entry has returned.
+  bit [15:0] cons_read[2] = '{16'd0, 16'd0};
+
   task automatic check_cons(int ring);
-    bit [31:0]   data;
-    int unsigned first = reads[ring];
+    bit [31:0] data;
+    bit [15:0] step;
     read32(ring_reg(ring, REG_URING_CONS), data);
-    if (data[31:16] != 0 || 16'(data[15:0] - 16'(first)) > reads[ring] - first)
-      fail($sformatf("ring %0d consumer index reads %h after %0d to %0d reads", ring, data,
-                     first, reads[ring]));
+    step = data[15:0] - cons_read[ring];
+    if (data[31:16] != 0 || step > 16'(16'(reads[ring]) - cons_read[ring])) begin
+      fail($sformatf("ring %0d consumer index reads %h, after %h and with %0d reads issued", ring,
+                     data, cons_read[ring], reads[ring]));
+      return;
+    end
+    for (int k = 0; k < step; k++) begin
+      bit [15:0] index;
+      index = cons_read[ring] + 16'(k);
+      if (ring_job[ring].exists(index) && !ring_job[ring][index].returned)
+        fail($sformatf("ring %0d consumer index reads %h before the beat of index %h returned",
+                       ring, data[15:0], index));
+    end
+    cons_read[ring] = data[15:0];
   endtask
 
   task automatic pump();
-    submit(URGENT, $urandom_range(1, 1 << RING_LOG2[URGENT]));
-    submit(BULK, $urandom_range(1, 1 << RING_LOG2[BULK]));
+    submit(URGENT, $urandom_range(1, 1 << ring_log2[URGENT]));
+    submit(BULK, $urandom_range(1, 1 << ring_log2[BULK]));
     retire();
     if ($urandom_range(0, 7) == 0) check_cons($urandom_range(0, 1));
   endtask
@@ -718,8 +770,8 @@ module tb_aw_csr_ring;
     while (records < hold) pump();
     start = cycle;
     do begin
-      submit(URGENT, 1 << RING_LOG2[URGENT]);
-      submit(BULK, 1 << RING_LOG2[BULK]);
+      submit(URGENT, 1 << ring_log2[URGENT]);
+      submit(BULK, 1 << ring_log2[BULK]);
       read32(REG_CRING_PROD, data);
       if (cycle - start > 20000) begin
         fail($sformatf("%s: CRING_PROD at %h, the ring never filled", where, data));
@@ -749,7 +801,7 @@ module tb_aw_csr_ring;
   // must stop again once the consumer index has followed.
   task automatic ring_wrap_check(int ring, string where);
     int other = 1 - ring;
-    bit [31:0] after = 16'(WRAP_HOLD + (1 << RING_LOG2[ring]));
+    bit [31:0] after = 16'(WRAP_HOLD + (1 << ring_log2[ring]));
     cap[ring] = WRAP_HOLD;
     while (submitted[ring] < WRAP_HOLD) pump();
     cap[other] = submitted[other];
@@ -760,7 +812,7 @@ module tb_aw_csr_ring;
     repeat (50) @(posedge clk);
 
     cap[ring] = JOBS;
-    submit(ring, 1 << RING_LOG2[ring]);
+    submit(ring, 1 << ring_log2[ring]);
     drain();
     repeat (50) @(posedge clk);
     expect_reg(ring_reg(ring, REG_URING_PROD), after, {where, ", producer index after"});
@@ -772,39 +824,243 @@ module tb_aw_csr_ring;
   endtask
 
   // ==========================================================================
-  // ---- Main ----
+  // ---- Slot reuse ----
   // ==========================================================================
-  initial begin
-    longint start;
+  // Software keeps each ring full by its consumer index, and writes a slot
+  // again as soon as the index has passed it, while the stub holds chosen
+  // beats. Each index must still run the descriptor written for it.
+  localparam int CASE_GOOD = 0;
+  localparam int CASE_READ_ERROR = 1;
+  localparam int CASE_BAD_DESC = 2;
+  localparam int CASE_DISABLED = 3;
+
+  int unsigned limit[2];
+
+  task automatic setup_rings();
+    write32(REG_URING_BASE_LO, RING_BASE[URGENT][31:0]);
+    write32(REG_URING_BASE_HI, {16'd0, RING_BASE[URGENT][47:32]});
+    write32(REG_URING_SIZE, ring_log2[URGENT]);
+    write32(ring_reg(BULK, REG_URING_BASE_LO), RING_BASE[BULK][31:0]);
+    write32(ring_reg(BULK, REG_URING_BASE_HI), {16'd0, RING_BASE[BULK][47:32]});
+    write32(ring_reg(BULK, REG_URING_SIZE), ring_log2[BULK]);
+    write32(REG_CRING_BASE_LO, CRING_BASE[31:0]);
+    write32(REG_CRING_BASE_HI, {16'd0, CRING_BASE[47:32]});
+    write32(REG_CRING_SIZE, CRING_LOG2);
+    write32(REG_INT_ENABLE, 32'h7);
+    write32(REG_CTRL, 32'h1);
+  endtask
+
+  // Free entries by the consumer index last read, up to the ring's limit
+  task automatic refill(int ring);
+    int unsigned count = 0;
+    while (16'(16'(submitted[ring]) - cons_read[ring]) < (1 << ring_log2[ring]) &&
+           submitted[ring] < limit[ring]) begin
+      put(ring);
+      count++;
+    end
+    if (count != 0) doorbell(ring);
+  endtask
+
+  task automatic poll(int ring);
+    check_cons(ring);
+    refill(ring);
+  endtask
+
+  task automatic poll_for(int ring, int cycles);
+    longint start = cycle;
+    while (cycle - start < cycles) poll(ring);
+  endtask
+
+  task automatic wait_reads(int ring, int unsigned count, string where);
+    longint start = cycle;
+    while (reads[ring] < count) begin
+      if (cycle - start > READ_WAIT_CYCLES) begin
+        fail($sformatf("%s: ring %0d made %0d reads, %0d expected", where, ring, reads[ring],
+                       count));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Every job up to the limit rung and read, then every record retired
+  task automatic finish_case(int ring, string where);
+    longint start = cycle;
+    while (cons_read[ring] != 16'(limit[ring]) || submitted[ring] != limit[ring]) begin
+      if (cycle - start > RELEASE_CYCLES) begin
+        fail($sformatf("%s: ring %0d consumer index at %h with %0d of %0d jobs rung", where, ring,
+                       cons_read[ring], submitted[ring], limit[ring]));
+        break;
+      end
+      poll(ring);
+    end
+    drain();
+    expect_reg(ring_reg(ring, REG_URING_CONS), 16'(limit[ring]), {where, ", consumer index"});
+  endtask
+
+  // One entry, its beat held. The next job goes into the same slot once the
+  // consumer index has passed the entry.
+  task automatic reuse_one(int ring, int kind, string where);
+    int unsigned first = submitted[ring];
+    limit[ring]         = first + 2;
+    read_error_at[ring] = kind == CASE_READ_ERROR ? first : NEVER;
+    bad_desc_at[ring]   = kind == CASE_BAD_DESC ? first : NEVER;
+    held[ring][16'(first)] = 1'b1;
+    refill(ring);
+    wait_reads(ring, first + 1, where);
+    if (kind == CASE_DISABLED) write32(REG_CTRL, 32'h0);
+    poll_for(ring, HOLD_CYCLES);
+    held[ring].delete(16'(first));
+    if (kind == CASE_DISABLED) begin
+      // The beat passes the entry with CTRL.ENABLE clear, and the next job
+      // is not read until it is set again.
+      longint start = cycle;
+      while (submitted[ring] != limit[ring] && cycle - start < RELEASE_CYCLES) poll(ring);
+      repeat (50) @(posedge clk);
+      if (reads[ring] != first + 1)
+        fail($sformatf("%s: %0d reads of ring %0d with CTRL.ENABLE clear", where,
+                       reads[ring] - first, ring));
+      write32(REG_CTRL, 32'h1);
+    end
+    finish_case(ring, where);
+    read_error_at[ring] = NEVER;
+    bad_desc_at[ring]   = NEVER;
+  endtask
+
+  // Two entries, both beats held and the later one released first. The
+  // consumer index must wait for the earlier one.
+  task automatic reuse_order(int ring, string where);
+    int unsigned first = submitted[ring];
+    limit[ring] = first + 4;
+    held[ring][16'(first)] = 1'b1;
+    held[ring][16'(first+1)] = 1'b1;
+    refill(ring);
+    wait_reads(ring, first + 2, where);
+    held[ring].delete(16'(first + 1));
+    poll_for(ring, HOLD_CYCLES);
+    if (ring_job[ring].exists(16'(first + 1)) && !ring_job[ring][16'(first+1)].returned)
+      fail($sformatf("%s: index %h not answered while index %h was held", where, first + 1,
+                     first));
+    held[ring].delete(16'(first));
+    finish_case(ring, where);
+  endtask
+
+  // A beat of one ring held while jobs of the other pass. Each consumer
+  // index follows the beats of its own ring.
+  task automatic reuse_cross(int ring, string where);
+    int          other = 1 - ring;
+    int unsigned first = submitted[ring];
+    limit[ring]  = first + 2;
+    limit[other] = submitted[other] + 6;
+    held[ring][16'(first)] = 1'b1;
+    refill(ring);
+    wait_reads(ring, first + 2, where);
+    finish_case(other, where);
+    check_cons(ring);
+    if (cons_read[ring] != 16'(first))
+      fail($sformatf("%s: consumer index of ring %0d at %h while index %h is held", where, ring,
+                     cons_read[ring], first));
+    held[ring].delete(16'(first));
+    finish_case(ring, where);
+  endtask
+
+  // Every record of the run in the counters
+  task automatic check_counters(string where);
+    expect_reg(REG_CNT_ACCEPTED, records, {where, ", CNT_ACCEPTED"});
+    expect_reg(REG_CNT_COMPLETED, records, {where, ", CNT_COMPLETED"});
+    expect_reg(REG_CNT_FAILED, failed_sum, {where, ", CNT_FAILED"});
+    expect_reg(REG_CNT_PAGES, pages_sum, {where, ", CNT_PAGES"});
+  endtask
+
+  // Reset with an urgent beat held. The block and the stubs start again
+  // from empty rings.
+  task automatic reuse_reset(string where);
+    int unsigned first = submitted[URGENT];
+    limit[URGENT] = first + 1;
+    held[URGENT][16'(first)] = 1'b1;
+    refill(URGENT);
+    wait_reads(URGENT, first + 1, where);
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
     for (int ring = 0; ring < 2; ring++) begin
-      cap[ring] = JOBS;
       submitted[ring] = 0;
-      rung[ring] = 0;
-      reads[ring] = 0;
-      retired[ring] = 0;
+      rung[ring]      = 0;
+      reads[ring]     = 0;
+      retired[ring]   = 0;
+      cons_read[ring] = '0;
+      ring_job[ring].delete();
+      held[ring].delete();
+    end
+    tag_ring.delete();
+    tag_index.delete();
+    rec_mem.delete();
+    rec_written.delete();
+    tickets         = 0;
+    cons_seen       = '0;
+    tkt_first_valid = -1;
+    cring_cons      = '0;
+    records         = 0;
+    pages_sum       = 0;
+    failed_sum      = 0;
+    posted_any      = 1'b0;
+    posted_failed   = 1'b0;
+    posted_recerr   = 1'b0;
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int ring = 0; ring < 2; ring++) begin
+      expect_reg(ring_reg(ring, REG_URING_PROD), 32'h0, {where, ", producer index"});
+      expect_reg(ring_reg(ring, REG_URING_CONS), 32'h0, {where, ", consumer index"});
+    end
+    check_counters({where, ", after reset"});
+    ring_log2 = '{0, 0};
+    setup_rings();
+    reuse_one(URGENT, CASE_GOOD, {where, ", urgent job after reset"});
+    reuse_one(BULK, CASE_GOOD, {where, ", bulk job after reset"});
+  endtask
+
+  task automatic slot_reuse_run();
+    string ring_name[2] = '{"bulk", "urgent"};
+    read_error_at = '{NEVER, NEVER};
+    bad_desc_at   = '{NEVER, NEVER};
+    rec_error_at  = '{NEVER, NEVER};
+    ring_log2     = '{0, 0};
+    setup_rings();
+    for (int ring = 1; ring >= 0; ring--) begin
+      reuse_one(ring, CASE_GOOD, {ring_name[ring], " ring, one entry"});
+      reuse_one(ring, CASE_READ_ERROR, {ring_name[ring], " ring, read error"});
+      reuse_one(ring, CASE_BAD_DESC, {ring_name[ring], " ring, bad descriptor"});
+      reuse_one(ring, CASE_DISABLED, {ring_name[ring], " ring, CTRL.ENABLE cleared"});
     end
 
+    // Rings of two entries, changed while disabled and empty
+    write32(REG_CTRL, 32'h0);
+    ring_log2 = '{1, 1};
+    write32(REG_URING_SIZE, ring_log2[URGENT]);
+    write32(ring_reg(BULK, REG_URING_SIZE), ring_log2[BULK]);
+    write32(REG_CTRL, 32'h1);
+    for (int ring = 1; ring >= 0; ring--)
+      reuse_order(ring, {ring_name[ring], " ring, beats out of order"});
+    reuse_cross(URGENT, "urgent beat held under bulk jobs");
+    reuse_cross(BULK, "bulk beat held under urgent jobs");
+    reuse_reset("reset with a beat held");
+    check_counters("at the end");
+    $display("SLOT_REUSE %0d urgent and %0d bulk jobs after the reset, %0d cycles",
+             retired[URGENT], retired[BULK], cycle);
+  endtask
+
+  // ==========================================================================
+  // ---- Ring wraps ----
+  // ==========================================================================
+  task automatic ring_wrap_run();
+    longint start;
     // A descriptor read error just before the urgent wrap and a bad
     // descriptor just after the bulk wrap. Record writes fail at completion
     // index 65,535 and at the second pass of index 0.
     read_error_at = '{1000, 65535};
     bad_desc_at   = '{65536, 2000};
     rec_error_at  = '{65535, 131072};
-
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
-    write32(REG_URING_BASE_LO, RING_BASE[URGENT][31:0]);
-    write32(REG_URING_BASE_HI, {16'd0, RING_BASE[URGENT][47:32]});
-    write32(REG_URING_SIZE, RING_LOG2[URGENT]);
-    write32(ring_reg(BULK, REG_URING_BASE_LO), RING_BASE[BULK][31:0]);
-    write32(ring_reg(BULK, REG_URING_BASE_HI), {16'd0, RING_BASE[BULK][47:32]});
-    write32(ring_reg(BULK, REG_URING_SIZE), RING_LOG2[BULK]);
-    write32(REG_CRING_BASE_LO, CRING_BASE[31:0]);
-    write32(REG_CRING_BASE_HI, {16'd0, CRING_BASE[47:32]});
-    write32(REG_CRING_SIZE, CRING_LOG2);
-    write32(REG_INT_ENABLE, 32'h7);
-    write32(REG_CTRL, 32'h1);
+    setup_rings();
     start = cycle;
 
     // The completion ring wraps at 65,536 and 131,072 records and each
@@ -837,6 +1093,29 @@ module tb_aw_csr_ring;
     $display("MERGE_CHECKS %0d merge jobs started, %0d refused as bad descriptors", merge_starts,
              merge_refused);
     if (merge_starts == 0 || merge_refused == 0) fail("no merge job started or refused");
+  endtask
+
+  // ==========================================================================
+  // ---- Main ----
+  // ==========================================================================
+  initial begin
+    string test_name;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "ring_wrap";
+    for (int ring = 0; ring < 2; ring++) begin
+      cap[ring] = JOBS;
+      submitted[ring] = 0;
+      rung[ring] = 0;
+      reads[ring] = 0;
+      retired[ring] = 0;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (test_name == "ring_wrap") ring_wrap_run();
+    else if (test_name == "slot_reuse") slot_reuse_run();
+    else fail($sformatf("no test named %s", test_name));
+
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
