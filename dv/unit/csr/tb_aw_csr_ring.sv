@@ -883,8 +883,8 @@ module tb_aw_csr_ring;
     end
   endtask
 
-  // Every job up to the limit rung and read, then every record retired
-  task automatic finish_case(int ring, string where);
+  // Every job up to the limit rung and passed by the consumer index
+  task automatic poll_to_limit(int ring, string where);
     longint start = cycle;
     while (cons_read[ring] != 16'(limit[ring]) || submitted[ring] != limit[ring]) begin
       if (cycle - start > RELEASE_CYCLES) begin
@@ -894,6 +894,11 @@ module tb_aw_csr_ring;
       end
       poll(ring);
     end
+  endtask
+
+  // Then every record retired
+  task automatic finish_case(int ring, string where);
+    poll_to_limit(ring, where);
     drain();
     expect_reg(ring_reg(ring, REG_URING_CONS), 16'(limit[ring]), {where, ", consumer index"});
   endtask
@@ -945,23 +950,25 @@ module tb_aw_csr_ring;
     finish_case(ring, where);
   endtask
 
-  // A beat of one ring held while jobs of the other pass. Each consumer
-  // index follows the beats of its own ring.
+  // A beat of one ring held while two entries of the other are read. Each
+  // consumer index follows the beats of its own ring. No job younger than
+  // the held one starts before its beat, so the other ring stops there.
   task automatic reuse_cross(int ring, string where);
     int          other = 1 - ring;
     int unsigned first = submitted[ring];
     limit[ring]  = first + 2;
-    limit[other] = submitted[other] + 6;
+    limit[other] = submitted[other] + 2;
     held[ring][16'(first)] = 1'b1;
     refill(ring);
     wait_reads(ring, first + 2, where);
-    finish_case(other, where);
+    poll_to_limit(other, where);
     check_cons(ring);
     if (cons_read[ring] != 16'(first))
       fail($sformatf("%s: consumer index of ring %0d at %h while index %h is held", where, ring,
                      cons_read[ring], first));
     held[ring].delete(16'(first));
     finish_case(ring, where);
+    finish_case(other, where);
   endtask
 
   // Every record of the run in the counters
