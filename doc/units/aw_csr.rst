@@ -193,8 +193,8 @@ asserts the properties listed below.
      - Readys and valids low in reset, responses held until taken and
        always OKAY, no response without a request, master valids held
    * - Descriptor reads
-     - Request held stable, one aligned beat at the consumer slot of its
-       ring, only into a free context, no fourth bulk job, a beat only for a
+     - Request held stable, one aligned beat at the next slot of a ring
+       that holds work, only into a free context, no fourth bulk job, a beat only for a
        context awaiting one
    * - Start
      - Only for a job whose good descriptor has returned and that has not

@@ -141,6 +141,7 @@ module aw_csr_sva #(
   logic [CTX-1:0] older[CTX];
   logic [511:0] desc[CTX];
   logic [15:0] ring_index[CTX];
+  logic [15:0] uring_issue, bring_issue;
   logic [1:0] end_status[CTX];
   logic [14:0] end_pages[CTX];
   logic [2:0] end_mode[CTX];
@@ -176,6 +177,8 @@ module aw_csr_sva #(
       merge <= '0;
       end_count <= 0;
       tkt_count <= 0;
+      uring_issue <= '0;
+      bring_issue <= '0;
       for (int c = 0; c < CTX; c++) older[c] <= '0;
     end else begin
       aw_open <= aw_open + int'(aw_fire) - int'(b_fire);
@@ -190,7 +193,9 @@ module aw_csr_sva #(
         own_end[csr_rd_ctx] <= 1'b0;
         ticketed[csr_rd_ctx] <= 1'b0;
         merge[csr_rd_ctx] <= 1'b0;
-        ring_index[csr_rd_ctx] <= csr_rd_urgent ? ring_uring_cons : ring_bring_cons;
+        ring_index[csr_rd_ctx] <= csr_rd_urgent ? uring_issue : bring_issue;
+        if (csr_rd_urgent) uring_issue <= uring_issue + 16'd1;
+        else bring_issue <= bring_issue + 16'd1;
         accept_cycle[csr_rd_ctx] <= cycle_count;
         for (int c = 0; c < CTX; c++) older[c][csr_rd_ctx] <= 1'b0;
         older[csr_rd_ctx] <= inflight;
@@ -268,7 +273,8 @@ module aw_csr_sva #(
   // value, which a release in the same time step has already raised.
   logic run_q = 1'b0;
   logic [15:0] uring_cons_q, bring_cons_q, cring_prod_q, cring_reserved_q;
-  logic urgent_read_q, bulk_read_q, cring_room_q;
+  logic [15:0] uring_issue_q, bring_issue_q;
+  logic urgent_beat_q, urgent_beat_qq, bulk_beat_q, bulk_beat_qq, cring_room_q;
   logic [CTX-1:0] inflight_q;
   logic [1:0] done_q = '0;
   logic [1:0] done_ctx_q[2];
@@ -289,8 +295,12 @@ module aw_csr_sva #(
     bring_cons_q     <= ring_bring_cons;
     cring_prod_q     <= cring_prod;
     cring_reserved_q <= cring_reserved;
-    urgent_read_q    <= rd_fire && csr_rd_urgent && regs_uring_prod != ring_uring_cons;
-    bulk_read_q      <= rd_fire && !csr_rd_urgent && regs_bring_prod != ring_bring_cons;
+    uring_issue_q    <= uring_issue;
+    bring_issue_q    <= bring_issue;
+    urgent_beat_q    <= fetch_rd_valid && urgent[fetch_rd_ctx];
+    urgent_beat_qq   <= urgent_beat_q;
+    bulk_beat_q      <= fetch_rd_valid && !urgent[fetch_rd_ctx];
+    bulk_beat_qq     <= bulk_beat_q;
     cring_room_q     <= {1'b0, 16'(cring_reserved - regs_cring_cons)} < (17'd1 << regs_cring_size);
     inflight_q       <= inflight;
     done_q           <= {done_q[0], rst_n && out_rec_done};
@@ -319,6 +329,7 @@ module aw_csr_sva #(
   logic start_parked;
   int   bulk_jobs;
   logic [CTX-1:0] parked;
+  logic [CTX-1:0] uring_passed, bring_passed;
 
   always_comb begin
     start_parked = 1'b0;
@@ -330,6 +341,13 @@ module aw_csr_sva #(
         start_parked = 1'b1;
       end
       bulk_jobs += int'(inflight[k] && !urgent[k]);
+    end
+    // Contexts awaiting a beat whose index the consumer index has passed
+    for (int c = 0; c < CTX; c++) begin
+      uring_passed[c] = inflight[c] && fetching[c] && urgent[c] &&
+          16'(ring_index[c] - ring_uring_cons) >= 16'(uring_issue - ring_uring_cons);
+      bring_passed[c] = inflight[c] && fetching[c] && !urgent[c] &&
+          16'(ring_index[c] - ring_bring_cons) >= 16'(bring_issue - ring_bring_cons);
     end
     for (int c = 0; c < CTX; c++) begin
       parked[c] = 1'b0;
@@ -362,8 +380,8 @@ module aw_csr_sva #(
   );
 
   wire [47:0] rd_addr_expected = csr_rd_urgent ?
-      slot_address(regs_uring_base, ring_uring_cons, regs_uring_size, 6) :
-      slot_address(regs_bring_base, ring_bring_cons, regs_bring_size, 6);
+      slot_address(regs_uring_base, uring_issue, regs_uring_size, 6) :
+      slot_address(regs_bring_base, bring_issue, regs_bring_size, 6);
 
   // The entry was reserved in the previous cycle
   wire [31:0] cycles_expected = cycle_count - 32'd1 - accept_cycle[csr_tkt_ctx];
@@ -431,8 +449,13 @@ module aw_csr_sva #(
 
   a_rd_slot :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> csr_rd_addr == rd_addr_expected)
-  else $error("aw_csr: descriptor read at %h, expected the consumer slot at %h",
+  else $error("aw_csr: descriptor read at %h, expected the next slot at %h",
               $sampled(csr_rd_addr), $sampled(rd_addr_expected));
+
+  a_rd_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fire |-> (csr_rd_urgent ? regs_uring_prod != uring_issue : regs_bring_prod != bring_issue))
+  else $error("aw_csr: descriptor read of a ring that holds no work");
 
   a_rd_free_context :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> !inflight[csr_rd_ctx])
@@ -448,17 +471,36 @@ module aw_csr_sva #(
   else $error("aw_csr: descriptor beat for context %0d, which awaits none", fetch_rd_ctx);
 
   // ---- Ring indices ----
+  a_ring_cons_reset :
+  assert property (@(posedge clk) started && !rst_n |->
+      ring_uring_cons == 16'd0 && ring_bring_cons == 16'd0)
+  else $error("aw_csr: consumer index other than 0 in reset");
+
+  // A consumer index moves two cycles after a beat of its ring, forward and
+  // never past the next entry to be read.
   a_uring_cons_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && ring_uring_cons != uring_cons_q |->
-      urgent_read_q && ring_uring_cons == uring_cons_q + 16'd1)
-  else $error("aw_csr: urgent consumer index moved without a read of work");
+      live && ring_uring_cons != uring_cons_q |-> urgent_beat_qq &&
+      16'(ring_uring_cons - uring_cons_q) <= 16'(uring_issue_q - uring_cons_q))
+  else $error("aw_csr: urgent consumer index moved from %h to %h without a beat, or past %h",
+              $sampled(uring_cons_q), $sampled(ring_uring_cons), $sampled(uring_issue_q));
 
   a_bring_cons_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && ring_bring_cons != bring_cons_q |->
-      bulk_read_q && ring_bring_cons == bring_cons_q + 16'd1)
-  else $error("aw_csr: bulk consumer index moved without a read of work");
+      live && ring_bring_cons != bring_cons_q |-> bulk_beat_qq &&
+      16'(ring_bring_cons - bring_cons_q) <= 16'(bring_issue_q - bring_cons_q))
+  else $error("aw_csr: bulk consumer index moved from %h to %h without a beat, or past %h",
+              $sampled(bring_cons_q), $sampled(ring_bring_cons), $sampled(bring_issue_q));
+
+  a_uring_cons_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) uring_passed == '0)
+  else $error("aw_csr: URING_CONS %h passed the unanswered read of context %b",
+              $sampled(ring_uring_cons), $sampled(uring_passed));
+
+  a_bring_cons_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) bring_passed == '0)
+  else $error("aw_csr: BRING_CONS %h passed the unanswered read of context %b",
+              $sampled(ring_bring_cons), $sampled(bring_passed));
 
   a_cring_prod_behind_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) 16'(cring_reserved - cring_prod) <= 16'd4)

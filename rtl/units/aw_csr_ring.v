@@ -181,8 +181,8 @@ module aw_csr_ring #(
   reg [AW_CTX_W-1:0] req_ctx_q;
   reg [AW_ADDR_W-1:0] req_addr_q;
   reg [AW_RING_IDX_W-1:0] req_index_q;
-  reg [AW_RING_IDX_W-1:0] uring_cons_q;
-  reg [AW_RING_IDX_W-1:0] bring_cons_q;
+  reg [AW_RING_IDX_W-1:0] uring_read_index_q;
+  reg [AW_RING_IDX_W-1:0] bring_read_index_q;
   reg [AW_CTX_W-1:0] free_ctx;
 
   always @(*) begin
@@ -199,8 +199,8 @@ module aw_csr_ring #(
   reg [AW_ADDR_W-1:0] bring_addr_q;
 
   wire any_free = |ctx_idle;
-  wire urgent_work = (regs_uring_prod != uring_cons_q);
-  wire bulk_work = (regs_bring_prod != bring_cons_q);
+  wire urgent_work = (regs_uring_prod != uring_read_index_q);
+  wire bulk_work = (regs_bring_prod != bring_read_index_q);
   wire bulk_room = (bulk_count < AW_BULK_CTX_MAX[BULK_COUNT_W-1:0]);
   wire take_urgent = regs_enable & any_free & urgent_work;
   wire take_bulk = regs_enable & any_free & ~urgent_work & bulk_work & bulk_room;
@@ -209,7 +209,7 @@ module aw_csr_ring #(
 
   // ---- Slot addresses ----
   // Both slot addresses are registered, so the decision only selects one.
-  // They trail the consumer index by a cycle, so no decision is made in the
+  // They trail the read index by a cycle, so no decision is made in the
   // cycle after a read is accepted. Their high part lags the base by two
   // cycles, which is never seen because the base changes only while the ring
   // is empty and disabled.
@@ -221,9 +221,9 @@ module aw_csr_ring #(
   reg [SLOT_HIGH_W-1:0] bring_high_carry_q;
 
   wire [DESC_OFFSET_W:0] uring_low = {1'b0, regs_uring_base[DESC_OFFSET_W-1:0]} +
-      {1'b0, desc_offset(uring_cons_q, regs_uring_size)};
+      {1'b0, desc_offset(uring_read_index_q, regs_uring_size)};
   wire [DESC_OFFSET_W:0] bring_low = {1'b0, regs_bring_base[DESC_OFFSET_W-1:0]} +
-      {1'b0, desc_offset(bring_cons_q, regs_bring_size)};
+      {1'b0, desc_offset(bring_read_index_q, regs_bring_size)};
 
   always @(posedge clk) begin
     uring_high_q       <= regs_uring_base[AW_ADDR_W-1:DESC_OFFSET_W];
@@ -238,12 +238,12 @@ module aw_csr_ring #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q  <= 1'b0;
-      req_urgent_q <= 1'b0;
-      req_ctx_q    <= {AW_CTX_W{1'b0}};
-      read_gap_q   <= 1'b0;
-      uring_cons_q <= {AW_RING_IDX_W{1'b0}};
-      bring_cons_q <= {AW_RING_IDX_W{1'b0}};
+      req_valid_q        <= 1'b0;
+      req_urgent_q       <= 1'b0;
+      req_ctx_q          <= {AW_CTX_W{1'b0}};
+      read_gap_q         <= 1'b0;
+      uring_read_index_q <= {AW_RING_IDX_W{1'b0}};
+      bring_read_index_q <= {AW_RING_IDX_W{1'b0}};
     end else begin
       read_gap_q <= rd_fire;
       if (req_load) begin
@@ -254,10 +254,10 @@ module aw_csr_ring #(
         req_valid_q <= 1'b0;
       end
       if (rd_fire && req_urgent_q) begin
-        uring_cons_q <= uring_cons_q + 1'b1;
+        uring_read_index_q <= uring_read_index_q + 1'b1;
       end
       if (rd_fire && !req_urgent_q) begin
-        bring_cons_q <= bring_cons_q + 1'b1;
+        bring_read_index_q <= bring_read_index_q + 1'b1;
       end
     end
   end
@@ -265,7 +265,44 @@ module aw_csr_ring #(
   always @(posedge clk) begin
     if (req_load) begin
       req_addr_q  <= take_urgent ? uring_addr_q : bring_addr_q;
-      req_index_q <= take_urgent ? uring_cons_q : bring_cons_q;
+      req_index_q <= take_urgent ? uring_read_index_q : bring_read_index_q;
+    end
+  end
+
+  // ---- Consumer indices ----
+  // A ring's consumer index stops at its oldest context still awaiting a
+  // beat, so software never refills a slot whose read is unanswered. The
+  // reads of a ring are accepted in index order, so age gives the lowest
+  // index across the 16-bit wrap as well.
+  reg [AW_RING_IDX_W-1:0] uring_cons_q;
+  reg [AW_RING_IDX_W-1:0] bring_cons_q;
+  reg [AW_CTX_NUM-1:0] fetch_urgent;
+  reg [AW_CTX_NUM-1:0] fetch_bulk;
+  reg [AW_RING_IDX_W-1:0] uring_oldest_index;
+  reg [AW_RING_IDX_W-1:0] bring_oldest_index;
+
+  always @(*) begin
+    for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
+      fetch_urgent[c] = (state_q[c] == CTX_FETCH) & urgent_q[c];
+      fetch_bulk[c]   = (state_q[c] == CTX_FETCH) & ~urgent_q[c];
+    end
+    uring_oldest_index = {AW_RING_IDX_W{1'b0}};
+    bring_oldest_index = {AW_RING_IDX_W{1'b0}};
+    for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
+      uring_oldest_index = uring_oldest_index |
+          ({AW_RING_IDX_W{fetch_urgent[c] & ~(|(older_q[c] & fetch_urgent))}} & index_q[c]);
+      bring_oldest_index = bring_oldest_index |
+          ({AW_RING_IDX_W{fetch_bulk[c] & ~(|(older_q[c] & fetch_bulk))}} & index_q[c]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uring_cons_q <= {AW_RING_IDX_W{1'b0}};
+      bring_cons_q <= {AW_RING_IDX_W{1'b0}};
+    end else begin
+      uring_cons_q <= (|fetch_urgent) ? uring_oldest_index : uring_read_index_q;
+      bring_cons_q <= (|fetch_bulk) ? bring_oldest_index : bring_read_index_q;
     end
   end
 
