@@ -1325,8 +1325,9 @@ against a reference of its own.
        output unit, and rings of 4 (urgent), 8 (bulk) and 4 (completion)
        entries. 66,560 jobs on each submission ring, so each producer and
        consumer index passes 65,535 to 0 once and the completion indices
-       twice. Every descriptor read must be at the consumer slot of its
-       ring and only for work rung, every ticket at the next completion
+       twice. Every descriptor read must be at the read slot of its ring
+       and only for work rung, the consumer indices must never pass a read
+       whose beat has not returned, every ticket at the next completion
        entry and only while it is free, and every record must match its
        job. At the last index before each submission wrap the ring drains
        and one doorbell takes it past the wrap, with the producer and
@@ -1337,6 +1338,15 @@ against a reference of its own.
        irq are checked and cleared around every wrap, and the counters at
        the end. A descriptor read error at urgent index 65,535 and a bad
        descriptor at bulk index 0 must end with their own records.
+   * - csr_slot_reuse
+     - The same bench with rings of one and two entries. The stub holds
+       chosen descriptor beats while software, polling the consumer index,
+       refills each slot as soon as the index has passed it. On each ring,
+       and with one ring held while the other is read: a good job, a read
+       error, a bad descriptor, two beats returned out of order, CTRL.ENABLE
+       cleared and a reset while a beat is held. Every index must start the
+       descriptor written into it first, every record must carry its tag,
+       status and index, and CONS must equal PROD at the end.
    * - model_selftest, model_cases
      - The model's own checks of section 3
 
@@ -2211,17 +2221,20 @@ the label of every property are listed below.
        a_axil_w_held_by_master,
        a_axil_ar_held_by_master
    * -
-     - One aligned beat at the consumer slot of its ring into a free
-       context, no fourth bulk job, data only for a context that awaits
+     - One aligned beat at the read slot of its ring, only for a ring
+       that holds work, into a free context, no fourth bulk job, data only for a context that awaits
        it
-     - a_rd_reset_quiet, a_rd_held, a_rd_shape, a_rd_slot,
+     - a_rd_reset_quiet, a_rd_held, a_rd_shape, a_rd_slot, a_rd_work,
        a_rd_free_context, a_rd_bulk_limit,
        a_rd_return_expected
    * -
-     - Consumer indices move only with a descriptor read, the
-       completion producer index moves by one, never past the
-       reserved entry, and no entry is reserved in a full ring
-     - a_uring_cons_step, a_bring_cons_step,
+     - Consumer indices 0 in reset, moving forward two cycles after
+       a beat of their ring, never past the read index or an
+       unanswered read, the completion producer index moves by one,
+       never past the reserved entry, and no entry is reserved in a
+       full ring
+     - a_ring_cons_reset, a_uring_cons_step, a_bring_cons_step,
+       a_uring_cons_returned, a_bring_cons_returned,
        a_cring_prod_behind_reserved,
        a_cring_prod_step, a_cring_reserve_room
    * -
