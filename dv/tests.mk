@@ -307,6 +307,9 @@ $(call test, tree_probe_edges_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 262,
 $(call test, tree_probe_mix,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 263,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 $(call test, tree_probe_mix_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 264,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 $(call test, tree_probe_mix_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 265,  both,      +TEST=tree_probe_mix +max_cycles=400000)
+$(call test, latency_lower_line,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 270,  both,      +TEST=latency_lower_line +max_cycles=400000)
+$(call test, latency_lower_line_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 271,  both,      +TEST=latency_lower_line +max_cycles=400000)
+$(call test, latency_lower_line_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 272,  sim,       +TEST=latency_lower_line +max_cycles=400000)
 
 # ---- Accuracy where V cancels ----
 # Seeds of the random tests, found by a sweep of new seeds, whose jobs hold a
