@@ -878,6 +878,18 @@ Both stands for -B16 and -I8.
        mode.
      - Both
      - DR-10
+   * - latency_lower_line
+     - Measurement mode. Two-page jobs whose lower page lies in an earlier
+       block-table line than the query page's, with every summary bit up to
+       the query page's set: a window of W = 1 at qp a multiple of 16, one
+       leaf bit below page 256 with W = 0 at qp from 15,000 up, one dilated
+       page, one global page, and a tree block of T = 16 that reaches into
+       page qp - 1 at qp a multiple of 16. Four qp from 10,240 to 16,383
+       each, with and without append, and MASKADDR at offsets 0 and 3,968
+       of a 4 KiB page. Each within ``520 x 2 + 1,500`` cycles. The log
+       gives the figures on its LATENCY_LOWER_LINE lines.
+     - Both
+     - Section 12
    * - mask_error_order
      - Mask line errors whose data returns first, then last (a burst held
        600 cycles): a header error, a header that fails its check beside a
@@ -1368,6 +1380,9 @@ checks the -F8 VERSION value at start-up (FR-01, FR-02).
    * - latency_f8, random_f8
      - Simulator
      - The latency budget for 1, 2 and 16 pages, and the random mix
+   * - latency_lower_line_f8
+     - Simulator
+     - The latency budget for a lower page in an earlier block-table line
    * - multi_page_f8, random_seed2_f8
      - Simulator, make long
      - Visited order over eight pages, and the random mix on a second seed
