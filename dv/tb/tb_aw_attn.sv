@@ -2321,6 +2321,40 @@ module tb_aw_attn;
     check_budget("LATENCY", 1, j.record_cycle - j.doorbell_cycle, 520 + 1500);
   endtask
 
+  // The only bitmap page of each job lies in the last needed leaf line and
+  // in a lower block-table line than the query page, so neither is known
+  // before the mask reads end. Every summary bit up to the query page's is
+  // set. Measurement mode, with and without append, MASKADDR at offsets 0
+  // and 3,968 of a 4 KiB page.
+  task automatic test_latency_late_leaf();
+    int queries[2] = '{16000, 16383};
+    int offsets[2] = '{0, 3968};
+    tb_mem_cfg.set_measure();
+    foreach (queries[q])
+      for (int append = 0; append < 2; append++)
+        foreach (offsets[o]) begin
+          int          qp = queries[q];
+          int          rank = qp / 64 - 1;
+          int          page = 64 * rank + 5;
+          aw_maskd     m = env.window_mask(0);
+          aw_tb_job    j;
+          bit   [47:0] region = env.alloc(2 * 4096, 4096);
+          string       name = $sformatf("late_leaf_qp%0d_page%0d_append%0d_offset%0d", qp, page,
+                                        append, offsets[o]);
+          set_summary(m, 0, qp / 64, 1'b1);
+          m.leaves[rank] = 64'h1 << 5;
+          j = env.make_job(env.new_seq(qp + 2), 64 * qp + 1 + q * 40, 1'(append), m, 1'b0, name);
+          place_mask(j, region + 48'(offsets[o]));
+          submit_one(j);
+          wait_idle();
+          expect_outcome(j, AW_ST_OK, 2);
+          expect_start_read(j);
+          check_budget($sformatf("LATENCY_LATE_LEAF qp=%0d page=%0d append=%0d offset=%0d", qp,
+                                 page, append, offsets[o]), 2, j.record_cycle - j.doorbell_cycle,
+                       520 * 2 + 1500);
+        end
+  endtask
+
   // Unneeded mask lines of two full-context jobs over the result area and
   // the append slot of a third job that runs beside them
   task automatic test_mask_overlap_write();
@@ -3567,6 +3601,7 @@ module tb_aw_attn;
     `AW_TB_TEST("append_unneeded_leaf_error",  test_append_unneeded_leaf_error)
     `AW_TB_TEST("latency_append",              test_latency_append)
     `AW_TB_TEST("latency_far_page",            test_latency_far_page)
+    `AW_TB_TEST("latency_late_leaf",           test_latency_late_leaf)
     `AW_TB_TEST("mask_error_order",            test_mask_error_order)
     `AW_TB_TEST("mask_header_after_abort",     test_mask_header_after_abort)
     `AW_TB_TEST("mask_overlap_write",          test_mask_overlap_write)
