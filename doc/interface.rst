@@ -886,7 +886,10 @@ The block reads block-table and scale entries in 64-byte lines and may read
 any entry of a line it needs, including entries of pages the job does not
 visit. At the start of every job with LEN above 0 it also reads the query
 page's block-table line (and, in the 8-bit variants, its scale line), in any order with its
-mask reads. An error on such an early read counts only when a page that the
+mask reads. Once the mask header has returned, it may also read the
+block-table line (and in the 8-bit variants the scale line) of the lowest
+page that rule 1, 2, 3 or 5 of section 7 names, at any time before that page
+is translated. An error on such an early read counts only when a page that the
 job translates uses the line. It caches lines only for the job that read them,
 so every write that software makes before a doorbell is seen by the job it
 rings for.

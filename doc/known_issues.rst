@@ -32,12 +32,14 @@ The points below are known weaknesses that no failing test shows.
    * - Item
      - Status
    * - Mask lines ahead of Q
-     - A job whose query page is 512 or above reads mask lines 0 to 15 as
-       its first burst, and the read arbiter serves that burst ahead of
-       the Q read. Up to 14 lines that the job may not need therefore
-       return before Q, and the append and the first KV burst of a job at
-       the largest context come up to 14 cycles later. The later mask
-       bursts wait behind the other control reads.
+     - The read arbiter serves every mask burst of a job ahead of its Q
+       read, and the bursts after the first only behind the block-table
+       lines and the append source, because leaf lines hold up the first
+       translation. A job whose query page is 512 or above therefore
+       receives Q up to 32 cycles later, also when it needs none of these
+       lines, and a job without append whose first page shares the query
+       page's block-table line issues its first KV burst up to 32 cycles
+       later. An urgent append job is the exception (section 1).
    * - Dropped pages
      - A page found to be dropped only in aw_pv (a V quarter closed with
        an error after aw_qk and aw_smax computed the page, or its job

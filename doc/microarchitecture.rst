@@ -270,11 +270,17 @@ aw_fetch grants control requests ahead of KV bursts, urgent requests ahead of
 bulk ones, and otherwise in the fixed order aw_csr, aw_mask, aw_ptw,
 aw_append, aw_sched, aw_merge. aw_merge comes last because its requests
 (a list of at most 8 lines, one log-sum-exp line per partial) are never on
-the path of an attention job's first KV burst. An aw_mask burst that does not start at line 0
-(``mask_rd_user`` above 0) is granted only when no other control request of
-its urgency is waiting. The lines of these bursts are needed only for a
-bitmap that reaches them, and ahead of Q they would delay the append and the
-first KV burst. aw_mask still issues its bursts in ascending order, because it
+the path of an attention job's first KV burst. An aw_mask burst that does
+not start at line 0 (``mask_rd_user`` above 0) waits while an aw_ptw or
+aw_append request of its urgency is waiting, and goes ahead of aw_sched and
+aw_merge. Its leaf lines hold up the first page token, and a first page
+outside the query page's block-table line is translated only after a
+memory read of its own (section 11.2), so these lines must not wait behind
+the 64 beats of Q. Q then returns up to 32 beats later. The exception is an
+urgent job with the append flag, whose append write and so its first KV
+read wait for Q. aw_mask drives ``mask_rd_ahead`` low for its bursts, and
+they are granted only when no other control request of their urgency is
+waiting. aw_mask still issues its bursts in ascending order, because it
 holds one request at a time.
 
 5. Page stream
@@ -349,6 +355,13 @@ token whose entry is invalid or whose line read failed leaves with its fault
 code, and every later token of that context is dropped until the next start.
 For a tail token that translates cleanly, aw_ptw pulses ``ptw_tail_valid``
 to aw_append in the cycle the token leaves.
+
+While a job's mask setup waits for leaf lines, aw_mask names the smallest
+page that the window, dilated, global and tree rules select with
+``mask_hint_valid`` and ``mask_hint_page``, once per job and before the
+job's first token. aw_ptw prefetches that page's block-table line (and in
+-I8 its scale line), so the line is read while the leaf lines are still
+coming in. A bitmap page below it is not known at that time.
 
 6. Slots and buffers
 ====================
@@ -984,6 +997,24 @@ the final stream and the 200-cycle write response. A job of two pages or more
 also pays for the merge pass ahead of its final stream, so the -B16 margin is
 smallest at two pages. In -I8 a page is read in half the beats, so the margin
 grows with P.
+
+Only the query page's block-table line is read at the start. A first page
+outside it is translated after a read of its own line, so the job's first
+KV burst waits for that read instead of for Q. The read starts with the
+page's token once setup has ended, or, for a page of the window, dilated,
+global or tree rules, with the hint of section 5.3 about 20 cycles after
+the header. Setup ends a few cycles after the last needed leaf line, and
+the leaf lines are read ahead of Q (section 4), so even at the largest
+context the first token follows the header by about 60 cycles. A job whose
+first page is a bitmap page outside the query page's line therefore issues
+its first KV burst about 200 cycles later than one whose pages share that
+line, which a -B16 job of two pages can afford (latency_lower_line and
+latency_late_leaf). Later pages are not delayed, because their tokens
+follow the first within a few cycles and their lines return while the
+first page streams. The leaf lines of an urgent append job stay behind its
+Q (section 4), which the latency of such a job with a bitmap first page
+outside the query page's line does not afford (Awasa-ATTN Known Issues,
+section 1).
 
 The measured latencies (top-level tests latency in -B16 and latency_i8 in
 -I8) and the urgent start (urgent_start and urgent_start_loaded) are given in
@@ -1725,10 +1756,8 @@ passed and line 1 is in, without waiting for line 2.
 
 With a needed leaf line the scan waits for line 2. Where line 2 starts a
 burst of its own (MASKADDR at offset 3,968 of a 4 KiB page), aw_fetch grants
-that burst only after the job's other control reads, so setup, the first
-token, its translation and an append move behind Q by about 15 cycles. A job
-without TREE whose needed leaf lines lie past its first burst waits in the
-same way.
+that burst behind the block-table line and the append source but ahead of Q
+(section 4), so setup still ends before Q's last beat.
 
 The visibility is applied in existing stages of aw_qk, aw_smax and aw_pv,
 and the block pages use the window source's step, so no stage and no cycle

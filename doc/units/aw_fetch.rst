@@ -38,6 +38,11 @@ The grant order in a cycle with a free tag is listed below.
      - Bulk data burst: a KV burst of a bulk slot or a bulk merge result
        burst
 
+An aw_mask request that does not start at line 0 (``mask_rd_user`` above 0)
+waits while an aw_ptw or aw_append request of its urgency waits, and goes
+ahead of aw_sched and aw_merge. With ``mask_rd_ahead`` low it waits while any
+other control request of its urgency waits.
+
 Data bursts are granted only while the number of outstanding data bursts
 (KV and result) is below ``csr_kv_inflight``. Among slots of one urgency the
 slot whose command was taken first goes first. When a slot and aw_merge both

@@ -20,6 +20,9 @@ in the user field. Every line of the extent is requested even after an error
 or ``sched_abort``, and ``mask_ctx_busy`` stays high until the last burst
 has returned, so the record of a job never overtakes its mask reads. A start
 with LEN 0 reads nothing and raises ``mask_setup_done`` at once.
+``mask_rd_ahead`` is high with every burst but those of an urgent job with
+the append flag, which must not pass its Q read (Awasa-ATTN
+Microarchitecture, section 4).
 
 The header is checked as its beat arrives, and the summary is cut to the
 bits up to the query page's, ``qp / 64``. Its population count gives the
@@ -39,7 +42,7 @@ and visits only the summary bytes that have a set bit, at most one per
 cycle. A tree job with BITMAP clear, or with no set summary bit up to
 ``qp / 64``, needs no leaf line, and its scan ends as soon as the header has
 passed its check and line 1 is in, without waiting for line 2, which may sit
-in a burst that aw_fetch grants after Q. A byte whose first leaf has rank r
+in a burst of its own. A byte whose first leaf has rank r
 waits until leaf lines ``r / 8`` and ``r / 8 + 1`` (leaf indices, stored as
 described under Leaf store) are in, because its leaves lie in those two
 lines at most. Line ``r / 8`` alone is enough when r is a
@@ -107,6 +110,16 @@ because a tree of compares does not fit the cycle. The generator
 stays one page ahead, so the ``last`` flag is known when a page is sent.
 The first dilated page, ``qp mod D`` when ``N x D`` exceeds qp, comes from a
 14-cycle restoring remainder at setup.
+
+A generator whose setup still waits for leaf lines sends its smallest
+candidate to aw_ptw as a hint, once, in the first cycle with fresh
+candidates after the remainder, before any leaf is loaded. The hint is the
+first page of the window, dilated, global and tree rules and leaves on
+``mask_hint_valid`` and ``mask_hint_page`` (bit c and bits ``[14c + 13 :
+14c]`` for context c) in the next cycle. A bitmap page below it is not
+known yet, so the hint is not always the job's first page. A job whose
+setup is done when the generator starts sends no hint, because its first
+token follows at once.
 
 In a tree job the window source also covers the block pages, as in
 Awasa-ATTN Microarchitecture, section 13.3. Its range starts at
@@ -228,6 +241,10 @@ token, that an offered token keeps its context busy, that errors carry
 phase MASK, that the pages sent equal a reference set built from the
 header and leaves as they pass the read bus, and for a tree job that the
 block pages are in that set, that ``j0`` and
-``block_only`` match the reference, that ``mask_tree_valid`` pulses once
+``block_only`` match the reference, that a hint names the smallest page of
+the window, dilated, global and tree rules once per job, before the
+context's first token and no later than a cycle after ``mask_setup_done``
+rises, that
+``mask_tree_valid`` pulses once
 before ``mask_setup_done`` with line 1 of the job, and that tokens of a job
 without TREE carry ``AW_TREE_J0_NONE`` and ``block_only`` 0.

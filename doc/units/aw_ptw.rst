@@ -86,6 +86,39 @@ token arrives, and the first translation waits on no memory read (section
 an error. A token whose line is FAILED leaves with
 fault BUSERR, so an error is only reported by a token that needs the line.
 
+First page hint
+---------------
+
+A hint from aw_mask names the first page of a job whose mask setup still
+waits for leaf lines. Such a page can lie below the query page's line, and
+its token reaches aw_ptw only after setup, so its line is prefetched on the
+hint instead. The hint is kept per context until no start enters the early
+stages and the context has no prefetch request standing, and then passes
+S1 to S3 as a start does, with a valid bit of its own. It sets the
+block-table prefetch request, below a start and a next-line request, and in
+-I8 the scale request, but never the query page's line, which limits the
+next-line prefetch. A start, an abort, a fault or the end token drops it as
+it drops the prefetch requests. The ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``mask_hint_valid``
+     - in
+     - 4
+     - One pulse per job at most, bit c for context c, never in the cycle
+       of the context's start
+   * - ``mask_hint_page``
+     - in
+     - 4 x 14
+     - Page of context c at bits ``[14c + 13 : 14c]``, valid with its
+       pulse
+
 Faults and aborts
 -----------------
 
@@ -145,4 +178,7 @@ scales are 1.0 in -B16, that ``j0`` and ``block_only`` leave as they came
 in, that the tail pulse matches a clean tail token
 leaving, and that the context is busy while its tokens or reads are inside.
 It also asserts the round robin of the translation pick: while one
-context's head waits ready, no other context takes two normal picks.
+context's head waits ready, no other context takes two normal picks. For
+hints it asserts that none arrives in the cycle of its context's start,
+that a waiting hint keeps its context busy, and that the start stage S1 is
+entered only by a start.

@@ -15,6 +15,7 @@ module aw_mask_sva (
     input logic [  1:0] mask_rd_ctx,
     input logic         mask_rd_urgent,
     input logic [  7:0] mask_rd_user,
+    input logic         mask_rd_ahead,
     input logic         fetch_rd_valid,
     input logic [511:0] fetch_rd_data,
     input logic         fetch_rd_err,
@@ -33,6 +34,8 @@ module aw_mask_sva (
     input logic         mask_pg_end,
     input logic [  6:0] mask_pg_j0,
     input logic         mask_pg_block_only,
+    input logic [  3:0] mask_hint_valid,
+    input logic [ 55:0] mask_hint_page,
     input logic         sched_pgq_pop,
     input logic [  1:0] sched_pgq_pop_ctx,
     input logic [  3:0] sched_abort,
@@ -139,7 +142,7 @@ module aw_mask_sva (
   a_rd_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       mask_rd_valid && !fetch_rd_ready |=> mask_rd_valid && $stable(
-      {mask_rd_addr, mask_rd_beats, mask_rd_ctx, mask_rd_urgent, mask_rd_user}
+      {mask_rd_addr, mask_rd_beats, mask_rd_ctx, mask_rd_urgent, mask_rd_user, mask_rd_ahead}
   ))
   else $error("aw_mask: read request withdrawn or changed");
 
@@ -715,6 +718,58 @@ module aw_mask_sva (
         c, int'(group), bits
     ))
     else $error("aw_mask: ctx %0d leaf of group %0d names a page already sent", c, group);
+  end
+
+  // ---- First page hint ----
+  // A hint names the smallest page that rules 1 to 3 and 5 select, once per
+  // job and before the context's first token. It leaves a cycle after it is
+  // formed, and setup may end in between.
+  function automatic bit pattern(int c, int page);
+    int distance = qp[c] - page;
+    if (win_en[c] && page + window[c] >= qp[c]) return 1'b1;
+    if (dil_n[c] > 0 && distance > 0 && distance % dil_d[c] == 0 && distance / dil_d[c] <= dil_n[c])
+      return 1'b1;
+    for (int g = 0; g < globals_n[c]; g++) begin
+      if (globals[c][g] == page) return 1'b1;
+    end
+    return in_block(c, page);
+  endfunction
+
+  function automatic int first_pattern(int c);
+    for (int page = 0; page <= qp[c]; page++) begin
+      if (pattern(c, page)) return page;
+    end
+    return -1;
+  endfunction
+
+  bit hint_seen [CTX];
+  bit token_seen[CTX];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CTX; c++) begin
+      if (!rst_n || (csr_start_valid && csr_start_ctx == c)) begin
+        hint_seen[c]  <= 1'b0;
+        token_seen[c] <= 1'b0;
+      end else begin
+        if (mask_hint_valid[c]) hint_seen[c] <= 1'b1;
+        if (pg_fire && mask_pg_ctx == c) token_seen[c] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CTX; c++) begin : g_hint
+    wire [13:0] hint = mask_hint_page[14*c+:14];
+
+    a_hint_page :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mask_hint_valid[c] |-> int'(hint) == first_pattern(c))
+    else $error("aw_mask: ctx %0d hint page %0d, first pattern page %0d", c, hint, first_pattern(c));
+
+    a_hint_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mask_hint_valid[c] |-> !hint_seen[c] && !token_seen[c] && !$past(mask_setup_done[c]) &&
+        mask_ctx_busy[c])
+    else $error("aw_mask: ctx %0d second hint, or hint after a token or setup", c);
   end
 
   // ---- Errors ----

@@ -28,6 +28,7 @@ module aw_ptw_sva #(
     input logic        mask_pg_end,
     input logic [ 6:0] mask_pg_j0,
     input logic        mask_pg_block_only,
+    input logic [ 3:0] mask_hint_valid,
     input logic        ptw_pg_valid,
     input logic        sched_pg_ready,
     input logic [ 1:0] ptw_pg_ctx,
@@ -50,7 +51,9 @@ module aw_ptw_sva #(
     input logic [47:0] ptw_tail_addr,
     input logic [ 3:0] ptw_ctx_busy,
 
-    // T0 pick inside the unit, bound by name
+    // Early stages and T0 pick inside the unit, bound by name
+    input logic        start_s1,
+    input logic [ 3:0] hint_pend,
     input logic [ 3:0] head_ready,
     input logic        pick,
     input logic        pick_urgent,
@@ -237,6 +240,24 @@ module aw_ptw_sva #(
     assert property (@(posedge clk) disable iff (!rst_n)
         bulk_pick && head_ready[c] && pick_ctx != c |-> !passed[c][pick_ctx])
     else $error("aw_ptw: ctx %0d picked again while ctx %0d waited ready", pick_ctx, c);
+  end
+
+  // ---- First page hints ----
+  // Only a start may set the query page's line, which limits the next-line
+  // prefetch, so a hint must never pass through S1 as a start.
+  a_start_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) start_s1 == $past(csr_start_valid))
+  else $error("aw_ptw: start stage without a start");
+
+  for (genvar c = 0; c < CTX; c++) begin : hints
+    a_hint_not_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mask_hint_valid[c] |-> !(csr_start_valid && csr_start_ctx == c))
+    else $error("aw_ptw: ctx %0d hint in the cycle of its start", c);
+
+    a_hint_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) hint_pend[c] |-> ptw_ctx_busy[c])
+    else $error("aw_ptw: ctx %0d hint waiting while not busy", c);
   end
 
   // ---- Tail handover ----

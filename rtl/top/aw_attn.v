@@ -221,6 +221,7 @@ module aw_attn #(
   wire [AW_CTX_W-1:0] mask_rd_ctx;
   wire mask_rd_urgent;
   wire [AW_USER_W-1:0] mask_rd_user;
+  wire mask_rd_ahead;
   wire mask_pg_valid;
   wire [AW_CTX_W-1:0] mask_pg_ctx;
   wire [AW_PAGE_W-1:0] mask_pg_page;
@@ -232,6 +233,8 @@ module aw_attn #(
   wire mask_pg_end;
   wire [AW_TREE_J0_W-1:0] mask_pg_j0;
   wire mask_pg_block_only;
+  wire [AW_CTX_NUM-1:0] mask_hint_valid;
+  wire [AW_CTX_NUM*AW_PAGE_W-1:0] mask_hint_page;
   wire mask_tree_valid;
   wire [AW_CTX_W-1:0] mask_tree_ctx;
   wire [AW_TREE_ROWS_W-1:0] mask_tree_rows;
@@ -648,6 +651,7 @@ module aw_attn #(
       .mask_rd_ctx(mask_rd_ctx),
       .mask_rd_urgent(mask_rd_urgent),
       .mask_rd_user(mask_rd_user),
+      .mask_rd_ahead(mask_rd_ahead),
       .fetch_rd_valid(fetch_rd_valid[AW_CL_MASK]),
       .fetch_rd_data(fetch_rd_data),
       .fetch_rd_err(fetch_rd_err),
@@ -667,6 +671,8 @@ module aw_attn #(
       .mask_pg_end(mask_pg_end),
       .mask_pg_j0(mask_pg_j0),
       .mask_pg_block_only(mask_pg_block_only),
+      .mask_hint_valid(mask_hint_valid),
+      .mask_hint_page(mask_hint_page),
       .sched_pgq_pop(sched_pgq_pop),
       .sched_pgq_pop_ctx(sched_pgq_pop_ctx),
       .sched_abort(sched_abort),
@@ -719,6 +725,8 @@ module aw_attn #(
       .mask_pg_end(mask_pg_end),
       .mask_pg_j0(mask_pg_j0),
       .mask_pg_block_only(mask_pg_block_only),
+      .mask_hint_valid(mask_hint_valid),
+      .mask_hint_page(mask_hint_page),
       .ptw_pg_valid(ptw_pg_valid),
       .sched_pg_ready(sched_pg_ready),
       .ptw_pg_ctx(ptw_pg_ctx),
@@ -781,6 +789,7 @@ module aw_attn #(
       .mask_rd_ctx(mask_rd_ctx),
       .mask_rd_urgent(mask_rd_urgent),
       .mask_rd_user(mask_rd_user),
+      .mask_rd_ahead(mask_rd_ahead),
       .ptw_rd_valid(ptw_rd_valid),
       .ptw_rd_addr(ptw_rd_addr),
       .ptw_rd_beats(ptw_rd_beats),

@@ -37,6 +37,7 @@ module aw_fetch #(
     mask_rd_ctx,
     mask_rd_urgent,
     mask_rd_user,
+    mask_rd_ahead,
     ptw_rd_valid,
     ptw_rd_addr,
     ptw_rd_beats,
@@ -143,6 +144,7 @@ module aw_fetch #(
   input wire [AW_CTX_W-1:0] mask_rd_ctx;
   input wire mask_rd_urgent;
   input wire [AW_USER_W-1:0] mask_rd_user;
+  input wire mask_rd_ahead;
   input wire ptw_rd_valid;
   input wire [AW_ADDR_W-1:0] ptw_rd_addr;
   input wire [AW_BEATS_W-1:0] ptw_rd_beats;
@@ -376,15 +378,19 @@ module aw_fetch #(
   wire [AW_CLIENTS-1:0] client_want = (|(client_valid & client_urgent)) ?
       (client_valid & client_urgent) : client_valid;
 
-  // ---- Later mask bursts last ----
-  // A mask burst that does not start at line 0 goes behind every other
-  // control read of its urgency. These lines are often not needed, and
-  // ahead of Q they would delay the append and the first KV burst.
+  // ---- Later mask bursts ----
+  // A mask burst that does not start at line 0 waits for aw_ptw and
+  // aw_append, and with mask_rd_ahead low also for every other client. It
+  // goes ahead of Q otherwise, because its leaf lines hold up the first page
+  // token and so the first translation. The wait is found from the valids
+  // beside client_want, to keep it off the grant path. When it holds, a
+  // request of the mask's urgency stands, so the pick is never empty.
   localparam [AW_CLIENTS-1:0] CLIENT_MASK = 1 << AW_CL_MASK;
-
-  wire mask_later = mask_rd_user != {AW_USER_W{1'b0}};
-  wire [AW_CLIENTS-1:0] client_ahead = client_want & ~(mask_later ? CLIENT_MASK : {AW_CLIENTS{1'b0}});
-  wire [AW_CLIENTS-1:0] client_pick = (|client_ahead) ? client_ahead : client_want;
+  localparam [AW_CLIENTS-1:0] CLIENT_FIRST = (1 << AW_CL_PTW) | (1 << AW_CL_APPEND);
+  wire [AW_CLIENTS-1:0] mask_waits_for = (mask_rd_ahead ? CLIENT_FIRST : ~CLIENT_MASK) &
+      (mask_rd_urgent ? client_urgent : {AW_CLIENTS{1'b1}});
+  wire mask_behind = (mask_rd_user != {AW_USER_W{1'b0}}) && (|(client_valid & mask_waits_for));
+  wire [AW_CLIENTS-1:0] client_pick = client_want & ~(mask_behind ? CLIENT_MASK : {AW_CLIENTS{1'b0}});
 
   reg [AW_CLIENTS-1:0] client_grant;
   reg [AW_CLIENT_W-1:0] grant_client;

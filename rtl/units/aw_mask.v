@@ -18,6 +18,7 @@ module aw_mask #(
     mask_rd_ctx,
     mask_rd_urgent,
     mask_rd_user,
+    mask_rd_ahead,
     fetch_rd_valid,
     fetch_rd_data,
     fetch_rd_err,
@@ -37,6 +38,8 @@ module aw_mask #(
     mask_pg_end,
     mask_pg_j0,
     mask_pg_block_only,
+    mask_hint_valid,
+    mask_hint_page,
     sched_pgq_pop,
     sched_pgq_pop_ctx,
     sched_abort,
@@ -69,6 +72,7 @@ module aw_mask #(
   output wire [AW_CTX_W-1:0] mask_rd_ctx;
   output wire mask_rd_urgent;
   output wire [AW_USER_W-1:0] mask_rd_user;
+  output wire mask_rd_ahead;
   input wire fetch_rd_valid;
   input wire [AW_DATA_W-1:0] fetch_rd_data;
   input wire fetch_rd_err;
@@ -88,6 +92,8 @@ module aw_mask #(
   output wire mask_pg_end;
   output wire [AW_TREE_J0_W-1:0] mask_pg_j0;
   output wire mask_pg_block_only;
+  output wire [AW_CTX_NUM-1:0] mask_hint_valid;
+  output wire [AW_CTX_NUM*AW_PAGE_W-1:0] mask_hint_page;
   input wire sched_pgq_pop;
   input wire [AW_CTX_W-1:0] sched_pgq_pop_ctx;
   input wire [AW_CTX_NUM-1:0] sched_abort;
@@ -150,6 +156,7 @@ module aw_mask #(
       .start_valid     (csr_start_valid),
       .start_ctx       (csr_start_ctx),
       .start_urgent    (csr_start_urgent),
+      .start_append    (start_append),
       .start_len_zero  (start_len_zero),
       .start_qp        (start_qp),
       .start_addr      (start_addr),
@@ -163,6 +170,7 @@ module aw_mask #(
       .mask_rd_ctx     (mask_rd_ctx),
       .mask_rd_urgent  (mask_rd_urgent),
       .mask_rd_user    (mask_rd_user),
+      .mask_rd_ahead   (mask_rd_ahead),
       .fetch_rd_valid  (fetch_rd_valid),
       .fetch_rd_data   (fetch_rd_data),
       .fetch_rd_err    (fetch_rd_err),
@@ -298,6 +306,8 @@ module aw_mask #(
           .tok_end       (tok_end[ctx]),
           .tok_j0        (tok_j0[ctx]),
           .tok_block_only(tok_block_only[ctx]),
+          .hint_valid    (mask_hint_valid[ctx]),
+          .hint_page     (mask_hint_page[ctx*AW_PAGE_W+:AW_PAGE_W]),
           .busy          (gen_busy[ctx])
       );
     end

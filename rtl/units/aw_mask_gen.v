@@ -37,6 +37,8 @@ module aw_mask_gen (
     tok_end,
     tok_j0,
     tok_block_only,
+    hint_valid,
+    hint_page,
     busy
 );
 
@@ -97,6 +99,8 @@ module aw_mask_gen (
   output reg tok_end;
   output reg [AW_TREE_J0_W-1:0] tok_j0;
   output reg tok_block_only;
+  output reg hint_valid;
+  output reg [AW_PAGE_W-1:0] hint_page;
   output wire busy;
 
   // ---- Job state ----
@@ -108,6 +112,7 @@ module aw_mask_gen (
   reg pend_ok;
   reg [AW_PAGE_W-1:0] pend_page;
   reg pend_block_only;
+  reg hint_done;
 
   // ---- Tree block ----
   // The block pages are qp and, when T exceeds the query page's count, qp - 1.
@@ -265,6 +270,33 @@ module aw_mask_gen (
   wire leaf_empties = take_bmp && leaf_rest_zero_s1;
   assign leaf_load = (phase == PH_RUN) && !cancel && leaf_valid && (leaf_empties || (!leaf_ok && !step));
   assign leaf_pop = leaf_load;
+
+  // ---- First page hint ----
+  // While setup still waits for leaf lines, the smallest pattern candidate
+  // is sent ahead once, so that its block-table line is read before its
+  // token. A bitmap page below it is not known yet.
+  wire hint_fire = (phase == PH_RUN) && fresh_s1 && !hint_done && !setup_done && !leaf_ok &&
+      !next_none && !cancel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_valid <= 1'b0;
+      hint_done  <= 1'b0;
+    end else begin
+      hint_valid <= hint_fire;
+      if (start_valid) begin
+        hint_done <= 1'b0;
+      end else if (hint_fire) begin
+        hint_done <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hint_fire) begin
+      hint_page <= next_page;
+    end
+  end
 
   // ---- Token of a visited page ----
   wire [AW_COUNT_W-1:0] pend_count = (pend_page == qp) ? qcount : AW_PAGE_TOKENS[AW_COUNT_W-1:0];

@@ -8,6 +8,7 @@ module aw_mask_setup (
     start_valid,
     start_ctx,
     start_urgent,
+    start_append,
     start_len_zero,
     start_qp,
     start_addr,
@@ -21,6 +22,7 @@ module aw_mask_setup (
     mask_rd_ctx,
     mask_rd_urgent,
     mask_rd_user,
+    mask_rd_ahead,
     fetch_rd_valid,
     fetch_rd_data,
     fetch_rd_err,
@@ -108,6 +110,7 @@ module aw_mask_setup (
   input wire start_valid;
   input wire [AW_CTX_W-1:0] start_ctx;
   input wire start_urgent;
+  input wire start_append;
   input wire start_len_zero;
   input wire [AW_PAGE_W-1:0] start_qp;
   input wire [AW_ADDR_W-1:0] start_addr;
@@ -121,6 +124,7 @@ module aw_mask_setup (
   output reg [AW_CTX_W-1:0] mask_rd_ctx;
   output reg mask_rd_urgent;
   output reg [AW_USER_W-1:0] mask_rd_user;
+  output reg mask_rd_ahead;
   input wire fetch_rd_valid;
   input wire [AW_DATA_W-1:0] fetch_rd_data;
   input wire fetch_rd_err;
@@ -168,6 +172,7 @@ module aw_mask_setup (
   reg [AW_ADDR_W-1:0] base[0:CTX-1];
   reg [HIGH_W-1:0] base_high_next[0:CTX-1];
   reg [CTX-1:0] urgent;
+  reg [CTX-1:0] append;
   reg [CTX-1:0] tree;
   reg [AW_TREE_T_W-1:0] tree_limit[0:CTX-1];
   reg [CTX-1:0] header_err;
@@ -194,6 +199,8 @@ module aw_mask_setup (
   // round trip behind the header.
   // Every line is read even after an error or an abort, because each line
   // of the extent is read exactly once per job.
+  // The later bursts of an urgent append job do not pass its Q read,
+  // because its append write, and so its first KV read, waits for Q.
   reg [CTX-1:0] want_read;
   reg [AW_CTX_W-1:0] rr_next;
   reg [AW_CTX_W-1:0] rr_ctx;
@@ -286,6 +293,7 @@ module aw_mask_setup (
       mask_rd_ctx    <= pick_ctx;
       mask_rd_urgent <= urgent[pick_ctx];
       mask_rd_user   <= {{(AW_USER_W - LINE_W) {1'b0}}, pick_line};
+      mask_rd_ahead  <= !(urgent[pick_ctx] && append[pick_ctx]);
     end
   end
 
@@ -622,6 +630,7 @@ module aw_mask_setup (
       early_err   <= {CTX{1'b0}};
       scan_sent   <= {CTX{1'b0}};
       urgent      <= {CTX{1'b0}};
+      append      <= {CTX{1'b0}};
       query_bit   <= {CTX{1'b0}};
       tree        <= {CTX{1'b0}};
       header_err  <= {CTX{1'b0}};
@@ -645,6 +654,7 @@ module aw_mask_setup (
         if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
           state[c]     <= start_len_zero ? ST_DONE : ST_HEADER;
           urgent[c]    <= start_urgent;
+          append[c]    <= start_append;
           tree[c]      <= start_tree;
           early_err[c] <= 1'b0;
           line_ok[c]   <= {SLOTS{1'b0}};

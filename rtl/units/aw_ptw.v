@@ -39,6 +39,8 @@ module aw_ptw #(
     mask_pg_end,
     mask_pg_j0,
     mask_pg_block_only,
+    mask_hint_valid,
+    mask_hint_page,
     ptw_pg_valid,
     sched_pg_ready,
     ptw_pg_ctx,
@@ -107,6 +109,8 @@ module aw_ptw #(
   input wire mask_pg_end;
   input wire [AW_TREE_J0_W-1:0] mask_pg_j0;
   input wire mask_pg_block_only;
+  input wire [AW_CTX_NUM-1:0] mask_hint_valid;
+  input wire [AW_CTX_NUM*AW_PAGE_W-1:0] mask_hint_page;
   output wire ptw_pg_valid;
   input wire sched_pg_ready;
   output wire [AW_CTX_W-1:0] ptw_pg_ctx;
@@ -231,61 +235,80 @@ module aw_ptw #(
     end
   end
 
-  // ---- Query page lines ----
-  // S1 forms the block-table line. The scale entry takes three partial
-  // products in S2 and their sum in S3, where the scale line is formed. No
-  // token of the context can reach R that early.
+  // ---- Query page and first page hint ----
+  // A hint names the first page of a job whose mask setup still waits for
+  // leaf lines. It is kept until the early stages are free of a start and
+  // its context has no prefetch request standing.
+  reg [CTX-1:0] hint_pend;
+  reg [AW_PAGE_W-1:0] hint_page[0:CTX-1];
+  reg hint_pick;
+  reg [AW_CTX_W-1:0] hint_ctx;
+
+  // ---- Early stages ----
+  // S1 forms the block-table line of the query page at a start, or of the
+  // hinted page. The scale entry takes three partial products in S2 and
+  // their sum in S3, where the scale line is formed. No token of the
+  // context can reach R that early.
   reg start_s1;
   reg start_s2;
   reg start_s3;
-  reg [AW_CTX_W-1:0] start_ctx_s1;
-  reg [AW_CTX_W-1:0] start_ctx_s2;
-  reg [AW_CTX_W-1:0] start_ctx_s3;
+  reg hint_s1;
+  reg hint_s2;
+  reg hint_s3;
+  reg [AW_CTX_W-1:0] early_ctx_s1;
+  reg [AW_CTX_W-1:0] early_ctx_s2;
+  reg [AW_CTX_W-1:0] early_ctx_s3;
   reg start_pages_s1;
   reg start_pages_s2;
   reg start_pages_s3;
-  reg [AW_PAGE_W-1:0] start_qp_s1;
-  reg [LINE_W-1:0] start_bt_line_s1;
-  reg [SLICE_PROD_W-1:0] start_prod_low_s2;
-  reg [SLICE_PROD_W-1:0] start_prod_mid_s2;
-  reg [SLICE_PROD_W-1:0] start_prod_high_s2;
-  reg [AW_HEAD_W-1:0] start_head_s2;
-  reg [SLOT_IDX_W-1:0] start_slot_s3;
-  reg [LINE_W-1:0] start_sc_base_s3;
-  wire [LINE_W-1:0] start_qp_bt_s1 = start_bt_line_s1 +
-      {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, start_qp_s1[AW_PAGE_W-1:BT_SHIFT]};
-  wire [LINE_W-1:0] start_sc_addr_s3 = start_sc_base_s3 +
-      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, start_slot_s3[SLOT_IDX_W-1:SC_SHIFT]};
+  reg [AW_PAGE_W-1:0] early_page_s1;
+  reg [LINE_W-1:0] early_base_s1;
+  reg [SLICE_PROD_W-1:0] early_prod_low_s2;
+  reg [SLICE_PROD_W-1:0] early_prod_mid_s2;
+  reg [SLICE_PROD_W-1:0] early_prod_high_s2;
+  reg [AW_HEAD_W-1:0] early_head_s2;
+  reg [SLOT_IDX_W-1:0] early_slot_s3;
+  reg [LINE_W-1:0] early_sc_base_s3;
+  wire [LINE_W-1:0] early_bt_s1 = early_base_s1 +
+      {{(LINE_W - AW_PAGE_W + BT_SHIFT) {1'b0}}, early_page_s1[AW_PAGE_W-1:BT_SHIFT]};
+  wire [LINE_W-1:0] early_sc_s3 = early_sc_base_s3 +
+      {{(LINE_W - SLOT_IDX_W + SC_SHIFT) {1'b0}}, early_slot_s3[SLOT_IDX_W-1:SC_SHIFT]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_s1 <= 1'b0;
       start_s2 <= 1'b0;
       start_s3 <= 1'b0;
+      hint_s1  <= 1'b0;
+      hint_s2  <= 1'b0;
+      hint_s3  <= 1'b0;
     end else begin
       start_s1 <= csr_start_valid;
       start_s2 <= start_s1;
       start_s3 <= start_s2;
+      hint_s1  <= hint_pick;
+      hint_s2  <= hint_s1;
+      hint_s3  <= hint_s2;
     end
   end
 
   always @(posedge clk) begin
-    start_ctx_s1       <= csr_start_ctx;
+    early_ctx_s1       <= csr_start_valid ? csr_start_ctx : hint_ctx;
     start_pages_s1     <= start_pages;
-    start_qp_s1        <= start_qp;
-    start_bt_line_s1   <= start_bt_line;
-    start_ctx_s2       <= start_ctx_s1;
+    early_page_s1      <= csr_start_valid ? start_qp : hint_page[hint_ctx];
+    early_base_s1      <= csr_start_valid ? start_bt_line : bt_base[hint_ctx];
+    early_ctx_s2       <= early_ctx_s1;
     start_pages_s2     <= start_pages_s1;
-    start_prod_low_s2  <= start_qp_s1 * kv_heads_q[0+:SLICE_W];
-    start_prod_mid_s2  <= start_qp_s1 * kv_heads_q[SLICE_W+:SLICE_W];
-    start_prod_high_s2 <= start_qp_s1 * kv_heads_q[2*SLICE_W+:SLICE_W];
-    start_head_s2      <= head[start_ctx_s1];
-    start_ctx_s3       <= start_ctx_s2;
+    early_prod_low_s2  <= early_page_s1 * kv_heads_q[0+:SLICE_W];
+    early_prod_mid_s2  <= early_page_s1 * kv_heads_q[SLICE_W+:SLICE_W];
+    early_prod_high_s2 <= early_page_s1 * kv_heads_q[2*SLICE_W+:SLICE_W];
+    early_head_s2      <= head[early_ctx_s1];
+    early_ctx_s3       <= early_ctx_s2;
     start_pages_s3     <= start_pages_s2;
-    start_slot_s3      <= slot_sum(start_prod_low_s2, start_prod_mid_s2, start_prod_high_s2, start_head_s2);
-    start_sc_base_s3   <= sc_base[start_ctx_s2];
+    early_slot_s3      <= slot_sum(early_prod_low_s2, early_prod_mid_s2, early_prod_high_s2, early_head_s2);
+    early_sc_base_s3   <= sc_base[early_ctx_s2];
     if (start_s1) begin
-      qp_line[start_ctx_s1] <= start_qp_bt_s1;
+      qp_line[early_ctx_s1] <= early_bt_s1;
     end
   end
 
@@ -632,16 +655,20 @@ module aw_ptw #(
           pf_bt_valid[c] <= 1'b0;
           pf_sc_valid[c] <= 1'b0;
         end else begin
-          if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
+          if (start_s1 && (early_ctx_s1 == c[AW_CTX_W-1:0])) begin
             pf_bt_valid[c] <= start_pages_s1;
           end else if (next_valid && (next_ctx == c[AW_CTX_W-1:0])) begin
+            pf_bt_valid[c] <= 1'b1;
+          end else if (hint_s1 && (early_ctx_s1 == c[AW_CTX_W-1:0]) && !pf_bt_valid[c]) begin
             pf_bt_valid[c] <= 1'b1;
           end else if (pf_lookup && !pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
                        (pf_hit || can_allocate)) begin
             pf_bt_valid[c] <= 1'b0;
           end
-          if (start_s3 && (start_ctx_s3 == c[AW_CTX_W-1:0])) begin
+          if (start_s3 && (early_ctx_s3 == c[AW_CTX_W-1:0])) begin
             pf_sc_valid[c] <= start_pages_s3 && IS_I8;
+          end else if (hint_s3 && (early_ctx_s3 == c[AW_CTX_W-1:0]) && !pf_sc_valid[c]) begin
+            pf_sc_valid[c] <= IS_I8;
           end else if (pf_lookup && pf_pick_sc && (pf_ctx == c[AW_CTX_W-1:0]) &&
                        (pf_hit || can_allocate)) begin
             pf_sc_valid[c] <= 1'b0;
@@ -653,13 +680,54 @@ module aw_ptw #(
 
   always @(posedge clk) begin
     for (c = 0; c < CTX; c = c + 1) begin
-      if (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) begin
-        pf_bt_line[c] <= start_qp_bt_s1;
+      if (start_s1 && (early_ctx_s1 == c[AW_CTX_W-1:0])) begin
+        pf_bt_line[c] <= early_bt_s1;
       end else if (next_valid && (next_ctx == c[AW_CTX_W-1:0])) begin
         pf_bt_line[c] <= next_line;
+      end else if (hint_s1 && (early_ctx_s1 == c[AW_CTX_W-1:0]) && !pf_bt_valid[c]) begin
+        pf_bt_line[c] <= early_bt_s1;
       end
-      if (start_s3 && (start_ctx_s3 == c[AW_CTX_W-1:0])) begin
-        pf_sc_line[c] <= start_sc_addr_s3;
+      if ((start_s3 || (hint_s3 && !pf_sc_valid[c])) && (early_ctx_s3 == c[AW_CTX_W-1:0])) begin
+        pf_sc_line[c] <= early_sc_s3;
+      end
+    end
+  end
+
+  // ---- Hints ----
+  // A new hint, and a waiting one, is dropped where the context's prefetch
+  // requests are, because its job has ended or failed.
+  always @(*) begin
+    hint_pick = 1'b0;
+    hint_ctx  = {AW_CTX_W{1'b0}};
+    for (c = CTX - 1; c >= 0; c = c - 1) begin
+      if (hint_pend[c] && !pf_bt_valid[c] && !pf_sc_valid[c]) begin
+        hint_pick = !csr_start_valid;
+        hint_ctx  = c[AW_CTX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_pend <= {CTX{1'b0}};
+    end else begin
+      for (c = 0; c < CTX; c = c + 1) begin
+        if (start_hit[c] || dead[c] || sched_abort[c] ||
+            (r_valid && r_end && (r_ctx == c[AW_CTX_W-1:0]))) begin
+          hint_pend[c] <= 1'b0;
+        end else if (mask_hint_valid[c]) begin
+          hint_pend[c] <= 1'b1;
+        end else if (hint_pick && (hint_ctx == c[AW_CTX_W-1:0])) begin
+          hint_pend[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      if (mask_hint_valid[c]) begin
+        hint_page[c] <= mask_hint_page[c*AW_PAGE_W+:AW_PAGE_W];
       end
     end
   end
@@ -989,8 +1057,10 @@ module aw_ptw #(
       busy[c] = (reads[c] != {(AW_RD_TAG_W + 1) {1'b0}}) || pf_bt_valid[c] || pf_sc_valid[c] ||
           (i1_valid && (i1_ctx == c[AW_CTX_W-1:0])) || (i2_valid && (i2_ctx == c[AW_CTX_W-1:0])) ||
           (r_valid && (r_ctx == c[AW_CTX_W-1:0])) || (q_fill[c] != {(QPTR_W + 1) {1'b0}}) ||
-          (start_s1 && (start_ctx_s1 == c[AW_CTX_W-1:0])) || (start_s2 && (start_ctx_s2 == c[AW_CTX_W-1:0])) ||
-          (start_s3 && (start_ctx_s3 == c[AW_CTX_W-1:0])) || (next_valid && (next_ctx == c[AW_CTX_W-1:0])) ||
+          ((start_s1 || hint_s1) && (early_ctx_s1 == c[AW_CTX_W-1:0])) ||
+          ((start_s2 || hint_s2) && (early_ctx_s2 == c[AW_CTX_W-1:0])) ||
+          ((start_s3 || hint_s3) && (early_ctx_s3 == c[AW_CTX_W-1:0])) ||
+          (next_valid && (next_ctx == c[AW_CTX_W-1:0])) || hint_pend[c] ||
           (t1_valid && (t1_ctx == c[AW_CTX_W-1:0])) || xlate_busy[c];
     end
   end
@@ -1000,6 +1070,6 @@ module aw_ptw #(
   // Every line read is one beat, so the beat number and last flag carry
   // nothing here. The read queue depth is checked by the bound checker.
   wire ignored_unused = &{1'b0, fetch_rd_last, fetch_rd_beat, fetch_rd_user[AW_USER_W-1:LINE_IDX_W],
-      rdq_count, start_len_less[AW_TOKEN_W-1:0], start_slot_s3[SC_SHIFT-1:0]};
+      rdq_count, start_len_less[AW_TOKEN_W-1:0], early_slot_s3[SC_SHIFT-1:0]};
 
 endmodule

@@ -55,6 +55,7 @@ module tb_aw_fetch #(
   logic [AW_CTX_W-1:0] cl_ctx[AW_CLIENTS];
   logic [AW_CLIENTS-1:0] cl_urgent;
   logic [AW_USER_W-1:0] cl_user[AW_CLIENTS];
+  logic mask_ahead;
 
   logic [AW_CLIENTS-1:0] fetch_rd_ready;
   logic [AW_CLIENTS-1:0] fetch_rd_valid;
@@ -137,6 +138,7 @@ module tb_aw_fetch #(
       .mask_rd_ctx       (cl_ctx[AW_CL_MASK]),
       .mask_rd_urgent    (cl_urgent[AW_CL_MASK]),
       .mask_rd_user      (cl_user[AW_CL_MASK]),
+      .mask_rd_ahead     (mask_ahead),
       .ptw_rd_valid      (cl_valid[AW_CL_PTW]),
       .ptw_rd_addr       (cl_addr[AW_CL_PTW]),
       .ptw_rd_beats      (cl_beats[AW_CL_PTW]),
@@ -429,9 +431,11 @@ module tb_aw_fetch #(
 
   // ---- Control client order ----
   // A mask burst that does not start at line 0 (user field above 0) ranks
-  // after every other control client.
+  // after aw_ptw and aw_append and ahead of aw_sched and aw_merge, or with
+  // mask_rd_ahead low after every other control client.
   function automatic int client_rank(int c);
-    return (c == AW_CL_MASK && cl_user[c] != '0) ? AW_CLIENTS : c;
+    if (c == AW_CL_MASK && cl_user[c] != '0) return mask_ahead ? 2 * AW_CL_APPEND + 1 : 2 * AW_CLIENTS;
+    return 2 * c;
   endfunction
 
   // ---- Slot eligibility as the design sees it ----
@@ -467,6 +471,7 @@ module tb_aw_fetch #(
       rst_n <= 1'b0;
       model_reset();
       cl_valid <= '0;
+      mask_ahead <= 1'b1;
       sched_kv_valid <= 1'b0;
       merge_dr_valid <= 1'b0;
       append_ok <= '0;
@@ -979,6 +984,7 @@ module tb_aw_fetch #(
     cl_ctx[c] <= AW_CTX_W'(r.ctx);
     cl_urgent[c] <= r.urgent;
     cl_user[c] <= AW_USER_W'(r.user);
+    if (c == AW_CL_MASK) mask_ahead <= chance(50);
   endtask
 
   task automatic drive_clients();
