@@ -9,16 +9,30 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt lists five runs: tree_partial_nan_f8 in
-Verilator, and tree_probe_edges_f8, tree_random_i8_seed1008,
-random_f8_seed1012 and tree_accuracy_f8_seed1001 in the simulator. In each,
-one row of one job misses the accuracy bound of 2^-8, by 1.006 to 1.091
-times 2^-8, which is the accuracy limit where V cancels (section 2). The
-last three are seeds of a sweep of new seeds, added to show that limit.
+dv/tests/known_failing.txt lists six runs. Five of them are
+tree_partial_nan_f8 in Verilator, and tree_probe_edges_f8,
+tree_random_i8_seed1008, random_f8_seed1012 and tree_accuracy_f8_seed1001
+in the simulator. In each of these, one row of one job misses the
+accuracy bound of 2^-8, by 1.006 to 1.091 times 2^-8, which is the
+accuracy limit where V cancels (section 2). The last three are seeds of a
+sweep of new seeds, added to show that limit.
 Every other of the 537 runs of make test passed in one .ci/run call on the
 final code of this release, and all 92 runs of make long passed on the
 same code. The CI run time, which the requirements aim at half an hour, was
 43 minutes (section 3).
+
+The sixth is latency_late_leaf_urgent in the simulator, a missed target.
+An urgent job with the append flag whose first visited page is a bitmap
+page below the query page's block-table line, among many needed leaf
+lines, takes 2,562 to 2,567 cycles in -B16 against the 2,540 of two pages.
+Such a job keeps its later mask bursts behind its Q read, so that its
+append write, which waits for Q, keeps its urgent start within 1,000
+cycles (urgent_append_long, up to 979 in -B16). Its leaf lines then return
+after Q, and the page's block-table line is read a round trip after its
+token. The same job without urgency or without append meets the target
+(latency_late_leaf), and so does an urgent append job whose first page is
+named by the window, dilated, global or tree rule or shares the query
+page's line.
 
 2. Limits of the design
 =======================

@@ -890,6 +890,22 @@ Both stands for -B16 and -I8.
        gives the figures on its LATENCY_LOWER_LINE lines.
      - Both
      - Section 12
+   * - latency_late_leaf
+     - Measurement mode. Two-page jobs at qp 16,000 and 16,383 with every
+       summary bit up to the query page's set and every leaf word empty but
+       the one of summary bit ``qp / 64 - 1``, in the last needed leaf line,
+       which selects one page below the query page's block-table line. With
+       and without append, MASKADDR at offsets 0 and 3,968 of a 4 KiB page.
+       Each within ``520 x 2 + 1,500`` cycles. The log gives the figures on
+       its LATENCY_LATE_LEAF lines.
+     - Both
+     - Section 12
+   * - latency_late_leaf_urgent
+     - The append jobs of latency_late_leaf rung as urgent jobs, whose
+       later mask bursts stay behind Q. Each within ``520 x 2 + 1,500``
+       cycles. Known to fail (Awasa-ATTN Known Issues, section 1).
+     - -B16, simulator
+     - Section 12
    * - mask_error_order
      - Mask line errors whose data returns first, then last (a burst held
        600 cycles): a header error, a header that fails its check beside a
@@ -1026,6 +1042,14 @@ Both stands for -B16 and -I8.
        its URGENT_START lines.
      - Both
      - DR-09, DR-13
+   * - urgent_append_long
+     - The second half of urgent_slot_sweep_append with the urgent job at
+       LEN 1,048,552, whose mask extent holds 31 lines after its first
+       burst, and MASKADDR at offsets 0 and 3,968 of a 4 KiB page. Every
+       first KV read within 1,000 cycles. The log gives the figures on its
+       URGENT_START lines.
+     - Both
+     - Section 12
    * - nan_elements
      - NaN V elements (both NaN codes in -F8, 0x7FC1 and 0xFFC0 in -B16) in
        valid tokens of the first and last pages, in -F8 on a page whose V

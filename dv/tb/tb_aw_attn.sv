@@ -2324,14 +2324,14 @@ module tb_aw_attn;
   // The only bitmap page of each job lies in the last needed leaf line and
   // in a lower block-table line than the query page, so neither is known
   // before the mask reads end. Every summary bit up to the query page's is
-  // set. Measurement mode, with and without append, MASKADDR at offsets 0
-  // and 3,968 of a 4 KiB page.
-  task automatic test_latency_late_leaf();
+  // set. Measurement mode, MASKADDR at offsets 0 and 3,968 of a 4 KiB page,
+  // with and without append, or only with append for urgent jobs.
+  task automatic late_leaf_jobs(bit urgent);
     int queries[2] = '{16000, 16383};
     int offsets[2] = '{0, 3968};
     tb_mem_cfg.set_measure();
     foreach (queries[q])
-      for (int append = 0; append < 2; append++)
+      for (int append = urgent; append < 2; append++)
         foreach (offsets[o]) begin
           int          qp = queries[q];
           int          rank = qp / 64 - 1;
@@ -2339,20 +2339,72 @@ module tb_aw_attn;
           aw_maskd     m = env.window_mask(0);
           aw_tb_job    j;
           bit   [47:0] region = env.alloc(2 * 4096, 4096);
-          string       name = $sformatf("late_leaf_qp%0d_page%0d_append%0d_offset%0d", qp, page,
-                                        append, offsets[o]);
+          string       name = $sformatf("late_leaf_qp%0d_page%0d_append%0d_offset%0d_urgent%0d", qp,
+                                        page, append, offsets[o], urgent);
           set_summary(m, 0, qp / 64, 1'b1);
           m.leaves[rank] = 64'h1 << 5;
-          j = env.make_job(env.new_seq(qp + 2), 64 * qp + 1 + q * 40, 1'(append), m, 1'b0, name);
+          j = env.make_job(env.new_seq(qp + 2), 64 * qp + 1 + q * 40, 1'(append), m, urgent, name);
           place_mask(j, region + 48'(offsets[o]));
-          submit_one(j);
+          submit_one(j, urgent);
           wait_idle();
           expect_outcome(j, AW_ST_OK, 2);
           expect_start_read(j);
-          check_budget($sformatf("LATENCY_LATE_LEAF qp=%0d page=%0d append=%0d offset=%0d", qp,
-                                 page, append, offsets[o]), 2, j.record_cycle - j.doorbell_cycle,
-                       520 * 2 + 1500);
+          check_budget($sformatf("LATENCY_LATE_LEAF qp=%0d page=%0d append=%0d offset=%0d urgent=%0d",
+                                 qp, page, append, offsets[o], urgent), 2,
+                       j.record_cycle - j.doorbell_cycle, 520 * 2 + 1500);
         end
+  endtask
+
+  task automatic test_latency_late_leaf();
+    late_leaf_jobs(1'b0);
+  endtask
+
+  task automatic test_latency_late_leaf_urgent();
+    late_leaf_jobs(1'b1);
+  endtask
+
+  // The second half of urgent_slot_sweep_append with the urgent one-page
+  // append job at LEN 1,048,552, whose mask extent holds 31 lines after the
+  // first burst, with MASKADDR at offsets 0 and 3,968 of a 4 KiB page
+  task automatic test_urgent_append_long();
+    int     mask_offsets[2] = '{0, 3968};
+    int     offsets[$] = '{-150, -120, -90, -60, -30, 0, 30, 60, 90, 120, 150};
+    longint worst = 0;
+    tb_mem_cfg.set_measure();
+    foreach (mask_offsets[o])
+      foreach (offsets[n]) begin
+        aw_tb_job    stream = window_job(4 * 64, 3, 1'b0, $sformatf("long_stream_%0d_%0d", o, n));
+        aw_tb_job    zeros[$];
+        aw_tb_job    urgent = window_job(1048552, 0, 1'b1, $sformatf("long_urgent_append_%0d_%0d",
+                                                                     o, n));
+        bit   [47:0] region = env.alloc(2 * 4096, 4096);
+        longint      start;
+        place_mask(urgent, region + 48'(mask_offsets[o]));
+        for (int i = 0; i < 2; i++)
+          zeros.push_back(env.make_job(env.new_seq(2), 64, 1'b0, empty_mask(), 1'b0,
+                                       $sformatf("long_zero_%0d_%0d_%0d", o, n, i)));
+        submit_one(stream);
+        wait_first_kv(stream);
+        if (offsets[n] < 0) begin
+          submit_one(urgent, 1'b1);
+          repeat (-offsets[n]) @(posedge clk);
+          submit(zeros, 1'b0);
+        end else begin
+          submit(zeros, 1'b0);
+          repeat (offsets[n]) @(posedge clk);
+          submit_one(urgent, 1'b1);
+        end
+        wait_first_kv(urgent);
+        wait_idle();
+        start = urgent.first_kv_cycle - urgent.doorbell_cycle;
+        $display("URGENT_START long append mask_offset=%0d offset=%0d cycles=%0d budget=1000",
+                 mask_offsets[o], offsets[n], start);
+        if (start > worst) worst = start;
+        if (start > 1000)
+          env.error($sformatf("urgent append start of %0d cycles at mask offset %0d, offset %0d",
+                              start, mask_offsets[o], offsets[n]));
+      end
+    $display("URGENT_START long append worst=%0d budget=1000", worst);
   endtask
 
   // Unneeded mask lines of two full-context jobs over the result area and
@@ -3602,6 +3654,8 @@ module tb_aw_attn;
     `AW_TB_TEST("latency_append",              test_latency_append)
     `AW_TB_TEST("latency_far_page",            test_latency_far_page)
     `AW_TB_TEST("latency_late_leaf",           test_latency_late_leaf)
+    `AW_TB_TEST("latency_late_leaf_urgent",    test_latency_late_leaf_urgent)
+    `AW_TB_TEST("urgent_append_long",          test_urgent_append_long)
     `AW_TB_TEST("mask_error_order",            test_mask_error_order)
     `AW_TB_TEST("mask_header_after_abort",     test_mask_header_after_abort)
     `AW_TB_TEST("mask_overlap_write",          test_mask_overlap_write)
