@@ -73,18 +73,18 @@ PENDING. Line
 reads are one beat, with the entry number in the user field, through a
 4-entry request queue.
 
-Two kinds of prefetch use the lookup port when no token waits in R. After a
-token's block-table line is found, the next line is prefetched, one cycle
-later, if it holds entries up to the query page. Every job with LEN above 0
-prefetches the query page's block-table line one cycle after its start, and
-in -I8 its scale line two cycles after that. The prefetch to try is chosen
-one cycle ahead, block-table lines first, and is tried only while its
-request still stands. The query page's lines are requested within a few
-cycles of the start, so they have returned by the time the first page
-token arrives, and the first translation waits on no memory read (section
-11). A prefetch never reports
-an error. A token whose line is FAILED leaves with
-fault BUSERR, so an error is only reported by a token that needs the line.
+Prefetches use the lookup port when no token waits in R. After a token's
+block-table line is found, the next line is prefetched, one cycle later, if
+it holds entries up to the query page. Every job with LEN above 0 prefetches
+the query page's block-table line one cycle after its start, and in -I8 its
+scale line two cycles after that. A hint from aw_mask adds the lines of one
+more page (below). The prefetch to try is chosen one cycle ahead,
+block-table lines first, and is tried only while its request still stands.
+The query page's lines are requested within a few cycles of the start, so
+they have returned by the time the first page token arrives, and a first
+page that shares them waits on no memory read (section 11). A prefetch
+never reports an error. A token whose line is FAILED leaves with fault
+BUSERR, so an error is only reported by a token that needs the line.
 
 First page hint
 ---------------
