@@ -147,6 +147,8 @@ $(call test, append_unneeded_leaf_error, dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 76,
 $(call test, latency_append,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 77,   both,      +TEST=latency_append)
 $(call test, mask_overlap_write,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 78,   both,      +TEST=mask_overlap_write)
 $(call test, latency_far_page,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 85,   both,      +TEST=latency_far_page)
+$(call test, latency_late_leaf,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 280,  both,      +TEST=latency_late_leaf)
+$(call test, latency_late_leaf_urgent,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 284,  sim,       +TEST=latency_late_leaf_urgent)
 $(call test, mask_error_order,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 87,   both,      +TEST=mask_error_order)
 $(call test, mask_header_after_abort,   dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,   both,      +TEST=mask_header_after_abort)
 $(call test, mask_line_extent_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 79,   both,      +TEST=mask_line_extent +max_cycles=150000)
@@ -156,6 +158,7 @@ $(call test, append_unneeded_leaf_error_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 8
 $(call test, latency_append_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 83,   both,      +TEST=latency_append)
 $(call test, mask_overlap_write_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 84,   both,      +TEST=mask_overlap_write)
 $(call test, latency_far_page_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 86,   both,      +TEST=latency_far_page)
+$(call test, latency_late_leaf_i8,      dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 281,  both,      +TEST=latency_late_leaf)
 $(call test, mask_error_order_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 88,   both,      +TEST=mask_error_order)
 $(call test, mask_header_after_abort_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 90,   both,      +TEST=mask_header_after_abort)
 $(call test, mask_header_after_abort_f8, dv/tb/tb_aw_attn_f8.f, tb_aw_attn, 91,   both,      +TEST=mask_header_after_abort)
@@ -192,6 +195,8 @@ $(call test, qk_early_start,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 116,
 $(call test, qk_early_start_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 117,  both,      +TEST=qk_early_start)
 $(call test, urgent_slot_sweep_append,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 118,  both,      +TEST=urgent_slot_sweep_append)
 $(call test, urgent_slot_sweep_append_i8, dv/tb/tb_aw_attn_i8.f, tb_aw_attn, 119, both,      +TEST=urgent_slot_sweep_append)
+$(call test, urgent_append_long,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 282,  both,      +TEST=urgent_append_long +max_cycles=400000)
+$(call test, urgent_append_long_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 283,  both,      +TEST=urgent_append_long +max_cycles=400000)
 # ---- Bulk pause for an urgent job ----
 $(call test, bulk_pause,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 97,   both,      +TEST=bulk_pause)
 $(call test, bulk_pause_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 98,   both,      +TEST=bulk_pause)
@@ -308,6 +313,9 @@ $(call test, tree_probe_edges_f8,       dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 262,
 $(call test, tree_probe_mix,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 263,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 $(call test, tree_probe_mix_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 264,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 $(call test, tree_probe_mix_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 265,  both,      +TEST=tree_probe_mix +max_cycles=400000)
+$(call test, latency_lower_line,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 270,  both,      +TEST=latency_lower_line +max_cycles=400000)
+$(call test, latency_lower_line_i8,     dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 271,  both,      +TEST=latency_lower_line +max_cycles=400000)
+$(call test, latency_lower_line_f8,     dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 272,  sim,       +TEST=latency_lower_line +max_cycles=400000)
 
 # ---- Accuracy where V cancels ----
 # Seeds of the random tests, found by a sweep of new seeds, whose jobs hold a
