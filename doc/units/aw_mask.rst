@@ -86,11 +86,15 @@ Leaf store
 Leaves are kept by rank, 32 lines of 512 bits per context. A leaf line is
 stored by its leaf index, the descriptor line minus ``AW_MD_LEAF_LINE``, or
 minus ``AW_MD_TREE_LEAF_LINE`` with TREE set, so the addresses below are the
-same in both cases. The store is two
-banks of 512 x 64 (aw_lib_ram_sp, two fakeram7_64x256 macros each), even
-lines in bank 0 and odd lines in bank 1, addressed ``{ctx, line / 2}``. A
-returning line is written in its arrival cycle. Lines of one burst alternate
-banks, so a leaf read waits at most one cycle behind a burst.
+same in both cases. The store has one bank per context, each 64 x 512
+(aw_lib_ram_sp, two fakeram7_64x256 macros), addressed by leaf index. Only
+the lower 32 words are used, because no smaller macro is 512 bits wide.
+
+A returning line is written into its context's bank in its arrival cycle,
+unless the scan of that context has ended. All needed lines are in by then,
+so such a line is not needed and is dropped. A context's bitmap producer
+reads only its own bank and only after its scan has ended, so a read never
+meets a write and nothing in the producer waits for the store.
 
 Page generator
 --------------
@@ -121,14 +125,18 @@ and on every page of a job without TREE. Both fields are registered with
 the page and leave with its token. The compares and selects add no cycle to
 the step.
 
-The bitmap producer serves all contexts. It takes a context's effective
-summary through the pipelined 256-bit priority encoder (two stages), forms
+Each context has its own bitmap producer. It takes the context's effective
+summary through a pipelined 256-bit priority encoder (two stages), forms
 the leaf's rank from the byte rank and the bits below it, reads the leaf
 line and pushes the leaf word, limited to qp on the query page's group,
-into that context's 4-entry leaf queue. A context has at most one search in
-the encoder at a time, so it receives a leaf every third cycle at most.
+into the context's 4-entry leaf queue. The found summary bit is cleared at
+the end of the encoder's second stage, so the next search can start in the
+following cycle, and a producer issues a search every second cycle. Every
+leaf in the pipeline or in the queue holds one of four reservations, so the
+queue never overflows.
 
-The producer's stages are listed below.
+The producer's stages are listed below. A search issued in cycle c puts its
+leaf at the head of an empty queue in cycle c + 6.
 
 .. list-table::
    :header-rows: 1
@@ -137,15 +145,26 @@ The producer's stages are listed below.
    * - Stage
      - Work
    * - P0
-     - Round-robin pick of a context with summary bits left and queue room
-   * - P1, P2
-     - 256-bit priority encoder, summary bit cleared at P2
+     - Issue when the scan has ended, summary bits remain, a reservation is
+       free and no search is in P1, and encoder stage 1 (16-bit group flags
+       and offsets)
+   * - P1
+     - Encoder stage 2 (lowest group), summary bit cleared
+   * - P2
+     - Found bit registered, dropped on ``sched_abort``
    * - P3
      - Leaf rank
    * - P4
-     - Leaf store read, held while a returning line writes the same bank
+     - Leaf store read
    * - P5
      - Leaf word select and queue push
+
+The generator takes a leaf from its queue when it steps past the last page
+of the previous one. Its steps are at least two cycles apart, so it takes
+a leaf at most every second cycle, which is the producer's issue rate.
+Apart from the first leaf of a job, the next leaf is therefore at the head
+of the queue whenever the generator asks for it, and no token waits for
+the bitmap.
 
 Tokens and credits
 ------------------
