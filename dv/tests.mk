@@ -17,6 +17,7 @@ $(call test, fetch_random_i8, dv/unit/fetch/tb_aw_fetch.f, tb_aw_fetch_i8, 2, bo
 $(call test, model_selftest, dv/model/tb_model_selftest.f, tb_model_selftest, 1, both,    )
 $(call test, model_cases,    dv/model/tb_model_dump.f,     tb_model_dump,     1, both,    +cases=dv/tests/cases)
 $(call test, mask_random,     dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, )
+$(call test, mask_bitmap_gap, dv/unit/mask/tb_aw_mask.f,   tb_aw_mask,     1, both, +bitmap_gap)
 $(call test, qk_random,       dv/unit/qk/tb_aw_qk.f,       tb_aw_qk,       1, both, )
 $(call test, qk_random_i8,    dv/unit/qk/tb_aw_qk.f,       tb_aw_qk_i8,    2, both, )
 $(call test, smax_random,     dv/unit/smax/tb_aw_smax.f,   tb_aw_smax,     1, both, )

@@ -1270,6 +1270,76 @@ module tb_aw_mask;
   endtask
 
   // ============================================================================
+  // ---- Bitmap jobs decoding side by side ----
+  // ============================================================================
+  // Summary bits set at random up to the query page's group, which is
+  // always set. Leaves hold single pages: every leaf when spread is 0,
+  // otherwise only spread leaves and the query page's.
+  function automatic mask_t single_page_mask(int len, int summary_bits, int spread);
+    mask_t m;
+    int qp = (len - 1) / 64;
+    int top = qp / 64;
+    int placed = 1;
+    int group;
+    m = empty_mask();
+    m.bitmap = 1;
+    m.win_en = $urandom_range(0, 1);
+    m.w = $urandom_range(0, 8);
+    m.summary[top] = 1;
+    while (placed < summary_bits && placed <= top) begin
+      group = $urandom_range(0, top);
+      if (!m.summary[group]) begin
+        m.summary[group] = 1;
+        placed++;
+      end
+    end
+    for (int i = 0; i <= top; i++) begin
+      if (m.summary[i] && i != top && spread == 0) m.leaf_by_group[i] = 64'd1 << $urandom_range(0, 63);
+    end
+    for (int i = 0; i < spread; i++) begin
+      do group = $urandom_range(0, top - 1); while (!m.summary[group] && top > 0);
+      if (top > 0) m.leaf_by_group[group] = 64'd1 << $urandom_range(0, 63);
+    end
+    m.leaf_by_group[top] = 64'd1 << (qp % 64);
+    return m;
+  endfunction
+
+  // Four jobs per round, started in adjacent cycles on a memory that
+  // returns lines 2 to 60 cycles late and interleaves bursts freely. The
+  // first round has the shapes of four long jobs of one decode step.
+  task automatic bitmap_gap_jobs(int rounds);
+    mask_t m;
+    int len;
+    int shape;
+    lat_min = 2;
+    lat_max = 60;
+    ready_pct = 100;
+    pop_pct = 100;
+    fetch_ready_pct = 100;
+    for (int round = 0; round < rounds; round++) begin
+      interleave_pct = $urandom_range(20, 100);
+      for (int c = 0; c < CTX; c++) begin
+        len = $urandom_range(1048518, 1048552);
+        shape = (round == 0) ? c : $urandom_range(0, 4);
+        case (shape)
+          0: m = single_page_mask(len, 88, 3);
+          1: begin
+            m = single_page_mask(len, 256, 0);
+            for (int i = 0; i < 255; i++) m.leaf_by_group[i] = '0;
+          end
+          2: m = single_page_mask(len, 1, 0);
+          3: m = with_tree(single_page_mask(len, 91, $urandom_range(3, 60)), $urandom_range(1, 16));
+          default: m = single_page_mask(len, $urandom_range(2, 256), 0);
+        endcase
+        start_job(c, len, $urandom_range(0, 1), c == 0, m);
+      end
+      for (int c = 0; c < CTX; c++) wait_idle(c);
+    end
+    tree_pct = 25;
+    interleave_pct = 20;
+  endtask
+
+  // ============================================================================
   // ---- Main ----
   // ============================================================================
   initial begin
@@ -1295,6 +1365,19 @@ module tb_aw_mask;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
+
+    if ($test$plusargs("bitmap_gap")) begin
+      bitmap_gap_jobs(24);
+      $display("jobs %0d, tokens %0d, worst gap %0d cycles (limit %0d)", jobs_done, tokens_seen,
+               worst_gap, GAP_LIMIT);
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $display("TEST FAILED (%0d errors)", errors);
+        $fatal(1, "tb_aw_mask failed");
+      end
+    end
 
     // directed, full speed then with backpressure
     directed();
