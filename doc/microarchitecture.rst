@@ -39,7 +39,8 @@ The units and the storage they hold are listed below.
      - Q store, accumulator store, four page queues, slot queue
    * - aw_mask
      - Mask header read and check, leaf reads, page generator
-     - Leaf store (two banks of 512 x 64 bits), four generator states
+     - Leaf store (one bank of 64 x 512 bits per context, 32 words used),
+       four generator states
    * - aw_ptw
      - Block-table and scale line reads, entry cache, translation, faults
      - 16-line entry cache tagged by context

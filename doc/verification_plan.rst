@@ -1299,6 +1299,14 @@ against a reference of its own.
        checks, and read errors on needed and unneeded leaf lines, also with
        the header returning 300 cycles after the other bursts). The
        last-page cases cover DR-06 at the unit.
+   * - mask_bitmap_gap
+     - aw_mask with four long bitmap jobs started together in every round,
+       on a memory that returns lines 2 to 60 cycles late and interleaves
+       bursts freely: 88 summary bits with single pages far apart, every
+       summary bit with only the query page's leaf, only the query page's
+       summary bit, a tree job with 91 summary bits, and masks of
+       single-page leaves only. No context may wait 4 cycles for its next
+       token (a_pg_gap).
    * - csr_ring_wrap
      - aw_csr with fast stubs of the read port, the scheduler and the
        output unit, and rings of 4 (urgent), 8 (bulk) and 4 (completion)

@@ -2,19 +2,17 @@
 // aw_mask_prio256.v : pipelined 256-bit lowest-bit priority encoder
 // ============================================================================
 
-module aw_mask_prio256 #(
-    parameter TAG_W = 2
-) (
+module aw_mask_prio256 (
     clk,
     rst_n,
-    enable,
     in_valid,
     in_vector,
-    in_tag,
+    find_valid,
+    find_found,
+    find_index,
     out_valid,
     out_found,
-    out_index,
-    out_tag
+    out_index
 );
 
   localparam VECTOR_W = 256;
@@ -26,14 +24,14 @@ module aw_mask_prio256 #(
   // ---- Ports ----
   input wire clk;
   input wire rst_n;
-  input wire enable;
   input wire in_valid;
   input wire [VECTOR_W-1:0] in_vector;
-  input wire [TAG_W-1:0] in_tag;
+  output wire find_valid;
+  output wire find_found;
+  output reg [INDEX_W-1:0] find_index;
   output reg out_valid;
   output reg out_found;
   output reg [INDEX_W-1:0] out_index;
-  output reg [TAG_W-1:0] out_tag;
 
   // ---- Stage 1: group flags and offsets ----
   reg [GROUPS-1:0] group_any;
@@ -41,7 +39,6 @@ module aw_mask_prio256 #(
   reg [GROUPS-1:0] group_any_s1;
   reg [OFFSET_W*GROUPS-1:0] group_low_s1;
   reg valid_s1;
-  reg [TAG_W-1:0] tag_s1;
   integer group;
   integer bit_pos;
 
@@ -60,47 +57,44 @@ module aw_mask_prio256 #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
-    end else if (enable) begin
+    end else begin
       valid_s1 <= in_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (enable) begin
-      group_any_s1 <= group_any;
-      tag_s1       <= in_tag;
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        group_low_s1[group*OFFSET_W+:OFFSET_W] <= group_low[group];
-      end
+    group_any_s1 <= group_any;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_low_s1[group*OFFSET_W+:OFFSET_W] <= group_low[group];
     end
   end
 
   // ---- Stage 2: lowest group ----
-  reg [INDEX_W-1:0] index_s2;
-
+  // The result is also given before its register, so that the caller can
+  // clear the found bit in time for a search in the next cycle.
   always @(*) begin
-    index_s2 = {INDEX_W{1'b0}};
+    find_index = {INDEX_W{1'b0}};
     for (group = GROUPS - 1; group >= 0; group = group - 1) begin
       if (group_any_s1[group]) begin
-        index_s2 = {group[INDEX_W-OFFSET_W-1:0], group_low_s1[group*OFFSET_W+:OFFSET_W]};
+        find_index = {group[INDEX_W-OFFSET_W-1:0], group_low_s1[group*OFFSET_W+:OFFSET_W]};
       end
     end
   end
 
+  assign find_valid = valid_s1;
+  assign find_found = |group_any_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-    end else if (enable) begin
+    end else begin
       out_valid <= valid_s1;
     end
   end
 
   always @(posedge clk) begin
-    if (enable) begin
-      out_found <= |group_any_s1;
-      out_index <= index_s2;
-      out_tag   <= tag_s1;
-    end
+    out_found <= find_found;
+    out_index <= find_index;
   end
 
 endmodule
