@@ -88,7 +88,7 @@ stored by its leaf index, the descriptor line minus ``AW_MD_LEAF_LINE``, or
 minus ``AW_MD_TREE_LEAF_LINE`` with TREE set, so the addresses below are the
 same in both cases. The store has one bank per context, each 64 x 512
 (aw_lib_ram_sp, two fakeram7_64x256 macros), addressed by leaf index. Only
-the lower 32 words are used, because no smaller macro is 512 bits wide.
+the lower 32 words are used, because the smallest macro is 64 words deep.
 
 A returning line is written into its context's bank in its arrival cycle,
 unless the scan of that context has ended. All needed lines are in by then,

@@ -195,8 +195,8 @@ module aw_mask_bmap (
       // ---- P4: leaf store read ----
       // A line that returns after the scan has ended is not needed and is
       // not written. Reads start only after the scan, so they never meet a
-      // write. No macro is narrower than two 64-word macros side by side, so
-      // the upper half of the bank is unused.
+      // write. The smallest macro is 64 words deep, so the upper half of the
+      // bank is unused.
       wire [SLOT_W-1:0] p4_line = p4_rank[RANK_W-1:LEAF_SEL_W];
       wire bank_write = store_valid && (store_ctx == ctx) && !scan_done[ctx];
       wire [AW_DATA_W-1:0] bank_rdata;
