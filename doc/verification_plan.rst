@@ -37,6 +37,12 @@ The memory model has the properties listed below.
    * - Held lines
      - A test can give the bursts that carry chosen lines a latency of its
        own, so that their data returns first or last
+   * - Held read addresses
+     - A test can keep arready low for as long as it chooses
+   * - Late read data
+     - A test can mark lines whose read data is taken from memory when each
+       beat is sent instead of at the address handshake, so that a write
+       made while the read is outstanding is returned
    * - Backpressure
      - Random ready on AR, AW and W, random valid gaps on R and B; off in the
        measurement mode

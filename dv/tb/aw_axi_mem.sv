@@ -153,7 +153,8 @@ module aw_axi_mem (
     end
     b.ready = tb_cycle - 1 + delay;
     // Data is taken at the address handshake, so a read issued before a
-    // write response cannot see that write.
+    // write response cannot see that write. Lines of tb_late_line are read
+    // again when their beats are driven.
     for (int k = 0; k < b.beats; k++) begin
       bit [47:0] line = b.addr + 64 * k;
       b.data[k] = tb_mem.read_line(line);
@@ -348,9 +349,11 @@ module aw_axi_mem (
           rvalid <= 1'b0;
         end else if (current >= 0) begin
           automatic int k = reads[current].sent;
+          automatic bit [47:0] line = reads[current].addr + 64 * k;
           rvalid <= 1'b1;
           rid <= reads[current].id;
-          rdata <= reads[current].data[k];
+          rdata <= tb_late_line.exists(line >> 6) ? tb_mem.read_line(line) :
+              reads[current].data[k];
           rresp <= reads[current].resp[k];
           rlast <= k == reads[current].beats - 1;
         end else begin
@@ -372,7 +375,7 @@ module aw_axi_mem (
       end
 
       // Ready for the next cycle
-      arready <= !percent(tb_mem_cfg.ar_stall);
+      arready <= !tb_mem_cfg.ar_hold && !percent(tb_mem_cfg.ar_stall);
       awready <= !percent(tb_mem_cfg.aw_stall);
       wready  <= !percent(tb_mem_cfg.w_stall);
     end

@@ -54,6 +54,7 @@ package aw_tb_pkg;
     int b_delay_min = 0;
     int b_delay_max = 60;
     bit interleave  = 1'b1;
+    bit ar_hold     = 1'b0;
 
     function void set_measure();
       measure     = 1'b1;
@@ -98,6 +99,10 @@ package aw_tb_pkg;
 
   // Extra read latency of a burst that holds one of these lines
   int tb_line_delay[aw_line_t];
+
+  // Lines whose read data is taken when its beat is driven, so that a write
+  // made after the address handshake is seen
+  bit tb_late_line[aw_line_t];
 
   // Result lines of merge partials. A burst that starts on one is a data
   // burst and counts against KV_INFLIGHT like a KV burst.
