@@ -1070,6 +1070,18 @@ Both stands for -B16 and -I8.
        error and an ok job. No read may follow a failed check.
      - -F8
      - FR-10
+   * - slot_reuse
+     - Urgent and bulk rings of one entry. Software rings for a job, polls
+       CONS and writes the next job into the same slot as soon as
+       PROD - CONS is below 1. On each ring the memory first holds arready
+       low while the descriptor read waits, for 400 cycles or until the
+       slot is refilled, and the slot gets the same job under a new tag.
+       Then the read is accepted at once and its data, taken from memory as
+       it is sent, returns after about 700 cycles, and the slot gets
+       another job. The record of each index must carry the tag of the job
+       written for it, and each job must run once.
+     - -B16, -I8, -F8
+     - Section 5.1
 
 The tests from kv_error_k1_late_k0 to urgent_slot_sweep_append follow
 every page slot from one allocation to the next on the nets between
@@ -1362,6 +1374,9 @@ checks the -F8 VERSION value at start-up (FR-01, FR-02).
        saturate at both signs, tie at 464 and 7.5 x 2^-9, give subnormal
        results and hold a NaN
    * - append_zero_scales_f8, append_large_scales_f8, bad_descriptor_f8
+     - Both
+     - Section 4
+   * - slot_reuse_f8
      - Both
      - Section 4
    * - registers_f8

@@ -308,6 +308,12 @@ $(call test, tree_probe_mix,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 263,
 $(call test, tree_probe_mix_i8,         dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 264,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 $(call test, tree_probe_mix_f8,         dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 265,  both,      +TEST=tree_probe_mix +max_cycles=400000)
 
+# ---- Submission slot reuse ----
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, slot_reuse,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 270,  both,      +TEST=slot_reuse)
+$(call test, slot_reuse_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 271,  both,      +TEST=slot_reuse)
+$(call test, slot_reuse_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 272,  both,      +TEST=slot_reuse)
+
 # ---- Accuracy where V cancels ----
 # Seeds of the random tests, found by a sweep of new seeds, whose jobs hold a
 # row that sees two tokens with V of random sign. The arithmetic of the

@@ -3444,6 +3444,7 @@ module tb_aw_attn;
   `include "tests/merge.svh"
   `include "tests/tree.svh"
   `include "tests/tree_probe.svh"
+  `include "tests/slot_reuse.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3638,6 +3639,7 @@ module tb_aw_attn;
     `AW_TB_TEST("tree_latency_offset",         test_tree_latency_offset)
     `AW_TB_TEST("tree_probe_edges",            test_tree_probe_edges)
     `AW_TB_TEST("tree_probe_mix",              test_tree_probe_mix)
+    `AW_TB_TEST("slot_reuse",                  test_slot_reuse)
     if (!test_found) env.error($sformatf("no test named %s", test_name));
 
     repeat (50) @(posedge clk);
