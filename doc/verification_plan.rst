@@ -1082,6 +1082,19 @@ Both stands for -B16 and -I8.
        written for it, and each job must run once.
      - -B16, -I8, -F8
      - Section 5.1
+   * - bitmap_gap
+     - Six rounds of four bitmap jobs over 1,048,518 to 1,048,552 tokens,
+       rung together on both rings: an urgent job whose 88 summary bits
+       select single pages 1,147, 10,115, 13,760 and the query page, a job
+       with every summary bit and only the query page's leaf bit, a job
+       with only the query page's summary bit, and a tree job with 91
+       summary bits and up to 12 single pages. In half the rounds a fifth
+       job of four single pages waits on the bulk ring. The memory answers
+       in 2 to 60 cycles, interleaves the beats of bursts with different
+       IDs, and in half the rounds leaves gaps between beats. a_pg_gap must
+       not fire. The lines run seeds chosen by a sweep for the longest waits.
+     - -B16, -I8, -F8
+     - Requirements, unit aw_mask
 
 The tests from kv_error_k1_late_k0 to urgent_slot_sweep_append follow
 every page slot from one allocation to the next on the nets between
@@ -1376,7 +1389,7 @@ checks the -F8 VERSION value at start-up (FR-01, FR-02).
    * - append_zero_scales_f8, append_large_scales_f8, bad_descriptor_f8
      - Both
      - Section 4
-   * - slot_reuse_f8
+   * - slot_reuse_f8, bitmap_gap_f8
      - Both
      - Section 4
    * - registers_f8

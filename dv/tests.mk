@@ -314,6 +314,13 @@ $(call test, slot_reuse,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 270,
 $(call test, slot_reuse_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 271,  both,      +TEST=slot_reuse)
 $(call test, slot_reuse_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 272,  both,      +TEST=slot_reuse)
 
+# ---- Bitmap jobs decoding at once ----
+# Seeds picked by a sweep for the longest waits for a next page.
+#       name                       file list                  top         seed  simulator  plusargs
+$(call test, bitmap_gap,                dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 1,    both,      +TEST=bitmap_gap)
+$(call test, bitmap_gap_i8,             dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 6,    both,      +TEST=bitmap_gap)
+$(call test, bitmap_gap_f8,             dv/tb/tb_aw_attn_f8.f,  tb_aw_attn, 6,    both,      +TEST=bitmap_gap)
+
 # ---- Accuracy where V cancels ----
 # Seeds of the random tests, found by a sweep of new seeds, whose jobs hold a
 # row that sees two tokens with V of random sign. The arithmetic of the

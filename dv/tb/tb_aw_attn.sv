@@ -3445,6 +3445,7 @@ module tb_aw_attn;
   `include "tests/tree.svh"
   `include "tests/tree_probe.svh"
   `include "tests/slot_reuse.svh"
+  `include "tests/bitmap_gap.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3640,6 +3641,7 @@ module tb_aw_attn;
     `AW_TB_TEST("tree_probe_edges",            test_tree_probe_edges)
     `AW_TB_TEST("tree_probe_mix",              test_tree_probe_mix)
     `AW_TB_TEST("slot_reuse",                  test_slot_reuse)
+    `AW_TB_TEST("bitmap_gap",                  test_bitmap_gap)
     if (!test_found) env.error($sformatf("no test named %s", test_name));
 
     repeat (50) @(posedge clk);
