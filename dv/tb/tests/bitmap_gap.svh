@@ -29,8 +29,9 @@
   endfunction
 
   function automatic void expect_pages(aw_tb_job j, int unsigned pages[$]);
-    if (j.visited != pages)
-      env.error($sformatf("%s visits %p, built for %p", j.name, j.visited, pages));
+    bit same = j.visited.size() == pages.size();
+    foreach (pages[i]) if (same && j.visited[i] != pages[i]) same = 1'b0;
+    if (!same) env.error($sformatf("%s visits %p, built for %p", j.name, j.visited, pages));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -69,7 +70,11 @@
     end
 
     // Urgent: single pages in 88 groups
-    pages = '{1147, 10115, 13760, qp[0]};
+    pages.delete();
+    pages.push_back(1147);
+    pages.push_back(10115);
+    pages.push_back(13760);
+    pages.push_back(qp[0]);
     groups.delete();
     foreach (pages[i]) groups.push_back(pages[i] / 64);
     m      = sparse_bitmap(random_summary(88, groups), pages);
@@ -77,13 +82,15 @@
     expect_pages(urgent, pages);
 
     // Every group, only the query page selected
-    pages = '{qp[1]};
+    pages.delete();
+    pages.push_back(qp[1]);
     m     = sparse_bitmap('1, pages);
     bulk.push_back(env.make_job(env.new_seq(16384), len[1], 1'b0, m, 1'b0, {prefix, "all_groups"}));
     expect_pages(bulk[0], pages);
 
     // The query page's group alone
-    pages   = '{qp[2]};
+    pages.delete();
+    pages.push_back(qp[2]);
     summary = '0;
     summary[qp[2]/64] = 1'b1;
     m = sparse_bitmap(summary, pages);
@@ -92,7 +99,9 @@
     expect_pages(bulk[1], pages);
 
     // Tree job: 91 groups, some of them with one page each
-    summary = random_summary(91, '{qp[3] / 64});
+    groups.delete();
+    groups.push_back(qp[3] / 64);
+    summary = random_summary(91, groups);
     pages.delete();
     for (int i = 0; i < qp[3] / 64 && pages.size() < tree_pages; i++)
       if (summary[i]) pages.push_back(64 * i + $urandom_range(0, 63));
@@ -101,7 +110,8 @@
                             TREE_MAP_FOUR, {prefix, "tree"}));
 
     // Fifth: single pages like the urgent job's, drawn anew
-    groups = '{qp[4] / 64};
+    groups.delete();
+    groups.push_back(qp[4] / 64);
     for (int i = 0; i < 3; i++) groups.push_back($urandom_range(0, qp[4] / 64 - 1));
     pages.delete();
     foreach (groups[i]) pages.push_back(i == 0 ? qp[4] : 64 * groups[i] + $urandom_range(0, 63));
