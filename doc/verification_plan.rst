@@ -37,6 +37,12 @@ The memory model has the properties listed below.
    * - Held lines
      - A test can give the bursts that carry chosen lines a latency of its
        own, so that their data returns first or last
+   * - Held read addresses
+     - A test can keep arready low for as long as it chooses
+   * - Late read data
+     - A test can mark lines whose read data is taken from memory when each
+       beat is sent instead of at the address handshake, so that a write
+       made while the read is outstanding is returned
    * - Backpressure
      - Random ready on AR, AW and W, random valid gaps on R and B; off in the
        measurement mode
@@ -1121,6 +1127,31 @@ Both stands for -B16 and -I8.
        error and an ok job. No read may follow a failed check.
      - -F8
      - FR-10
+   * - slot_reuse
+     - Urgent and bulk rings of one entry. Software rings for a job, polls
+       CONS and writes the next job into the same slot as soon as
+       PROD - CONS is below 1. On each ring the memory first holds arready
+       low while the descriptor read waits, for 400 cycles or until the
+       slot is refilled, and the slot gets the same job under a new tag.
+       Then the read is accepted at once and its data, taken from memory as
+       it is sent, returns after about 700 cycles, and the slot gets
+       another job. The record of each index must carry the tag of the job
+       written for it, and each job must run once.
+     - -B16, -I8, -F8
+     - Section 5.1
+   * - bitmap_gap
+     - Six rounds of four bitmap jobs over 1,048,518 to 1,048,552 tokens,
+       rung together on both rings: an urgent job whose 88 summary bits
+       select single pages 1,147, 10,115, 13,760 and the query page, a job
+       with every summary bit and only the query page's leaf bit, a job
+       with only the query page's summary bit, and a tree job with 91
+       summary bits and up to 12 single pages. In half the rounds a fifth
+       job of four single pages waits on the bulk ring. The memory answers
+       in 2 to 60 cycles, interleaves the beats of bursts with different
+       IDs, and in half the rounds leaves gaps between beats. a_pg_gap must
+       not fire. The lines run seeds chosen by a sweep for the longest waits.
+     - -B16, -I8, -F8
+     - Requirements, unit aw_mask
 
 The tests from kv_error_k1_late_k0 to urgent_slot_sweep_append follow
 every page slot from one allocation to the next on the nets between
@@ -1431,6 +1462,9 @@ checks the -F8 VERSION value at start-up (FR-01, FR-02).
        saturate at both signs, tie at 464 and 7.5 x 2^-9, give subnormal
        results and hold a NaN
    * - append_zero_scales_f8, append_large_scales_f8, bad_descriptor_f8
+     - Both
+     - Section 4
+   * - slot_reuse_f8, bitmap_gap_f8
      - Both
      - Section 4
    * - registers_f8

@@ -3532,6 +3532,8 @@ module tb_aw_attn;
   `include "tests/tree_probe.svh"
   `include "tests/accuracy_cancel.svh"
   `include "tests/lower_line.svh"
+  `include "tests/slot_reuse.svh"
+  `include "tests/bitmap_gap.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -3731,6 +3733,8 @@ module tb_aw_attn;
     `AW_TB_TEST("tree_probe_mix",              test_tree_probe_mix)
     `AW_TB_TEST("accuracy_cancel",             test_accuracy_cancel)
     `AW_TB_TEST("latency_lower_line",          test_latency_lower_line)
+    `AW_TB_TEST("slot_reuse",                  test_slot_reuse)
+    `AW_TB_TEST("bitmap_gap",                  test_bitmap_gap)
     if (!test_found) env.error($sformatf("no test named %s", test_name));
 
     repeat (50) @(posedge clk);
