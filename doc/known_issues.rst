@@ -9,10 +9,10 @@ Awasa-ATTN Known Issues
 1. Failing tests and missed targets
 ===================================
 
-dv/tests/known_failing.txt lists six runs. Five of them are
-tree_partial_nan_f8 in Verilator, and tree_probe_edges_f8,
-tree_random_i8_seed1008, random_f8_seed1012 and tree_accuracy_f8_seed1001
-in the simulator. In each of these, one row of one job misses the
+dv/tests/known_failing.txt lists five runs: tree_partial_nan_f8 in
+Verilator, and tree_probe_edges_f8, tree_random_i8_seed1008,
+random_f8_seed1012 and tree_accuracy_f8_seed1001 in the simulator. In each,
+one row of one job misses the
 accuracy target of 2^-8, by 1.006 to 1.091 times 2^-8, which is the
 accuracy limit where V cancels (section 2). The last three are seeds of a
 sweep of new seeds, added to show that limit.
@@ -20,19 +20,6 @@ Every other of the 537 runs of make test passed in one .ci/run call on the
 final code of this release, and all 92 runs of make long passed on the
 same code. The CI run time, which the requirements aim at half an hour, was
 43 minutes (section 3).
-
-The sixth is latency_late_leaf_urgent in the simulator, a missed target.
-An urgent job with the append flag whose first visited page is a bitmap
-page below the query page's block-table line, among many needed leaf
-lines, takes 2,562 to 2,567 cycles in -B16 against the 2,540 of two pages.
-Such a job keeps its later mask bursts behind its Q read, so that its
-append write, which waits for Q, keeps its urgent start within 1,000
-cycles (urgent_append_long, up to 979 in -B16). Its leaf lines then return
-after Q, and the page's block-table line is read a round trip after its
-token. The same job without urgency or without append meets the target
-(latency_late_leaf), and so does an urgent append job whose first page is
-named by the window, dilated, global or tree rule or shares the query
-page's line.
 
 2. Limits of the design
 =======================
@@ -53,7 +40,9 @@ The points below are known weaknesses that no failing test shows.
        receives Q up to 32 cycles later, also when it needs none of these
        lines, and a job without append whose first page shares the query
        page's block-table line issues its first KV burst up to 32 cycles
-       later. An urgent append job is the exception (section 1).
+       later. An urgent append job that starts while another context holds
+       a job keeps these bursts behind Q, so its urgent start stays within
+       1,000 cycles (urgent_append_long).
    * - Dropped pages
      - A page found to be dropped only in aw_pv (a V quarter closed with
        an error after aw_qk and aw_smax computed the page, or its job

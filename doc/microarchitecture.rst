@@ -278,10 +278,12 @@ aw_merge. Its leaf lines hold up the first page token, and a first page
 outside the query page's block-table line is translated only after a
 memory read of its own (section 11.2), so these lines must not wait behind
 the 64 beats of Q. Q then returns up to 32 beats later. The exception is an
-urgent job with the append flag, whose append write and so its first KV
-read wait for Q. aw_mask drives ``mask_rd_ahead`` low for its bursts, and
-they are granted only when no other control request of their urgency is
-waiting. aw_mask still issues its bursts in ascending order, because it
+urgent job with the append flag that starts while another context holds a
+job (``csr_start_alone`` low). Its append write and so its first KV read
+wait for Q, and its urgent start must hold while bulk jobs stream. aw_mask
+drives ``mask_rd_ahead`` low for its bursts, and they are granted only when
+no other control request of their urgency is waiting. Started alone, such a
+job reads its leaf lines ahead of Q as any other job. aw_mask still issues its bursts in ascending order, because it
 holds one request at a time.
 
 5. Page stream
@@ -1012,10 +1014,10 @@ its first KV burst about 200 cycles later than one whose pages share that
 line, which a -B16 job of two pages can afford (latency_lower_line and
 latency_late_leaf). Later pages are not delayed, because their tokens
 follow the first within a few cycles and their lines return while the
-first page streams. The leaf lines of an urgent append job stay behind its
-Q (section 4), which the latency of such a job with a bitmap first page
-outside the query page's line does not afford (Awasa-ATTN Known Issues,
-section 1).
+first page streams. An urgent append job started alone reads its leaf lines
+ahead of Q as well (latency_late_leaf_urgent). Started beside other jobs it
+keeps them behind Q (section 4), and its latency is then not bound by the
+target, which assumes that nothing else runs.
 
 The measured latencies (top-level tests latency in -B16 and latency_i8 in
 -I8) and the urgent start (urgent_start and urgent_start_loaded) are given in
@@ -1315,6 +1317,10 @@ also takes the shared ``fetch_rd_data``, ``fetch_rd_err``, ``fetch_rd_last``,
      - 1
      - aw_csr, aw_sched and top
      - The start pulse is a merge job
+   * - ``csr_start_alone``
+     - 1
+     - aw_csr, aw_mask
+     - No other context held a job when the start was chosen
    * - ``sched_merge_valid``
      - 1
      - aw_sched, aw_merge

@@ -928,10 +928,10 @@ Both stands for -B16 and -I8.
      - Both
      - Section 12
    * - latency_late_leaf_urgent
-     - The append jobs of latency_late_leaf rung as urgent jobs, whose
-       later mask bursts stay behind Q. Each within ``520 x 2 + 1,500``
-       cycles. Known to fail (Awasa-ATTN Known Issues, section 1).
-     - -B16, simulator
+     - The append jobs of latency_late_leaf rung as urgent jobs with no
+       other job in flight, so that their later mask bursts go ahead of
+       Q. Each within ``520 x 2 + 1,500`` cycles.
+     - -B16, both
      - Section 12
    * - mask_error_order
      - Mask line errors whose data returns first, then last (a burst held

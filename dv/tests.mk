@@ -149,7 +149,7 @@ $(call test, latency_append,            dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 77, 
 $(call test, mask_overlap_write,        dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 78,   both,      +TEST=mask_overlap_write)
 $(call test, latency_far_page,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 85,   both,      +TEST=latency_far_page)
 $(call test, latency_late_leaf,         dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 280,  both,      +TEST=latency_late_leaf)
-$(call test, latency_late_leaf_urgent,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 284,  sim,       +TEST=latency_late_leaf_urgent)
+$(call test, latency_late_leaf_urgent,  dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 284,  both,      +TEST=latency_late_leaf_urgent)
 $(call test, mask_error_order,          dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 87,   both,      +TEST=mask_error_order)
 $(call test, mask_header_after_abort,   dv/tb/tb_aw_attn_b16.f, tb_aw_attn, 89,   both,      +TEST=mask_header_after_abort)
 $(call test, mask_line_extent_i8,       dv/tb/tb_aw_attn_i8.f,  tb_aw_attn, 79,   both,      +TEST=mask_line_extent +max_cycles=150000)

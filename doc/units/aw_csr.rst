@@ -106,7 +106,8 @@ until its record posts, and a job whose descriptor read failed never makes
 another job dependent. When several jobs can start, an urgent one goes
 first, then the oldest. ``csr_start_*`` is driven from registers, with the
 descriptor taken from the context's register and ``csr_start_merge`` from
-its KIND bit. Merge jobs take part in the dependence rule like any other job.
+its KIND bit. ``csr_start_alone`` is registered with the choice and is high
+when no other context held a job in the cycle the start was chosen. Merge jobs take part in the dependence rule like any other job.
 Their APPEND is 0, so a merge job and another job of its pair are ordered
 only when the other job appends.
 

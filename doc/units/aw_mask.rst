@@ -21,8 +21,9 @@ or ``sched_abort``, and ``mask_ctx_busy`` stays high until the last burst
 has returned, so the record of a job never overtakes its mask reads. A start
 with LEN 0 reads nothing and raises ``mask_setup_done`` at once.
 ``mask_rd_ahead`` is high with every burst but those of an urgent job with
-the append flag, which must not pass its Q read (Awasa-ATTN
-Microarchitecture, section 4).
+the append flag that started while another context held a job
+(``csr_start_alone`` low at its start), which must not pass its Q read
+(Awasa-ATTN Microarchitecture, section 4).
 
 The header is checked as its beat arrives, and the summary is cut to the
 bits up to the query page's, ``qp / 64``. Its population count gives the

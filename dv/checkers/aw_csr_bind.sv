@@ -42,6 +42,7 @@ bind aw_csr aw_csr_sva #(
     .csr_start_ctx   (csr_start_ctx),
     .csr_start_urgent(csr_start_urgent),
     .csr_start_merge (csr_start_merge),
+    .csr_start_alone (csr_start_alone),
     .csr_start_desc  (csr_start_desc),
     .csr_urgent_accept(csr_urgent_accept),
     .sched_end_valid (sched_end_valid),

@@ -45,6 +45,7 @@ module aw_csr_sva #(
     input logic [  1:0] csr_start_ctx,
     input logic         csr_start_urgent,
     input logic         csr_start_merge,
+    input logic         csr_start_alone,
     input logic [511:0] csr_start_desc,
     input logic [  3:0] csr_urgent_accept,
     input logic         sched_end_valid,
@@ -533,6 +534,14 @@ module aw_csr_sva #(
       csr_start_desc == desc[csr_start_ctx] && csr_start_urgent == urgent[csr_start_ctx] &&
       csr_start_merge == desc[csr_start_ctx][85])
   else $error("aw_csr: start payload differs from the descriptor read");
+
+  // A start is alone when no other context held a job as it was chosen
+  a_start_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_start_valid |->
+      csr_start_alone == (($past(ring_busy) & ~(4'b0001 << csr_start_ctx)) == 4'b0000))
+  else $error("aw_csr: start of context %0d alone is %b beside busy contexts %b", csr_start_ctx,
+              csr_start_alone, $past(ring_busy));
 
   // ---- Tree jobs ----
   a_start_tree :

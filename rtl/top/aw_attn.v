@@ -400,6 +400,7 @@ module aw_attn #(
   wire [AW_CTX_NUM-1:0] append_ctx_busy;
   wire [AW_CTX_NUM*AW_SAT_W-1:0] append_sat_count;
   wire csr_start_merge;
+  wire csr_start_alone;
   wire sched_merge_valid;
   wire [AW_CTX_W-1:0] sched_merge_ctx;
   wire sched_merge_urgent;
@@ -493,6 +494,7 @@ module aw_attn #(
       .csr_start_urgent(csr_start_urgent),
       .csr_start_desc(csr_start_desc),
       .csr_start_merge(csr_start_merge),
+      .csr_start_alone(csr_start_alone),
       .csr_urgent_accept(csr_urgent_accept),
       .sched_end_valid(sched_end_valid),
       .csr_end_ready(csr_end_ready),
@@ -643,6 +645,7 @@ module aw_attn #(
       .csr_start_valid(attn_start_valid),
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
+      .csr_start_alone(csr_start_alone),
       .csr_start_desc(csr_start_desc),
       .mask_rd_valid(mask_rd_valid),
       .fetch_rd_ready(fetch_rd_ready[AW_CL_MASK]),

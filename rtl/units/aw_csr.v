@@ -48,6 +48,7 @@ module aw_csr #(
     csr_start_ctx,
     csr_start_urgent,
     csr_start_merge,
+    csr_start_alone,
     csr_start_desc,
     csr_urgent_accept,
     sched_end_valid,
@@ -118,6 +119,7 @@ module aw_csr #(
   output wire [AW_CTX_W-1:0] csr_start_ctx;
   output wire csr_start_urgent;
   output wire csr_start_merge;
+  output wire csr_start_alone;
   output wire [AW_DATA_W-1:0] csr_start_desc;
   output wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire sched_end_valid;
@@ -265,6 +267,7 @@ module aw_csr #(
       .csr_start_ctx(csr_start_ctx),
       .csr_start_urgent(csr_start_urgent),
       .csr_start_merge(csr_start_merge),
+      .csr_start_alone(csr_start_alone),
       .csr_start_desc(csr_start_desc),
       .csr_urgent_accept(csr_urgent_accept),
       .cring_free(cring_free),

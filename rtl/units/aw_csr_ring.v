@@ -30,6 +30,7 @@ module aw_csr_ring #(
     csr_start_ctx,
     csr_start_urgent,
     csr_start_merge,
+    csr_start_alone,
     csr_start_desc,
     csr_urgent_accept,
     cring_free,
@@ -81,6 +82,7 @@ module aw_csr_ring #(
   output wire [AW_CTX_W-1:0] csr_start_ctx;
   output wire csr_start_urgent;
   output wire csr_start_merge;
+  output wire csr_start_alone;
   output wire [AW_DATA_W-1:0] csr_start_desc;
   output wire [AW_CTX_NUM-1:0] csr_urgent_accept;
   input wire cring_free;
@@ -455,14 +457,30 @@ module aw_csr_ring #(
     end
   end
 
+  // ---- Start alone ----
+  // No other context holds a job when this one starts
+  reg start_alone_q;
+  reg win_alone;
+
+  always @(*) begin
+    win_alone = 1'b1;
+    for (c = 0; c < AW_CTX_NUM; c = c + 1) begin
+      if (!ctx_idle[c] && (c[AW_CTX_W-1:0] != win_ctx)) begin
+        win_alone = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_valid_q <= 1'b0;
       start_ctx_q   <= {AW_CTX_W{1'b0}};
+      start_alone_q <= 1'b0;
     end else begin
       start_valid_q <= |win;
       if (|win) begin
-        start_ctx_q <= win_ctx;
+        start_ctx_q   <= win_ctx;
+        start_alone_q <= win_alone;
       end
     end
   end
@@ -559,6 +577,7 @@ module aw_csr_ring #(
   assign csr_start_ctx = start_ctx_q;
   assign csr_start_urgent = urgent_q[start_ctx_q];
   assign csr_start_merge = desc_q[start_ctx_q][AW_DESC_KIND_BIT];
+  assign csr_start_alone = start_alone_q;
   assign csr_start_desc = desc_q[start_ctx_q];
   assign csr_urgent_accept = urgent_accept_q & ~parked;
 

@@ -10,6 +10,7 @@ module aw_mask #(
     csr_start_valid,
     csr_start_ctx,
     csr_start_urgent,
+    csr_start_alone,
     csr_start_desc,
     mask_rd_valid,
     fetch_rd_ready,
@@ -64,6 +65,7 @@ module aw_mask #(
   input wire csr_start_valid;
   input wire [AW_CTX_W-1:0] csr_start_ctx;
   input wire csr_start_urgent;
+  input wire csr_start_alone;
   input wire [AW_DATA_W-1:0] csr_start_desc;
   output wire mask_rd_valid;
   input wire fetch_rd_ready;
@@ -113,6 +115,7 @@ module aw_mask #(
   // ---- Start fields ----
   wire [AW_CTX_LEN_W-1:0] start_len = csr_start_desc[AW_DESC_LEN_LSB+:AW_CTX_LEN_W];
   wire start_append = csr_start_desc[AW_DESC_APPEND_BIT];
+  wire start_q_first = csr_start_urgent & start_append & ~csr_start_alone;
   wire [AW_ADDR_W-1:0] start_addr = csr_start_desc[AW_DESC_MASKADDR_LSB+:AW_ADDR_W];
   wire start_len_zero = start_len == {AW_CTX_LEN_W{1'b0}};
   wire [AW_CTX_LEN_W-2:0] start_len_less = start_len[AW_CTX_LEN_W-2:0] - 1'b1;
@@ -156,7 +159,7 @@ module aw_mask #(
       .start_valid     (csr_start_valid),
       .start_ctx       (csr_start_ctx),
       .start_urgent    (csr_start_urgent),
-      .start_append    (start_append),
+      .start_q_first   (start_q_first),
       .start_len_zero  (start_len_zero),
       .start_qp        (start_qp),
       .start_addr      (start_addr),

@@ -8,7 +8,7 @@ module aw_mask_setup (
     start_valid,
     start_ctx,
     start_urgent,
-    start_append,
+    start_q_first,
     start_len_zero,
     start_qp,
     start_addr,
@@ -110,7 +110,7 @@ module aw_mask_setup (
   input wire start_valid;
   input wire [AW_CTX_W-1:0] start_ctx;
   input wire start_urgent;
-  input wire start_append;
+  input wire start_q_first;
   input wire start_len_zero;
   input wire [AW_PAGE_W-1:0] start_qp;
   input wire [AW_ADDR_W-1:0] start_addr;
@@ -172,7 +172,7 @@ module aw_mask_setup (
   reg [AW_ADDR_W-1:0] base[0:CTX-1];
   reg [HIGH_W-1:0] base_high_next[0:CTX-1];
   reg [CTX-1:0] urgent;
-  reg [CTX-1:0] append;
+  reg [CTX-1:0] q_first;
   reg [CTX-1:0] tree;
   reg [AW_TREE_T_W-1:0] tree_limit[0:CTX-1];
   reg [CTX-1:0] header_err;
@@ -199,8 +199,9 @@ module aw_mask_setup (
   // round trip behind the header.
   // Every line is read even after an error or an abort, because each line
   // of the extent is read exactly once per job.
-  // The later bursts of an urgent append job do not pass its Q read,
-  // because its append write, and so its first KV read, waits for Q.
+  // The later bursts of an urgent append job started beside other jobs do
+  // not pass its Q read, because its append write, and so its first KV read,
+  // waits for Q, and its urgent start must hold while bulk jobs stream.
   reg [CTX-1:0] want_read;
   reg [AW_CTX_W-1:0] rr_next;
   reg [AW_CTX_W-1:0] rr_ctx;
@@ -293,7 +294,7 @@ module aw_mask_setup (
       mask_rd_ctx    <= pick_ctx;
       mask_rd_urgent <= urgent[pick_ctx];
       mask_rd_user   <= {{(AW_USER_W - LINE_W) {1'b0}}, pick_line};
-      mask_rd_ahead  <= !(urgent[pick_ctx] && append[pick_ctx]);
+      mask_rd_ahead  <= !q_first[pick_ctx];
     end
   end
 
@@ -630,7 +631,7 @@ module aw_mask_setup (
       early_err   <= {CTX{1'b0}};
       scan_sent   <= {CTX{1'b0}};
       urgent      <= {CTX{1'b0}};
-      append      <= {CTX{1'b0}};
+      q_first     <= {CTX{1'b0}};
       query_bit   <= {CTX{1'b0}};
       tree        <= {CTX{1'b0}};
       header_err  <= {CTX{1'b0}};
@@ -654,7 +655,7 @@ module aw_mask_setup (
         if (start_valid && (start_ctx == c[AW_CTX_W-1:0])) begin
           state[c]     <= start_len_zero ? ST_DONE : ST_HEADER;
           urgent[c]    <= start_urgent;
-          append[c]    <= start_append;
+          q_first[c]   <= start_q_first;
           tree[c]      <= start_tree;
           early_err[c] <= 1'b0;
           line_ok[c]   <= {SLOTS{1'b0}};

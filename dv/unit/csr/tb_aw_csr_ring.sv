@@ -116,6 +116,7 @@ module tb_aw_csr_ring;
   logic   [  1:0] csr_start_ctx;
   logic           csr_start_urgent;
   logic           csr_start_merge;
+  logic           csr_start_alone;
   logic   [511:0] csr_start_desc;
   logic           sched_end_valid = 1'b0;
   logic           csr_end_ready;
@@ -180,6 +181,7 @@ module tb_aw_csr_ring;
       .csr_start_ctx         (csr_start_ctx),
       .csr_start_urgent      (csr_start_urgent),
       .csr_start_merge       (csr_start_merge),
+      .csr_start_alone       (csr_start_alone),
       .csr_start_desc        (csr_start_desc),
       .sched_end_valid       (sched_end_valid),
       .csr_end_ready         (csr_end_ready),

@@ -27,6 +27,7 @@ module tb_aw_mask;
   logic           csr_start_valid;
   logic [    1:0] csr_start_ctx;
   logic           csr_start_urgent;
+  logic           csr_start_alone;
   logic [  511:0] csr_start_desc;
   logic           mask_rd_valid;
   logic           fetch_rd_ready;
@@ -75,6 +76,7 @@ module tb_aw_mask;
       .csr_start_valid   (csr_start_valid),
       .csr_start_ctx     (csr_start_ctx),
       .csr_start_urgent  (csr_start_urgent),
+      .csr_start_alone   (csr_start_alone),
       .csr_start_desc    (csr_start_desc),
       .mask_rd_valid     (mask_rd_valid),
       .fetch_rd_ready    (fetch_rd_ready),
@@ -1346,6 +1348,7 @@ module tb_aw_mask;
     csr_start_valid = 1'b0;
     csr_start_ctx = '0;
     csr_start_urgent = 1'b0;
+    csr_start_alone  = 1'b0;
     csr_start_desc = '0;
     fetch_rd_ready = 1'b0;
     fetch_rd_valid = 1'b0;
