@@ -842,6 +842,115 @@ tests that cover each one and their results on the final RTL of version
        expected). Passed in every variant and both simulators on the
        final RTL.
 
+Three mends to version 1.4 were reviewed before they were built, and their
+findings are listed below: the submission consumer index (RV-01 to RV-04),
+the leaf store and bitmap producer of aw_mask (RV-05), and the latency of a
+page below the query page's block-table line (RV-06 to RV-09).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 27 7 24 26 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - RV-01
+     - With the read of urgent index 0 outstanding, the read of index 1 is
+       issued while URING_CONS reads 0. The verification plan still
+       requires every descriptor read at the consumer slot and names the
+       replaced assertions a_uring_cons_step and a_bring_cons_step.
+     - Low
+     - The verification plan states the read-index rule, the new consumer
+       rule and assertion names, and lists csr_slot_reuse.
+     - None (document change)
+     -
+   * - RV-02
+     - A job's result write lands on a submission entry whose descriptor
+       read is issued but not served. The read index equals the producer
+       index, so the ring no longer holds work, and section 5.4 of the
+       interface specification neither forbids the write nor gives its
+       outcome.
+     - Low
+     - Section 5.4 forbids result writes over any entry that the consumer
+       index has not passed.
+     - None (document change)
+     -
+   * - RV-03
+     - Mutant m22 flips the reset value of uring_cons_q. After the rename
+       that text resets the software-visible index, which is reloaded in
+       every cycle and cannot be read in or just after reset, so the row
+       no longer plants a fault in the read position.
+     - Low
+     - The read position keeps the register name on which m22 was drawn,
+       and the visible index gets a new one.
+     - make mutants (m22 against one_page)
+     -
+   * - RV-04
+     - A consumer index that takes the oldest context in FETCH of either
+       ring loads BRING_CONS from an urgent context. Slot-reuse cases run
+       one ring at a time, so they pass it.
+     - Low
+     - One case holds an urgent read while a bulk read returns, and one
+       the reverse.
+     - csr_slot_reuse
+     -
+   * - RV-05
+     - With one bank per context, the microarchitecture (section 1) still
+       lists two shared banks, the README still lists four macros for the
+       aw_mask layout and says it was laid out from the final RTL, and the
+       verification plan has no row for mask_bitmap_gap.
+     - Low
+     - The documents give four banks of 64 x 512 bits, and the aw_mask
+       layout is run again or listed as not run.
+     - make pnr UNIT=aw_mask
+     -
+   * - RV-06
+     - An urgent one-page append job with LEN 1,048,552, BITMAP clear and
+       MASKADDR at offset 3,968 of a 4 KiB page, rung while three bulk
+       jobs stream. Granting the later mask bursts ahead of Q puts 31 beats
+       in front of Q. The append write waits for Q, and the first KV read
+       waits for the append responses, so the urgent start moves by up to
+       31 cycles against a measured worst of 984 (-I8).
+     - High
+     - Measure first. If the start passes 1,000 cycles, the later mask
+       bursts of an urgent append job stay behind its Q, and the latency
+       of such a job run alone with its first page in a later leaf line
+       gets its own mend or a known issue.
+     - urgent_slot_sweep_append and its -I8 line with this job added
+     -
+   * - RV-07
+     - A block-table line hint sent through the start pipeline of aw_ptw
+       as a start rewrites qp_line, so the next-line prefetch stops for
+       the rest of the job.
+     - Low
+     - The hint has its own valid bit, which sets only the prefetch
+       registers, and the checker asserts that qp_line changes only at a
+       start.
+     - latency_lower_line and aw_ptw_sva
+     -
+   * - RV-08
+     - The new sentence of the interface specification (section 6.4)
+       allows a line read "before that page's token", which is an internal
+       term and reads as a sequence position.
+     - Low
+     - The sentence names the lowest page of the window, dilated, global
+       and tree rules, and allows the read at any time before that page is
+       translated.
+     - None (document change)
+     -
+   * - RV-09
+     - The hint logic adds lines to aw_ptw and aw_mask_gen above mutants
+       m01 and m13, whose old text occurs on two lines of each file. The
+       mutant runner then finds their text on several lines and cannot
+       apply them, so make mutants fails.
+     - Medium
+     - The line column of every moved row is updated in the same commit.
+     - make mutants (m01, m13)
+     -
+
 2. Runs
 =======
 
