@@ -44,11 +44,7 @@ set_output_delay -min $output_min -clock clk_ports [all_outputs]
 set_load 2.0 [all_outputs]
 
 # ---- Reset ----
-# Inside the top, rst_n of a unit is the synchronized reset, launched by a
-# register on clk, so its few data loads are timed like any input. Its
-# asynchronous clear pins are not timed here, because the reset net is
-# buffered only in layout. Sub-blocks without a reset port skip this.
-set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port -to [all_registers -async_pins]
-}
+# rst_n of a unit is the synchronized reset, launched by a register on clk,
+# so it takes the port budget above. Recovery and removal are timed from it
+# to every asynchronous clear and set pin, with the reset buffers of each
+# step.

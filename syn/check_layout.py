@@ -9,8 +9,13 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
-SECTIONS = ["cells", "wiring"] + [f"{check} {corner}" for corner in CORNERS for check in CHECKS] + ["end"]
+CHECKS = ("setup", "hold", "recovery", "removal")
+TIMING = [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
+SECTIONS = ["cells", "wiring", "reset"] + TIMING + ["end"]
+RESET_KEYS = ("async_pins", "tied_async_pins", "untimed_recovery", "untimed_removal")
+
+# A path whose end line names one of these checks ends at a reset pin
+RESET_CHECKS = {"recovery": "recovery check", "removal": "removal check"}
 
 # ---- Lines of a timing path report ----
 PATH_LINES = [
@@ -25,6 +30,7 @@ PATH_LINES = [
     re.compile(r"^\s*-?\d+\.\d+\s+.*$"),
 ]
 SLACK_LINE = re.compile(r"^\s*(?P<slack>-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
+CHECK_NOTE = re.compile(r"\((?P<check>recovery check|removal check|[^)]*)")
 
 
 class ReportError(Exception):
@@ -68,11 +74,13 @@ def parse_value(path, lines, key, kind):
     return values[0]
 
 
-def parse_paths(path, lines):
-    """Every path of one section as (start, end, slack)."""
+def parse_paths(path, name, lines, required=True):
+    """Every path of one section as (start, end, check, slack)."""
+    corner = name.split()[1]
     paths = []
-    start = end = None
+    start = end = check = None
     empty = False
+    previous = ""
     for number, line in lines:
         if not any(pattern.match(line) for pattern in PATH_LINES):
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
@@ -82,16 +90,66 @@ def parse_paths(path, lines):
             start = line.split()[1]
         elif line.startswith("Endpoint: "):
             end = line.split()[1]
+            check = ""
+            match = CHECK_NOTE.search(line)
+            if match:
+                check = match["check"]
+        elif previous.startswith("Endpoint: ") and line.lstrip().startswith("("):
+            check = CHECK_NOTE.search(line)["check"]
+        elif line.startswith("Corner: ") and line.split()[1] != corner:
+            raise ReportError(f"{path}:{number}: path of corner {line.split()[1]} in section '{name}'")
         match = SLACK_LINE.match(line)
         if match:
             if start is None or end is None:
                 raise ReportError(f"{path}:{number}: slack without start and end point")
-            paths.append((start, end, float(match["slack"])))
-            start = end = None
-    if not paths:
+            paths.append((start, end, check, float(match["slack"])))
+            start = end = check = None
+        previous = line
+    if required and not paths:
         reason = "no path is timed" if empty else "no slack line"
-        raise ReportError(f"{path}: {reason}")
+        raise ReportError(f"{path}: {reason} in section '{name}'")
     return paths
+
+
+def parse_reset(path, lines):
+    """Counts of the reset section, and the names of untimed pins."""
+    counts = {}
+    for number, line in lines:
+        words = line.split()
+        if len(words) == 2 and words[0] in RESET_KEYS and words[1].isdigit() and words[0] not in counts:
+            counts[words[0]] = int(words[1])
+        elif len(words) != 2 or words[0] != "untimed_pin":
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    for key in RESET_KEYS:
+        if key not in counts:
+            raise ReportError(f"{path}: missing '{key}' in section 'reset'")
+    return counts
+
+
+def parse_timing(path, sections, reset_pins):
+    """Every path of each timing section.
+
+    The recovery and removal sections hold only paths to reset pins, at
+    least one where the unit has such pins and none where it has none. The
+    setup and hold sections also list reset paths, which are judged with
+    the rest but left out of their figures.
+    """
+    found = {}
+    for name in TIMING:
+        check = name.split()[0]
+        if check in RESET_CHECKS:
+            paths = parse_paths(path, name, sections[name], required=reset_pins > 0)
+            if reset_pins == 0 and paths:
+                raise ReportError(f"{path}: section '{name}' has paths, but the unit has no reset pins")
+            for _, end, kind, _ in paths:
+                if kind != RESET_CHECKS[check]:
+                    raise ReportError(f"{path}: path to {end} ({kind}) in section '{name}'")
+        else:
+            paths = parse_paths(path, name, sections[name])
+            if all(kind in RESET_CHECKS.values() for _, _, kind, _ in paths):
+                raise ReportError(f"{path}: no data path in section '{name}'")
+        found[name] = paths
+    return found
 
 
 def count_drc(path):
@@ -129,7 +187,8 @@ def main():
         cells = parse_value(layout, sections["cells"], "cells", int)
         area = parse_value(layout, sections["cells"], "area", float)
         unrouted = parse_value(layout, sections["wiring"], "unrouted", int)
-        paths = {name: parse_paths(layout, sections[name]) for name in SECTIONS[2:-1]}
+        reset = parse_reset(layout, sections["reset"])
+        paths = parse_timing(layout, sections, reset["async_pins"])
         drc = count_drc(args.reports / "5_route_drc.rpt")
         synth_seconds, layout_seconds = (read_number(path) for path in args.seconds)
         equiv_code = read_number(args.equiv / "result")
@@ -139,7 +198,13 @@ def main():
         return 2
 
     # ---- Figures ----
-    worst = {name: min(slack for _, _, slack in found) for name, found in paths.items()}
+    worst = {}
+    for name, found in paths.items():
+        if name.split()[0] in RESET_CHECKS:
+            slacks = [slack for _, _, _, slack in found]
+        else:
+            slacks = [slack for _, _, kind, slack in found if kind not in RESET_CHECKS.values()]
+        worst[name] = f"{min(slacks):.1f}" if slacks else "none"
     verdict = "proved" if equiv_code == 0 else f"not proved (exit {equiv_code})"
     figures = [
         ("unit", args.unit),
@@ -147,7 +212,8 @@ def main():
         ("cells", f"{cells}"),
         ("area_um2", f"{area:.1f}"),
     ]
-    figures += [(f"{name.replace(' ', '_')}_ps", f"{worst[name]:.1f}") for name in SECTIONS[2:-1]]
+    figures += [("reset_pins", f"{reset['async_pins']}")]
+    figures += [(f"{name.replace(' ', '_')}_ps", worst[name]) for name in TIMING]
     figures += [
         ("drc", f"{drc}"),
         ("unrouted", f"{unrouted}"),
@@ -161,9 +227,12 @@ def main():
     # ---- Failing paths ----
     failures = []
     for name, found in paths.items():
-        for start, end, slack in found:
+        for start, end, _, slack in found:
             if slack < 0:
                 failures.append(f"path {name} {slack:.1f} from {start} to {end}")
+    for check in RESET_CHECKS:
+        if reset[f"untimed_{check}"]:
+            failures.append(f"{reset[f'untimed_{check}']} reset pins without a {check} check")
     if drc:
         failures.append(f"{drc} routing violations")
     if unrouted:
