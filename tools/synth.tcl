@@ -43,3 +43,4 @@ report_estimate -path_count 4                              > $out/estimate.txt
 report_checks -path_count $path_count -format end          > $out/endpoints.txt
 report_checks -path_count $path_count                      > $out/paths.txt
 report_checks -path_count 1000000 -slack_max 0 -format end > $out/failing.txt
+report_checks -to [all_registers -async_pins] -path_count 4 > $out/reset.txt
