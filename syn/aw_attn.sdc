@@ -28,6 +28,8 @@ set_load 2.0 [all_outputs]
 
 # ---- Reset ----
 # rst_n reaches only the asynchronous clears of the reset synchronizer, so
-# its paths are false. The synchronized release is timed as a normal path
-# from the synchronizer's second flop.
+# its paths are false. The release from the synchronizer's second flop is
+# timed here for recovery at every asynchronous pin, on the unbuffered net.
+# Its removal, and its recovery through the buffered net, are timed only in
+# the unit layouts, against the rst_n budget of the unit constraints.
 set_false_path -from [get_ports rst_n]
