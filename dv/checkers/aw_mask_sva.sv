@@ -540,17 +540,22 @@ module aw_mask_sva (
     end
   end
 
-  // Rules 1 to 4: the pages that the mask itself selects
-  function automatic bit selected(int c, int page);
+  // Rules 1 to 3: window, dilated and global pages
+  function automatic bit rule_page(int c, int page);
     int distance = qp[c] - page;
-    if (page < 0 || page > qp[c] || len_zero[c]) return 1'b0;
     if (win_en[c] && page + window[c] >= qp[c]) return 1'b1;
     if (dil_n[c] > 0 && distance > 0 && distance % dil_d[c] == 0 && distance / dil_d[c] <= dil_n[c])
       return 1'b1;
     for (int g = 0; g < globals_n[c]; g++) begin
       if (globals[c][g] == page) return 1'b1;
     end
-    return leaf_page[c][page];
+    return 1'b0;
+  endfunction
+
+  // Rules 1 to 4: the pages that the mask itself selects
+  function automatic bit selected(int c, int page);
+    if (page < 0 || page > qp[c] || len_zero[c]) return 1'b0;
+    return rule_page(c, page) || leaf_page[c][page];
   endfunction
 
   // Rule 5: the query page, and qp - 1 when the block starts below qp
@@ -725,14 +730,7 @@ module aw_mask_sva (
   // job and before the context's first token. It leaves a cycle after it is
   // formed, and setup may end in between.
   function automatic bit pattern(int c, int page);
-    int distance = qp[c] - page;
-    if (win_en[c] && page + window[c] >= qp[c]) return 1'b1;
-    if (dil_n[c] > 0 && distance > 0 && distance % dil_d[c] == 0 && distance / dil_d[c] <= dil_n[c])
-      return 1'b1;
-    for (int g = 0; g < globals_n[c]; g++) begin
-      if (globals[c][g] == page) return 1'b1;
-    end
-    return in_block(c, page);
+    return rule_page(c, page) || in_block(c, page);
   endfunction
 
   function automatic int first_pattern(int c);

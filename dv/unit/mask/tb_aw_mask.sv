@@ -1373,13 +1373,7 @@ module tb_aw_mask;
       bitmap_gap_jobs(24);
       $display("jobs %0d, tokens %0d, worst gap %0d cycles (limit %0d)", jobs_done, tokens_seen,
                worst_gap, GAP_LIMIT);
-      if (errors == 0) begin
-        $display("TEST PASSED");
-        $finish;
-      end else begin
-        $display("TEST FAILED (%0d errors)", errors);
-        $fatal(1, "tb_aw_mask failed");
-      end
+      finish_run();
     end
 
     // directed, full speed then with backpressure
@@ -1426,6 +1420,10 @@ module tb_aw_mask;
              worst_gap, GAP_LIMIT);
     $display("tree jobs %0d, their tokens %0d, block-only tokens %0d, row words passed %0d",
              tree_jobs, tree_tokens, block_only_tokens, rows_passed);
+    finish_run();
+  end
+
+  task automatic finish_run();
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -1433,7 +1431,7 @@ module tb_aw_mask;
       $display("TEST FAILED (%0d errors)", errors);
       $fatal(1, "tb_aw_mask failed");
     end
-  end
+  endtask
 
   // ---- Watchdog ----
   initial begin
