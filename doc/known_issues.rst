@@ -113,15 +113,12 @@ The points below are known weaknesses that no failing test shows.
        requirements set as BF16.
    * - Timing margin
      - make synth meets 2.5 ns at the slow corner in the unbuffered netlist
-       of every variant, by +74.4 ps in -B16, +8.9 ps in -I8 and +12.0 ps in
-       -F8, with no failing endpoint. Synthesis' own layout estimate leaves
-       +8 ps in -B16, +1 ps in -I8 and +11 ps in -F8. Synthesis builds every
-       unit anew when any source changes and trades spare time for area
-       against its own estimate, so paths of unchanged units move between
-       runs. On the RTL before the fix of DR-38 (Awasa-ATTN Design Review),
-       which changed only aw_mask_setup, the unbuffered slack was +105.4 ps,
-       +78.9 ps and +36.4 ps, and the -I8 figure fell to +8.9 ps on a path
-       of aw_ptw, which did not change. The first run on the tree-mask RTL
+       of every variant, by +106.0 ps in -B16, +57.3 ps in -I8 and +46.2 ps
+       in -F8, with no failing endpoint. Synthesis' own layout estimate
+       leaves +9 ps in -B16, +21 ps in -I8 and +7 ps in -F8. Synthesis
+       builds every unit anew when any source changes and trades spare time
+       for area against its own estimate, so paths of unchanged units move
+       between runs. The first run on the tree-mask RTL
        missed in -B16 by 3.0 ps at one endpoint, from the bitmap summary to
        the effective bits in aw_mask_bits, and in -F8 by 66.8 ps at 19
        endpoints, from the queue read pointer of aw_sched_alloc to the slot
@@ -130,17 +127,16 @@ The points below are known weaknesses that no failing test shows.
        the scan step's path, and aw_sched_alloc takes its allocation enable
        from the candidates alone and the KV command from the oldest one. The
        worst unbuffered paths are now in the rescale of aw_merge_acc (-B16),
-       in aw_ptw's entry states (-I8) and in aw_pv_array's adders (-F8).
-       Unit synthesis of aw_sched gives +10 ps by synthesis' layout
-       estimate, and its layout meets 2.5 ns at both corners (+90.0 ps WC
-       setup). For earlier releases six rounds of pipelining were made, the
+       in an adder of aw_qk's score tree (-I8) and in aw_pv_array's adders
+       (-F8). The layout of aw_sched meets 2.5 ns at both corners (+75.4 ps
+       WC setup). For earlier releases six rounds of pipelining were made, the
        last of which advanced aw_sched_q's Q read address from its request
        register, kept aw_qk's row maxima as keys in a running register,
        split the products of the log2 and the step product of the
        reciprocal, chose the upper bits of aw_csr's record address by a
        carry, and formed the three differences of the append divider side by
        side. Every module laid out by make pnr meets 2.5 ns at both corners
-       after place and route.
+       after place and route, in setup, hold, recovery and removal.
    * - Urgent merge beside attention jobs
      - An urgent merge waits for at most the one bulk merge that runs when
        it arrives. The bound on that wait in the Awasa-ATTN Interface
@@ -190,8 +186,7 @@ The points below are known weaknesses that no failing test shows.
        logic changed. A Yosys equivalence run (equiv_make, equiv_simple and
        equiv_induct) proved aw_ptw, aw_sched, aw_mask and aw_csr equal to
        their RTL before the change in -B16, -I8 and -F8, with the RAM
-       macros of aw_sched kept as black boxes, so the layouts of section 3
-       still hold for them.
+       macros of aw_sched kept as black boxes.
    * - Leaf flag at scan start
      - No test fails when aw_mask's replacement of the leaf flag at the
        start of a scan (leaf_masked) is removed, because it changes no
@@ -219,25 +214,19 @@ only in part.
      - Every unit has been laid out and its routed netlist proved equal to
        its RTL, aw_qk and aw_pv with 2 of their 16 rows (section Layout of
        the README). Every layout routes with no DRC violation and meets
-       setup and hold at both corners. Every module whose logic changed for
-       this release was laid out again: aw_csr in all three variants,
-       aw_mask and aw_sched, aw_ptw and aw_smax in -B16 and -I8, aw_qk and
-       aw_pv at two rows in -B16 and -F8, and aw_pv_array at two rows.
-       aw_csr and aw_mask were laid out from the final RTL, aw_sched after
-       the two timing fixes of section 2, which changed aw_mask_bits and
-       aw_sched_alloc alone, and the others before them. Since then only
-       names and the packing of the token tree fields changed in aw_csr,
-       aw_mask, aw_sched and aw_ptw, and their RTL was proved equal to the
-       RTL that was laid out (section 2, short names in aw_qk). On the RTL before the fixes aw_sched did not route
-       at the utilization of 35% that the README gives (global routing
-       stopped on congestion at the left die edge), and it passed at 30%. On
-       the final RTL it passes at 35%. aw_qk_row and aw_qk_qregs, which did
-       not change, were not laid out again, and neither were the -I8 forms
-       of aw_qk and aw_pv, whose 8-bit paths the -F8 layouts cover.
-       aw_pv_array at its full 512 lanes (about 700,000 cells) was not laid
-       out. The other units keep the layouts of versions 1.1 to 1.3, in -B16
-       and in the 8-bit variants whose logic differs from it (README,
-       section Layout).
+       setup, hold, recovery and removal at both corners. Every row of the
+       README's layout table was laid out again for this release, because
+       the unit constraints now time recovery and removal from rst_n.
+       aw_csr, aw_ptw, aw_mask and aw_fetch were laid out from the final
+       RTL, and the other modules from the RTL before the last changes of
+       these four, which touch none of their files. The -I8 forms of aw_qk
+       and aw_pv were not laid out, because the -F8 layouts cover their
+       8-bit paths, and aw_pv_array at its full 512 lanes (about 700,000
+       cells) was not laid out. The top level is not laid out whole, so no
+       layout run checks the budget of the reset distribution from the
+       synchronizer to the units (README, section Layout). make synth times
+       its recovery on the unbuffered net alone, and no step times its
+       removal.
    * - Mutants of tree masks
      - Rows m43 to m50 were drawn on the lines that tree masks added or
        changed, and rows m51 to m56 on the mask header check, the row
