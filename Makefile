@@ -184,13 +184,20 @@ long:
 	@$(MAKE) --no-print-directory BUILD=$(BUILD)/long TEST_TIMEOUT=$(LONG_TIMEOUT) \
 	    TEST_RUNS='$(LONG_RUNS)' VL_FIRST= test
 
+# A run's log keeps its first LOG_HEAD_BYTES and its last LOG_TAIL_BYTES,
+# with a marker line between them. A checker that fires in every cycle of
+# a hung run can otherwise write gigabytes before the watchdog ends it.
+LOG_HEAD_BYTES ?= 33554432
+LOG_TAIL_BYTES ?= 1048576
+log_cap = { head -c $(LOG_HEAD_BYTES); tail -c $(LOG_TAIL_BYTES) | sed '1i --- log cut here ---'; }
+
 # Simulator runs
 $(BUILD)/test/%.sim/result: FORCE
 	@mkdir -p $(@D)
 	@echo "run    $*.sim"
 	@start=$$(date +%s); rc=0; timeout $(TEST_TIMEOUT) \
 	    $(call sim_run,$($*.list),$($*.top),$($*.seed),$($*.args),$($*.random)) \
-	    > $(@D)/log 2>&1 || rc=$$?; \
+	    2>&1 | $(log_cap) > $(@D)/log || rc=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
 	$(call judge,$(@D),$$rc)
 
@@ -200,7 +207,7 @@ $(BUILD)/test/%.vl/result: $(BUILD)/vl/$$($$*.vl_key)/sim FORCE
 	@echo "run    $*.vl"
 	@start=$$(date +%s); rc=0; timeout $(TEST_TIMEOUT) \
 	    $(call vl_run,$(BUILD)/vl/$($*.vl_key),$($*.seed),$($*.args),$(@D)) \
-	    > $(@D)/log 2>&1 || rc=$$?; \
+	    2>&1 | $(log_cap) > $(@D)/log || rc=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
 	$(call judge,$(@D),$$rc)
 
