@@ -866,7 +866,7 @@ page below the query page's block-table line (RV-06 to RV-09).
      - The verification plan states the read-index rule, the new consumer
        rule and assertion names, and lists csr_slot_reuse.
      - None (document change)
-     -
+     - Done.
    * - RV-02
      - A job's result write lands on a submission entry whose descriptor
        read is issued but not served. The read index equals the producer
@@ -874,20 +874,21 @@ page below the query page's block-table line (RV-06 to RV-09).
        interface specification neither forbids the write nor gives its
        outcome.
      - Low
-     - Section 5.4 forbids result writes over any entry that the consumer
-       index has not passed.
+     - Section 5.1 forbids writes by software or by the results of a job
+       to an entry that has been rung and that the consumer index has
+       not passed.
      - None (document change)
-     -
+     - Done.
    * - RV-03
      - Mutant m22 flips the reset value of uring_cons_q. After the rename
        that text resets the software-visible index, which is reloaded in
        every cycle and cannot be read in or just after reset, so the row
        no longer plants a fault in the read position.
      - Low
-     - The read position keeps the register name on which m22 was drawn,
-       and the visible index gets a new one.
+     - Not taken. The visible index keeps the name, so m22 now flips its
+       reset value, and a_ring_cons_reset asserts that value in reset.
      - make mutants (m22 against one_page)
-     -
+     - Killed by one_page through a_ring_cons_reset.
    * - RV-04
      - A consumer index that takes the oldest context in FETCH of either
        ring loads BRING_CONS from an urgent context. Slot-reuse cases run
@@ -896,7 +897,9 @@ page below the query page's block-table line (RV-06 to RV-09).
      - One case holds an urgent read while a bulk read returns, and one
        the reverse.
      - csr_slot_reuse
-     -
+     - csr_slot_reuse failed on the RTL before the fix (index 0 started
+       the descriptor written second) and passes after it in both
+       simulators.
    * - RV-05
      - With one bank per context, the microarchitecture (section 1) still
        lists two shared banks, the README still lists four macros for the
@@ -906,7 +909,9 @@ page below the query page's block-table line (RV-06 to RV-09).
      - The documents give four banks of 64 x 512 bits, and the aw_mask
        layout is run again or listed as not run.
      - make pnr UNIT=aw_mask
-     -
+     - Documents changed. make pnr UNIT=aw_mask routes clean on the
+       final RTL with a utilization of 35% and a macro halo of 5 um
+       (README, section Layout).
    * - RV-06
      - An urgent one-page append job with LEN 1,048,552, BITMAP clear and
        MASKADDR at offset 3,968 of a 4 KiB page, rung while three bulk
@@ -915,12 +920,18 @@ page below the query page's block-table line (RV-06 to RV-09).
        waits for the append responses, so the urgent start moves by up to
        31 cycles against a measured worst of 984 (-I8).
      - High
-     - Measure first. If the start passes 1,000 cycles, the later mask
-       bursts of an urgent append job stay behind its Q, and the latency
-       of such a job run alone with its first page in a later leaf line
-       gets its own mend or a known issue.
-     - urgent_slot_sweep_append and its -I8 line with this job added
-     -
+     - Measured with the bursts of every job ahead of Q: the urgent
+       start of this job came to 996 cycles. An urgent append job that
+       starts while another context holds a job keeps its later mask
+       bursts behind its Q. One that starts alone reads them ahead of Q
+       like any other job, so it meets the latency target with a bitmap
+       first page below the query page's line.
+     - urgent_append_long and its -I8 line (this job at offsets 0 and
+       3,968), latency_late_leaf_urgent
+     - urgent_append_long at most 979 (-B16) and 971 (-I8) cycles.
+       latency_late_leaf_urgent 2,498 to 2,503 cycles against 2,540,
+       where it took 2,562 to 2,567 with the bursts of every urgent
+       append job behind Q.
    * - RV-07
      - A block-table line hint sent through the start pipeline of aw_ptw
        as a start rewrites qp_line, so the next-line prefetch stops for
@@ -930,7 +941,7 @@ page below the query page's block-table line (RV-06 to RV-09).
        registers, and the checker asserts that qp_line changes only at a
        start.
      - latency_lower_line and aw_ptw_sva
-     -
+     - Done. latency_lower_line passes.
    * - RV-08
      - The new sentence of the interface specification (section 6.4)
        allows a line read "before that page's token", which is an internal
@@ -940,7 +951,7 @@ page below the query page's block-table line (RV-06 to RV-09).
        and tree rules, and allows the read at any time before that page is
        translated.
      - None (document change)
-     -
+     - Done.
    * - RV-09
      - The hint logic adds lines to aw_ptw and aw_mask_gen above mutants
        m01 and m13, whose old text occurs on two lines of each file. The
@@ -949,7 +960,8 @@ page below the query page's block-table line (RV-06 to RV-09).
      - Medium
      - The line column of every moved row is updated in the same commit.
      - make mutants (m01, m13)
-     -
+     - Rows moved. m01 is killed by ptw_round_robin, and m13 stays
+       waived.
 
 2. Runs
 =======
@@ -973,6 +985,11 @@ failing list, each a row error just above 2^-8 where V cancels
 (tree_partial_nan_f8 in Verilator, and tree_probe_edges_f8 and
 tree_probe_mix_f8 in the simulator). make long was run whole on the same
 RTL, and every long run passed, as did make model.
+
+The tests named for RV-01 to RV-09 are lines of the test list and run in
+make test in each simulator that their lines name. On the final RTL of the
+three fixes they passed in one .ci/run call, and make mutants ran rows m01,
+m13 and m22 at their new lines with the results given in the table.
 
 The tests of FR-01 to FR-10 were run in both simulators on the -F8 design,
 as lines of make test, and every one passed.

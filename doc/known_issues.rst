@@ -12,14 +12,12 @@ Awasa-ATTN Known Issues
 dv/tests/known_failing.txt lists five runs: tree_partial_nan_f8 in
 Verilator, and tree_probe_edges_f8, tree_random_i8_seed1008,
 random_f8_seed1012 and tree_accuracy_f8_seed1001 in the simulator. In each,
-one row of one job misses the
-accuracy target of 2^-8, by 1.006 to 1.091 times 2^-8, which is the
-accuracy limit where V cancels (section 2). The last three are seeds of a
-sweep of new seeds, added to show that limit.
-Every other of the 537 runs of make test passed in one .ci/run call on the
-final code of this release, and all 92 runs of make long passed on the
-same code. The CI run time, which the requirements aim at half an hour, was
-43 minutes (section 3).
+one row of one job misses the accuracy target of 2^-8, by 1.006 to 1.091
+times 2^-8, which is the accuracy limit where V cancels (section 2). The
+last three are seeds of a sweep of new seeds, added to show that limit.
+Every other of the 571 runs of make test passed in one .ci/run call on the
+final RTL. The CI run time, which the requirements aim at half an hour, is
+given in section 3.
 
 2. Limits of the design
 =======================
@@ -197,6 +195,33 @@ The points below are known weaknesses that no failing test shows.
        the bitmap end without waiting for the empty leaf, so it acts on
        timing alone. A test would have to show the empty leaf delaying a
        token past the 4-cycle rule, and none has been written.
+   * - Leaf store area
+     - Each context of aw_mask has a leaf store bank of its own, so that no
+       leaf-store read of one context waits for a line of another. A bank
+       needs 32 words of 512 bits, and the smallest macro of the platform
+       is 64 words deep, so each bank takes two fakeram7_64x256 macros of
+       which half is unused. The eight macros take twice the area of the
+       four shared ones before, and the aw_mask layout needs a utilization
+       of 35% and a macro halo of 5 um to route (README, section Layout).
+   * - Weighted accuracy bound
+     - accuracy_cancel holds every row to the bound of the Awasa-ATTN
+       Interface Specification, section 8.3, on the weighted V magnitudes.
+       Its rows reach at most 0.235 of that bound, so a fault that doubled
+       or tripled the error of the weights could still pass it. The other
+       accuracy tests hold their rows to 2^-8 of the result.
+   * - Merge accuracy checks
+     - The reference model holds each merged row to 2^-8 of the FP64
+       merge, and merge_end_to_end to the whole-context bound without the
+       weighted V magnitudes. Both are stricter than the bounds of the
+       Awasa-ATTN Interface Specification, section 8.7, so a merged row
+       whose partials cancel could fail a test while the block meets the
+       specification. No run has failed this way.
+   * - Test verdict of the top level
+     - The top-level testbench prints TEST PASSED when the scoreboard and
+       aw_attn_sva found no fault, even where the checker of a unit (such
+       as a_pg_gap of aw_mask_sva) reported an error. make judges such a
+       run failed, because it also fails every log that holds an error
+       line, so only a reader of the log alone can be misled.
 
 3. Checks not run or not complete
 =================================
@@ -237,6 +262,17 @@ only in part.
        equivalent with eqy in -B16, -I8 and -F8 (Awasa-ATTN Verification
        Plan, section 7.4). Every row was run on the final RTL in make
        mutants, with that result.
+   * - Mutants of the latest fixes
+     - No rows were drawn on the lines that the latest fixes changed: the
+       consumer index of aw_csr_ring, the per-context bitmap producers of
+       aw_mask_bmap and aw_mask_prio256, the first-page hint of
+       aw_mask_gen and aw_ptw, the later mask bursts of aw_fetch and
+       aw_mask_setup, and the start flag of aw_csr. The faults that these
+       fixes mend are shown by csr_slot_reuse, slot_reuse,
+       latency_lower_line, latency_late_leaf, latency_late_leaf_urgent,
+       mask_bitmap_gap and bitmap_gap, each of which failed on the RTL
+       before its fix. The rows already on these files were run at their
+       new lines.
    * - Mutants of merge jobs
      - Rows m35 to m42 were drawn on aw_merge and on the lines that this
        release changed in aw_csr, aw_sched, aw_fetch and aw_out, and all
@@ -322,33 +358,26 @@ only in part.
        the simulator only, to keep the one -F8 Verilator build to the runs
        that need it.
    * - CI run time
-     - The requirements aim at about 30 minutes for CI. A .ci/run on a
-       clean clone of the final code of this release, with an empty HOME,
-       passed in 2,569 s (43 minutes) on an eight-core host, against 2,773 s
-       for the first code of this release and 2,175 s for version 1.3.
-       make test holds 537 runs against 394 in version 1.3, and took about
-       32 minutes of the run. Its top-level Verilator builds with coverage
-       took 882 to 893 s each and the aw_mask unit bench 951 s, side by
-       side with the simulator runs. Every Verilator run ended below 135 s
-       (the slowest, tree_probe_edges, in 133 s) and every simulator run
-       below 110 s, against the limit of 1,200 s a run. The runs of make
-       test took about 8,300 s and the Verilator builds about 4,550 s of
-       wall time added over all of them, so make test is bound by the
-       eight cores, not by one build. The mutants and coverage take the
-       runs of make test instead of repeating them. The -F8 lines that
-       reach only paths shared with -I8 run in the simulator alone or in
-       make long.
+     - The requirements aim at about 30 minutes for CI. The last whole
+       .ci/run that finished, on version 1.4 before the latest fixes,
+       passed in 2,569 s (43 minutes) on an eight-core host. make test now
+       holds 571 runs against 537 then. A .ci/run on a clean clone of the
+       final RTL, on a host that was also running layout and synthesis at
+       a load average of 15 to 40, passed lint, make test (about 59
+       minutes), elab and formal, and stopped in make mutants when the
+       disk filled up with the build folders of the layout runs. make
+       mutants and make coverage were then run in the same build folder,
+       taking the runs of make test as CI does, and both passed. That run
+       therefore gives no whole-run time. Its runs took 16,480 s and its
+       Verilator builds 7,932 s of wall time added over all of them, about
+       twice the figures of the earlier run under the load. Every run
+       ended below 520 s, against the limit of 1,200 s a run. The top-level
+       Verilator builds took 1,456 to 1,525 s each and the aw_mask unit
+       bench 1,634 s. The mutants and coverage take the runs of make test
+       instead of repeating them. The -F8 lines that reach only paths
+       shared with -I8 run in the simulator alone or in make long.
 
-       The top-level builds took 1,631 to 1,650 s in the first run of this
-       release, most of it for one C++ file that held every top-level test
-       and was compiled at -O0 on one job, because the testbench picked its
-       test with one case statement. It now picks it with one if statement
-       each, so the tests are spread over files that compile on all four
-       jobs at -O1 (Awasa-ATTN Verification Plan, section 1). Measured
-       alone (``make VL_COVERAGE=1`` on the -I8 build target, 4 jobs, at a
-       load average of 12 to 20 from other work), that build took 833 s
-       before the change and 402 s after it. The aw_mask unit bench has no
-       such file. Its build time comes from the size of its code (about
-       1.5 million C++ lines with coverage, most of them inlined copies of
-       start_job and wait_idle, which Verilator refuses to keep as
-       functions because they use the bench's own variables).
+       The aw_mask unit bench build time comes from the size of its code
+       (about 1.5 million C++ lines with coverage, most of them inlined
+       copies of start_job and wait_idle, which Verilator refuses to keep
+       as functions because they use the bench's own variables).

@@ -2082,12 +2082,12 @@ miss it. The exclusions are listed below.
 --------------------
 
 The latest run of ``make coverage``, in the ``.ci/run`` call on the final
-RTL of version 1.3, merged all 193 Verilator runs of the test list, every
-one of which passed, and hit 2,218 of 2,219 lines (100.0%), 2,033 of
-2,042 branches (99.6%) and every bin of all 66 cover points, the points of
-cg_merge included. The simulator-only runs and the long runs do not count,
-because the simulator writes no file that Verilator can merge. The figures
-of each group of files in that run are listed below.
+RTL, merged 277 of the 278 Verilator runs of the test list. The other,
+tree_partial_nan_f8, is known to fail and is not merged. The run hit 2,277
+of 2,278 lines (100.0%), 2,076 of 2,086 branches (99.5%) and every bin of
+all 77 cover points. The simulator-only runs and the long runs do not
+count, because the simulator writes no file that Verilator can merge. The
+figures of each group of files in that run are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2100,11 +2100,11 @@ of each group of files in that run are listed below.
      - 291 / 291 (100%)
      - 249 / 249 (100%)
    * - aw_csr
-     - 184 / 184 (100%)
-     - 178 / 178 (100%)
+     - 197 / 197 (100%)
+     - 186 / 186 (100%)
    * - aw_fetch
      - 132 / 132 (100%)
-     - 97 / 97 (100%)
+     - 95 / 95 (100%)
    * - aw_fp_*
      - 314 / 314 (100%)
      - 116 / 119 (97.5%)
@@ -2115,8 +2115,8 @@ of each group of files in that run are listed below.
      - 5 / 5 (100%)
      - 18 / 18 (100%)
    * - aw_mask
-     - 318 / 318 (100%)
-     - 249 / 250 (99.6%)
+     - 324 / 324 (100%)
+     - 254 / 256 (99.2%)
    * - aw_merge
      - 193 / 194 (99.5%)
      - 235 / 237 (99.2%)
@@ -2124,26 +2124,26 @@ of each group of files in that run are listed below.
      - 88 / 88 (100%)
      - 134 / 134 (100%)
    * - aw_ptw
-     - 173 / 173 (100%)
-     - 127 / 129 (98.4%)
+     - 193 / 193 (100%)
+     - 146 / 148 (98.6%)
    * - aw_pv
-     - 70 / 70 (100%)
-     - 113 / 113 (100%)
+     - 75 / 75 (100%)
+     - 117 / 117 (100%)
    * - aw_qk
-     - 67 / 67 (100%)
-     - 92 / 92 (100%)
+     - 74 / 74 (100%)
+     - 95 / 95 (100%)
    * - aw_sched
-     - 120 / 120 (100%)
-     - 128 / 129 (99.2%)
+     - 123 / 123 (100%)
+     - 130 / 131 (99.2%)
    * - aw_smax
-     - 53 / 53 (100%)
-     - 73 / 73 (100%)
+     - 58 / 58 (100%)
+     - 77 / 77 (100%)
    * - Constant tables
      - 201 / 201 (100%)
      - 192 / 192 (100%)
    * - Total
-     - 2,218 / 2,219 (100.0%)
-     - 2,033 / 2,042 (99.6%)
+     - 2,277 / 2,278 (100.0%)
+     - 2,076 / 2,086 (99.5%)
 
 The code that no run reached and the stimulus that would reach it are
 listed below.
@@ -2164,9 +2164,10 @@ listed below.
        reads
      - A read error on a result burst while later bursts of the same
        merge are still outstanding, on a slow memory
-   * - aw_mask_setup: leaf words after the summary scan
-     - A bitmap job whose leaf line returns after 400 cycles while its
-       summary holds one set bit
+   * - aw_mask_setup: abort of a job in the cycle in which its good
+       header, or the row words of a tree job, are taken (two arms)
+     - sched_abort raised in exactly that cycle. No test times an abort
+       to it.
    * - aw_ptw, aw_ptw_xlate: translation output held
      - Four jobs with every page slot held (long R latency and R
        backpressure) while translations wait
@@ -3183,6 +3184,22 @@ and -I8 eqy checks of row m55 passed on the RTL of commit 11243e1, and the
 rows were not run again. The RTL has not changed since the run of section 7.3 on
 commit 6ce986d, so the table now holds 52 killed rows, one equivalent row
 and two waived rows.
+
+7.5 Rows on the latest fixes
+----------------------------
+
+No rows were drawn on the lines that the latest fixes changed (Awasa-ATTN
+Known Issues, section 3). Every row whose line had moved was set to
+its new line, and no row's text is gone. ``make mutants`` was run on the
+final RTL in the ``.ci/run`` call of section 5.2, taking the runs of make
+test. It killed 51 rows, reported m55 as equivalent and m12 and m13 as
+waived, and gave no verdict for m20. That row now holds a zero leaf in
+aw_mask's unit bench, and a_leaf_nonzero fired in every cycle until the
+bench's watchdog ended the run, whose log of 11.7 GB the judge could not
+read. Test logs now keep their first 32 MiB and last 1 MiB, and a run of
+the aw_mask rows alone (dv/mutants/enabled.txt holding aw_mask on a copy)
+killed m06, m20, m43, m46 and m53 and waived m13. The table therefore holds
+52 killed rows, one equivalent row and two waived rows.
 
 8. Running
 ==========
