@@ -1582,7 +1582,7 @@ most 32 read bursts are outstanding, and at most KV_INFLIGHT of them are data
 bursts (KV bursts and merge result bursts, below) once those left over from a
 lowered limit have completed (section 4.4). Each outstanding burst has its
 own ID, so data may return in any order, interleaved between bursts. rready
-is high outside reset.
+follows section 3.
 
 Inside the block each of the four page slots is held as four quarter buffers
 of 32 tokens (K0, K1, V0 and V1), each with its own owner: FREE, FILLING
