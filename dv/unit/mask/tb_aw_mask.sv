@@ -1434,8 +1434,9 @@ module tb_aw_mask;
   endtask
 
   // ---- Watchdog ----
+  // 1,000,000 cycles: the longest run (+bitmap_gap) ends near 65,300
   initial begin
-    #(64'd400_000_000);
+    #(64'd10_000_000);
     $display("TEST FAILED (timeout)");
     $fatal(1, "tb_aw_mask timeout");
   end
