@@ -377,6 +377,18 @@ only in part.
        instead of repeating them. The -F8 lines that reach only paths
        shared with -I8 run in the simulator alone or in make long.
 
+       A later .ci/run on a clean clone of the same RTL, with an empty
+       HOME, on an eight-core host running nothing else, took 113 minutes:
+       its runs took 32,315 s added over all of them (the slowest 678 s,
+       latency_lower_line.vl) and the top-level Verilator builds 2,299 to
+       2,347 s each, about twice the figures above. lint, make test (566 of
+       571 passed, the 5 known failing runs failed as listed), elab,
+       formal and coverage passed. make mutants failed: m20 reached the
+       run limit of 600 s at 35.4 million cycles, below the aw_mask unit
+       bench's watchdog of 40 million. That watchdog now ends a run at
+       1,000,000 cycles (the longest passing run ends near 65,300), and a
+       make mutants of the aw_mask rows alone then killed m20 in 8 s.
+
        The aw_mask unit bench build time comes from the size of its code
        (about 1.5 million C++ lines with coverage, most of them inlined
        copies of start_job and wait_idle, which Verilator refuses to keep

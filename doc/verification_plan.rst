@@ -3201,6 +3201,12 @@ the aw_mask rows alone (dv/mutants/enabled.txt holding aw_mask on a copy)
 killed m06, m20, m43, m46 and m53 and waived m13. The table therefore holds
 52 killed rows, one equivalent row and two waived rows.
 
+The aw_mask unit bench's watchdog ends a run at 1,000,000 cycles; the
+longest passing run of that bench (mask_bitmap_gap) ends near 65,300. A
+make mutants of the aw_mask rows alone, on a copy, with that watchdog
+killed m06, m20 (in 8 s, by the checkers and the watchdog), m43, m46 and
+m53 and waived m13.
+
 8. Running
 ==========
 
