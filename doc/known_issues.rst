@@ -385,9 +385,9 @@ only in part.
        571 passed, the 5 known failing runs failed as listed), elab,
        formal and coverage passed. make mutants failed: m20 reached the
        run limit of 600 s at 35.4 million cycles, below the aw_mask unit
-       bench's watchdog of 40 million. That watchdog now ends a run at
-       1,000,000 cycles (the longest passing run ends near 65,300), and a
-       make mutants of the aw_mask rows alone then killed m20 in 8 s.
+       bench's watchdog of 40 million cycles at that time. The watchdog
+       and the rerun of the aw_mask rows are in the Awasa-ATTN
+       Verification Plan, section 7.5.
 
        The aw_mask unit bench build time comes from the size of its code
        (about 1.5 million C++ lines with coverage, most of them inlined
